@@ -1,0 +1,832 @@
+Interface specification
+=======================
+
+Mizzen-LDPC is one synchronous block with one clock (``clk``) and one active-low
+asynchronous reset (``rst_n``), deasserted synchronously outside the block.
+Software posts jobs on descriptor rings in memory, uplink LLRs arrive on an
+AXI4-Stream port, and every other transfer uses one 512-bit AXI4 master. This
+document gives what is seen at the ports, in the registers and in memory. The
+field positions and codes are also in ``rtl/include/mz_defs.vh`` and
+``sw/mz_ldpc_regs.h``, which must agree with this text.
+
+Numbers are decimal unless written with ``0x``. Bit 0 is the least significant
+bit. Memory is little-endian: byte ``b`` of a 64-byte beat is ``DATA[8b+7:8b]``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``NUM_ENGINES``
+     - 1 to 4
+     - 2
+     - decoder engines
+   * - ``LANES``
+     - 96, 192, 384
+     - 384
+     - lanes of each engine
+   * - ``LLR_W``
+     - 6 to 8
+     - 8
+     - width an ingress LLR is saturated to
+   * - ``HARQ_W``
+     - 6 to 8
+     - 8
+     - width of stored and combined LLRs
+   * - ``JOBS_PER_QUEUE``
+     - 2 to 8
+     - 4
+     - job-table slots of each queue
+
+The APP width is ``HARQ_W + 2``. A check message has a sign and a 7-bit
+magnitude.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 384 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_llr_tvalid``, ``_tready``
+     - in, out
+     - 1
+     - LLR ingress handshake
+   * - ``s_axis_llr_tdata``
+     - in
+     - 512
+     - 64 LLRs of 8 bits, two's complement
+   * - ``s_axis_llr_tuser``
+     - in
+     - 8
+     - job tag, the same on every beat of a packet
+   * - ``s_axis_llr_tlast``
+     - in
+     - 1
+     - last beat of a code block
+   * - ``m_axi_aw*``
+     - out/in
+     - 
+     - ``awvalid``, ``awready``, ``awid[3:0]``, ``awaddr[63:0]``,
+       ``awlen[7:0]``, ``awsize[2:0]``, ``awburst[1:0]``, ``awcache[3:0]``,
+       ``awprot[2:0]``
+   * - ``m_axi_w*``
+     - out/in
+     - 
+     - ``wvalid``, ``wready``, ``wdata[511:0]``, ``wstrb[63:0]``, ``wlast``
+   * - ``m_axi_b*``
+     - in/out
+     - 
+     - ``bvalid``, ``bready``, ``bid[3:0]``, ``bresp[1:0]``
+   * - ``m_axi_ar*``
+     - out/in
+     - 
+     - ``arvalid``, ``arready``, ``arid[3:0]``, ``araddr[63:0]``,
+       ``arlen[7:0]``, ``arsize[2:0]``, ``arburst[1:0]``, ``arcache[3:0]``,
+       ``arprot[2:0]``
+   * - ``m_axi_r*``
+     - in/out
+     - 
+     - ``rvalid``, ``rready``, ``rid[3:0]``, ``rdata[511:0]``, ``rresp[1:0]``,
+       ``rlast``
+   * - ``s_axil_aw*``, ``_w*``, ``_b*``
+     - 
+     - 
+     - ``awvalid``, ``awready``, ``awaddr[11:0]``, ``awprot[2:0]``,
+       ``wvalid``, ``wready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``bvalid``,
+       ``bready``, ``bresp[1:0]``
+   * - ``s_axil_ar*``, ``_r*``
+     - 
+     - 
+     - ``arvalid``, ``arready``, ``araddr[11:0]``, ``arprot[2:0]``,
+       ``rvalid``, ``rready``, ``rdata[31:0]``, ``rresp[1:0]``
+   * - ``irq``
+     - out
+     - 8
+     - level interrupt of each completion ring
+
+AXI4 master
+~~~~~~~~~~~
+
+Every burst is INCR with ``AxSIZE`` = 6 (64-byte beats), starts on a 64-byte
+boundary, has at most 64 beats and never crosses a 4 KB boundary.
+``AxCACHE`` is 0b0011 and ``AxPROT`` is 0. At most 32 read bursts and 16 write
+bursts are outstanding. Read data of different IDs may be interleaved by the
+slave, and the block accepts any interleaving. Read IDs and write IDs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Reads
+     - Writes
+   * - 0 to 7
+     - 0 descriptor fetch, 1 HARQ prefetch, 2 encoder input
+     - queue ``q`` uses ID ``q`` for its decoded data, CB status, encoder
+       output and completion records
+   * - 8
+     - 
+     - HARQ write-back
+
+A response of SLVERR or DECERR is an error. What an error does is given under
+Errors.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+Registers are 32 bits wide at 4-byte aligned offsets. Writes honour ``WSTRB``
+per byte. A read of an unmapped offset returns 0, and a write to one is
+ignored, both with OKAY. The slave serves one transaction at a time. When a
+read and a write arrive in the same cycle the write is served first.
+
+Register map
+------------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D5A4C44
+   * - 0x004
+     - ``CAPS``
+     - RO
+     - [3:0] ``NUM_ENGINES``, [7:4] ``LANES``/96, [11:8] ``LLR_W``,
+       [15:12] ``HARQ_W``, [19:16] ``JOBS_PER_QUEUE``, [20] encoder present
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - [0] ``STOP``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - [0] ``IDLE``, [1] ``HELD`` (an ingress packet is held), [2] ``CLOSED``
+       (the ingress is closed by ``STOP``), [15:8] ``HELD_TAG``
+   * - 0x010
+     - ``CMD``
+     - WO
+     - [0] ``DISCARD`` the held packet, [1] ``DRAIN_CLEAR`` the drain entry
+       given in [10:8]
+   * - 0x014
+     - ``ERR``
+     - W1C
+     - [7:0] queue halted (read only copy), [8] HARQ read error seen,
+       [9] HARQ write error seen, [10] data or status write error seen
+   * - 0x018
+     - ``DRAIN``
+     - RO
+     - [7:0] valid bit of each drain entry
+   * - 0x020
+     - ``CNT_JOBS``
+     - RW
+     - completion records written (a write clears it)
+   * - 0x024
+     - ``CNT_CBS``
+     - RW
+     - code blocks decoded
+   * - 0x028
+     - ``CNT_CB_FAIL``
+     - RW
+     - code blocks decoded that did not pass
+   * - 0x02C
+     - ``CNT_AXI_ERR``
+     - RW
+     - error responses on the AXI4 master
+   * - 0x040 + 4i
+     - ``DRAIN_TAG[i]``
+     - RO
+     - [7:0] tag, [31:16] packets still due (0xFFFF: until cleared)
+
+Counters wrap at 2^32 and reset to zero.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue ``q`` (0 to 7) has its registers at 0x100 + 0x40q.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00, 0x04
+     - ``SQ_BASE_LO``, ``_HI``
+     - RW
+     - submission ring address, 64-byte aligned
+   * - 0x08
+     - ``SQ_SIZE``
+     - RW
+     - entries in the ring, 2 to 65535
+   * - 0x0C
+     - ``SQ_HEAD``
+     - RW
+     - next entry to fetch (hardware advances it)
+   * - 0x10
+     - ``SQ_TAIL``
+     - RW
+     - one past the last posted entry (software advances it)
+   * - 0x14, 0x18
+     - ``CQ_BASE_LO``, ``_HI``
+     - RW
+     - completion ring address, 64-byte aligned
+   * - 0x1C
+     - ``CQ_SIZE``
+     - RW
+     - entries in the ring, 2 to 65535
+   * - 0x20
+     - ``CQ_HEAD``
+     - RW
+     - next record software will read (software advances it)
+   * - 0x24
+     - ``CQ_TAIL``
+     - RW
+     - next record position (hardware advances it)
+   * - 0x28
+     - ``Q_CTRL``
+     - RW
+     - [0] ``ENABLE``, [1] ``ABORT``
+   * - 0x2C
+     - ``Q_STATUS``
+     - RO
+     - [0] ``HALTED``, [1] ``ABORT_DONE``, [2] ``BUSY`` (a job of the queue
+       is in the job table), [15:8] error code
+   * - 0x30
+     - ``IRQ_EN``
+     - RW
+     - [0] interrupt enable
+
+Base, size, ``SQ_HEAD`` and ``CQ_TAIL`` can be written only while ``ENABLE``
+is 0 and ``BUSY`` is 0. Other writes to them are ignored. ``SQ_TAIL`` and
+``CQ_HEAD`` can be written at any time, and the hardware sees a new value from
+the next cycle. A ring is empty when head equals tail and holds at most
+size - 1 entries. An index written at or above the size is taken modulo
+nothing: software must keep every index below the size.
+
+Queue error codes: 1 descriptor fetch error, 2 completion write error,
+3 ring size below 2 at enable.
+
+``irq[q]`` is high while ``IRQ_EN[q]`` is set and either ``CQ_TAIL`` differs
+from ``CQ_HEAD`` or the queue is halted.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, fetched from ``SQ_BASE + 64 * index``. Bit positions
+below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:0
+     - ``HARQ_ADDR``
+     - HARQ area of code block 0 (decode)
+   * - 127:64
+     - ``IN_ADDR``
+     - transport block input (encode)
+   * - 191:128
+     - ``OUT_ADDR``
+     - decoded transport block (decode) or rate-matched bits (encode)
+   * - 255:192
+     - ``CBS_ADDR``
+     - CB status records (decode)
+   * - 257:256
+     - ``OP``
+     - 0 decode, 1 encode
+   * - 258
+     - ``BG``
+     - 0 base graph 1, 1 base graph 2
+   * - 259
+     - ``NEW_DATA``
+     - ignore the stored HARQ buffer
+   * - 260
+     - ``HARQ_EN``
+     - combine with and write back the HARQ buffer
+   * - 261
+     - ``TERM_EN``
+     - early termination by syndrome and CRC
+   * - 262
+     - ``ED_EN``
+     - early-decision mode
+   * - 271:264
+     - ``TAG``
+     - ingress job tag (decode)
+   * - 279:272
+     - ``MAX_ITER``
+     - iteration cap, 1 to 255
+   * - 287:280
+     - ``ED_LIMIT``
+     - iterations of the early-decision pass
+   * - 296:288
+     - ``ZC``
+     - lifting size
+   * - 310:304
+     - ``COVER_COLS``
+     - leading codeword columns covered by this transmission or the stored
+       buffer (decides the decoded rows)
+   * - 319:312
+     - ``C``
+     - code blocks in the transport block, 1 to 255
+   * - 335:320
+     - ``KP``
+     - K', bits of a code block without filler
+   * - 351:336
+     - ``K``
+     - K, bits of a code block with filler
+   * - 367:352
+     - ``F``
+     - filler bits, K - K'
+   * - 383:368
+     - ``NCB``
+     - circular buffer length
+   * - 407:384
+     - ``TBS``
+     - transport block size in bits, a multiple of 8
+   * - 415:408
+     - ``EA_COUNT``
+     - code blocks 0 to ``EA_COUNT`` - 1 use ``EA``, the rest ``EB``
+   * - 431:416
+     - ``EA``
+     - rate-matched length of the first code blocks
+   * - 447:432
+     - ``EB``
+     - rate-matched length of the other code blocks
+   * - 451:448
+     - ``QM``
+     - modulation order, 1, 2, 4, 6 or 8
+   * - 453:452
+     - ``RV``
+     - redundancy version
+   * - 458:456
+     - ``OFFSET``
+     - min-sum offset
+   * - 473:464
+     - ``T0``
+     - early-decision base threshold (APP magnitude)
+   * - 487:480
+     - ``TD``
+     - early-decision threshold step per iteration
+   * - 511:496
+     - ``COOKIE``
+     - copied into the completion record
+
+Bits not listed are reserved and must be zero. The block does not check them.
+
+The block checks a descriptor before it touches any data. The first failing
+check in the list gives the error code, and the job completes with status
+``DESC_ERR``. Let N = 66 ``ZC`` for BG1 and 50 ``ZC`` for BG2, L = 24 when
+``C`` > 1 and 0 otherwise, and L_TB = 24 when ``TBS`` > 3824 and 16
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Check
+   * - 1
+     - ``OP`` is 0 or 1, and the encoder is present for ``OP`` = 1
+   * - 2
+     - ``ZC`` is one of the 51 lifting sizes
+   * - 3
+     - ``K`` is 22 ``ZC`` (BG1) or 10 ``ZC`` (BG2)
+   * - 4
+     - ``KP`` <= ``K`` and ``F`` = ``K`` - ``KP``
+   * - 5
+     - ``C`` >= 1, ``TBS`` > 0 and a multiple of 8, and
+       ``C`` (``KP`` - L) = ``TBS`` + L_TB
+   * - 6
+     - ``EA`` and ``EB`` are at least ``QM``, at most 32,768 and multiples
+       of ``QM``, and ``EA_COUNT`` <= ``C``
+   * - 7
+     - ``QM`` is 1, 2, 4, 6 or 8
+   * - 8
+     - the four addresses are 64-byte aligned (unused ones included)
+   * - 9
+     - decode only: no live uplink job and no drain entry has this ``TAG``
+   * - 10
+     - ``K`` - 2 ``ZC`` <= ``NCB`` <= N
+   * - 11
+     - 1 <= ``MAX_ITER``, and ``ED_LIMIT`` >= 1 when ``ED_EN`` is set
+
+Completion record
+-----------------
+
+Every fetched descriptor gives exactly one 64-byte record, written at
+``CQ_BASE + 64 * CQ_TAIL``. Reserved bits are written as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``STATUS``
+     - 0 OK, 1 decode failed, 2 descriptor error, 3 aborted, 4 data or status
+       write error, 5 descriptor fetch error
+   * - 15:8
+     - ``TAG``
+     - from the descriptor
+   * - 31:16
+     - ``COOKIE``
+     - from the descriptor
+   * - 47:32
+     - ``SQ_INDEX``
+     - ring index the descriptor was fetched from
+   * - 50:48
+     - ``QUEUE``
+     - queue number
+   * - 63:56
+     - ``DESC_ERR``
+     - descriptor error code, 0 if none
+   * - 71:64
+     - ``NUM_CB``
+     - ``C``
+   * - 79:72
+     - ``CB_PASSED``
+     - code blocks that passed
+   * - 87:80
+     - ``MAX_ITER``
+     - largest iteration count of any code block
+   * - 88
+     - ``TB_CRC_OK``
+     - transport block CRC matched
+   * - 89
+     - ``HARQ_RD_ERR``
+     - a HARQ read of the job had an error
+   * - 90
+     - ``HARQ_WR_ERR``
+     - a HARQ write of the job had an error
+   * - 91
+     - ``FALLBACK``
+     - a code block fell back from early decision
+   * - 92
+     - ``DATA_WR_ERR``
+     - a data or CB status write had an error
+   * - 119:96
+     - ``TB_CRC``
+     - remainder of the transport block CRC (16 bits for CRC16)
+   * - 159:128
+     - ``ITER_SUM``
+     - iterations summed over the code blocks
+
+A decode job is OK when every code block passed and the transport block CRC
+matched. ``DATA_WR_ERR`` turns the status into 4. With status 2, 3 or 5 only
+``STATUS``, ``TAG``, ``COOKIE``, ``SQ_INDEX``, ``QUEUE`` and ``DESC_ERR`` are
+defined (``TAG`` and ``COOKIE`` are zero for status 5), and the other fields
+are zero.
+
+CB status record
+----------------
+
+A decode job writes one 16-byte record per code block at
+``CBS_ADDR + 16 r``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``PASS``
+     - zero syndrome and matching CRC
+   * - 1
+     - ``CRC_OK``
+     - CRC remainder is zero
+   * - 2
+     - ``SYN_ZERO``
+     - the decision found a zero syndrome
+   * - 3
+     - ``FALLBACK``
+     - the block fell back from early decision
+   * - 4
+     - ``HARQ_RD_ERR``
+     - the stored buffer read had an error and zeros were used
+   * - 5
+     - ``HARQ_WR_ERR``
+     - a HARQ write-back burst had an error
+   * - 6
+     - ``SKIPPED``
+     - the block was not decoded (abort)
+   * - 15:8
+     - ``ITER``
+     - iterations run, both passes
+   * - 31:16
+     - ``CB_INDEX``
+     - r
+   * - 63:32
+     - ``DECIDED_SUM``
+     - decided bits summed over iterations (numerator of the E measure)
+   * - 95:64
+     - ``APP_WRITES``
+     - APP lane writes during iterations
+   * - 119:96
+     - ``CB_CRC``
+     - remainder of the code block CRC (CRC24B, or the TB CRC when C = 1)
+   * - 127:120
+     - ``ED_ITER``
+     - iterations of the early-decision pass
+
+Buffers in memory
+-----------------
+
+Transport block
+  Bit j of the transport block (a_j in TS 38.212 section 5.1) is bit
+  (j mod 8) of byte (j div 8) from ``OUT_ADDR`` (decode) or ``IN_ADDR``
+  (encode). The CRC bits are not written on decode. A decode job writes bytes
+  0 to ``TBS``/8 - 1 and no other byte.
+
+Code block payload
+  Code block r carries transport block bits r (``KP`` - L) onward, so every
+  code block starts on a byte boundary. The last code block carries the
+  transport block CRC after its payload.
+
+HARQ buffer
+  Code block r uses the area at ``HARQ_ADDR`` + r S, where the stride S is
+  ``NCB`` rounded up to a multiple of 64 bytes. Byte k (k < ``NCB``) holds the
+  stored LLR of circular-buffer position k as an 8-bit two's complement value.
+  The block writes the filler positions and bytes ``NCB`` to S - 1 as zero,
+  and reads a stored byte by saturating it symmetrically to ``HARQ_W`` bits.
+  After an abort the HARQ area of an aborted code block is undefined.
+
+Encoder output
+  The rate-matched bits f of all code blocks, in code block order with no
+  padding between them, bit j at bit (j mod 8) of byte (j div 8) from
+  ``OUT_ADDR``. The last byte is padded with zero bits.
+
+Ingress packets
+---------------
+
+One packet carries the LLRs of one code block: ceil(E/64) beats, ``TLAST`` on
+the last, and the job's tag in ``TUSER`` on every beat. LLR j of beat b
+(``TDATA[8j+7:8j]``) is the LLR of transmitted bit f_(64b+j). LLRs beyond E
+in the last beat are ignored. A positive LLR favours bit 0. Each LLR is
+saturated symmetrically to ``LLR_W`` bits on entry, so -128 becomes -127 at
+8 bits and any value beyond +-31 becomes +-31 at 6 bits.
+
+Within a queue the demapper sends jobs in descriptor order and the code blocks
+of a job in index order. It may change jobs only at ``TLAST``. A packet of a
+job is accepted only when the job is the oldest uplink job of its queue that
+has not received all its packets. A packet whose tag matches no such job and
+no drain entry is held with ``TREADY`` low, and ``STATUS.HELD`` and
+``HELD_TAG`` show it. ``CMD.DISCARD`` accepts and drops the held packet
+through its ``TLAST``. A packet of a queue other than 0 is accepted only when
+a code block buffer other than the one reserved for queue 0 is free for it, so
+a lower-priority block never waits inside the block for a buffer.
+
+Drain table
+~~~~~~~~~~~
+
+An uplink job that completes before all its packets have arrived (descriptor
+error, abort, fetch error, stop) leaves a drain entry with its tag and the
+count of packets still due. A job whose ``C`` is unusable (error code 5, or
+zero) leaves the count 0xFFFF, which never decrements. A packet whose tag
+matches an entry is accepted and dropped, and the count decrements at its
+``TLAST``. An entry frees when its count reaches zero, or when software
+writes ``CMD.DRAIN_CLEAR`` with its index after the demapper has stopped
+sending that tag. A descriptor with the tag of a drain entry is a descriptor
+error (code 9). With all eight entries in use a further job leaves no entry,
+and its packets are held until software discards them. No completion waits
+on a drain.
+
+Rate recovery and combining
+---------------------------
+
+For code block r of a decode job, E is ``EA`` when r < ``EA_COUNT`` and
+``EB`` otherwise. Let N be as above, Zc = ``ZC``, and
+
+* k0 = 0 for rv 0, and floor(a ``NCB`` / N) Zc for rv 1, 2, 3, with
+  a = 17, 33, 56 for BG1 and a = 13, 25, 43 for BG2;
+* the filler range is positions ``KP`` - 2Zc to ``K`` - 2Zc - 1 of the
+  circular buffer.
+
+The received LLRs f_0 to f_(E-1), each saturated to ``LLR_W``, are
+de-interleaved by e_(i E/Qm + j) = f_(i + j Qm) for i < Qm and j < E/Qm.
+Bit selection maps e_t to circular-buffer position k_t, the t-th position met
+when k runs k0, k0 + 1, ... modulo ``NCB`` and skips the filler range. When E
+exceeds ``NCB`` minus the filler positions inside it, later laps map more
+than one t to one k.
+
+For each position k, new(k) is the running sum of the e_t with k_t = k, taken
+in increasing t and saturated symmetrically to ``HARQ_W`` after every add,
+starting from 0. Position k is covered when at least one t maps to it. The
+combined value is:
+
+* new(k) when ``HARQ_EN`` is 0 or ``NEW_DATA`` is 1 (0 where not covered);
+* otherwise sat(stored(k) + new(k)) where covered and stored(k) where not,
+  with stored(k) taken as 0 for the whole code block after a HARQ read error.
+
+With ``HARQ_EN`` set the combined values are written back to the HARQ area
+(filler positions and the tail as zero). The decoder input of codeword bit n
+(0 <= n < N + 2Zc) is 0 for n < 2Zc, +(2^(HARQ_W-1) - 1) for a filler
+position, combined(n - 2Zc) for n - 2Zc < ``NCB``, and 0 beyond ``NCB``.
+
+Decoding
+--------
+
+The decoder runs layered offset min-sum over the base graph of ``BG``
+(TS 38.212 section 5.3.2) lifted by Zc, with shift V mod Zc for each entry.
+Let A = 2^(HARQ_W+1) - 1, the largest APP magnitude, and sat_A saturate
+symmetrically to +-A. The APP of every codeword bit starts at its decoder
+input. The check message R of every edge and check starts at 0.
+
+Decoded rows
+  Let Kb be 22 (BG1) or 10 (BG2) and M the rows of the base graph. Rows 0 to
+  L - 1 are decoded, where L = 4 + min(M - 4, max(0, ``COVER_COLS`` - Kb - 4)).
+  The four core rows are always decoded, because the punctured columns need
+  them even when the core parity is only partly sent.
+
+Layer update
+  An iteration takes the decoded rows in increasing order. For row r and each
+  check z of its Zc checks, let the edges be e with column c_e and shift s_e,
+  and v_e = c_e Zc + ((z + s_e) mod Zc).
+
+  * Q_e = sat_A(APP(v_e) - R_old(e)).
+  * With m_e = min(|Q_e|, 127), min1 is the smallest m_e at edge i1 (the
+    first such edge), and min2 the smallest m_e over the other edges.
+  * The new message is R_new(e) = sign_e max(m - ``OFFSET``, 0), with
+    m = min2 at i1 and min1 elsewhere, and sign_e negative when an odd number
+    of the other edges have Q < 0.
+  * APP(v_e) = sat_A(Q_e + R_new(e)).
+
+  The check is satisfied when evaluated if the hard decisions of the APP
+  values it read have even parity. A hard decision is 1 when the APP value is
+  negative. A hard decision changes when the written APP value has a
+  different hard decision from the value read.
+
+Iteration rule
+  An iteration passes when every check was satisfied when evaluated and no
+  hard decision changed during it.
+
+Decision
+  With ``TERM_EN`` set, the decode stops after the first iteration that
+  passes. Otherwise it runs ``MAX_ITER`` iterations. At the end, when the last
+  iteration passed, the syndrome is taken as zero. When it did not, the
+  syndrome of the decoded rows is computed once over the final hard
+  decisions. The CRC is then taken over hard decisions 0 to ``KP`` - 1 (CRC24B
+  when ``C`` > 1, otherwise the transport block CRC). The block passes when
+  the syndrome is zero and the remainder is zero. The iteration count is the
+  number of iterations run.
+
+Counters
+  ``APP_WRITES`` counts APP lane writes during iterations, which is Zc times
+  the sum of the decoded row degrees per iteration without early decision.
+  ``DECIDED_SUM`` is zero without early decision.
+
+Early decision
+~~~~~~~~~~~~~~
+
+Early decision follows the dynamic-threshold scheme of "Early decision LDPC
+decoding with dynamic thresholds" (section on the decision rule), with the
+fallback and counters below. It is selected by ``ED_EN``.
+
+* In iteration i (counted from 0) an APP value written with magnitude above
+  ``T0`` + ``TD`` i decides its bit. Its APP value becomes +-A with its hard
+  decision, and while decided it is read as +-A by every row and its APP is
+  not written.
+* A check that is unsatisfied when evaluated re-enables every decided bit it
+  touches. The re-enabled bit is written as sat_A(s ``T0`` + R_new), with s
+  the sign of its decided value, and that write does not test for a decision,
+  so the same write cannot decide it again.
+* The early-decision pass checks after every iteration, whatever
+  ``TERM_EN``. A passing iteration with a matching CRC ends the decode as
+  passed. A passing iteration with a CRC mismatch, or ``ED_LIMIT`` iterations
+  without a pass, ends the pass. While iterations remain under ``MAX_ITER``,
+  the decode then restarts from the decoder input with cleared messages and
+  no decided bits, and runs without early decision for the iterations left.
+* ``DECIDED_SUM`` adds the number of decided bits at the end of every
+  iteration of the early-decision pass. ``APP_WRITES`` does not count the
+  lanes of decided bits.
+
+Jobs and order
+--------------
+
+Descriptor fetch takes queues in strict priority (queue 0 highest) into a job
+table of ``JOBS_PER_QUEUE`` slots per queue. Records of a queue are written
+in descriptor order. A full completion ring holds the queue's records back and,
+once its job-table slots are full, its fetching. Nothing is lost.
+
+Queue 0 preempts the other queues at code-block boundaries. The dispatcher
+starts the highest-priority ready code block (queue order, then age) on a free
+engine, one input buffer is reserved for queue 0, and from the first beat of a
+queue-0 packet the next free engine is kept for that code block.
+
+Ordering where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - HARQ read of a code block and an earlier code block's HARQ write-back
+       to an overlapping area (back-to-back retransmissions)
+     - the read waits until every response of the write-back has returned, so
+       it reads the written data
+   * - two HARQ write-backs to one area
+     - they land in issue order (one ID)
+   * - data, CB status and completion record of one job
+     - one ID, so responses return in issue order; the record is issued after
+       the job's last data and status burst and the ``CQ_TAIL`` moves on its
+       OKAY response
+   * - output or CB status areas of two live jobs that overlap
+     - order free, the content is undefined
+   * - a register read and write in the same cycle
+     - the write is served first
+   * - software writes ``SQ_TAIL`` or ``CQ_HEAD`` while the block fetches or
+       writes a record
+     - the new value is used from the next cycle, and a record is issued only
+       when the ring has room at issue
+   * - ``ABORT`` set while a job's record is in flight
+     - that record completes as issued, later jobs complete as aborted
+   * - ``DISCARD`` with no held packet
+     - no effect
+   * - ``DRAIN_CLEAR`` while a packet of that entry is being dropped
+     - the packet is dropped to its ``TLAST``, then the entry frees
+   * - packets of two queues
+     - served in arrival order, one packet at a time
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - descriptor check fails
+     - record with status 2 and the error code, no data touched, drain entry
+       for a decode job
+   * - HARQ read error
+     - zeros used as stored values, ``HARQ_RD_ERR`` in the CB status and the
+       record, ``ERR[8]``
+   * - HARQ write error
+     - ``HARQ_WR_ERR`` in the CB status and the record, ``ERR[9]``
+   * - data or CB status write error
+     - status 4 in the record, ``ERR[10]``
+   * - descriptor fetch error
+     - record with status 5 written, queue halted with code 1, no further
+       fetch
+   * - completion write error
+     - ``CQ_TAIL`` not advanced, queue halted with code 2, its later records
+       held
+   * - full completion ring
+     - records held, fetch stops when the queue's slots are full
+   * - ``ABORT``
+     - fetching of the queue stops. Every fetched job of the queue completes
+       with status 3, in order, after its in-flight work stops.
+       ``ABORT_DONE`` is set when no job of the queue remains
+
+An aborted queue acts at packet boundaries on the ingress: a code block whose
+first beat was accepted is received, combined and written back in full, and
+then released without decoding. An engine decoding a block of the queue stops
+at its next layer boundary. Writes already issued run to their responses. To
+restart, software clears ``ENABLE`` and ``ABORT``, rewrites the ring pointers
+and sets ``ENABLE``.
+
+Reset, stop and idle
+--------------------
+
+Reset clears every register and all control state. While ``rst_n`` is low
+every valid and ready output is low and ``irq`` is zero. From the first cycle
+after reset ends every port accepts transfers by the rules above.
+
+AXI resets an interface as a whole, so a reset of the block in mid-traffic
+must be applied together with its AXI interconnect, its memory port and the
+stream source. To reset the block alone, software first sets ``STOP``. Fetching
+stops, and the ingress closes at the next ``TLAST`` (``CLOSED`` is set). When
+it closes, every fetched decode job that still needs packets completes with
+status 3 through the abort path and leaves a drain entry. Encode jobs and
+decode jobs with all their packets run to completion. ``IDLE`` is set when no
+job is in the job table and no burst, beat or response is outstanding on any
+port. Software then resets the block. Clearing ``STOP`` reopens the ingress
+and fetching.
