@@ -148,7 +148,7 @@ def main():
         "// Included inside each module that needs it, so there is no include guard.",
         "// Edge g of row r is its g-th nonzero entry in row-major order. Field g of a vector sits at [g*W +: W],",
         "// and EDGE_SHIFT holds set s of edge g at [(g*8 + s)*9 +: 9].",
-        "// Schedule figures use one word per cycle, a read-to-write depth of 6, two Q banks and a drain gap of 2.",
+        "// Schedule figures use one word per cycle, a read-to-write depth of 6, three Q banks and a drain gap of 2.",
         "// STALL of layer l is the issue cycle of its last read minus that of the layer before, minus its read",
         "// count, at P = 1 with every layer decoded, termination off, in the second iteration.",
         "// ITER[L] is the steady-state iteration cycle count at P = 1 with L layers decoded, zero below 4.",

@@ -10,6 +10,7 @@ from py3gpp.nrLDPCEncode import _load_basegraph
 
 DEPTH = 6  # last read issue to first write issue of a sub-layer
 DRAIN_GAP = 2  # last write of an iteration to the next first read, termination on
+Q_BANKS = 3  # sub-layer u reuses the Q bank of sub-layer u - Q_BANKS
 ROWS = {1: 46, 2: 42}
 KB = {1: 22, 2: 10}
 INCLUDE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "include", "mz_bg_table.vh")
@@ -136,8 +137,8 @@ def schedule(bg, zc, lanes, n_layers, iters, term, orders="nat", rows=None):
 
                 # reads
                 cycle = last_read + 1
-                if u >= 2:
-                    cycle = max(cycle, last_write[u - 2] + 1)
+                if u >= Q_BANKS:
+                    cycle = max(cycle, last_write[u - Q_BANKS] + 1)
                 if term and iteration > 0 and layer == 0 and sub == 0:
                     cycle = max(cycle, last_write[u - 1] + DRAIN_GAP)
                 for k, edge in enumerate(read_order[row]):
