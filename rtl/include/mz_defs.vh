@@ -176,3 +176,40 @@ localparam integer MZ_QSTATUS_HALTED = 0;
 localparam integer MZ_QSTATUS_ABORT_DONE = 1;
 localparam integer MZ_QSTATUS_BUSY = 2;
 localparam integer MZ_QSTATUS_ERR = 8;  // 8 bits
+
+// JOB IDS
+localparam integer MZ_JOB_W = 6;  // {queue, slot}
+localparam integer MZ_CB_W = 8;
+localparam [7:0] MZ_JOB_ERR_FETCH = 8'hFF;
+
+// CODE-BLOCK PARAMETERS (packed, TBM to DSP, RRC, HCB, engines and OPK)
+localparam integer MZ_CBP_W = 400;
+localparam integer MZ_P_E = 0;  // 16 bits
+localparam integer MZ_P_K0 = 16;  // 16 bits
+localparam integer MZ_P_NCB = 32;  // 16 bits
+localparam integer MZ_P_ZC = 48;  // 9 bits
+localparam integer MZ_P_BG = 57;
+localparam integer MZ_P_QM = 58;  // 4 bits
+localparam integer MZ_P_NEW_DATA = 62;
+localparam integer MZ_P_HARQ_EN = 63;
+localparam integer MZ_P_KP = 64;  // 16 bits
+localparam integer MZ_P_K = 80;  // 16 bits
+localparam integer MZ_P_HARQ_ADDR = 96;  // 64 bits, this block's HARQ area
+localparam integer MZ_P_MAX_ITER = 160;  // 8 bits
+localparam integer MZ_P_TERM_EN = 168;
+localparam integer MZ_P_ED_EN = 169;
+localparam integer MZ_P_OFFSET = 170;  // 3 bits
+localparam integer MZ_P_ED_LIMIT = 173;  // 8 bits
+localparam integer MZ_P_T0 = 181;  // 10 bits
+localparam integer MZ_P_TD = 191;  // 8 bits
+localparam integer MZ_P_COVER_COLS = 199;  // 7 bits
+localparam integer MZ_P_CRC_SEL = 206;  // 2 bits, the engine's CRC
+localparam integer MZ_P_JOB = 208;  // 6 bits
+localparam integer MZ_P_CB = 214;  // 8 bits
+localparam integer MZ_P_C = 222;  // 8 bits
+localparam integer MZ_P_TB_CRC_SEL = 230;  // 2 bits
+localparam integer MZ_P_PAYLOAD_BITS = 232;  // 16 bits written to the TB buffer
+localparam integer MZ_P_SEG_BITS = 248;  // 16 bits, K' - L, covered by the TB CRC
+localparam integer MZ_P_OUT_ADDR = 264;  // 64 bits, byte address of the first TB byte of this block
+localparam integer MZ_P_CBS_ADDR = 328;  // 64 bits, address of this block's status record
+localparam integer MZ_P_LAST_CB = 392;

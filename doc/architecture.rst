@@ -1,0 +1,395 @@
+Microarchitecture
+=================
+
+The block is one clock domain. Jobs enter through the job front end (JFE),
+uplink LLRs through the dispatcher (DSP), and every memory transfer goes
+through one DMA unit. Decode work flows per code block: DSP matches an
+ingress packet to its job, rate recovery (RRC) and the HARQ combiner (HCB)
+turn it into decoder input in a pool buffer, DSP starts it on a free decoder
+engine, and the output packer (OPK) writes the hard bits and the CB status
+record. The transport-block manager (TBM) keeps per-job bookkeeping and tells
+JFE when a job is complete. JFE writes completion records in descriptor order
+through OPK.
+
+.. code-block:: text
+
+                 AXI4-Lite                              irq[7:0]
+                     |                                      ^
+          +----------v--------------------------------------+-----+
+          | JFE  registers, rings, fetch, checks, completion order |
+          +--+--------------------+------------------------+-------+
+             | job events         | job events             ^ job done
+       +-----v------+      +------v------+  CB params  +---+---+
+  AXIS | DSP        |<---->| TBM         |------------>| OPK   |
+  ---->| tag match, |      | CB params,  |<------------|       |
+       | drain,     |      | TB CRC      | CB written  +---+---+
+       | pool       |      +-------------+                 ^
+       +--+------+--+                                      | hard bits,
+          |      ^ input buffers                           | results
+       +--v--+ +-+---+     +-----------------+             |
+       | RRC |-| HCB |     | engine 0..E-1   |-------------+
+       +-----+ +--+--+     | DCT + DDP       |
+                  |        +-----------------+
+       +----------v-------------------------------------------+
+       | DMA  read and write engines, IDs, hazard tracker      |
+       +-------------------------+-----------------------------+
+                                 | AXI4 512b
+
+Units and files
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top module
+     - Files
+   * - Shared
+     - ``mz_ram_sp``, ``mz_ram_1r1w``, ``mz_fifo``, ``mz_crc``
+     - ``rtl/common``
+   * - Decoder engine
+     - ``mz_dec_engine`` (``mz_dct`` + ``mz_ddp``)
+     - ``rtl/dec``
+   * - Job front end
+     - ``mz_jfe``
+     - ``rtl/ul/mz_jfe*.v``
+   * - Transport-block manager
+     - ``mz_tbm``
+     - ``rtl/ul/mz_tbm*.v``
+   * - Output packer
+     - ``mz_opk``
+     - ``rtl/ul/mz_opk*.v``
+   * - Dispatcher and input buffer pool
+     - ``mz_dsp``
+     - ``rtl/ul/mz_dsp*.v``
+   * - Rate recovery
+     - ``mz_rrc``
+     - ``rtl/ul/mz_rrc*.v``
+   * - HARQ combiner
+     - ``mz_hcb``
+     - ``rtl/ul/mz_hcb*.v``
+   * - DMA
+     - ``mz_dma``
+     - ``rtl/ul/mz_dma*.v``
+   * - Top level
+     - ``mz_ldpc_top``
+     - ``rtl/top``
+
+Decoder engine
+--------------
+
+The engine decodes one code block at a time from its input buffer, with
+exact layered semantics, so results do not depend on stalls. Its ports are in
+the table at the end of this document.
+
+Schedule
+~~~~~~~~
+
+The engine follows a cycle model that the table generator
+(``dv/py/mz_schedule.py``), the reference model and the engine testbench all
+share. The testbench checks every iteration's cycle count against it.
+
+* One word is read per cycle in phase 1 and one written per cycle in phase 2.
+  A decode is a sequence of sub-layers u: for each iteration, each decoded
+  layer in order, and sub-layers p = 0 to P - 1. Sub-layer u has n_u reads
+  (the row degree) in the layer's read order and n_u writes in its write
+  order.
+* Reads issue in order. Read k of sub-layer u issues at
+  R_u[k] = max(R_u[k-1] + 1, ready(word)), and the first read at
+  max(R_(u-1)[last] + 1, ready(word), qfree_u). A word is pending from the
+  issue of its read to the issue of its write, and ready(word) is the cycle
+  after that write issue.
+* W_u[0] = max(R_u[last] + DEPTH, W_(u-1)[last] + 1) and W_u[k] = W_u[0] + k,
+  with DEPTH = 6.
+* The Q store has three banks and sub-layer u uses bank u mod 3, so
+  qfree_u = W_(u-3)[last] + 1.
+* With termination or early decision on, the first read of an iteration
+  issues no earlier than the previous iteration's last write plus
+  DRAIN_GAP = 2, because the pass decision must be known first.
+* S_i is the first read issue of iteration i. An iteration's cycle count is
+  S_(i+1) - S_i, and for the last one its last write issue + 1 - S_i.
+
+The constants are ``MZ_DEC_DEPTH``, ``MZ_DEC_DRAIN_GAP`` and
+``MZ_DEC_Q_BANKS`` in ``mz_defs.vh``.
+
+We depart from the plan here. With two Q banks the generator found 447 cycles
+per BG1 iteration at Zc = 384 with the best read and write orders, against the
+380-cycle budget, because a sub-layer waits for the last write of the
+sub-layer two back. A third bank brings the optimized orders to 353 cycles
+(natural order 461). The Q store therefore holds three banks of 19 edge slots
+(64 entries), 295 kbit at 384 lanes instead of 221 kbit.
+
+Unit interfaces
+---------------
+
+Signals are named ``mz_<unit>_<name>`` after the unit that drives them.
+Handshakes are valid/ready unless the table says pulse, and a pulse is taken
+in its cycle by every receiver. A job is named by a 6-bit job id
+{queue[2:0], slot[2:0]}.
+
+Job events (JFE to DSP and TBM)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_jfe_job_valid``
+     - 1
+     - pulse: a descriptor was fetched and checked
+   * - ``mz_jfe_job_id``
+     - 6
+     - job id
+   * - ``mz_jfe_job_err``
+     - 8
+     - descriptor error code, 0 when the checks passed; 0xFF for a fetch
+       error
+   * - ``mz_jfe_job_desc``
+     - 512
+     - the descriptor
+   * - ``mz_jfe_abort``
+     - 8
+     - level: ``ABORT`` of each queue
+   * - ``mz_jfe_stop``
+     - 1
+     - level: ``STOP``
+   * - ``mz_jfe_discard``
+     - 1
+     - pulse: ``CMD.DISCARD``
+   * - ``mz_jfe_drain_clear``, ``mz_jfe_drain_index``
+     - 1, 3
+     - pulse: ``CMD.DRAIN_CLEAR`` with its entry
+
+DSP keeps, per queue, the uplink jobs in descriptor order with tag and C, and
+builds drain entries. TBM keeps the descriptor of every valid job in its own
+job RAM. JFE keeps only what the completion record needs (tag, cookie, ring
+index) and the per-queue order.
+
+Code-block parameters (DSP and TBM)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When DSP accepts the first beat of a packet it asks TBM for that code block's
+parameters, which then travel with the block through RRC, HCB, the pool and
+the engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_dsp_cbq_valid`` / ``mz_tbm_cbq_ready``
+     - 1
+     - request
+   * - ``mz_dsp_cbq_job``, ``mz_dsp_cbq_cb``
+     - 6, 8
+     - job id and code block index r
+   * - ``mz_tbm_cbp_valid`` / ``mz_dsp_cbp_ready``
+     - 1
+     - answer, in request order
+   * - ``mz_tbm_cbp_prm``
+     - ``MZ_CBP_W``
+     - packed code-block parameters (``mz_defs.vh``, CBP fields): E, k0,
+       Ncb, Zc, BG, K', K, Qm, ``NEW_DATA``, ``HARQ_EN``, HARQ area address,
+       iteration cap, termination, early decision, offset, ``COVER_COLS``,
+       CRC select, job id and r
+
+Code-block events (to TBM)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_hcb_wb_valid``, ``_job``, ``_cb``, ``_rd_err``, ``_wr_err``
+     - 1, 6, 8, 1, 1
+     - pulse: the HARQ write-back of a block has all its responses (or the
+       block had none to do), with its error flags
+   * - ``mz_dsp_drop_valid``, ``_job``, ``_cb``
+     - 1, 6, 8
+     - pulse: a block was released without decoding (abort)
+   * - ``mz_opk_cbw_valid``, ``_job``, ``_cb``, ``_pass``, ``_iter``,
+       ``_fallback``, ``_tbcrc``
+     - 1, 6, 8, 1, 8, 1, 24
+     - pulse: the block's data and status writes have been issued, with its
+       result and its partial transport-block CRC remainder over its payload
+       bits
+   * - ``mz_opk_werr_valid``, ``_job``
+     - 1, 6
+     - pulse: a data or status write of the job had an error
+
+TBM completes a job when every one of its C blocks has a write-back event
+and either a written or a dropped event, combines the partial remainders in
+block order, and sends the completion to JFE.
+
+Completion (TBM, JFE, OPK)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_tbm_done_valid`` / ``mz_jfe_done_ready``
+     - 1
+     - a job is complete
+   * - ``mz_tbm_done_job``, ``mz_tbm_done_rec``
+     - 6, 512
+     - job id and record (JFE fills in tag, cookie, ring index and queue)
+   * - ``mz_jfe_cpl_valid`` / ``mz_opk_cpl_ready``
+     - 1
+     - write a completion record, oldest job of the queue first
+   * - ``mz_jfe_cpl_addr``, ``_queue``, ``_job``, ``_rec``
+     - 64, 3, 6, 512
+     - where and what
+   * - ``mz_opk_cpl_done_valid``, ``_queue``, ``_err``
+     - 1, 3, 1
+     - pulse: the record got its response (after a rewrite with status 4
+       when the job had a data write error); JFE then moves ``CQ_TAIL``
+
+Engines (DSP, OPK)
+~~~~~~~~~~~~~~~~~~
+
+DSP drives every engine's command, abort and input-buffer read data, and
+owns the pool. OPK takes every engine's hard-bit stream and result directly,
+with ``mz_dsp_eng_job[e]`` and ``mz_dsp_eng_cb[e]`` naming the block on
+engine e. DSP frees the engine and its buffer when OPK accepts the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_dsp_eng_job``, ``mz_dsp_eng_cb``
+     - 6 x E, 8 x E
+     - the block on each engine
+   * - ``mz_dsp_eng_prm``
+     - ``MZ_CBP_W`` x E
+     - its parameters (OPK needs K', r, C and the output address)
+
+Receive path (DSP, RRC, HCB, pool)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_dsp_rx_valid`` / ``mz_rrc_rx_ready``
+     - 1
+     - beats of the accepted packet
+   * - ``mz_dsp_rx_data``, ``_last``
+     - 512, 1
+     - LLR bytes as received
+   * - ``mz_dsp_rx_prm``, ``mz_dsp_rx_buf``, ``mz_dsp_rx_drop``
+     - ``MZ_CBP_W``, 3, 1
+     - parameters and pool buffer of the block, valid with its first beat;
+       drop marks a block of an aborted job (received and written back, not
+       decoded)
+   * - ``mz_rrc_ib_wr_en``, ``_buf``, ``_addr``, ``_data``
+     - 1, 3, 9, LANES x HARQ_W
+     - full-word writes into a pool buffer (word col P + p, lane layout)
+   * - ``mz_rrc_cb_done_valid``, ``_buf``
+     - 1, 3
+     - pulse: the buffer holds the whole decoder input
+   * - ``mz_hcb_*``
+     - 
+     - the stored-value and write-back streams between RRC and HCB are
+       internal to the pair
+
+DMA clients
+~~~~~~~~~~~
+
+Every client sees requests of any length in beats. DMA splits them into
+bursts of at most 64 beats that never cross 4 KB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rdreq_valid`` / ``rdreq_ready``
+     - 1
+     - read request
+   * - ``rdreq_addr``, ``rdreq_beats``, ``rdreq_first``
+     - 64, 16, 1
+     - 64-byte aligned address and length; ``first`` marks the first
+       request of a HARQ code block, which takes the hazard snapshot
+   * - ``rd_valid`` / ``rd_ready``, ``rd_data``, ``rd_err``, ``rd_last``
+     - 1, 512, 1, 1
+     - data in request order, error per beat, last beat of a request
+   * - ``wrreq_valid`` / ``wrreq_ready``
+     - 1
+     - write request
+   * - ``wrreq_addr``, ``wrreq_beats``, ``wrreq_id``, ``wrreq_tag``
+     - 64, 16, 4, 16
+     - address, length, AXI ID, and a tag returned with the response
+   * - ``wr_valid`` / ``wr_ready``, ``wr_data``, ``wr_strb``
+     - 1, 512, 64
+     - data beats in request order
+   * - ``wrrsp_valid``, ``wrrsp_tag``, ``wrrsp_err``
+     - 1, 16, 1
+     - pulse: every burst of the request has its response
+   * - ``hz_valid`` / ``hz_ready``, ``hz_addr``, ``hz_bytes``, ``hz_tag``
+     - 1, 64, 16, 16
+     - HCB only: open a hazard entry for a code block's HARQ area at its
+       walk start; it closes when the write request with the same tag and
+       ``wrreq_last`` set has all its responses
+
+Read clients are 0 descriptor fetch (JFE, ID 0), 1 HARQ prefetch (HCB, ID 1)
+and 2 encoder input (ID 2). Write clients are 0 HARQ write-back (HCB, ID 8)
+and 1 OPK (IDs 0 to 7). A read request of client 1 with ``first`` set is
+held, with every later request of that client, until every hazard entry
+open at that moment whose range overlaps the request's code block area has
+closed.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Organization
+     - Ports
+   * - receive buffer
+     - RRC
+     - 64 x (512 x 8) byte lanes
+     - 1RW each
+   * - prefetch FIFO
+     - HCB
+     - 256 x 512
+     - 1R1W
+   * - input buffer pool
+     - DSP
+     - 2 ``NUM_ENGINES`` x 68 P words of LANES x HARQ_W
+     - 1RW each
+   * - APP
+     - engine
+     - 68 P x LANES x (HARQ_W + 2)
+     - 1R1W
+   * - hard shadow and decided flags
+     - engine
+     - 68 P x LANES x 2
+     - 1R1W
+   * - check messages
+     - engine
+     - 46 P x LANES x 38
+     - 1RW
+   * - Q store
+     - engine
+     - 64 x LANES x (HARQ_W + 4)
+     - 1R1W
+   * - job RAM
+     - TBM
+     - 32 x 512
+     - 1R1W
