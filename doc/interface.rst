@@ -285,8 +285,8 @@ Base, size, ``SQ_HEAD`` and ``CQ_TAIL`` can be written only while ``ENABLE``
 is 0 and ``BUSY`` is 0. Other writes to them are ignored. ``SQ_TAIL`` and
 ``CQ_HEAD`` can be written at any time, and the hardware sees a new value from
 the next cycle. A ring is empty when head equals tail and holds at most
-size - 1 entries. An index written at or above the size is taken modulo
-nothing: software must keep every index below the size.
+size - 1 entries. Software must keep every index below the size, and the
+block does not check it.
 
 Queue error codes: 1 descriptor fetch error, 2 completion write error,
 3 ring size below 2 at enable.
@@ -607,9 +607,10 @@ Drain table
 ~~~~~~~~~~~
 
 An uplink job that completes before all its packets have arrived (descriptor
-error, abort, fetch error, stop) leaves a drain entry with its tag and the
-count of packets still due. A job whose ``C`` is unusable (error code 5, or
-zero) leaves the count 0xFFFF, which never decrements. A packet whose tag
+error, abort, stop) leaves a drain entry with its tag and the
+count of packets still due. A job whose ``C`` was not checked or failed its
+check (descriptor error codes 1 to 5) leaves the count
+0xFFFF, which never decrements. A packet whose tag
 matches an entry is accepted and dropped, and the count decrements at its
 ``TLAST``. An entry frees when its count reaches zero, or when software
 writes ``CMD.DRAIN_CLEAR`` with its index after the demapper has stopped
