@@ -1,0 +1,140 @@
+#include "mz_model.h"
+
+#include <string.h>
+
+/* ENGINE LEVEL */
+
+static mz_dec_cfg engine_cfg;
+static int engine_configured;
+static int engine_ran;
+static int16_t engine_llr[MZ_MAX_BITS];
+static mz_dec_result engine_result;
+
+int mz_dpi_dec_reset(void)
+{
+    memset(&engine_cfg, 0, sizeof engine_cfg);
+    memset(engine_llr, 0, sizeof engine_llr);
+    engine_configured = 0;
+    engine_ran = 0;
+    return 0;
+}
+
+int mz_dpi_dec_cfg(int bg, int zc, int kp, int crc_sel, int max_iter, int term_en, int ed_en,
+                   int ed_limit, int t0, int td, int offset, int cover_cols, int harq_w, int lanes)
+{
+    mz_dec_cfg cfg;
+    int status;
+
+    cfg.bg = bg + 1;
+    cfg.zc = zc;
+    cfg.kp = kp;
+    cfg.crc_sel = crc_sel;
+    cfg.max_iter = max_iter;
+    cfg.term_en = term_en != 0;
+    cfg.ed_en = ed_en != 0;
+    cfg.ed_limit = ed_limit;
+    cfg.t0 = t0;
+    cfg.td = td;
+    cfg.offset = offset;
+    cfg.cover_cols = cover_cols;
+    cfg.harq_w = harq_w;
+    cfg.lanes = lanes;
+    if (bg < 0 || bg > 1)
+        return MZ_ERR_ARG;
+    status = mz_dec_check_cfg(&cfg);
+    if (status)
+        return status;
+    engine_cfg = cfg;
+    engine_configured = 1;
+    engine_ran = 0;
+    return 0;
+}
+
+int mz_dpi_dec_set_llr(int n, int value)
+{
+    int limit;
+    if (!engine_configured)
+        return MZ_ERR_STATE;
+    limit = 1 << (engine_cfg.harq_w - 1);
+    if (n < 0 || n >= mz_bg_cols(engine_cfg.bg) * engine_cfg.zc || value < -limit || value >= limit)
+        return MZ_ERR_ARG;
+    engine_llr[n] = (int16_t)value;
+    return 0;
+}
+
+int mz_dpi_dec_run(void)
+{
+    int status;
+    if (!engine_configured)
+        return MZ_ERR_STATE;
+    status = mz_decode(&engine_cfg, engine_llr, &engine_result);
+    engine_ran = status == 0;
+    return status;
+}
+
+int mz_dpi_dec_hard(int n)
+{
+    if (!engine_ran)
+        return MZ_ERR_STATE;
+    if (n < 0 || n >= mz_bg_cols(engine_cfg.bg) * engine_cfg.zc)
+        return MZ_ERR_ARG;
+    return engine_result.hard[n];
+}
+
+int mz_dpi_dec_result(int field)
+{
+    const mz_dec_result *r = &engine_result;
+    if (!engine_ran)
+        return MZ_ERR_STATE;
+    switch (field) {
+    case 0: return r->pass;
+    case 1: return r->crc_ok;
+    case 2: return r->syn_zero;
+    case 3: return r->fallback;
+    case 4: return r->iterations;
+    case 5: return r->ed_iterations;
+    case 6: return (int)r->crc_rem;
+    case 7: return (int)r->app_writes;
+    case 8: return (int)r->decided_sum;
+    case 9: return r->sched_iters;
+    case 10: return r->layers;
+    default: return MZ_ERR_ARG;
+    }
+}
+
+static int iteration_ok(int i)
+{
+    if (!engine_ran)
+        return MZ_ERR_STATE;
+    return (i < 0 || i >= engine_result.sched_iters) ? MZ_ERR_ARG : 0;
+}
+
+int mz_dpi_dec_iter_start(int i)
+{
+    int status = iteration_ok(i);
+    return status ? status : engine_result.iter_start[i];
+}
+
+int mz_dpi_dec_iter_cycles(int i)
+{
+    int status = iteration_ok(i);
+    return status ? status : engine_result.iter_cycles[i];
+}
+
+int mz_dpi_dec_iter_last_write(int i)
+{
+    int status = iteration_ok(i);
+    return status ? status : engine_result.iter_last_write[i];
+}
+
+int mz_dpi_dec_iter_app_writes(int i)
+{
+    int status = iteration_ok(i);
+    return status ? status : (int)engine_result.iter_writes[i];
+}
+
+int mz_dpi_dec_iter_passed(int i)
+{
+    int status = iteration_ok(i);
+    return status ? status : engine_result.iter_passed[i];
+}

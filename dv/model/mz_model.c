@@ -1,0 +1,618 @@
+#include "mz_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_DEGREE 32
+
+static int imax(int a, int b) { return a > b ? a : b; }
+static int imin(int a, int b) { return a < b ? a : b; }
+
+/* BASE GRAPH */
+
+static const int set_bases[MZ_SETS] = {2, 3, 5, 7, 9, 11, 13, 15};
+static const int graph_rows[2] = {46, 42};
+static const int graph_cols[2] = {68, 52};
+static const int graph_kb[2] = {22, 10};
+
+static int table_loaded;
+static int row_degree[2][MZ_MAX_ROWS];
+static int edge_col[2][MZ_MAX_ROWS][MAX_DEGREE];
+static int edge_v[2][MZ_MAX_ROWS][MAX_DEGREE][MZ_SETS];
+
+int mz_lifting_set(int zc)
+{
+    for (int s = 0; s < MZ_SETS; s++)
+        for (int z = set_bases[s]; z <= MZ_MAX_ZC; z *= 2)
+            if (z == zc)
+                return s;
+    return -1;
+}
+
+int mz_bg_rows(int bg) { return graph_rows[bg - 1]; }
+int mz_bg_cols(int bg) { return graph_cols[bg - 1]; }
+int mz_bg_kb(int bg) { return graph_kb[bg - 1]; }
+int mz_bg_loaded(void) { return table_loaded; }
+int mz_bg_degree(int bg, int row) { return row_degree[bg - 1][row]; }
+int mz_bg_edge_col(int bg, int row, int edge) { return edge_col[bg - 1][row][edge]; }
+
+int mz_bg_edge_shift(int bg, int row, int edge, int zc)
+{
+    return edge_v[bg - 1][row][edge][mz_lifting_set(zc)] % zc;
+}
+
+static int table_fail(FILE *file, const char *path, int line, const char *why)
+{
+    fprintf(stderr, "mz_model: base-graph table %s line %d: %s\n", path, line, why);
+    if (file)
+        fclose(file);
+    memset(row_degree, 0, sizeof row_degree);
+    return MZ_ERR_TABLE;
+}
+
+int mz_bg_load(const char *path)
+{
+    char text[512];
+    int line = 0;
+    int last_col[2][MZ_MAX_ROWS];
+
+    if (table_loaded)
+        return 0;
+    if (!path || !*path)
+        path = getenv("MZ_BG_TABLES");
+    if (!path || !*path)
+        path = "build/model/mz_bg_tables.txt";
+    FILE *file = fopen(path, "r");
+    if (!file)
+        return table_fail(NULL, path, 0, "cannot open (write it with mz_vectors.py tables)");
+
+    memset(row_degree, 0, sizeof row_degree);
+    for (int g = 0; g < 2; g++)
+        for (int r = 0; r < MZ_MAX_ROWS; r++)
+            last_col[g][r] = -1;
+    while (fgets(text, sizeof text, file)) {
+        int bg, row, col, v[MZ_SETS], n;
+        line++;
+        if (text[0] == '#' || text[0] == '\n')
+            continue;
+        n = sscanf(text, "%d %d %d %d %d %d %d %d %d %d %d", &bg, &row, &col, &v[0], &v[1], &v[2],
+                   &v[3], &v[4], &v[5], &v[6], &v[7]);
+        if (n != 11)
+            return table_fail(file, path, line, "expected 11 numbers");
+        if (bg < 1 || bg > 2 || row < 0 || row >= graph_rows[bg - 1] || col < 0 ||
+            col >= graph_cols[bg - 1])
+            return table_fail(file, path, line, "position out of range");
+        if (col <= last_col[bg - 1][row] || row_degree[bg - 1][row] >= MAX_DEGREE)
+            return table_fail(file, path, line, "columns of a row must increase");
+        for (int s = 0; s < MZ_SETS; s++)
+            if (v[s] < 0 || v[s] >= 384)
+                return table_fail(file, path, line, "shift out of range");
+        n = row_degree[bg - 1][row]++;
+        last_col[bg - 1][row] = col;
+        edge_col[bg - 1][row][n] = col;
+        memcpy(edge_v[bg - 1][row][n], v, sizeof v);
+    }
+    fclose(file);
+
+    /* every row must hold its parity structure: at least two edges */
+    for (int g = 0; g < 2; g++)
+        for (int r = 0; r < graph_rows[g]; r++)
+            if (row_degree[g][r] < 2)
+                return table_fail(NULL, path, line, "a row has fewer than two edges");
+    table_loaded = 1;
+    return 0;
+}
+
+/* CRC */
+
+static const uint32_t crc_poly[3] = {0x864CFB, 0x800063, 0x1021};
+static const int crc_bits[3] = {24, 24, 16};
+
+int mz_crc_len(int sel) { return (sel >= 0 && sel <= 2) ? crc_bits[sel] : 0; }
+
+uint32_t mz_crc(int sel, const uint8_t *bits, int n)
+{
+    int width = crc_bits[sel];
+    uint32_t mask = (1u << width) - 1;
+    uint32_t reg = 0;
+
+    for (int i = 0; i < n; i++) {
+        uint32_t feedback = ((reg >> (width - 1)) ^ bits[i]) & 1;
+        reg = (reg << 1) & mask;
+        if (feedback)
+            reg ^= crc_poly[sel];
+    }
+    return reg;
+}
+
+/* RATE RECOVERY AND COMBINING */
+
+int mz_sat(int value, int width)
+{
+    int limit = (1 << (width - 1)) - 1;
+    return value > limit ? limit : value < -limit ? -limit : value;
+}
+
+int mz_k0(int bg, int zc, int ncb, int rv)
+{
+    static const int a[2][4] = {{0, 17, 33, 56}, {0, 13, 25, 43}};
+    int n = (bg == 1 ? 66 : 50) * zc;
+    return (int)(((long long)a[bg - 1][rv & 3] * ncb) / n) * zc;
+}
+
+int mz_harq_stride(int ncb) { return (ncb + 63) / 64 * 64; }
+
+int mz_rate_recover(const mz_rr_cfg *cfg, const int8_t *llr, const int8_t *stored,
+                    int16_t *combined, uint8_t *covered, int8_t *harq_image, int16_t *dec_in)
+{
+    int zc = cfg->zc, ncb = cfg->ncb, e = cfg->e, qm = cfg->qm;
+    int cols = graph_cols[cfg->bg - 1];
+    int filler_start = imax(cfg->kp - 2 * zc, 0);
+    int filler_end = cfg->k - 2 * zc;
+    int filler_max = (1 << (cfg->harq_w - 1)) - 1;
+    int read_stored = cfg->harq_en && !cfg->new_data;
+    int16_t *sum;
+    uint8_t *hit;
+
+    if (cfg->bg < 1 || cfg->bg > 2 || mz_lifting_set(zc) < 0 || qm < 1 || e < qm || e % qm ||
+        ncb < filler_end || ncb > (cols - 2) * zc || cfg->rv < 0 || cfg->rv > 3 ||
+        cfg->kp > cfg->k || cfg->llr_w < 2 || cfg->harq_w < 2 || cfg->harq_w > 8 || filler_end <= 0)
+        return MZ_ERR_ARG;
+    if (ncb - (filler_end - filler_start) <= 0)
+        return MZ_ERR_ARG;
+    sum = calloc(ncb, sizeof *sum);
+    hit = calloc(ncb, 1);
+    if (!sum || !hit) {
+        free(sum);
+        free(hit);
+        return MZ_ERR_MEMORY;
+    }
+
+    /* de-interleave and select */
+    int rows = e / qm;
+    int k = mz_k0(cfg->bg, zc, ncb, cfg->rv);
+    for (int t = 0; t < e; t++) {
+        int value = mz_sat(llr[(t / rows) + (t % rows) * qm], cfg->llr_w);
+        while (k >= filler_start && k < filler_end)
+            k = (k + 1) % ncb;
+        sum[k] = (int16_t)mz_sat(sum[k] + value, cfg->harq_w);
+        hit[k] = 1;
+        k = (k + 1) % ncb;
+    }
+
+    /* combine */
+    for (k = 0; k < ncb; k++) {
+        int value;
+        int filler = k >= filler_start && k < filler_end;
+        if (filler) {
+            value = 0;
+        } else if (!read_stored) {
+            value = sum[k];
+        } else {
+            int old = (cfg->rd_err || !stored) ? 0 : mz_sat(stored[k], cfg->harq_w);
+            value = hit[k] ? mz_sat(old + sum[k], cfg->harq_w) : old;
+        }
+        sum[k] = (int16_t)value;
+        if (combined)
+            combined[k] = (int16_t)value;
+        if (covered)
+            covered[k] = hit[k];
+        if (harq_image)
+            harq_image[k] = (int8_t)value;
+    }
+    if (harq_image)
+        memset(harq_image + ncb, 0, mz_harq_stride(ncb) - ncb);
+
+    /* decoder input; the punctured columns come first, so a filler bit inside them reads 0 */
+    if (dec_in) {
+        for (int n = 0; n < cols * zc; n++) {
+            int m = n - 2 * zc;
+            if (n < 2 * zc)
+                dec_in[n] = 0;
+            else if (n >= cfg->kp && n < cfg->k)
+                dec_in[n] = (int16_t)filler_max;
+            else if (m < ncb)
+                dec_in[n] = sum[m];
+            else
+                dec_in[n] = 0;
+        }
+    }
+    free(sum);
+    free(hit);
+    return 0;
+}
+
+/* LAYERED DECODER */
+
+int mz_dec_layers(int bg, int cover_cols)
+{
+    int rows = graph_rows[bg - 1], kb = graph_kb[bg - 1];
+    return 4 + imin(rows - 4, imax(0, cover_cols - kb - 4));
+}
+
+int mz_dec_passes(int zc, int lanes)
+{
+    for (int p = 1; p <= 4; p *= 2)
+        if (zc <= p * lanes && zc % p == 0)
+            return p;
+    return MZ_ERR_ARG;
+}
+
+int mz_dec_check_cfg(const mz_dec_cfg *cfg)
+{
+    if (!table_loaded && mz_bg_load(NULL))
+        return MZ_ERR_TABLE;
+    if (cfg->bg < 1 || cfg->bg > 2 || mz_lifting_set(cfg->zc) < 0)
+        return MZ_ERR_ARG;
+    if (cfg->kp < 1 || cfg->kp > graph_kb[cfg->bg - 1] * cfg->zc)
+        return MZ_ERR_ARG;
+    if (cfg->crc_sel < 0 || cfg->crc_sel > 2 || cfg->max_iter < 1 || cfg->max_iter > MZ_MAX_ITER)
+        return MZ_ERR_ARG;
+    if (cfg->ed_en && (cfg->ed_limit < 1 || cfg->ed_limit > 255))
+        return MZ_ERR_ARG;
+    if (cfg->t0 < 0 || cfg->t0 > 1023 || cfg->td < 0 || cfg->td > 255 || cfg->offset < 0 ||
+        cfg->offset > 7 || cfg->cover_cols < 0 || cfg->cover_cols > 127)
+        return MZ_ERR_ARG;
+    if (cfg->harq_w < 6 || cfg->harq_w > 8 || cfg->lanes < 1 ||
+        mz_dec_passes(cfg->zc, cfg->lanes) < 0)
+        return MZ_ERR_ARG;
+    return 0;
+}
+
+int mz_syndrome(int bg, int zc, int layers, const uint8_t *hard)
+{
+    int unsatisfied = 0;
+    for (int r = 0; r < layers; r++) {
+        int degree = row_degree[bg - 1][r];
+        for (int z = 0; z < zc; z++) {
+            int parity = 0;
+            for (int e = 0; e < degree; e++)
+                parity ^= hard[edge_col[bg - 1][r][e] * zc + (z + mz_bg_edge_shift(bg, r, e, zc)) % zc];
+            unsatisfied += parity;
+        }
+    }
+    return unsatisfied;
+}
+
+typedef struct {
+    const mz_dec_cfg *cfg;
+    int cols, layers, zc, max_app;
+    int shift[MZ_MAX_ROWS][MAX_DEGREE];
+    int msg_base[MZ_MAX_ROWS + 1];
+    int16_t app[MZ_MAX_BITS];
+    uint8_t decided[MZ_MAX_BITS];
+    int16_t *msg;
+} decoder;
+
+static int sat_app(const decoder *d, int value)
+{
+    return value > d->max_app ? d->max_app : value < -d->max_app ? -d->max_app : value;
+}
+
+static void decoder_restart(decoder *d, const int16_t *llr)
+{
+    for (int n = 0; n < d->cols * d->zc; n++)
+        d->app[n] = llr[n];
+    memset(d->decided, 0, sizeof d->decided);
+    memset(d->msg, 0, sizeof(int16_t) * (size_t)d->msg_base[d->layers] * d->zc);
+}
+
+/* One iteration over the decoded rows. Returns 1 when every check was
+ * satisfied when evaluated and no hard decision changed. */
+static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *writes)
+{
+    const mz_dec_cfg *cfg = d->cfg;
+    int bg = cfg->bg, zc = d->zc;
+    int all_satisfied = 1, changed = 0;
+
+    for (int r = 0; r < d->layers; r++) {
+        int degree = row_degree[bg - 1][r];
+        for (int z = 0; z < zc; z++) {
+            int bit[MAX_DEGREE], read[MAX_DEGREE], q[MAX_DEGREE];
+            int16_t *message = d->msg + (size_t)(d->msg_base[r]) * zc;
+            int min1 = 128, min2 = 128, first = -1, negatives = 0, parity = 0;
+
+            /* phase 1 */
+            for (int e = 0; e < degree; e++) {
+                int magnitude;
+                bit[e] = edge_col[bg - 1][r][e] * zc + (z + d->shift[r][e]) % zc;
+                read[e] = d->app[bit[e]];
+                q[e] = sat_app(d, read[e] - message[e * zc + z]);
+                parity ^= read[e] < 0;
+                negatives += q[e] < 0;
+                magnitude = imin(q[e] < 0 ? -q[e] : q[e], 127);
+                if (magnitude < min1) {
+                    min2 = min1;
+                    min1 = magnitude;
+                    first = e;
+                } else if (magnitude < min2) {
+                    min2 = magnitude;
+                }
+            }
+            if (parity)
+                all_satisfied = 0;
+
+            /* phase 2 */
+            for (int e = 0; e < degree; e++) {
+                int magnitude = imax((e == first ? min2 : min1) - cfg->offset, 0);
+                int negative = (negatives - (q[e] < 0)) & 1;
+                int r_new = negative ? -magnitude : magnitude;
+                int value;
+                message[e * zc + z] = (int16_t)r_new;
+                if (d->decided[bit[e]]) {
+                    if (!parity)
+                        continue;
+                    d->decided[bit[e]] = 0;
+                    value = sat_app(d, (read[e] < 0 ? -cfg->t0 : cfg->t0) + r_new);
+                } else {
+                    value = sat_app(d, q[e] + r_new);
+                    if (early && (value < 0 ? -value : value) > threshold) {
+                        d->decided[bit[e]] = 1;
+                        value = value < 0 ? -d->max_app : d->max_app;
+                    }
+                }
+                d->app[bit[e]] = (int16_t)value;
+                (*writes)++;
+                if ((value < 0) != (read[e] < 0))
+                    changed = 1;
+            }
+        }
+    }
+    return all_satisfied && !changed;
+}
+
+static uint32_t decided_count(const decoder *d)
+{
+    uint32_t count = 0;
+    for (int n = 0; n < d->cols * d->zc; n++)
+        count += d->decided[n];
+    return count;
+}
+
+static void hard_bits(const decoder *d, uint8_t *hard)
+{
+    for (int n = 0; n < d->cols * d->zc; n++)
+        hard[n] = d->app[n] < 0;
+}
+
+int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
+{
+    static decoder d;
+    int status = mz_dec_check_cfg(cfg);
+    int bg = cfg->bg, zc = cfg->zc;
+    int early, iteration, ed_iterations = 0, fallback = 0, last_passed = 0;
+    int input_limit = 1 << (cfg->harq_w - 1);
+
+    if (status)
+        return status;
+    for (int n = 0; n < graph_cols[bg - 1] * zc; n++)
+        if (llr[n] < -input_limit || llr[n] >= input_limit)
+            return MZ_ERR_ARG;
+
+    memset(res, 0, sizeof *res);
+    d.cfg = cfg;
+    d.zc = zc;
+    d.cols = graph_cols[bg - 1];
+    d.layers = mz_dec_layers(bg, cfg->cover_cols);
+    d.max_app = (1 << (cfg->harq_w + 1)) - 1;
+    d.msg_base[0] = 0;
+    for (int r = 0; r < d.layers; r++) {
+        for (int e = 0; e < row_degree[bg - 1][r]; e++)
+            d.shift[r][e] = mz_bg_edge_shift(bg, r, e, zc);
+        d.msg_base[r + 1] = d.msg_base[r] + row_degree[bg - 1][r];
+    }
+    d.msg = calloc((size_t)d.msg_base[d.layers] * zc, sizeof(int16_t));
+    if (!d.msg)
+        return MZ_ERR_MEMORY;
+    decoder_restart(&d, llr);
+
+    /* iterations */
+    early = cfg->ed_en;
+    for (iteration = 0; iteration < cfg->max_iter;) {
+        uint32_t writes = 0;
+        int passed = decoder_iteration(&d, early, cfg->t0 + cfg->td * iteration, &writes);
+        res->iter_passed[iteration] = passed;
+        res->iter_writes[iteration] = writes;
+        res->app_writes += writes;
+        last_passed = passed;
+        iteration++;
+        if (early) {
+            int end_pass = 0;
+            ed_iterations++;
+            res->iter_decided[iteration - 1] = decided_count(&d);
+            res->decided_sum += res->iter_decided[iteration - 1];
+            if (passed) {
+                hard_bits(&d, res->hard);
+                if (mz_crc(cfg->crc_sel, res->hard, cfg->kp) == 0)
+                    break;
+                end_pass = 1;
+            } else if (ed_iterations == cfg->ed_limit) {
+                end_pass = 1;
+            }
+            if (end_pass) {
+                if (iteration == cfg->max_iter)
+                    break;
+                early = 0;
+                fallback = 1;
+                decoder_restart(&d, llr);
+            }
+        } else if (cfg->term_en && passed) {
+            break;
+        }
+    }
+
+    /* decision */
+    hard_bits(&d, res->hard);
+    res->iterations = iteration;
+    res->ed_iterations = ed_iterations;
+    res->fallback = fallback;
+    res->layers = d.layers;
+    res->syn_zero = last_passed || mz_syndrome(bg, zc, d.layers, res->hard) == 0;
+    res->crc_rem = mz_crc(cfg->crc_sel, res->hard, cfg->kp);
+    res->crc_ok = res->crc_rem == 0;
+    res->pass = res->syn_zero && res->crc_ok;
+    free(d.msg);
+    d.msg = NULL;
+
+    /* cycle figures */
+    {
+        int gated = cfg->term_en || cfg->ed_en;
+        int first = fallback ? ed_iterations : iteration;
+        res->sched_iters = iteration;
+        status = mz_schedule(bg, zc, cfg->lanes, d.layers, first, gated, res->iter_start,
+                             res->iter_cycles, res->iter_last_write, res->iter_reads);
+        if (!status && fallback)
+            status = mz_schedule(bg, zc, cfg->lanes, d.layers, iteration - first, gated,
+                                 res->iter_start + first, res->iter_cycles + first,
+                                 res->iter_last_write + first, res->iter_reads + first);
+    }
+    return status;
+}
+
+/* SCHEDULE MODEL */
+
+int mz_schedule(int bg, int zc, int lanes, int layers, int n, int gated, int *start, int *cycles,
+                int *last_write, int *reads)
+{
+    static int ready[MZ_MAX_COLS * 4];
+    int passes = mz_dec_passes(zc, lanes);
+    int last_read = -1, units = 0;
+    int write_end[MZ_Q_BANKS] = {0}; /* last write issue of sub-layers u - 1, u - 2, ... */
+    int first_start = 0;
+
+    if (passes < 0 || layers < 4 || layers > graph_rows[bg - 1])
+        return MZ_ERR_ARG;
+    memset(ready, 0, sizeof ready);
+
+    for (int i = 0; i < n; i++) {
+        int begin = -1;
+        reads[i] = 0;
+        for (int r = 0; r < layers; r++) {
+            int degree = row_degree[bg - 1][r];
+            for (int p = 0; p < passes; p++) {
+                int word[MAX_DEGREE];
+                int cycle = last_read + 1;
+                int write_first;
+
+                /* reads */
+                if (units >= MZ_Q_BANKS)
+                    cycle = imax(cycle, write_end[MZ_Q_BANKS - 1] + 1);
+                if (gated && i > 0 && r == 0 && p == 0)
+                    cycle = imax(cycle, write_end[0] + MZ_DRAIN_GAP);
+                for (int e = 0; e < degree; e++) {
+                    int shift = mz_bg_edge_shift(bg, r, e, zc);
+                    word[e] = edge_col[bg - 1][r][e] * passes + (p + shift) % passes;
+                    if (e > 0)
+                        cycle = last_read + 1;
+                    cycle = imax(cycle, ready[word[e]]);
+                    if (begin < 0)
+                        begin = cycle;
+                    last_read = cycle;
+                }
+
+                /* writes */
+                write_first = last_read + MZ_DEPTH;
+                if (units >= 1)
+                    write_first = imax(write_first, write_end[0] + 1);
+                for (int e = 0; e < degree; e++)
+                    ready[word[e]] = write_first + e + 1;
+                memmove(write_end + 1, write_end, sizeof(int) * (MZ_Q_BANKS - 1));
+                write_end[0] = write_first + degree - 1;
+                units++;
+                reads[i] += degree;
+            }
+        }
+        if (i == 0)
+            first_start = begin;
+        start[i] = begin - first_start;
+        last_write[i] = write_end[0] - first_start;
+    }
+    for (int i = 0; i < n; i++)
+        cycles[i] = (i + 1 < n ? start[i + 1] : last_write[i] + 1) - start[i];
+    return 0;
+}
+
+/* ENCODER */
+
+static void rotate_add(uint8_t *out, const uint8_t *in, int shift, int zc)
+{
+    for (int z = 0; z < zc; z++)
+        out[z] ^= in[(z + shift) % zc];
+}
+
+/* Solves P^shift x = sum for x. */
+static void unrotate(uint8_t *x, const uint8_t *sum, int shift, int zc)
+{
+    for (int z = 0; z < zc; z++)
+        x[(z + shift) % zc] = sum[z];
+}
+
+int mz_ldpc_encode(int bg, int zc, const uint8_t *msg, uint8_t *cw)
+{
+    int rows, cols, kb;
+    uint8_t known[MZ_MAX_COLS] = {0};
+    uint8_t sum[MZ_MAX_ZC];
+
+    if (!table_loaded && mz_bg_load(NULL))
+        return MZ_ERR_TABLE;
+    if (bg < 1 || bg > 2 || mz_lifting_set(zc) < 0)
+        return MZ_ERR_ARG;
+    rows = graph_rows[bg - 1];
+    cols = graph_cols[bg - 1];
+    kb = graph_kb[bg - 1];
+    memset(cw, 0, (size_t)cols * zc);
+    memcpy(cw, msg, (size_t)kb * zc);
+    for (int c = 0; c < kb; c++)
+        known[c] = 1;
+
+    /* first core parity from the sum of the core rows */
+    {
+        int count[MZ_MAX_ZC] = {0}, odd = -1;
+        memset(sum, 0, sizeof sum);
+        for (int r = 0; r < 4; r++)
+            for (int e = 0; e < row_degree[bg - 1][r]; e++) {
+                int c = edge_col[bg - 1][r][e], s = mz_bg_edge_shift(bg, r, e, zc);
+                if (c < kb)
+                    rotate_add(sum, cw + c * zc, s, zc);
+                else if (c == kb)
+                    count[s]++;
+            }
+        for (int s = 0; s < zc; s++)
+            if (count[s] & 1)
+                odd = s;
+        if (odd < 0)
+            return MZ_ERR_TABLE;
+        unrotate(cw + kb * zc, sum, odd, zc);
+        known[kb] = 1;
+    }
+
+    /* remaining parity: any row with a single unknown column solves it */
+    for (int progress = 1; progress;) {
+        progress = 0;
+        for (int r = 0; r < rows; r++) {
+            int unknown = -1, shift = 0, count = 0;
+            for (int e = 0; e < row_degree[bg - 1][r]; e++)
+                if (!known[edge_col[bg - 1][r][e]]) {
+                    unknown = edge_col[bg - 1][r][e];
+                    shift = mz_bg_edge_shift(bg, r, e, zc);
+                    count++;
+                }
+            if (count != 1)
+                continue;
+            memset(sum, 0, sizeof sum);
+            for (int e = 0; e < row_degree[bg - 1][r]; e++) {
+                int c = edge_col[bg - 1][r][e];
+                if (c != unknown)
+                    rotate_add(sum, cw + c * zc, mz_bg_edge_shift(bg, r, e, zc), zc);
+            }
+            unrotate(cw + unknown * zc, sum, shift, zc);
+            known[unknown] = 1;
+            progress = 1;
+        }
+    }
+    for (int c = 0; c < cols; c++)
+        if (!known[c])
+            return MZ_ERR_TABLE;
+    return mz_syndrome(bg, zc, rows, cw) ? MZ_ERR_TABLE : 0;
+}
