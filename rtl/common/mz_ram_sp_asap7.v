@@ -1,0 +1,169 @@
+// Single-port RAM tiled from the ASAP7 fakeram macros in depth and width.
+module mz_ram_sp_asap7 #(
+    parameter DEPTH = 1024,
+    parameter WIDTH = 64,
+    parameter ADDR_WIDTH = $clog2(DEPTH)  // derived, never overridden
+) (
+    input  wire                  clk,
+    input  wire                  en,
+    input  wire                  we,
+    input  wire [ADDR_WIDTH-1:0] addr,
+    input  wire [     WIDTH-1:0] wdata,
+    output wire [     WIDTH-1:0] rdata
+);
+
+  // MACRO SHAPES
+  localparam SHAPES = 15;
+
+  function integer shape_depth;
+    input integer shape;
+    begin
+      case (shape)
+        0: shape_depth = 128;  // fakeram7_128x64
+        1: shape_depth = 2048;  // fakeram7_2048x39
+        2: shape_depth = 256;  // fakeram7_256x256
+        3: shape_depth = 256;  // fakeram7_256x32
+        4: shape_depth = 256;  // fakeram7_256x34
+        5: shape_depth = 64;  // fakeram7_64x21
+        6: shape_depth = 64;  // fakeram7_64x25
+        7: shape_depth = 64;  // fakeram7_64x256
+        8: shape_depth = 64;  // fakeram7_64x28
+        9: shape_depth = 256;  // fakeram_256x128
+        10: shape_depth = 256;  // fakeram_256x64
+        11: shape_depth = 32;  // fakeram_32x46
+        12: shape_depth = 512;  // fakeram_512x8
+        13: shape_depth = 64;  // fakeram_64x20
+        default: shape_depth = 64;  // fakeram_64x22
+      endcase
+    end
+  endfunction
+
+  function integer shape_width;
+    input integer shape;
+    begin
+      case (shape)
+        0: shape_width = 64;
+        1: shape_width = 39;
+        2: shape_width = 256;
+        3: shape_width = 32;
+        4: shape_width = 34;
+        5: shape_width = 21;
+        6: shape_width = 25;
+        7: shape_width = 256;
+        8: shape_width = 28;
+        9: shape_width = 128;
+        10: shape_width = 64;
+        11: shape_width = 46;
+        12: shape_width = 8;
+        13: shape_width = 20;
+        default: shape_width = 22;
+      endcase
+    end
+  endfunction
+
+  // Least wasted bits first, then fewest tiles
+  function integer best_shape;
+    input integer depth;
+    input integer width;
+    integer shape;
+    integer tiles;
+    integer waste;
+    integer best_waste;
+    integer best_tiles;
+    begin
+      best_shape = 0;
+      best_waste = -1;
+      best_tiles = 0;
+      for (shape = 0; shape < SHAPES; shape = shape + 1) begin
+        tiles = ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
+            ((width + shape_width(shape) - 1) / shape_width(shape));
+        waste = tiles * shape_depth(shape) * shape_width(shape) - depth * width;
+        if (best_waste < 0 || waste < best_waste || (waste == best_waste && tiles < best_tiles)) begin
+          best_shape = shape;
+          best_waste = waste;
+          best_tiles = tiles;
+        end
+      end
+    end
+  endfunction
+
+  localparam SHAPE = best_shape(DEPTH, WIDTH);
+  localparam TILE_DEPTH = shape_depth(SHAPE);
+  localparam TILE_WIDTH = shape_width(SHAPE);
+  localparam TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
+  localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam PAD_WIDTH = COLS * TILE_WIDTH;
+
+  // ADDRESS SPLIT
+  wire [TILE_ADDR_WIDTH-1:0] tile_addr;
+  wire [      PAD_WIDTH-1:0] wdata_pad;
+  wire [      PAD_WIDTH-1:0] row_rdata [0:ROWS-1];
+
+  assign wdata_pad[WIDTH-1:0] = wdata;
+
+  generate
+    if (PAD_WIDTH > WIDTH) begin : g_pad
+      assign wdata_pad[PAD_WIDTH-1:WIDTH] = {(PAD_WIDTH - WIDTH) {1'b0}};
+    end
+
+    if (ADDR_WIDTH > TILE_ADDR_WIDTH) begin : g_rows
+      localparam ROW_WIDTH = ADDR_WIDTH - TILE_ADDR_WIDTH;
+      wire [ROW_WIDTH-1:0] row = addr[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
+      reg  [ROW_WIDTH-1:0] read_row_q;
+      genvar index;
+
+      assign tile_addr = addr[TILE_ADDR_WIDTH-1:0];
+
+      always @(posedge clk) begin
+        if (en) begin
+          read_row_q <= row;
+        end
+      end
+
+      // TILES
+      for (index = 0; index < ROWS; index = index + 1) begin : g_row
+        localparam [ROW_WIDTH-1:0] ROW_INDEX = index;
+
+        mz_ram_sp_asap7_row #(
+            .SHAPE          (SHAPE),
+            .COLS           (COLS),
+            .TILE_ADDR_WIDTH(TILE_ADDR_WIDTH),
+            .TILE_WIDTH     (TILE_WIDTH)
+        ) u_row (
+            .clk  (clk),
+            .ce   (en && row == ROW_INDEX),
+            .we   (we),
+            .addr (tile_addr),
+            .wdata(wdata_pad),
+            .rdata(row_rdata[index])
+        );
+      end
+
+      assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    end else begin : g_single_row
+      if (ADDR_WIDTH < TILE_ADDR_WIDTH) begin : g_extend
+        assign tile_addr = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, addr};
+      end else begin : g_direct
+        assign tile_addr = addr;
+      end
+
+      mz_ram_sp_asap7_row #(
+          .SHAPE          (SHAPE),
+          .COLS           (COLS),
+          .TILE_ADDR_WIDTH(TILE_ADDR_WIDTH),
+          .TILE_WIDTH     (TILE_WIDTH)
+      ) u_row (
+          .clk  (clk),
+          .ce   (en),
+          .we   (we),
+          .addr (tile_addr),
+          .wdata(wdata_pad),
+          .rdata(row_rdata[0])
+      );
+
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
+  endgenerate
+
+endmodule
