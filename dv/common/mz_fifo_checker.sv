@@ -1,0 +1,65 @@
+// Handshake and occupancy assertions for mz_fifo.
+module mz_fifo_checker #(
+    parameter int DEPTH = 8,
+    parameter int WIDTH = 32,
+    parameter int COUNT_WIDTH = $clog2(DEPTH + 1)
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   push_valid,
+    input logic                   push_ready,
+    input logic [      WIDTH-1:0] push_data,
+    input logic                   pop_valid,
+    input logic                   pop_ready,
+    input logic [      WIDTH-1:0] pop_data,
+    input logic [COUNT_WIDTH-1:0] count
+);
+
+  wire push_fire = push_valid && push_ready;
+  wire pop_fire = pop_valid && pop_ready;
+
+  initial begin
+    if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin
+      $fatal(1, "%m: DEPTH %0d is not a power of two of at least 2", DEPTH);
+    end
+  end
+
+  // RESET
+  a_closed_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !push_ready && !pop_valid && count == 0);
+
+  // HANDSHAKES
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push_fire |-> count < DEPTH);
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> count != 0);
+
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid && !pop_ready |=> pop_valid && $stable(
+      pop_data
+  ));
+
+  a_known_controls :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_ready, pop_valid, count}));
+
+  // OCCUPANCY
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+
+  a_full_means_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) count == DEPTH |-> !push_ready);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) |-> count == $past(
+      count
+  ) + $past(
+      push_fire
+  ) - $past(
+      pop_fire
+  ));
+
+endmodule

@@ -1,0 +1,14 @@
+TESTS += common/mz_ram common/mz_ram_macros common/mz_fifo common/mz_fifo_macros common/mz_crc
+
+mz_ram_macros_BENCH := mz_ram
+mz_ram_macros_ARGS := +define+MZ_ASAP7_MACROS
+
+mz_fifo_ARGS := $(call SIM_RANDOM_STATE,$(SEED),mz_fifo)
+mz_fifo_macros_BENCH := mz_fifo
+mz_fifo_macros_ARGS := +define+MZ_ASAP7_MACROS $(call SIM_RANDOM_STATE,$(SEED),mz_fifo)
+
+mz_crc_PRE := $(BUILD)/vectors/crc_kat.txt
+mz_crc_ARGS := +crc_kat=$(BUILD)/vectors/crc_kat.txt $(call SIM_RANDOM_STATE,$(SEED),mz_crc)
+
+$(BUILD)/vectors/crc_kat.txt: dv/py/crc_kat.py | $(BUILD)/vectors
+	python3 dv/py/crc_kat.py --seed $(SEED) --out $@
