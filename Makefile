@@ -1,0 +1,100 @@
+BUILD := build
+SEED := 1
+SIM_TIMEOUT := 900
+
+# A test G/T runs bench tb_T from dv/G/tb_T.f. Optional per-test variables: T_PRE (a target made
+# first), T_ARGS (simulator arguments), T_SEED, and T_BENCH (run tb_B of dv/G/tb_B.f instead).
+TESTS :=
+
+# Shipped builds as FILE_LIST:TOP. Each is linted and elaborated with that top.
+LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc
+
+include tools/tools.mk
+-include $(sort $(wildcard dv/*/tests.mk))
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet --Mdir $(BUILD)/lint/obj rtl/lint_waivers.vlt
+SLANG_LINT := slang -Wextra -Werror --quiet
+OPEN_COMMANDS := verilator slang python3 timeout
+
+.PHONY: all lint test elab check-tools FORCE
+all: lint test elab
+
+check-tools:
+	@missing=""; \
+	for command in $(TOOL_COMMANDS) $(OPEN_COMMANDS); do \
+	  command -v $$command > /dev/null || missing="$$missing $$command"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "missing tools:$$missing"; exit 1; fi
+
+$(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/vectors:
+	@mkdir -p $@
+
+# Run a command with its output in a log, and show the log if it fails
+logged = $(1) > $(2) 2>&1 || { cat $(2); echo "FAIL $(3)"; exit 1; }
+
+# SIMULATION
+test_names := $(notdir $(TESTS))
+test_group = $(patsubst %/,%,$(dir $(filter %/$(1),$(TESTS))))
+test_bench = tb_$(or $($(1)_BENCH),$(1))
+test_seed = $(or $($(1)_SEED),$(SEED))
+
+# The run always records its exit code, so that make test can report every test.
+.SECONDEXPANSION:
+$(BUILD)/sim/%.rc: FORCE $$($$*_PRE) | $(BUILD)/sim
+	@echo "sim   $*"
+	@status=0; \
+	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) \
+	  $(SIM_FILES) dv/$(call test_group,$*)/$(call test_bench,$*).f \
+	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $($*_ARGS) \
+	  > $(BUILD)/sim/$*.log 2>&1 || status=$$?; \
+	echo $$status > $@
+
+# A test passes when the simulator exits 0 and the log has a line starting with PASS.
+test_verdict = test "$$(cat $(BUILD)/sim/$(1).rc)" = 0 && grep -q '^PASS' $(BUILD)/sim/$(1).log
+
+sim-%: $(BUILD)/sim/%.rc
+	@if $(call test_verdict,$*); then grep '^PASS' $(BUILD)/sim/$*.log; \
+	else tail -n 30 $(BUILD)/sim/$*.log; echo "FAIL $* (log $(BUILD)/sim/$*.log)"; exit 1; fi
+
+test: check-tools $(addprefix $(BUILD)/sim/,$(addsuffix .rc,$(test_names)))
+	@passed=0; failed=0; \
+	for name in $(test_names); do \
+	  if $(call test_verdict,$$name); then verdict=PASS; passed=$$((passed + 1)); \
+	  else verdict=FAIL; failed=$$((failed + 1)); fi; \
+	  echo "$$verdict  $$name  $(BUILD)/sim/$$name.log"; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed = 0 -a $$passed -gt 0
+
+# LINT AND ELABORATION
+build_name = $(subst /,.,$(subst :,.,$(1)))
+build_list = $(firstword $(subst :, ,$(1)))
+build_top = $(lastword $(subst :, ,$(1)))
+lint_lists := $(sort $(foreach build,$(LINT_BUILDS),$(call build_list,$(build))))
+lint_tops = $(foreach build,$(filter $(1):%,$(LINT_BUILDS)),$(call build_top,$(build)))
+
+define BUILD_RULES
+lint-verilator.$(call build_name,$(1)): check-tools | $(BUILD)/lint
+	@$(call logged,$(VERILATOR_LINT) -f $(call build_list,$(1)) --top-module $(call build_top,$(1)),$(BUILD)/lint/verilator.$(call build_name,$(1)).log,verilator $(1))
+	@echo "lint  verilator $(1)"
+
+elab.$(call build_name,$(1)): check-tools | $(BUILD)/elab
+	@$(call logged,$(ELAB_LINT) $(ELAB_TOP) $(call build_top,$(1)) $(ELAB_FILES) $(call build_list,$(1)),$(BUILD)/elab/$(call build_name,$(1)).log,elab $(1))
+	@echo "elab  $(1)"
+endef
+
+define LIST_RULES
+lint-slang.$(call build_name,$(1)): check-tools | $(BUILD)/lint
+	@$(call logged,$(SLANG_LINT) -f $(1) $(addprefix --top ,$(call lint_tops,$(1))),$(BUILD)/lint/slang.$(call build_name,$(1)).log,slang $(1))
+	@echo "lint  slang $(1)"
+endef
+
+$(foreach build,$(LINT_BUILDS),$(eval $(call BUILD_RULES,$(build))))
+$(foreach list,$(lint_lists),$(eval $(call LIST_RULES,$(list))))
+
+lint: $(foreach build,$(LINT_BUILDS),lint-verilator.$(call build_name,$(build))) \
+      $(foreach list,$(lint_lists),lint-slang.$(call build_name,$(list)))
+
+elab: $(foreach build,$(LINT_BUILDS),elab.$(call build_name,$(build)))
+
+FORCE:
