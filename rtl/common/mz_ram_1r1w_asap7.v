@@ -77,7 +77,6 @@ module mz_ram_1r1w_asap7 #(
   wire [TILE_ADDR_WIDTH-1:0] tile_waddr;
   wire [      PAD_WIDTH-1:0] wdata_pad;
   wire [      PAD_WIDTH-1:0] bit_we_pad;
-  wire [      PAD_WIDTH-1:0] row_rdata  [0:ROWS-1];
 
   assign wdata_pad[WIDTH-1:0]  = wdata;
   assign bit_we_pad[WIDTH-1:0] = bit_we;
@@ -92,7 +91,9 @@ module mz_ram_1r1w_asap7 #(
       localparam ROW_WIDTH = ADDR_WIDTH - TILE_ADDR_WIDTH;
       wire [ROW_WIDTH-1:0] read_row = raddr[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
       wire [ROW_WIDTH-1:0] write_row = waddr[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
-      reg  [ROW_WIDTH-1:0] read_row_q;
+      reg [ROW_WIDTH-1:0] read_row_q;
+      // unused rows read as zero so that the row select covers every value
+      wire [PAD_WIDTH-1:0] row_rdata[0:(1 << ROW_WIDTH)-1];
       genvar index;
 
       assign tile_raddr = raddr[TILE_ADDR_WIDTH-1:0];
@@ -125,8 +126,14 @@ module mz_ram_1r1w_asap7 #(
         );
       end
 
+      for (index = ROWS; index < (1 << ROW_WIDTH); index = index + 1) begin : g_unused_row
+        assign row_rdata[index] = {PAD_WIDTH{1'b0}};
+      end
+
       assign rdata = row_rdata[read_row_q][WIDTH-1:0];
     end else begin : g_single_row
+      wire [PAD_WIDTH-1:0] row_rdata;
+
       if (ADDR_WIDTH < TILE_ADDR_WIDTH) begin : g_extend
         assign tile_raddr = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, raddr};
         assign tile_waddr = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, waddr};
@@ -144,14 +151,14 @@ module mz_ram_1r1w_asap7 #(
           .clk   (clk),
           .re    (re),
           .raddr (tile_raddr),
-          .rdata (row_rdata[0]),
+          .rdata (row_rdata),
           .we    (1'b1),
           .bit_we(bit_we_pad),
           .waddr (tile_waddr),
           .wdata (wdata_pad)
       );
 
-      assign rdata = row_rdata[0][WIDTH-1:0];
+      assign rdata = row_rdata[WIDTH-1:0];
     end
   endgenerate
 

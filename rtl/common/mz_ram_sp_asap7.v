@@ -98,7 +98,6 @@ module mz_ram_sp_asap7 #(
   // ADDRESS SPLIT
   wire [TILE_ADDR_WIDTH-1:0] tile_addr;
   wire [      PAD_WIDTH-1:0] wdata_pad;
-  wire [      PAD_WIDTH-1:0] row_rdata [0:ROWS-1];
 
   assign wdata_pad[WIDTH-1:0] = wdata;
 
@@ -110,7 +109,9 @@ module mz_ram_sp_asap7 #(
     if (ADDR_WIDTH > TILE_ADDR_WIDTH) begin : g_rows
       localparam ROW_WIDTH = ADDR_WIDTH - TILE_ADDR_WIDTH;
       wire [ROW_WIDTH-1:0] row = addr[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
-      reg  [ROW_WIDTH-1:0] read_row_q;
+      reg [ROW_WIDTH-1:0] read_row_q;
+      // unused rows read as zero so that the row select covers every value
+      wire [PAD_WIDTH-1:0] row_rdata[0:(1 << ROW_WIDTH)-1];
       genvar index;
 
       assign tile_addr = addr[TILE_ADDR_WIDTH-1:0];
@@ -140,8 +141,14 @@ module mz_ram_sp_asap7 #(
         );
       end
 
+      for (index = ROWS; index < (1 << ROW_WIDTH); index = index + 1) begin : g_unused_row
+        assign row_rdata[index] = {PAD_WIDTH{1'b0}};
+      end
+
       assign rdata = row_rdata[read_row_q][WIDTH-1:0];
     end else begin : g_single_row
+      wire [PAD_WIDTH-1:0] row_rdata;
+
       if (ADDR_WIDTH < TILE_ADDR_WIDTH) begin : g_extend
         assign tile_addr = {{(TILE_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, addr};
       end else begin : g_direct
@@ -159,10 +166,10 @@ module mz_ram_sp_asap7 #(
           .we   (we),
           .addr (tile_addr),
           .wdata(wdata_pad),
-          .rdata(row_rdata[0])
+          .rdata(row_rdata)
       );
 
-      assign rdata = row_rdata[0][WIDTH-1:0];
+      assign rdata = row_rdata[WIDTH-1:0];
     end
   endgenerate
 
