@@ -15,6 +15,7 @@ module mz_ram_1r1w #(
 );
 
   localparam LANE_WIDTH = WIDTH / LANES;
+
 `ifdef MZ_ASAP7_MACROS
   localparam FLOP_MAX_BITS = 4096;
   localparam USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
