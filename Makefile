@@ -6,6 +6,10 @@ SIM_TIMEOUT := 900
 # first), T_ARGS (simulator arguments), T_SEED, and T_BENCH (run tb_B of dv/G/tb_B.f instead).
 TESTS :=
 
+# A check C runs the shell command $(C_CMD), with optional C_PRE. It passes when the command exits 0 and
+# its log has a line starting with PASS.
+CHECKS :=
+
 # Shipped builds as FILE_LIST:TOP. Each is linted and elaborated with that top.
 LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc
 
@@ -26,7 +30,7 @@ check-tools:
 	done; \
 	if [ -n "$$missing" ]; then echo "missing tools:$$missing"; exit 1; fi
 
-$(BUILD)/sim $(BUILD)/lint $(BUILD)/elab $(BUILD)/vectors:
+$(BUILD)/sim $(BUILD)/check $(BUILD)/lint $(BUILD)/elab $(BUILD)/vectors:
 	@mkdir -p $@
 
 # Run a command with its output in a log, and show the log if it fails
@@ -49,19 +53,33 @@ $(BUILD)/sim/%.rc: FORCE $$($$*_PRE) | $(BUILD)/sim
 	  > $(BUILD)/sim/$*.log 2>&1 || status=$$?; \
 	echo $$status > $@
 
-# A test passes when the simulator exits 0 and the log has a line starting with PASS.
-test_verdict = test "$$(cat $(BUILD)/sim/$(1).rc)" = 0 && grep -q '^PASS' $(BUILD)/sim/$(1).log
+$(BUILD)/check/%.rc: FORCE $$($$*_PRE) | $(BUILD)/check
+	@echo "check $*"
+	@status=0; \
+	( $($*_CMD) ) > $(BUILD)/check/$*.log 2>&1 || status=$$?; \
+	echo $$status > $@
+
+# A test passes when its command exits 0 and the log has a line starting with PASS.
+test_dir = $(if $(filter $(1),$(CHECKS)),check,sim)
+test_verdict = test "$$(cat $(BUILD)/$(call test_dir,$(1))/$(1).rc)" = 0 && grep -q '^PASS' $(BUILD)/$(call test_dir,$(1))/$(1).log
 
 sim-%: $(BUILD)/sim/%.rc
 	@if $(call test_verdict,$*); then grep '^PASS' $(BUILD)/sim/$*.log; \
 	else tail -n 30 $(BUILD)/sim/$*.log; echo "FAIL $* (log $(BUILD)/sim/$*.log)"; exit 1; fi
 
-test: check-tools $(addprefix $(BUILD)/sim/,$(addsuffix .rc,$(test_names)))
+check-%: $(BUILD)/check/%.rc
+	@if $(call test_verdict,$*); then grep '^PASS' $(BUILD)/check/$*.log; \
+	else tail -n 30 $(BUILD)/check/$*.log; echo "FAIL $* (log $(BUILD)/check/$*.log)"; exit 1; fi
+
+test: check-tools $(addprefix $(BUILD)/sim/,$(addsuffix .rc,$(test_names))) \
+      $(addprefix $(BUILD)/check/,$(addsuffix .rc,$(CHECKS)))
 	@passed=0; failed=0; \
-	for name in $(test_names); do \
-	  if $(call test_verdict,$$name); then verdict=PASS; passed=$$((passed + 1)); \
+	for name in $(CHECKS) $(test_names); do \
+	  dir=$$(case " $(CHECKS) " in *" $$name "*) echo check;; *) echo sim;; esac); \
+	  if test "$$(cat $(BUILD)/$$dir/$$name.rc)" = 0 && grep -q '^PASS' $(BUILD)/$$dir/$$name.log; \
+	  then verdict=PASS; passed=$$((passed + 1)); \
 	  else verdict=FAIL; failed=$$((failed + 1)); fi; \
-	  echo "$$verdict  $$name  $(BUILD)/sim/$$name.log"; \
+	  echo "$$verdict  $$name  $(BUILD)/$$dir/$$name.log"; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed = 0 -a $$passed -gt 0

@@ -167,7 +167,7 @@ def main():
     print(f"{entries} base-graph entries (2 graphs, 8 sets) match py3gpp")
     print(f"{lifted} lifting sizes give zero syndrome on {MESSAGES} random messages each")
     print(f"{ordered} order slots are row permutations, {figures} schedule figures match the model")
-    print("bg_table_check PASS")
+    print("PASS bg_table_check")
     return 0
 
 
