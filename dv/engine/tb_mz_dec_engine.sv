@@ -1,0 +1,770 @@
+`timescale 1ns / 1ps
+
+module tb_mz_dec_engine #(
+    parameter integer LANES  = 384,
+    parameter integer HARQ_W = 8
+);
+
+  localparam integer WORD_W = LANES * HARQ_W;
+  localparam integer MAX_BITS = 68 * 384;
+  localparam integer MAX_KP = 8448;
+  localparam integer HB_W = 128;
+  localparam integer FIGURES = 256;
+  localparam integer ITER_BUDGET = 380;  // BG1, 46 layers, Zc = 384, one pass
+  localparam integer ACCEPT_LIMIT = 64;
+  localparam integer RESET_CYCLES = 3;
+  localparam integer LLR_MAX = (1 << (HARQ_W - 1)) - 1;
+
+  localparam integer ACT_NONE = 0;
+  localparam integer ACT_ABORT = 1;
+  localparam integer ACT_ABORT_EARLY = 2;
+  localparam integer ACT_RESET = 3;
+
+  // MODEL
+  import "DPI-C" function int mz_dpi_dec_reset();
+  import "DPI-C" function int mz_dpi_dec_cfg(
+    input int bg,
+    input int zc,
+    input int kp,
+    input int crc_sel,
+    input int max_iter,
+    input int term_en,
+    input int ed_en,
+    input int ed_limit,
+    input int t0,
+    input int td,
+    input int offset,
+    input int cover_cols,
+    input int harq_w,
+    input int lanes
+  );
+  import "DPI-C" function int mz_dpi_dec_set_llr(
+    input int n,
+    input int value
+  );
+  import "DPI-C" function int mz_dpi_dec_run();
+  import "DPI-C" function int mz_dpi_dec_hard(input int n);
+  import "DPI-C" function int mz_dpi_dec_result(input int field);
+  import "DPI-C" function int mz_dpi_dec_iter_start(input int i);
+  import "DPI-C" function int mz_dpi_dec_iter_cycles(input int i);
+  import "DPI-C" function int mz_dpi_dec_iter_last_write(input int i);
+
+  // CLOCK AND RESET
+  reg     clk = 1'b0;
+  reg     rst_n;
+  longint cycle = 0;
+
+  always #1.302 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ENGINE PORTS
+  reg               cmd_valid = 1'b0;
+  wire              cmd_ready;
+  reg               cmd_bg = 1'b0;
+  reg  [       8:0] cmd_zc = 9'd2;
+  reg  [      15:0] cmd_kp = 16'd0;
+  reg  [       1:0] cmd_crc_sel = 2'd0;
+  reg  [       7:0] cmd_max_iter = 8'd1;
+  reg               cmd_term_en = 1'b0;
+  reg               cmd_ed_en = 1'b0;
+  reg  [       7:0] cmd_ed_limit = 8'd0;
+  reg  [       9:0] cmd_t0 = 10'd0;
+  reg  [       7:0] cmd_td = 8'd0;
+  reg  [       2:0] cmd_offset = 3'd0;
+  reg  [       6:0] cmd_cover_cols = 7'd0;
+  reg               abort = 1'b0;
+  wire              ib_rd_en;
+  wire [       8:0] ib_rd_addr;
+  wire [WORD_W-1:0] ib_rd_data;
+  wire              hb_valid;
+  reg               hb_ready = 1'b0;
+  wire [HB_W-1:0]   hb_data;
+  wire [       7:0] hb_nbits;
+  wire              hb_last;
+  wire              res_valid;
+  reg               res_ready = 1'b0;
+  wire              res_pass;
+  wire              res_crc_ok;
+  wire              res_syn_zero;
+  wire              res_fallback;
+  wire              res_aborted;
+  wire [       7:0] res_iter;
+  wire [       7:0] res_ed_iter;
+  wire [      23:0] res_crc;
+  wire [      31:0] res_app_writes;
+  wire [      31:0] res_decided_sum;
+  wire              iter_start;
+  wire              iter_done;
+  wire              busy;
+
+  mz_dec_engine #(
+      .LANES (LANES),
+      .HARQ_W(HARQ_W)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .mz_eng_cmd_valid_i      (cmd_valid),
+      .mz_eng_cmd_ready_o      (cmd_ready),
+      .mz_eng_cmd_bg_i         (cmd_bg),
+      .mz_eng_cmd_zc_i         (cmd_zc),
+      .mz_eng_cmd_kp_i         (cmd_kp),
+      .mz_eng_cmd_crc_sel_i    (cmd_crc_sel),
+      .mz_eng_cmd_max_iter_i   (cmd_max_iter),
+      .mz_eng_cmd_term_en_i    (cmd_term_en),
+      .mz_eng_cmd_ed_en_i      (cmd_ed_en),
+      .mz_eng_cmd_ed_limit_i   (cmd_ed_limit),
+      .mz_eng_cmd_t0_i         (cmd_t0),
+      .mz_eng_cmd_td_i         (cmd_td),
+      .mz_eng_cmd_offset_i     (cmd_offset),
+      .mz_eng_cmd_cover_cols_i (cmd_cover_cols),
+      .mz_eng_abort_i          (abort),
+      .mz_eng_ib_rd_en_o       (ib_rd_en),
+      .mz_eng_ib_rd_addr_o     (ib_rd_addr),
+      .mz_eng_ib_rd_data_i     (ib_rd_data),
+      .mz_eng_hb_valid_o       (hb_valid),
+      .mz_eng_hb_ready_i       (hb_ready),
+      .mz_eng_hb_data_o        (hb_data),
+      .mz_eng_hb_nbits_o       (hb_nbits),
+      .mz_eng_hb_last_o        (hb_last),
+      .mz_eng_res_valid_o      (res_valid),
+      .mz_eng_res_ready_i      (res_ready),
+      .mz_eng_res_pass_o       (res_pass),
+      .mz_eng_res_crc_ok_o     (res_crc_ok),
+      .mz_eng_res_syn_zero_o   (res_syn_zero),
+      .mz_eng_res_fallback_o   (res_fallback),
+      .mz_eng_res_aborted_o    (res_aborted),
+      .mz_eng_res_iter_o       (res_iter),
+      .mz_eng_res_ed_iter_o    (res_ed_iter),
+      .mz_eng_res_crc_o        (res_crc),
+      .mz_eng_res_app_writes_o (res_app_writes),
+      .mz_eng_res_decided_sum_o(res_decided_sum),
+      .mz_eng_iter_start_o     (iter_start),
+      .mz_eng_iter_done_o      (iter_done),
+      .mz_eng_busy_o           (busy)
+  );
+
+  bind mz_dec_engine mz_dec_engine_checker #(
+      .LANES (LANES),
+      .HARQ_W(HARQ_W)
+  ) u_checker (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .mz_eng_cmd_valid_i      (mz_eng_cmd_valid_i),
+      .mz_eng_cmd_ready_o      (mz_eng_cmd_ready_o),
+      .mz_eng_cmd_bg_i         (mz_eng_cmd_bg_i),
+      .mz_eng_cmd_zc_i         (mz_eng_cmd_zc_i),
+      .mz_eng_cmd_kp_i         (mz_eng_cmd_kp_i),
+      .mz_eng_cmd_crc_sel_i    (mz_eng_cmd_crc_sel_i),
+      .mz_eng_cmd_max_iter_i   (mz_eng_cmd_max_iter_i),
+      .mz_eng_cmd_term_en_i    (mz_eng_cmd_term_en_i),
+      .mz_eng_cmd_ed_en_i      (mz_eng_cmd_ed_en_i),
+      .mz_eng_cmd_ed_limit_i   (mz_eng_cmd_ed_limit_i),
+      .mz_eng_cmd_t0_i         (mz_eng_cmd_t0_i),
+      .mz_eng_cmd_td_i         (mz_eng_cmd_td_i),
+      .mz_eng_cmd_offset_i     (mz_eng_cmd_offset_i),
+      .mz_eng_cmd_cover_cols_i (mz_eng_cmd_cover_cols_i),
+      .mz_eng_abort_i          (mz_eng_abort_i),
+      .mz_eng_ib_rd_en_o       (mz_eng_ib_rd_en_o),
+      .mz_eng_ib_rd_addr_o     (mz_eng_ib_rd_addr_o),
+      .mz_eng_ib_rd_data_i     (mz_eng_ib_rd_data_i),
+      .mz_eng_hb_valid_o       (mz_eng_hb_valid_o),
+      .mz_eng_hb_ready_i       (mz_eng_hb_ready_i),
+      .mz_eng_hb_data_o        (mz_eng_hb_data_o),
+      .mz_eng_hb_nbits_o       (mz_eng_hb_nbits_o),
+      .mz_eng_hb_last_o        (mz_eng_hb_last_o),
+      .mz_eng_res_valid_o      (mz_eng_res_valid_o),
+      .mz_eng_res_ready_i      (mz_eng_res_ready_i),
+      .mz_eng_res_pass_o       (mz_eng_res_pass_o),
+      .mz_eng_res_crc_ok_o     (mz_eng_res_crc_ok_o),
+      .mz_eng_res_syn_zero_o   (mz_eng_res_syn_zero_o),
+      .mz_eng_res_fallback_o   (mz_eng_res_fallback_o),
+      .mz_eng_res_aborted_o    (mz_eng_res_aborted_o),
+      .mz_eng_res_iter_o       (mz_eng_res_iter_o),
+      .mz_eng_res_ed_iter_o    (mz_eng_res_ed_iter_o),
+      .mz_eng_res_crc_o        (mz_eng_res_crc_o),
+      .mz_eng_res_app_writes_o (mz_eng_res_app_writes_o),
+      .mz_eng_res_decided_sum_o(mz_eng_res_decided_sum_o),
+      .mz_eng_iter_start_o     (mz_eng_iter_start_o),
+      .mz_eng_iter_done_o      (mz_eng_iter_done_o),
+      .mz_eng_busy_o           (mz_eng_busy_o)
+  );
+
+  // INPUT BUFFER
+  reg decode_open = 1'b0;
+
+  tb_eng_input_buffer #(
+      .LANES (LANES),
+      .HARQ_W(HARQ_W)
+  ) u_ib (
+      .clk      (clk),
+      .open_i   (decode_open),
+      .rd_en_i  (ib_rd_en),
+      .rd_addr_i(ib_rd_addr),
+      .rd_data_o(ib_rd_data)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_open <= 1'b0;
+    end else if (cmd_valid && cmd_ready) begin
+      decode_open <= 1'b1;
+    end else if (res_valid && res_ready) begin
+      decode_open <= 1'b0;
+    end
+  end
+
+  // RANDOM STREAMS
+  function automatic [31:0] xorshift(input [31:0] state);
+    reg [31:0] x;
+    x = state;
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    xorshift = x;
+  endfunction
+
+  reg [31:0] bp_state = 32'h2545_F491;
+  integer    hb_stall_pct = 0;
+  integer    res_stall_pct = 0;
+
+  always @(negedge clk) begin
+    bp_state = xorshift(bp_state);
+    hb_ready = (bp_state % 100) >= hb_stall_pct;
+    bp_state = xorshift(bp_state);
+    res_ready = (bp_state % 100) >= res_stall_pct;
+  end
+
+  // MONITORS
+  reg     hb_bits   [0:MAX_KP+HB_W-1];
+  integer n_beats = 0;
+  integer n_starts = 0;
+  integer n_dones = 0;
+  longint start_cycle[0:FIGURES-1];
+  longint done_cycle[0:FIGURES-1];
+  reg     accept_seen = 1'b0;
+  longint accept_cycle = 0;
+  reg     res_seen = 1'b0;
+  longint res_cycle = 0;
+  reg     got_pass;
+  reg     got_crc_ok;
+  reg     got_syn_zero;
+  reg     got_fallback;
+  reg     got_aborted;
+  integer got_iter;
+  integer got_ed_iter;
+  integer got_crc;
+  integer got_app_writes;
+  integer got_decided_sum;
+
+  always @(posedge clk) begin : monitor
+    integer b;
+    if (rst_n) begin
+      if (cmd_valid && cmd_ready) begin
+        accept_seen = 1'b1;
+        accept_cycle = cycle;
+      end
+      if (hb_valid && hb_ready) begin
+        for (b = 0; b < HB_W; b = b + 1) begin
+          if (n_beats * HB_W + b < MAX_KP + HB_W) hb_bits[n_beats*HB_W+b] = hb_data[b];
+        end
+        n_beats = n_beats + 1;
+      end
+      if (iter_start) begin
+        if (n_starts < FIGURES) start_cycle[n_starts] = cycle;
+        n_starts = n_starts + 1;
+      end
+      if (iter_done) begin
+        if (n_dones < FIGURES) done_cycle[n_dones] = cycle;
+        n_dones = n_dones + 1;
+      end
+      if (res_valid && res_ready) begin
+        res_seen = 1'b1;
+        res_cycle = cycle;
+        got_pass = res_pass;
+        got_crc_ok = res_crc_ok;
+        got_syn_zero = res_syn_zero;
+        got_fallback = res_fallback;
+        got_aborted = res_aborted;
+        got_iter = res_iter;
+        got_ed_iter = res_ed_iter;
+        got_crc = res_crc;
+        got_app_writes = res_app_writes;
+        got_decided_sum = res_decided_sum;
+      end
+    end
+  end
+
+  // CASE STATE
+  string  run_dir;
+  string  name;
+  integer bg;
+  integer zc;
+  integer kp;
+  integer crc_sel;
+  integer max_iter;
+  integer term;
+  integer offset;
+  integer cover_cols;
+  integer hb_bp;
+  integer res_bp;
+  integer action;
+  integer gap;
+  integer conv;
+  integer has_bits;
+  integer seed;
+  integer known;
+  integer cols;
+  integer passes;
+  integer n_bits;
+  integer case_errors;
+  integer total_errors = 0;
+  integer cases_run = 0;
+  integer cases_failed = 0;
+  integer known_failed = 0;
+  integer monitor_errors = 0;
+  string  failed_names = "";
+  string  known_names = "";
+  reg     [31:0] case_rng;
+
+  reg     [7:0] llr_file[0:MAX_BITS-1];
+  integer       llr[0:MAX_BITS-1];
+  reg           sent_bits[0:MAX_KP-1];
+
+  // expected values from the model
+  integer exp_pass;
+  integer exp_crc_ok;
+  integer exp_syn_zero;
+  integer exp_fallback;
+  integer exp_iter;
+  integer exp_ed_iter;
+  integer exp_crc;
+  integer exp_app_writes;
+  integer exp_decided_sum;
+  integer exp_layers;
+  integer exp_figures;
+  reg     exp_hard[0:MAX_KP-1];
+  integer fig_start[0:FIGURES-1];
+  integer fig_last[0:FIGURES-1];
+
+  function automatic integer ceil_div(input integer a, input integer b);
+    ceil_div = (a + b - 1) / b;
+  endfunction
+
+  task automatic case_error(input string what);
+    case_errors = case_errors + 1;
+    $error("%s: %s", name, what);
+  endtask
+
+  task automatic check_field(input string field, input integer got, input integer expected);
+    if (got !== expected) case_error($sformatf("%s is %0d, model %0d", field, got, expected));
+  endtask
+
+  // MODEL RUN
+  task automatic model_decode(input integer cap);
+    integer n;
+    integer status;
+    status = mz_dpi_dec_reset();
+    status = mz_dpi_dec_cfg(bg - 1, zc, kp, crc_sel, cap, term, 0, 0, 0, 0, offset, cover_cols, HARQ_W, LANES);
+    if (status != 0) case_error($sformatf("model refused the configuration (%0d)", status));
+    for (n = 0; n < n_bits; n = n + 1) begin
+      status = mz_dpi_dec_set_llr(n, llr[n]);
+      if (status != 0) begin
+        case_error($sformatf("model refused LLR %0d = %0d (%0d)", n, llr[n], status));
+        n = n_bits;
+      end
+    end
+    status = mz_dpi_dec_run();
+    if (status != 0) case_error($sformatf("model run failed (%0d)", status));
+    exp_pass = mz_dpi_dec_result(0);
+    exp_crc_ok = mz_dpi_dec_result(1);
+    exp_syn_zero = mz_dpi_dec_result(2);
+    exp_fallback = mz_dpi_dec_result(3);
+    exp_iter = mz_dpi_dec_result(4);
+    exp_ed_iter = mz_dpi_dec_result(5);
+    exp_crc = mz_dpi_dec_result(6);
+    exp_app_writes = mz_dpi_dec_result(7);
+    exp_decided_sum = mz_dpi_dec_result(8);
+    exp_figures = mz_dpi_dec_result(9);
+    exp_layers = mz_dpi_dec_result(10);
+  endtask
+
+  task automatic model_expect;
+    integer n;
+    integer i;
+    integer limit;
+    integer full_cap;
+    integer passed_at;
+    integer case_term;
+    full_cap = max_iter;
+    case_term = term;
+
+    // Block passing in its last iteration: cap one below the iteration that passes with termination
+    if (conv) term = 1;
+    model_decode(max_iter);
+    term = case_term;
+    if (conv) begin
+      passed_at = exp_iter;
+      if (exp_pass != 1 || passed_at < 2) begin
+        case_error($sformatf("scenario not reached: with cap %0d the model gives pass %0d after %0d iterations",
+                             full_cap, exp_pass, passed_at));
+      end else begin
+        max_iter = passed_at - 1;
+        model_decode(max_iter);
+        $display("[engine] %s: passes in iteration %0d with termination, cap set to %0d", name, passed_at, max_iter);
+        if (exp_pass != 1 || exp_syn_zero != 1 || exp_iter != max_iter) begin
+          case_error($sformatf({"model: block that passes iteration %0d with termination gives pass %0d ",
+                                "syn_zero %0d iterations %0d at cap %0d"},
+                               passed_at, exp_pass, exp_syn_zero, exp_iter, max_iter));
+        end
+      end
+    end
+
+    for (n = 0; n < kp; n = n + 1) exp_hard[n] = mz_dpi_dec_hard(n);
+    limit = (exp_figures < FIGURES) ? exp_figures : FIGURES;
+    for (i = 0; i < limit; i = i + 1) begin
+      fig_start[i] = mz_dpi_dec_iter_start(i);
+      fig_last[i]  = mz_dpi_dec_iter_last_write(i);
+    end
+    if (exp_figures != exp_iter) begin
+      case_error($sformatf("model gives %0d iteration figures for %0d iterations", exp_figures, exp_iter));
+    end
+
+    // A passing model decode must return the sent bits
+    if (has_bits && exp_pass == 1) begin
+      for (n = 0; n < kp; n = n + 1) begin
+        if (exp_hard[n] !== sent_bits[n]) begin
+          case_error($sformatf("model passes with bit %0d = %0d, sent %0d", n, exp_hard[n], sent_bits[n]));
+          n = kp;
+        end
+      end
+    end
+  endtask
+
+  // STIMULUS
+  task automatic load_case;
+    integer n;
+    string  path;
+    cols = (bg == 1) ? 68 : 52;
+    n_bits = cols * zc;
+    passes = (zc > 2 * LANES) ? 4 : (zc > LANES) ? 2 : 1;
+    path = {run_dir, "/", name, ".llr"};
+    for (n = 0; n < n_bits; n = n + 1) llr_file[n] = 8'hxx;
+    $readmemh(path, llr_file, 0, n_bits - 1);
+    for (n = 0; n < n_bits; n = n + 1) begin
+      if ($isunknown(llr_file[n])) begin
+        case_error($sformatf("%s: LLR %0d missing", path, n));
+        n = n_bits;
+      end else begin
+        llr[n] = $signed(llr_file[n]);
+        if (llr[n] > LLR_MAX || llr[n] < -LLR_MAX) begin
+          case_error($sformatf("%s: LLR %0d = %0d beyond HARQ_W", path, n, llr[n]));
+        end
+      end
+    end
+    if (has_bits) $readmemb({run_dir, "/", name, ".bits"}, sent_bits, 0, kp - 1);
+  endtask
+
+  task automatic fill_buffer;
+    reg     [WORD_W-1:0] word;
+    integer w;
+    integer col;
+    integer p;
+    integer lane;
+    u_ib.seed(seed);
+    for (w = 0; w < 68 * passes; w = w + 1) begin
+      col = w / passes;
+      p = w % passes;
+      u_ib.noise_word(word);
+      if (col < cols) begin
+        for (lane = 0; lane < zc / passes; lane = lane + 1) begin
+          word[lane*HARQ_W+:HARQ_W] = llr[col*zc+lane*passes+p];
+        end
+      end
+      u_ib.write_word(w, word);
+    end
+  endtask
+
+  task automatic present_command;
+    cmd_bg = (bg == 2);
+    cmd_zc = zc;
+    cmd_kp = kp;
+    cmd_crc_sel = crc_sel;
+    cmd_max_iter = max_iter;
+    cmd_term_en = term;
+    cmd_offset = offset;
+    cmd_cover_cols = cover_cols;
+    cmd_ed_en = 1'b0;
+    cmd_ed_limit = 8'd0;
+    cmd_t0 = 10'd0;
+    cmd_td = 8'd0;
+    hb_stall_pct = hb_bp;
+    res_stall_pct = res_bp;
+    bp_state = seed ^ 32'hA5A5_0F0F;
+    n_beats = 0;
+    n_starts = 0;
+    n_dones = 0;
+    accept_seen = 1'b0;
+    res_seen = 1'b0;
+    cmd_valid = 1'b1;
+  endtask
+
+  // RESULT CHECK
+  task automatic check_result;
+    integer n;
+    integer i;
+    integer limit;
+    integer mismatches;
+    integer first_bad;
+    integer measured;
+    integer modelled;
+    if (action == ACT_ABORT || action == ACT_ABORT_EARLY) begin
+      check_field("aborted", got_aborted, 1);
+      check_field("hard-bit beats after an abort", n_beats, 0);
+      return;
+    end
+
+    check_field("aborted", got_aborted, 0);
+    check_field("pass", got_pass, exp_pass);
+    check_field("crc_ok", got_crc_ok, exp_crc_ok);
+    check_field("syn_zero", got_syn_zero, exp_syn_zero);
+    check_field("fallback", got_fallback, exp_fallback);
+    check_field("iterations", got_iter, exp_iter);
+    check_field("ed_iterations", got_ed_iter, exp_ed_iter);
+    check_field("crc remainder", got_crc, exp_crc);
+    check_field("app_writes", got_app_writes, exp_app_writes);
+    check_field("decided_sum", got_decided_sum, exp_decided_sum);
+    check_field("hard-bit beats", n_beats, ceil_div(kp, HB_W));
+
+    // hard bits
+    mismatches = 0;
+    first_bad = -1;
+    for (n = 0; n < kp && n < n_beats * HB_W; n = n + 1) begin
+      if (hb_bits[n] !== exp_hard[n]) begin
+        if (first_bad < 0) first_bad = n;
+        mismatches = mismatches + 1;
+      end
+    end
+    if (mismatches) begin
+      case_error($sformatf("%0d hard bits differ from the model, first at bit %0d (engine %0d, model %0d)",
+                           mismatches, first_bad, hb_bits[first_bad], exp_hard[first_bad]));
+    end
+
+    // iteration figures
+    check_field("iteration start pulses", n_starts, exp_iter);
+    check_field("iteration done pulses", n_dones, exp_iter);
+    limit = n_starts;
+    if (n_dones < limit) limit = n_dones;
+    if (exp_figures < limit) limit = exp_figures;
+    if (FIGURES < limit) limit = FIGURES;
+    for (i = 0; i < limit; i = i + 1) begin
+      if (start_cycle[i] - start_cycle[0] != fig_start[i]) begin
+        case_error($sformatf("iteration %0d starts at S0 + %0d, model S0 + %0d", i, start_cycle[i] - start_cycle[0],
+                             fig_start[i]));
+      end
+      if (done_cycle[i] - start_cycle[0] != fig_last[i]) begin
+        case_error($sformatf("iteration %0d last write at S0 + %0d, model S0 + %0d", i, done_cycle[i] - start_cycle[0],
+                             fig_last[i]));
+      end
+    end
+
+    // BG1 throughput figure against the iteration budget
+    if (bg == 1 && zc == 384 && exp_layers == 46 && term == 0 && n_starts >= 3 && exp_figures >= 3) begin
+      measured = start_cycle[2] - start_cycle[1];
+      modelled = fig_start[2] - fig_start[1];
+      $display("[engine] iteration figure BG1 Zc=384 46 layers LANES=%0d: engine %0d cycles, model %0d, budget %0d (%s)",
+               LANES, measured, modelled, ITER_BUDGET, measured <= ITER_BUDGET ? "met" : "missed");
+    end
+  endtask
+
+  // Checker and input-buffer errors count against the case that is running
+  task automatic close_case;
+    integer seen;
+    seen = u_dut.u_checker.fail_count + u_ib.fail_count;
+    case_errors = case_errors + seen - monitor_errors;
+    monitor_errors = seen;
+    cases_run = cases_run + 1;
+    if (case_errors && known) begin
+      known_failed = known_failed + 1;
+      known_names = {known_names, " ", name};
+    end else if (case_errors) begin
+      cases_failed = cases_failed + 1;
+      total_errors = total_errors + case_errors;
+      failed_names = {failed_names, " ", name};
+    end else if (known) begin
+      $display("[engine] %s: listed as a known issue but passed", name);
+    end
+  endtask
+
+  // WAITS
+  task automatic wait_cycles(input integer count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic hold_reset;
+    rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    abort = 1'b0;
+    wait_cycles(RESET_CYCLES);
+  endtask
+
+  // Mid-decode events are timed from the first iteration start, within the first two thirds of the decode
+  task automatic wait_into_decode(input integer bound);
+    integer limit;
+    integer delay;
+    limit = 0;
+    while (n_starts == 0 && !res_seen && limit < bound) begin
+      @(negedge clk);
+      limit = limit + 1;
+    end
+    delay = 1;
+    if (exp_figures > 0) begin
+      case_rng = xorshift(case_rng);
+      delay = 1 + case_rng % (1 + (fig_last[exp_figures-1] * 2) / 3);
+    end
+    wait_cycles(delay);
+    if (res_seen) case_error("the decode ended before the mid-decode event");
+  endtask
+
+  function automatic integer watchdog_cycles;
+    integer edges;
+    edges = (bg == 1) ? 316 : 197;
+    watchdog_cycles = 4000 + 8 * 68 * passes + (max_iter + 2) * (2 * edges * passes + 400) +
+        40 * ceil_div(kp, HB_W) * 100 / (100 - (hb_bp > res_bp ? hb_bp : res_bp));
+  endfunction
+
+  // MAIN
+  initial begin : main
+    integer fd;
+    integer count;
+    integer lanes_file;
+    integer harq_file;
+    integer total;
+    integer index;
+    integer waited;
+    integer expected_accept;
+    integer bound;
+    integer checker_fails;
+    integer ib_fails;
+    reg     from_reset;
+    reg     hung;
+    longint release_cycle;
+
+    if (!$value$plusargs("run=%s", run_dir)) $fatal(1, "no +run=FOLDER given");
+    fd = $fopen({run_dir, "/run.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/run.txt", run_dir);
+    count = $fscanf(fd, "%d %d %d", lanes_file, harq_file, total);
+    if (count != 3) $fatal(1, "%s/run.txt: bad header", run_dir);
+    if (lanes_file != LANES || harq_file != HARQ_W) begin
+      $fatal(1, "%s is for LANES=%0d HARQ_W=%0d, the testbench has LANES=%0d HARQ_W=%0d", run_dir, lanes_file,
+             harq_file, LANES, HARQ_W);
+    end
+
+    hold_reset;
+    from_reset = 1'b1;
+    release_cycle = 0;
+
+    for (index = 0; index < total; index = index + 1) begin
+      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", name, bg, zc, kp, crc_sel,
+                      max_iter, term, offset, cover_cols, hb_bp, res_bp, action, gap, conv, has_bits, known, seed);
+      if (count != 17) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
+      case_errors = 0;
+      case_rng = seed;
+      hung = 1'b0;
+
+      load_case;
+      model_expect;
+      fill_buffer;
+
+      // command in the first cycle after reset, or after the gap behind the last result
+      if (from_reset) begin
+        present_command;
+        rst_n = 1'b1;
+        release_cycle = cycle;
+        expected_accept = release_cycle;
+      end else begin
+        wait_cycles(gap);
+        expected_accept = cycle;
+        present_command;
+      end
+
+      waited = 0;
+      while (!accept_seen && waited < ACCEPT_LIMIT) begin
+        @(negedge clk);
+        waited = waited + 1;
+      end
+      cmd_valid = 1'b0;
+      if (!accept_seen) begin
+        case_error("command not accepted");
+        hung = 1'b1;
+      end else if (accept_cycle != expected_accept) begin
+        case_error($sformatf("command accepted %0d cycles late", accept_cycle - expected_accept));
+      end
+
+      // mid-decode events
+      bound = watchdog_cycles();
+      if (!hung && action == ACT_ABORT_EARLY) abort = 1'b1;
+      if (!hung && action == ACT_ABORT) begin
+        wait_into_decode(bound);
+        abort = 1'b1;
+      end
+      if (!hung && action == ACT_RESET) begin
+        wait_into_decode(bound);
+        $display("[engine] %s: reset at cycle %0d, %0d iterations started", name, cycle, n_starts);
+        hold_reset;
+        from_reset = 1'b1;
+        close_case;
+        continue;
+      end
+
+      // result with watchdog
+      waited = 0;
+      while (!hung && !res_seen) begin
+        @(negedge clk);
+        waited = waited + 1;
+        if (waited > bound) begin
+          case_error($sformatf("watchdog: no result %0d cycles after the command (beats %0d, iterations %0d)", bound,
+                               n_beats, n_starts));
+          hung = 1'b1;
+        end
+      end
+      abort = 1'b0;
+
+      if (hung) begin
+        hold_reset;
+        from_reset = 1'b1;
+      end else begin
+        check_result;
+        from_reset = 1'b0;
+      end
+
+      close_case;
+      if (action == ACT_ABORT || action == ACT_ABORT_EARLY) begin
+        $display("[engine] %s BG%0d Zc=%0d K'=%0d cap=%0d | aborted %0d after %0d iteration starts | %0d cycles | %s",
+                 name, bg, zc, kp, max_iter, got_aborted, n_starts, res_cycle - accept_cycle,
+                 case_errors ? (known ? "KNOWN ISSUE" : "FAIL") : "ok");
+      end else $display(
+          "[engine] %s BG%0d Zc=%0d K'=%0d L=%0d cap=%0d term=%0d off=%0d | iter %0d pass %0d syn %0d crc_ok %0d | %0d cycles | %s",
+          name, bg, zc, kp, exp_layers, max_iter, term, offset, got_iter, got_pass, got_syn_zero, got_crc_ok,
+          res_cycle - accept_cycle, case_errors ? (known ? "KNOWN ISSUE" : "FAIL") : "ok");
+    end
+    $fclose(fd);
+
+    wait_cycles(8);
+    checker_fails = u_dut.u_checker.fail_count;
+    ib_fails = u_ib.fail_count;
+    total_errors = total_errors + checker_fails + ib_fails - monitor_errors;
+    $display("[engine] %s LANES=%0d HARQ_W=%0d: %0d decodes, %0d errors outside known issues (%0d checker, %0d input buffer in all)",
+             run_dir, LANES, HARQ_W, cases_run, total_errors, checker_fails, ib_fails);
+    if (cases_failed) $display("[engine] failing cases:%s", failed_names);
+    if (known_failed) $display("[engine] known issues still failing:%s", known_names);
+    $display("%0d passed, %0d failed", cases_run - cases_failed - known_failed, cases_failed);
+    if (total_errors == 0 && cases_failed == 0 && cases_run == total) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $fatal(1, "FAIL");
+    end
+  end
+
+endmodule
