@@ -10,6 +10,10 @@ TESTS :=
 # its log has a line starting with PASS.
 CHECKS :=
 
+# Tests that fail today and stand in the known-issues list of the README. They run, and their failure is
+# reported as KNOWN without failing make test.
+KNOWN_FAILS :=
+
 # Shipped builds as FILE_LIST:TOP. Each is linted and elaborated with that top.
 LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc
 
@@ -73,15 +77,17 @@ check-%: $(BUILD)/check/%.rc
 
 test: check-tools $(addprefix $(BUILD)/sim/,$(addsuffix .rc,$(test_names))) \
       $(addprefix $(BUILD)/check/,$(addsuffix .rc,$(CHECKS)))
-	@passed=0; failed=0; \
+	@passed=0; known=0; failed=0; \
 	for name in $(CHECKS) $(test_names); do \
 	  dir=$$(case " $(CHECKS) " in *" $$name "*) echo check;; *) echo sim;; esac); \
 	  if test "$$(cat $(BUILD)/$$dir/$$name.rc)" = 0 && grep -q '^PASS' $(BUILD)/$$dir/$$name.log; \
 	  then verdict=PASS; passed=$$((passed + 1)); \
+	  elif case " $(KNOWN_FAILS) " in *" $$name "*) true;; *) false;; esac; \
+	  then verdict=KNOWN; known=$$((known + 1)); \
 	  else verdict=FAIL; failed=$$((failed + 1)); fi; \
 	  echo "$$verdict  $$name  $(BUILD)/$$dir/$$name.log"; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$known known failures, $$failed failed"; \
 	test $$failed = 0 -a $$passed -gt 0
 
 # LINT AND ELABORATION
