@@ -306,6 +306,7 @@ module tb_mz_dec_engine #(
   integer term;
   integer offset;
   integer cover_cols;
+  integer app_per_iter;
   integer hb_bp;
   integer res_bp;
   integer action;
@@ -346,6 +347,24 @@ module tb_mz_dec_engine #(
   reg     exp_hard[0:MAX_KP-1];
   integer fig_start[0:FIGURES-1];
   integer fig_last[0:FIGURES-1];
+
+  // Bit-serial CRC from a zero register over hard bits 0 to K' - 1
+  function automatic integer crc_of_beats(input integer select, input integer count);
+    reg     [23:0] poly;
+    reg     [23:0] state;
+    integer        width;
+    integer        n;
+    reg            feedback;
+    poly  = (select == 0) ? 24'h864CFB : (select == 1) ? 24'h800063 : 24'h001021;
+    width = (select == 2) ? 16 : 24;
+    state = 24'd0;
+    for (n = 0; n < count; n = n + 1) begin
+      feedback = state[width-1] ^ hb_bits[n];
+      state = (state << 1) ^ (feedback ? poly : 24'd0);
+      if (width == 16) state[23:16] = 8'd0;
+    end
+    crc_of_beats = state;
+  endfunction
 
   function automatic integer ceil_div(input integer a, input integer b);
     ceil_div = (a + b - 1) / b;
@@ -425,6 +444,10 @@ module tb_mz_dec_engine #(
     for (i = 0; i < limit; i = i + 1) begin
       fig_start[i] = mz_dpi_dec_iter_start(i);
       fig_last[i]  = mz_dpi_dec_iter_last_write(i);
+    end
+    if (exp_app_writes != exp_iter * app_per_iter) begin
+      case_error($sformatf("model counts %0d APP writes, Zc times the decoded row degrees gives %0d", exp_app_writes,
+                           exp_iter * app_per_iter));
     end
     if (exp_figures != exp_iter) begin
       case_error($sformatf("model gives %0d iteration figures for %0d iterations", exp_figures, exp_iter));
@@ -550,6 +573,9 @@ module tb_mz_dec_engine #(
                            mismatches, first_bad, hb_bits[first_bad], exp_hard[first_bad]));
     end
 
+    // CRC recomputed over the streamed bits
+    if (n_beats * HB_W >= kp) check_field("crc remainder of the streamed bits", got_crc, crc_of_beats(crc_sel, kp));
+
     // iteration figures
     check_field("iteration start pulses", n_starts, exp_iter);
     check_field("iteration done pulses", n_dones, exp_iter);
@@ -665,9 +691,10 @@ module tb_mz_dec_engine #(
     release_cycle = 0;
 
     for (index = 0; index < total; index = index + 1) begin
-      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", name, bg, zc, kp, crc_sel,
-                      max_iter, term, offset, cover_cols, hb_bp, res_bp, action, gap, conv, has_bits, known, seed);
-      if (count != 17) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
+      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", name, bg, zc, kp, crc_sel,
+                      max_iter, term, offset, cover_cols, app_per_iter, hb_bp, res_bp, action, gap, conv, has_bits,
+                      known, seed);
+      if (count != 18) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
       case_errors = 0;
       case_rng = seed;
       hung = 1'b0;

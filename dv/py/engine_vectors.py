@@ -196,7 +196,12 @@ def resolve(name, fields, harq_w, rng):
     term = int(rng.integers(0, 2)) if fields["term"] == "rand" else int(fields["term"])
     offset = int(rng.integers(0, 8)) if fields["offset"] == "rand" else int(fields["offset"])
 
-    row = [name, bg, zc, kp, crc, int(fields["iter"]), term, offset, cover, int(fields["hbbp"]),
+    # APP lane writes of one iteration, from the degrees of the decoded rows
+    layers = 4 + min(graph["rows"] - 4, max(0, cover - graph["kb"] - 4))
+    base = _load_basegraph(set_index(zc), bg)
+    app_per_iter = zc * int((base[:layers] >= 0).sum())
+
+    row = [name, bg, zc, kp, crc, int(fields["iter"]), term, offset, cover, app_per_iter, int(fields["hbbp"]),
            int(fields["resbp"]), ACTIONS[fields["action"]], int(fields["gap"]),
            int(fields["conv"] == "last"), int(bits is not None), int(fields["known"]), int(rng.integers(1, 1 << 31))]
     return row, llr, bits
