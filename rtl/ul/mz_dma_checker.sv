@@ -1,0 +1,461 @@
+// Handshake, AXI burst and HARQ ordering assertions for mz_dma.
+module mz_dma_checker (
+    input logic          clk,
+    input logic          rst_n,
+
+    // READ CLIENTS
+    input logic [   2:0] rdreq_valid,
+    input logic [   2:0] rdreq_ready,
+    input logic [ 191:0] rdreq_addr,
+    input logic [  47:0] rdreq_beats,
+    input logic [   2:0] rdreq_first,
+    input logic [   2:0] rd_valid,
+    input logic [   2:0] rd_ready,
+    input logic [ 511:0] rd_data,
+    input logic          rd_err,
+    input logic          rd_last,
+
+    // WRITE CLIENTS
+    input logic [   1:0] wrreq_valid,
+    input logic [   1:0] wrreq_ready,
+    input logic [ 127:0] wrreq_addr,
+    input logic [  31:0] wrreq_beats,
+    input logic [   7:0] wrreq_id,
+    input logic [  31:0] wrreq_tag,
+    input logic [   1:0] wrreq_last,
+    input logic [   1:0] wr_valid,
+    input logic [   1:0] wr_ready,
+    input logic [1023:0] wr_data,
+    input logic [ 127:0] wr_strb,
+    input logic [   1:0] wrrsp_valid,
+    input logic [  15:0] wrrsp_tag,
+    input logic          wrrsp_err,
+
+    // HAZARD ENTRIES
+    input logic          hz_valid,
+    input logic          hz_ready,
+    input logic [  63:0] hz_addr,
+    input logic [  15:0] hz_bytes,
+    input logic [  15:0] hz_tag,
+
+    // AXI4 MASTER
+    input logic          awvalid,
+    input logic          awready,
+    input logic [   3:0] awid,
+    input logic [  63:0] awaddr,
+    input logic [   7:0] awlen,
+    input logic [   2:0] awsize,
+    input logic [   1:0] awburst,
+    input logic [   3:0] awcache,
+    input logic [   2:0] awprot,
+    input logic          wvalid,
+    input logic          wready,
+    input logic [ 511:0] wdata,
+    input logic [  63:0] wstrb,
+    input logic          wlast,
+    input logic          bvalid,
+    input logic          bready,
+    input logic [   3:0] bid,
+    input logic          arvalid,
+    input logic          arready,
+    input logic [   3:0] arid,
+    input logic [  63:0] araddr,
+    input logic [   7:0] arlen,
+    input logic [   2:0] arsize,
+    input logic [   1:0] arburst,
+    input logic [   3:0] arcache,
+    input logic [   2:0] arprot,
+    input logic          rvalid,
+    input logic          rready,
+    input logic [   3:0] rid,
+    input logic          rlast
+);
+
+  localparam int RD_CLIENTS = 3;
+  localparam int WR_CLIENTS = 2;
+  localparam int HARQ_CLIENT = 1;
+  localparam int MAX_READS = 32;
+  localparam int MAX_WRITES = 16;
+  localparam logic [3:0] HARQ_WRITE_ID = 4'd8;
+
+  wire ar_fire = arvalid && arready;
+  wire aw_fire = awvalid && awready;
+  wire w_fire = wvalid && wready;
+  wire r_fire = rvalid && rready;
+  wire b_fire = bvalid && bready;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready);
+
+  a_known_controls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({arvalid, awvalid, wvalid, rready, bready, rdreq_ready, rd_valid, wrreq_ready,
+                   wr_ready, wrrsp_valid, hz_ready}));
+
+  // AXI BURST FORM
+  a_ar_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> arsize == 3'd6 && arburst == 2'b01 && arcache == 4'b0011 && arprot == 3'd0 &&
+                  araddr[5:0] == 6'd0 && arlen < 8'd64 && {1'b0, araddr[11:6]} + arlen < 8'd64);
+
+  a_aw_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> awsize == 3'd6 && awburst == 2'b01 && awcache == 4'b0011 && awprot == 3'd0 &&
+                  awaddr[5:0] == 6'd0 && awlen < 8'd64 && {1'b0, awaddr[11:6]} + awlen < 8'd64);
+
+  a_ar_id :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arid < 4'd3);
+
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awid <= HARQ_WRITE_ID);
+
+  // AXI HANDSHAKES
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid && !arready |=> arvalid && $stable({arid, araddr, arlen}));
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && !awready |=> awvalid && $stable({awid, awaddr, awlen}));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}));
+
+  // Write staging: once a burst has started on W its beats follow back to back.
+  a_w_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !wlast |=> wvalid);
+
+  // OUTSTANDING BURSTS
+  int reads_open;
+  int writes_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open  <= 0;
+      writes_open <= 0;
+    end else begin
+      reads_open  <= reads_open + int'(ar_fire) - int'(r_fire && rlast);
+      writes_open <= writes_open + int'(aw_fire) - int'(b_fire);
+    end
+  end
+
+  a_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= MAX_READS);
+
+  a_writes_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= MAX_WRITES);
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> reads_open > 0 || ar_fire);
+
+  // W BURST LENGTHS
+  // AW lengths and W burst lengths are paired in order, whichever comes first.
+  int aw_lens[$];
+  int w_lens[$];
+  int w_beats;
+  logic w_len_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_lens.delete();
+      w_lens.delete();
+      w_beats   <= 0;
+      w_len_bad <= 1'b0;
+    end else begin
+      w_len_bad <= 1'b0;
+      if (aw_fire) aw_lens.push_back(int'(awlen) + 1);
+      if (w_fire) begin
+        if (wlast) begin
+          w_lens.push_back(w_beats + 1);
+          w_beats <= 0;
+        end else begin
+          w_beats <= w_beats + 1;
+        end
+      end
+      if (aw_lens.size() > 0 && w_lens.size() > 0) begin
+        w_len_bad <= (aw_lens[0] != w_lens[0]);
+        void'(aw_lens.pop_front());
+        void'(w_lens.pop_front());
+      end
+    end
+  end
+
+  a_w_len :
+  assert property (@(posedge clk) disable iff (!rst_n) !w_len_bad);
+
+  a_w_beats_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) w_beats < 64);
+
+  // CLIENT HANDSHAKES
+  genvar client;
+  generate
+    for (client = 0; client < RD_CLIENTS; client++) begin : g_rd
+      a_rdreq_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rdreq_valid[client] && !rdreq_ready[client] |=> rdreq_valid[client] &&
+          $stable({rdreq_addr[client*64+:64], rdreq_beats[client*16+:16], rdreq_first[client]}));
+
+      a_rdreq_form :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rdreq_valid[client] |-> rdreq_addr[client*64+:6] == 6'd0 &&
+                                  rdreq_beats[client*16+:16] != 16'd0);
+
+      a_rd_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_valid[client] && !rd_ready[client] |=> rd_valid[client] &&
+          $stable({rd_data, rd_err, rd_last}));
+
+      // The last flag closes each request after exactly its beats.
+      int req_beats[$];
+      int beats_seen;
+      logic last_bad;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          req_beats.delete();
+          beats_seen <= 0;
+          last_bad   <= 1'b0;
+        end else begin
+          last_bad <= 1'b0;
+          if (rdreq_valid[client] && rdreq_ready[client]) begin
+            req_beats.push_back(int'(rdreq_beats[client*16+:16]));
+          end
+          if (rd_valid[client] && rd_ready[client]) begin
+            if (req_beats.size() == 0) begin
+              last_bad <= 1'b1;
+            end else if (beats_seen + 1 == req_beats[0]) begin
+              last_bad <= !rd_last;
+              beats_seen <= 0;
+              void'(req_beats.pop_front());
+            end else begin
+              last_bad <= rd_last;
+              beats_seen <= beats_seen + 1;
+            end
+          end
+        end
+      end
+
+      a_rd_last :
+      assert property (@(posedge clk) disable iff (!rst_n) !last_bad);
+    end
+
+    for (client = 0; client < WR_CLIENTS; client++) begin : g_wr
+      a_wrreq_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wrreq_valid[client] && !wrreq_ready[client] |=> wrreq_valid[client] &&
+          $stable({wrreq_addr[client*64+:64], wrreq_beats[client*16+:16], wrreq_id[client*4+:4],
+                   wrreq_tag[client*16+:16], wrreq_last[client]}));
+
+      a_wrreq_form :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wrreq_valid[client] |-> wrreq_addr[client*64+:6] == 6'd0 &&
+                                  wrreq_beats[client*16+:16] != 16'd0);
+
+      a_wr_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_valid[client] && !wr_ready[client] |=> wr_valid[client] &&
+          $stable({wr_data[client*512+:512], wr_strb[client*64+:64]}));
+
+      // Every response names a request of its client that has none yet.
+      int open_tags[$];
+      logic rsp_bad;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          open_tags.delete();
+          rsp_bad <= 1'b0;
+        end else begin
+          rsp_bad <= 1'b0;
+          if (wrreq_valid[client] && wrreq_ready[client]) begin
+            open_tags.push_back(int'(wrreq_tag[client*16+:16]));
+          end
+          if (wrrsp_valid[client]) begin
+            int found[$];
+            found = open_tags.find_first_index(x) with (x == int'(wrrsp_tag));
+            if (found.size() == 0) rsp_bad <= 1'b1;
+            else open_tags.delete(found[0]);
+          end
+        end
+      end
+
+      a_wrrsp_matches :
+      assert property (@(posedge clk) disable iff (!rst_n) !rsp_bad);
+    end
+  endgenerate
+
+  a_wrreq_harq_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrreq_valid[0] |-> wrreq_id[3:0] == HARQ_WRITE_ID);
+
+  a_wrreq_queue_id :
+  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[1] |-> wrreq_id[7:4] < 4'd8);
+
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wrrsp_valid));
+
+  a_hz_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}));
+
+  // HARQ ORDERING
+  // A shadow of the hazard entries by serial number. The first burst of a HARQ read request
+  // that took a snapshot must find every entry of its snapshot closed.
+  typedef struct {
+    int serial;
+    int tag;
+    longint unsigned first;
+    longint unsigned last;
+  } area_t;
+  typedef struct {
+    int beats;
+    int held[$];
+  } read_t;
+
+  area_t areas[$];
+  int closing_tags[$];
+  read_t reads[$];
+  int serial_next;
+  int read_beats_done;
+  logic order_bad;
+
+  function automatic bit area_open(int serial);
+    foreach (areas[i]) if (areas[i].serial == serial) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      areas.delete();
+      closing_tags.delete();
+      reads.delete();
+      serial_next     <= 0;
+      read_beats_done <= 0;
+      order_bad       <= 1'b0;
+    end else begin
+      order_bad <= 1'b0;
+
+      // burst issue against the state before this cycle
+      if (ar_fire && arid == 4'(HARQ_CLIENT) && reads.size() > 0) begin
+        if (read_beats_done == 0) begin
+          foreach (reads[0].held[i]) if (area_open(reads[0].held[i])) order_bad <= 1'b1;
+        end
+        if (read_beats_done + int'(arlen) + 1 >= reads[0].beats) begin
+          read_beats_done <= 0;
+          void'(reads.pop_front());
+        end else begin
+          read_beats_done <= read_beats_done + int'(arlen) + 1;
+        end
+      end
+
+      // snapshot of the entries open before this cycle
+      if (rdreq_valid[HARQ_CLIENT] && rdreq_ready[HARQ_CLIENT]) begin
+        read_t request;
+        longint unsigned first;
+        longint unsigned last;
+        first = rdreq_addr[HARQ_CLIENT*64+:64] >> 6;
+        last = first + rdreq_beats[HARQ_CLIENT*16+:16];
+        request.beats = int'(rdreq_beats[HARQ_CLIENT*16+:16]);
+        if (rdreq_first[HARQ_CLIENT]) begin
+          foreach (areas[i]) begin
+            if (areas[i].first < last && first < areas[i].last) begin
+              request.held.push_back(areas[i].serial);
+            end
+          end
+        end
+        reads.push_back(request);
+      end
+
+      if (hz_valid && hz_ready) begin
+        area_t area;
+        area.serial = serial_next;
+        area.tag = int'(hz_tag);
+        area.first = hz_addr >> 6;
+        area.last = area.first + ((int'(hz_bytes) + 63) >> 6);
+        areas.push_back(area);
+        serial_next <= serial_next + 1;
+      end
+
+      if (wrreq_valid[0] && wrreq_ready[0] && wrreq_last[0]) begin
+        closing_tags.push_back(int'(wrreq_tag[15:0]));
+      end
+      if (wrrsp_valid[0]) begin
+        int found[$];
+        found = closing_tags.find_first_index(x) with (x == int'(wrrsp_tag));
+        if (found.size() > 0) begin
+          closing_tags.delete(found[0]);
+          areas = areas.find(x) with (x.tag != int'(wrrsp_tag));
+        end
+      end
+    end
+  end
+
+  a_harq_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_bad);
+
+endmodule
+
+bind mz_dma mz_dma_checker u_dma_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rdreq_valid(mz_dma_rdreq_valid_i),
+    .rdreq_ready(mz_dma_rdreq_ready_o),
+    .rdreq_addr (mz_dma_rdreq_addr_i),
+    .rdreq_beats(mz_dma_rdreq_beats_i),
+    .rdreq_first(mz_dma_rdreq_first_i),
+    .rd_valid   (mz_dma_rd_valid_o),
+    .rd_ready   (mz_dma_rd_ready_i),
+    .rd_data    (mz_dma_rd_data_o),
+    .rd_err     (mz_dma_rd_err_o),
+    .rd_last    (mz_dma_rd_last_o),
+    .wrreq_valid(mz_dma_wrreq_valid_i),
+    .wrreq_ready(mz_dma_wrreq_ready_o),
+    .wrreq_addr (mz_dma_wrreq_addr_i),
+    .wrreq_beats(mz_dma_wrreq_beats_i),
+    .wrreq_id   (mz_dma_wrreq_id_i),
+    .wrreq_tag  (mz_dma_wrreq_tag_i),
+    .wrreq_last (mz_dma_wrreq_last_i),
+    .wr_valid   (mz_dma_wr_valid_i),
+    .wr_ready   (mz_dma_wr_ready_o),
+    .wr_data    (mz_dma_wr_data_i),
+    .wr_strb    (mz_dma_wr_strb_i),
+    .wrrsp_valid(mz_dma_wrrsp_valid_o),
+    .wrrsp_tag  (mz_dma_wrrsp_tag_o),
+    .wrrsp_err  (mz_dma_wrrsp_err_o),
+    .hz_valid   (mz_dma_hz_valid_i),
+    .hz_ready   (mz_dma_hz_ready_o),
+    .hz_addr    (mz_dma_hz_addr_i),
+    .hz_bytes   (mz_dma_hz_bytes_i),
+    .hz_tag     (mz_dma_hz_tag_i),
+    .awvalid    (m_axi_awvalid),
+    .awready    (m_axi_awready),
+    .awid       (m_axi_awid),
+    .awaddr     (m_axi_awaddr),
+    .awlen      (m_axi_awlen),
+    .awsize     (m_axi_awsize),
+    .awburst    (m_axi_awburst),
+    .awcache    (m_axi_awcache),
+    .awprot     (m_axi_awprot),
+    .wvalid     (m_axi_wvalid),
+    .wready     (m_axi_wready),
+    .wdata      (m_axi_wdata),
+    .wstrb      (m_axi_wstrb),
+    .wlast      (m_axi_wlast),
+    .bvalid     (m_axi_bvalid),
+    .bready     (m_axi_bready),
+    .bid        (m_axi_bid),
+    .arvalid    (m_axi_arvalid),
+    .arready    (m_axi_arready),
+    .arid       (m_axi_arid),
+    .araddr     (m_axi_araddr),
+    .arlen      (m_axi_arlen),
+    .arsize     (m_axi_arsize),
+    .arburst    (m_axi_arburst),
+    .arcache    (m_axi_arcache),
+    .arprot     (m_axi_arprot),
+    .rvalid     (m_axi_rvalid),
+    .rready     (m_axi_rready),
+    .rid        (m_axi_rid),
+    .rlast      (m_axi_rlast)
+);

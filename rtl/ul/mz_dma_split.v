@@ -1,0 +1,177 @@
+// Request register and burst splitter of one DMA client, with the optional HARQ hazard hold.
+module mz_dma_split #(
+    parameter SIDE_W = 1,  // client fields carried with every burst
+    parameter HZ_EN = 0,  // hold first requests behind overlapping hazard entries
+    parameter HZ_N = 4,  // hazard entries
+    parameter BEAT_W = 58  // byte address bits above the 64-byte beat, never overridden
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+
+    // CLIENT REQUEST
+    input  wire                   mz_dma_req_valid_i,
+    output wire                   mz_dma_req_ready_o,
+    input  wire [           63:0] mz_dma_req_addr_i,
+    input  wire [           15:0] mz_dma_req_beats_i,
+    input  wire                   mz_dma_req_first_i,
+    input  wire [     SIDE_W-1:0] mz_dma_req_side_i,
+
+    // HAZARD ENTRIES
+    input  wire [       HZ_N-1:0] mz_dma_hz_open_i,
+    input  wire [HZ_N*BEAT_W-1:0] mz_dma_hz_base_i,
+    input  wire [HZ_N*BEAT_W-1:0] mz_dma_hz_end_i,
+    input  wire [       HZ_N-1:0] mz_dma_hz_close_i,
+
+    // BURST
+    output wire                   mz_dma_burst_valid_o,
+    input  wire                   mz_dma_burst_take_i,
+    output wire [           63:0] mz_dma_burst_addr_o,
+    output wire [            6:0] mz_dma_burst_beats_o,
+    output wire                   mz_dma_burst_last_o,
+    output wire [     SIDE_W-1:0] mz_dma_burst_side_o,
+    output wire                   mz_dma_split_idle_o
+);
+
+  localparam BEATS_W = 16;
+  localparam LEN_W = 7;
+  localparam PAGE_BEATS = 64;  // 4 KB
+  localparam PAGE_W = 6;
+  localparam [LEN_W-1:0] PAGE_LEN = PAGE_BEATS[LEN_W-1:0];
+  localparam [1:0] STEP_NONE = 2'd0;
+  localparam [1:0] STEP_COMPARE = 2'd1;
+  localparam [1:0] STEP_END = 2'd2;
+
+  // PENDING REQUEST
+  reg                 pend_valid_q;
+  reg  [  BEAT_W-1:0] pend_addr_q;
+  reg  [ BEATS_W-1:0] pend_beats_q;
+  reg  [  SIDE_W-1:0] pend_side_q;
+  reg  [         1:0] pend_step_q;
+  reg  [    HZ_N-1:0] pend_mask_q;
+
+  reg                 act_valid_q;
+  reg  [  BEAT_W-1:0] act_addr_q;
+  reg  [ BEATS_W-1:0] act_left_q;
+  reg  [  SIDE_W-1:0] act_side_q;
+  reg  [    HZ_N-1:0] act_mask_q;
+
+  wire                req_fire = mz_dma_req_valid_i && !pend_valid_q;
+  wire                snapshot = (HZ_EN != 0) && mz_dma_req_first_i;
+
+  // BURST SIZE
+  // A burst runs to the end of the request or of the 4 KB page, whichever is first. A request that
+  // goes on after a burst therefore always continues at the next page.
+  wire [   LEN_W-1:0] page_left = PAGE_LEN - {1'b0, act_addr_q[PAGE_W-1:0]};
+  wire                burst_last = (act_left_q <= {{(BEATS_W - LEN_W) {1'b0}}, page_left});
+  wire [   LEN_W-1:0] burst_beats = burst_last ? act_left_q[LEN_W-1:0] : page_left;
+  wire                held = |act_mask_q;
+  wire                burst_fire = mz_dma_burst_take_i && act_valid_q && !held;
+  wire                act_free = !act_valid_q || (burst_fire && burst_last);
+  wire                act_load = pend_valid_q && (pend_step_q == STEP_NONE) && act_free;
+
+  // HAZARD SNAPSHOT
+  wire [    HZ_N-1:0] overlap;
+
+  generate
+    if (HZ_EN != 0) begin : g_hz
+      reg  [HZ_N-1:0] pend_open_q;  // entries open when the request was taken
+      reg  [BEAT_W-1:0] pend_end_q;
+      genvar entry;
+
+      for (entry = 0; entry < HZ_N; entry = entry + 1) begin : g_cmp
+        wire [BEAT_W-1:0] base = mz_dma_hz_base_i[entry*BEAT_W+:BEAT_W];
+        wire [BEAT_W-1:0] last = mz_dma_hz_end_i[entry*BEAT_W+:BEAT_W];
+        assign overlap[entry] = pend_open_q[entry] && (base < pend_end_q) && (pend_addr_q < last);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pend_open_q <= {HZ_N{1'b0}};
+          pend_end_q  <= {BEAT_W{1'b0}};
+        end else begin
+          if (req_fire) begin
+            pend_open_q <= snapshot ? (mz_dma_hz_open_i & ~mz_dma_hz_close_i) : {HZ_N{1'b0}};
+          end else begin
+            pend_open_q <= pend_open_q & ~mz_dma_hz_close_i;
+          end
+          if (pend_step_q == STEP_END) begin
+            pend_end_q <= pend_addr_q + {{(BEAT_W - BEATS_W) {1'b0}}, pend_beats_q};
+          end
+        end
+      end
+    end else begin : g_no_hz
+      wire unused_hz = |{mz_dma_hz_open_i, mz_dma_hz_base_i, mz_dma_hz_end_i};
+      assign overlap = {HZ_N{1'b0}};
+    end
+  endgenerate
+
+  // PENDING STAGE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+      pend_addr_q  <= {BEAT_W{1'b0}};
+      pend_beats_q <= {BEATS_W{1'b0}};
+      pend_side_q  <= {SIDE_W{1'b0}};
+      pend_step_q  <= STEP_NONE;
+      pend_mask_q  <= {HZ_N{1'b0}};
+    end else begin
+      if (req_fire) begin
+        pend_valid_q <= 1'b1;
+        pend_addr_q  <= mz_dma_req_addr_i[63:64-BEAT_W];
+        pend_beats_q <= mz_dma_req_beats_i;
+        pend_side_q  <= mz_dma_req_side_i;
+        pend_step_q  <= snapshot ? STEP_END : STEP_NONE;
+        pend_mask_q  <= {HZ_N{1'b0}};
+      end else begin
+        if (act_load) begin
+          pend_valid_q <= 1'b0;
+        end
+        if (pend_step_q != STEP_NONE) begin
+          pend_step_q <= pend_step_q - 2'd1;
+        end
+        if (pend_step_q == STEP_COMPARE) begin
+          pend_mask_q <= overlap & ~mz_dma_hz_close_i;
+        end else begin
+          pend_mask_q <= pend_mask_q & ~mz_dma_hz_close_i;
+        end
+      end
+    end
+  end
+
+  // ACTIVE REQUEST
+  // A zero-beat request is consumed without a burst.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_valid_q <= 1'b0;
+      act_addr_q  <= {BEAT_W{1'b0}};
+      act_left_q  <= {BEATS_W{1'b0}};
+      act_side_q  <= {SIDE_W{1'b0}};
+      act_mask_q  <= {HZ_N{1'b0}};
+    end else if (act_load) begin
+      act_valid_q <= (pend_beats_q != {BEATS_W{1'b0}});
+      act_addr_q  <= pend_addr_q;
+      act_left_q  <= pend_beats_q;
+      act_side_q  <= pend_side_q;
+      act_mask_q  <= pend_mask_q & ~mz_dma_hz_close_i;
+    end else begin
+      act_mask_q <= act_mask_q & ~mz_dma_hz_close_i;
+      if (act_free) begin
+        act_valid_q <= 1'b0;
+      end else if (burst_fire) begin
+        act_addr_q <= {act_addr_q[BEAT_W-1:PAGE_W] + 1'b1, {PAGE_W{1'b0}}};
+        act_left_q <= act_left_q - {{(BEATS_W - LEN_W) {1'b0}}, page_left};
+      end
+    end
+  end
+
+  assign mz_dma_req_ready_o   = !pend_valid_q;
+  assign mz_dma_burst_valid_o = act_valid_q && !held;
+  assign mz_dma_burst_addr_o  = {act_addr_q, 6'd0};
+  assign mz_dma_burst_beats_o = burst_beats;
+  assign mz_dma_burst_last_o  = burst_last;
+  assign mz_dma_burst_side_o  = act_side_q;
+  assign mz_dma_split_idle_o  = !pend_valid_q && !act_valid_q;
+
+  wire unused = |mz_dma_req_addr_i[5:0];  // requests are beat aligned
+
+endmodule
