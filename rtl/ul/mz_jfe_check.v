@@ -1,0 +1,191 @@
+// Descriptor consistency checks, all but the tag check, over a few cycles.
+module mz_jfe_check #(
+    parameter ENC_PRESENT = 0
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         mz_jfe_check_start_i,  // pulse
+    input  wire [511:0] mz_jfe_check_desc_i,
+    output reg          mz_jfe_check_done_o,   // pulse
+    output wire [ 11:1] mz_jfe_check_fail_o    // bit i: check i failed, bit 9 never set here
+);
+
+`include "mz_defs.vh"
+
+  localparam STEPS = 8;  // two dividend bits per step
+  localparam STEP_W = 4;
+  localparam [31:0] ENC_WORD = ENC_PRESENT;
+
+  // One bit per lifting size Zc = a 2^j with a in {2, 3, 5, 7, 9, 11, 13, 15} and Zc <= 384.
+  function [511:0] lifting_sizes;
+    input integer max_size;
+    integer base;
+    integer scale;
+    integer size;
+    begin
+      lifting_sizes = 512'd0;
+      for (base = 2; base <= 15; base = base + 1) begin
+        if (base == 2 || base % 2 == 1) begin
+          for (scale = 0; scale < 8; scale = scale + 1) begin
+            size = base << scale;
+            if (size <= max_size) begin
+              lifting_sizes[size] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  localparam [511:0] LIFTING = lifting_sizes(MZ_MAX_ZC);
+
+  // FIELDS
+  reg  [   1:0] op_q;
+  reg           bg_q;
+  reg  [   8:0] zc_q;
+  reg  [   7:0] c_q;
+  reg  [  15:0] kp_q;
+  reg  [  15:0] k_q;
+  reg  [  15:0] f_q;
+  reg  [  15:0] ncb_q;
+  reg  [  23:0] tbs_q;
+  reg  [   7:0] ea_count_q;
+  reg  [  15:0] ea_q;
+  reg  [  15:0] eb_q;
+  reg  [   3:0] qm_q;
+  reg           align_bad_q;
+  reg           iter_bad_q;
+  reg           busy_q;
+  reg  [STEP_W-1:0] step_q;
+  reg  [   3:0] ea_rem_q;
+  reg  [   3:0] eb_rem_q;
+  reg  [  24:0] product_q;
+
+  wire [ 511:0] d = mz_jfe_check_desc_i;
+
+  // REMAINDER STEP
+  function [3:0] reduce;
+    input [4:0] value;
+    input [3:0] divisor;
+    begin
+      reduce = (value >= {1'b0, divisor}) ? (value[3:0] - divisor) : value[3:0];
+    end
+  endfunction
+
+  reg  [15:0] ea_shift_q;  // dividend bits not yet taken, most significant first
+  reg  [15:0] eb_shift_q;
+  wire [ 1:0] ea_bits = ea_shift_q[15:14];
+  wire [ 1:0] eb_bits = eb_shift_q[15:14];
+  wire [ 3:0] ea_half = reduce({ea_rem_q, ea_bits[1]}, qm_q);
+  wire [ 3:0] eb_half = reduce({eb_rem_q, eb_bits[1]}, qm_q);
+  wire [ 3:0] ea_next = reduce({ea_half, ea_bits[0]}, qm_q);
+  wire [ 3:0] eb_next = reduce({eb_half, eb_bits[0]}, qm_q);
+
+  // C (K' - L), with K' - L taken as signed
+  wire        multi = (c_q > 8'd1);
+  wire [16:0] segment = {1'b0, kp_q} - (multi ? 17'd24 : 17'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q                <= 2'd0;
+      bg_q                <= 1'b0;
+      zc_q                <= 9'd0;
+      c_q                 <= 8'd0;
+      kp_q                <= 16'd0;
+      k_q                 <= 16'd0;
+      f_q                 <= 16'd0;
+      ncb_q               <= 16'd0;
+      tbs_q               <= 24'd0;
+      ea_count_q          <= 8'd0;
+      ea_q                <= 16'd0;
+      eb_q                <= 16'd0;
+      qm_q                <= 4'd0;
+      align_bad_q         <= 1'b0;
+      iter_bad_q          <= 1'b0;
+      busy_q              <= 1'b0;
+      step_q              <= {STEP_W{1'b0}};
+      ea_rem_q            <= 4'd0;
+      ea_shift_q          <= 16'd0;
+      eb_shift_q          <= 16'd0;
+      eb_rem_q            <= 4'd0;
+      product_q           <= 25'd0;
+      mz_jfe_check_done_o <= 1'b0;
+    end else begin
+      mz_jfe_check_done_o <= 1'b0;
+      if (mz_jfe_check_start_i) begin
+        op_q        <= d[MZ_D_OP+:2];
+        bg_q        <= d[MZ_D_BG];
+        zc_q        <= d[MZ_D_ZC+:9];
+        c_q         <= d[MZ_D_C+:8];
+        kp_q        <= d[MZ_D_KP+:16];
+        k_q         <= d[MZ_D_K+:16];
+        f_q         <= d[MZ_D_F+:16];
+        ncb_q       <= d[MZ_D_NCB+:16];
+        tbs_q       <= d[MZ_D_TBS+:24];
+        ea_count_q  <= d[MZ_D_EA_COUNT+:8];
+        ea_q        <= d[MZ_D_EA+:16];
+        eb_q        <= d[MZ_D_EB+:16];
+        qm_q        <= d[MZ_D_QM+:4];
+        align_bad_q <= (d[MZ_D_HARQ_ADDR+:6] | d[MZ_D_IN_ADDR+:6] | d[MZ_D_OUT_ADDR+:6] |
+                        d[MZ_D_CBS_ADDR+:6]) != 6'd0;
+        iter_bad_q  <= (d[MZ_D_MAX_ITER+:8] == 8'd0) ||
+            (d[MZ_D_ED_EN] && (d[MZ_D_ED_LIMIT+:8] == 8'd0));
+        busy_q      <= 1'b1;
+        step_q      <= {STEP_W{1'b0}};
+        ea_rem_q    <= 4'd0;
+        ea_shift_q  <= d[MZ_D_EA+:16];
+        eb_shift_q  <= d[MZ_D_EB+:16];
+        eb_rem_q    <= 4'd0;
+      end else if (busy_q) begin
+        ea_rem_q   <= ea_next;
+        ea_shift_q <= ea_shift_q << 2;
+        eb_shift_q <= eb_shift_q << 2;
+        eb_rem_q  <= eb_next;
+        product_q <= c_q * segment;
+        step_q    <= step_q + 1'b1;
+        if (step_q == STEPS[STEP_W-1:0] - 1'b1) begin
+          busy_q              <= 1'b0;
+          mz_jfe_check_done_o <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // CHECKS
+  wire [15:0] zc_wide = {7'd0, zc_q};
+  wire [15:0] k_expected = bg_q ? ((zc_wide << 3) + (zc_wide << 1)) :
+      ((zc_wide << 4) + (zc_wide << 2) + (zc_wide << 1));
+  wire [16:0] n_value = bg_q ? ({1'b0, zc_wide << 5} + {1'b0, zc_wide << 4} + {1'b0, zc_wide << 1}) :
+      ({1'b0, zc_wide << 6} + {1'b0, zc_wide << 1});
+  wire [16:0] ncb_min = {1'b0, k_q} - {1'b0, zc_wide << 1};
+  wire [24:0] tbs_total = {1'b0, tbs_q} + ((tbs_q > 24'd3824) ? 25'd24 : 25'd16);
+
+  function e_bad;
+    input [15:0] e;
+    input [3:0] remainder;
+    input [3:0] qm;
+    begin
+      // a zero QM takes only E = 0 as its multiple
+      e_bad = (e < {12'd0, qm}) || (e > MZ_MAX_E[15:0]) ||
+          ((qm == 4'd0) ? (e != 16'd0) : (remainder != 4'd0));
+    end
+  endfunction
+
+  wire qm_bad = !((qm_q == 4'd1) || (qm_q == 4'd2) || (qm_q == 4'd4) || (qm_q == 4'd6) ||
+                  (qm_q == 4'd8));
+
+  assign mz_jfe_check_fail_o[1] = (op_q > MZ_OP_ENCODE) || ((op_q == MZ_OP_ENCODE) && !ENC_WORD[0]);
+  assign mz_jfe_check_fail_o[2] = !LIFTING[zc_q];
+  assign mz_jfe_check_fail_o[3] = (k_q != k_expected);
+  assign mz_jfe_check_fail_o[4] = (kp_q > k_q) || (f_q != k_q - kp_q);
+  assign mz_jfe_check_fail_o[5] = (c_q == 8'd0) || (tbs_q == 24'd0) || (tbs_q[2:0] != 3'd0) ||
+      segment[16] || (product_q != tbs_total);
+  assign mz_jfe_check_fail_o[6] = e_bad(ea_q, ea_rem_q, qm_q) || e_bad(eb_q, eb_rem_q, qm_q) ||
+      (ea_count_q > c_q);
+  assign mz_jfe_check_fail_o[7] = qm_bad;
+  assign mz_jfe_check_fail_o[8] = align_bad_q;
+  assign mz_jfe_check_fail_o[9] = 1'b0;
+  assign mz_jfe_check_fail_o[10] = ({1'b0, ncb_q} < ncb_min) || ({1'b0, ncb_q} > n_value);
+  assign mz_jfe_check_fail_o[11] = iter_bad_q;
+
+endmodule
