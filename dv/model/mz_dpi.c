@@ -138,3 +138,143 @@ int mz_dpi_dec_iter_passed(int i)
     int status = iteration_ok(i);
     return status ? status : engine_result.iter_passed[i];
 }
+
+/* JOB LEVEL */
+
+static mz_job job;
+static int job_ready;
+static int job_ran;
+
+static mz_job *current_job(void)
+{
+    if (!job_ready) {
+        mz_job_init(&job);
+        job_ready = 1;
+    }
+    return &job;
+}
+
+int mz_dpi_job_reset(void)
+{
+    mz_params params = current_job()->params;
+    mz_job_free(&job);
+    mz_job_init(&job);
+    job.params = params;
+    job_ran = 0;
+    return 0;
+}
+
+int mz_dpi_job_params(int llr_w, int harq_w, int lanes, int encoder_present)
+{
+    mz_job *j = current_job();
+    if (llr_w < 6 || llr_w > 8 || harq_w < 6 || harq_w > 8 || lanes < 1)
+        return MZ_ERR_ARG;
+    j->params.llr_w = llr_w;
+    j->params.harq_w = harq_w;
+    j->params.lanes = lanes;
+    j->params.encoder_present = encoder_present != 0;
+    return 0;
+}
+
+int mz_dpi_job_set_desc(int i, int word)
+{
+    mz_job *j = current_job();
+    if (i < 0 || i >= 16)
+        return MZ_ERR_ARG;
+    for (int b = 0; b < 4; b++)
+        j->desc_bytes[4 * i + b] = (uint8_t)((uint32_t)word >> (8 * b));
+    return 0;
+}
+
+int mz_dpi_job_set_ring(int queue, int sq_index)
+{
+    mz_job *j = current_job();
+    if (queue < 0 || queue > 7 || sq_index < 0 || sq_index > 65535)
+        return MZ_ERR_ARG;
+    j->queue = queue;
+    j->sq_index = sq_index;
+    return 0;
+}
+
+int mz_dpi_job_set_tag_in_use(int flag)
+{
+    current_job()->tag_in_use = flag != 0;
+    return 0;
+}
+
+int mz_dpi_job_push_llr(int r, int value) { return mz_job_push_llr(current_job(), r, value); }
+
+int mz_dpi_job_set_stored(int offset, int value) { return mz_job_set_stored(current_job(), offset, value); }
+
+int mz_dpi_job_set_harq_rd_err(int r)
+{
+    if (r < 0 || r > 255)
+        return MZ_ERR_ARG;
+    current_job()->harq_rd_err[r] = 1;
+    return 0;
+}
+
+int mz_dpi_job_set_harq_wr_err(int r)
+{
+    if (r < 0 || r > 255)
+        return MZ_ERR_ARG;
+    current_job()->harq_wr_err[r] = 1;
+    return 0;
+}
+
+int mz_dpi_job_set_data_wr_err(void)
+{
+    current_job()->data_wr_err = 1;
+    return 0;
+}
+
+int mz_dpi_job_run(void)
+{
+    int status = mz_job_run(current_job());
+    job_ran = status >= 0;
+    return status;
+}
+
+int mz_dpi_job_desc_err(void) { return job_ran ? job.desc_err : MZ_ERR_STATE; }
+
+int mz_dpi_job_out_len(void) { return job_ran ? job.tb_len : MZ_ERR_STATE; }
+
+int mz_dpi_job_out_byte(int i)
+{
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    return (i < 0 || i >= job.tb_len) ? MZ_ERR_ARG : job.tb[i];
+}
+
+int mz_dpi_job_num_cbs(void) { return job_ran ? job.c : MZ_ERR_STATE; }
+
+int mz_dpi_job_cbs_word(int r, int w)
+{
+    const uint8_t *b;
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    if (r < 0 || r >= job.c || w < 0 || w > 3)
+        return MZ_ERR_ARG;
+    b = job.cbs + 16 * r + 4 * w;
+    return (int)((uint32_t)b[0] | (uint32_t)b[1] << 8 | (uint32_t)b[2] << 16 | (uint32_t)b[3] << 24);
+}
+
+int mz_dpi_job_harq_len(void) { return job_ran ? job.harq_len : MZ_ERR_STATE; }
+
+int mz_dpi_job_harq_byte(int i)
+{
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    return (i < 0 || i >= job.harq_len) ? MZ_ERR_ARG : (uint8_t)job.harq_image[i];
+}
+
+int mz_dpi_job_cpl_word(int w)
+{
+    const uint8_t *b;
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    if (w < 0 || w > 15)
+        return MZ_ERR_ARG;
+    b = job.cpl + 4 * w;
+    return (int)((uint32_t)b[0] | (uint32_t)b[1] << 8 | (uint32_t)b[2] << 16 | (uint32_t)b[3] << 24);
+}

@@ -616,3 +616,335 @@ int mz_ldpc_encode(int bg, int zc, const uint8_t *msg, uint8_t *cw)
             return MZ_ERR_TABLE;
     return mz_syndrome(bg, zc, rows, cw) ? MZ_ERR_TABLE : 0;
 }
+
+/* DESCRIPTOR */
+
+static uint64_t field(const uint8_t *bytes, int lsb, int width)
+{
+    uint64_t value = 0;
+    for (int b = 0; b < width; b++)
+        value |= (uint64_t)((bytes[(lsb + b) / 8] >> ((lsb + b) % 8)) & 1) << b;
+    return value;
+}
+
+static void put_field(uint8_t *bytes, int lsb, int width, uint64_t value)
+{
+    for (int b = 0; b < width; b++) {
+        int bit = lsb + b;
+        bytes[bit / 8] = (uint8_t)((bytes[bit / 8] & ~(1 << (bit % 8))) |
+                                   (((value >> b) & 1) << (bit % 8)));
+    }
+}
+
+void mz_desc_parse(const uint8_t bytes[64], mz_desc *d)
+{
+    d->harq_addr = field(bytes, 0, 64);
+    d->in_addr = field(bytes, 64, 64);
+    d->out_addr = field(bytes, 128, 64);
+    d->cbs_addr = field(bytes, 192, 64);
+    d->op = (int)field(bytes, 256, 2);
+    d->bg = (int)field(bytes, 258, 1) + 1;
+    d->new_data = (int)field(bytes, 259, 1);
+    d->harq_en = (int)field(bytes, 260, 1);
+    d->term_en = (int)field(bytes, 261, 1);
+    d->ed_en = (int)field(bytes, 262, 1);
+    d->tag = (int)field(bytes, 264, 8);
+    d->max_iter = (int)field(bytes, 272, 8);
+    d->ed_limit = (int)field(bytes, 280, 8);
+    d->zc = (int)field(bytes, 288, 9);
+    d->cover_cols = (int)field(bytes, 304, 7);
+    d->c = (int)field(bytes, 312, 8);
+    d->kp = (int)field(bytes, 320, 16);
+    d->k = (int)field(bytes, 336, 16);
+    d->f = (int)field(bytes, 352, 16);
+    d->ncb = (int)field(bytes, 368, 16);
+    d->tbs = (int)field(bytes, 384, 24);
+    d->ea_count = (int)field(bytes, 408, 8);
+    d->ea = (int)field(bytes, 416, 16);
+    d->eb = (int)field(bytes, 432, 16);
+    d->qm = (int)field(bytes, 448, 4);
+    d->rv = (int)field(bytes, 452, 2);
+    d->offset = (int)field(bytes, 456, 3);
+    d->t0 = (int)field(bytes, 464, 10);
+    d->td = (int)field(bytes, 480, 8);
+    d->cookie = (int)field(bytes, 496, 16);
+}
+
+static int multiple_of(int value, int qm) { return qm ? value % qm == 0 : value == 0; }
+
+static int e_ok(int e, int qm) { return e >= qm && e <= MZ_MAX_E && multiple_of(e, qm); }
+
+int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use)
+{
+    int kb = graph_kb[d->bg - 1];
+    long long crc_cb = d->c > 1 ? 24 : 0;
+    long long crc_tb = d->tbs > 3824 ? 24 : 16;
+    int n = (d->bg == 1 ? 66 : 50) * d->zc;
+
+    if (d->op > 1 || (d->op == 1 && !p->encoder_present))
+        return 1;
+    if (mz_lifting_set(d->zc) < 0)
+        return 2;
+    if (d->k != kb * d->zc)
+        return 3;
+    if (d->kp > d->k || d->f != d->k - d->kp)
+        return 4;
+    if (d->c < 1 || d->tbs <= 0 || d->tbs % 8 ||
+        (long long)d->c * (d->kp - crc_cb) != (long long)d->tbs + crc_tb)
+        return 5;
+    if (!e_ok(d->ea, d->qm) || !e_ok(d->eb, d->qm) || d->ea_count > d->c)
+        return 6;
+    if (d->qm != 1 && d->qm != 2 && d->qm != 4 && d->qm != 6 && d->qm != 8)
+        return 7;
+    if ((d->harq_addr | d->in_addr | d->out_addr | d->cbs_addr) & 63)
+        return 8;
+    if (d->op == 0 && tag_in_use)
+        return 9;
+    if (d->ncb < d->k - 2 * d->zc || d->ncb > n)
+        return 10;
+    if (d->max_iter < 1 || (d->ed_en && d->ed_limit < 1))
+        return 11;
+    return 0;
+}
+
+/* JOB LEVEL */
+
+void mz_job_init(mz_job *job)
+{
+    memset(job, 0, sizeof *job);
+    job->params.llr_w = 8;
+    job->params.harq_w = 8;
+    job->params.lanes = 384;
+    job->harq_rd_err = calloc(256, 1);
+    job->harq_wr_err = calloc(256, 1);
+}
+
+static void job_free_outputs(mz_job *job)
+{
+    free(job->tb);
+    free(job->cbs);
+    free(job->harq_image);
+    job->tb = NULL;
+    job->cbs = NULL;
+    job->harq_image = NULL;
+    job->tb_len = job->harq_len = job->c = 0;
+    memset(job->cpl, 0, sizeof job->cpl);
+}
+
+void mz_job_free(mz_job *job)
+{
+    job_free_outputs(job);
+    for (int r = 0; r < 256; r++)
+        free(job->packet[r]);
+    free(job->stored);
+    free(job->harq_rd_err);
+    free(job->harq_wr_err);
+    memset(job, 0, sizeof *job);
+}
+
+int mz_job_push_llr(mz_job *job, int r, int value)
+{
+    if (r < 0 || r > 255 || value < -128 || value > 127)
+        return MZ_ERR_ARG;
+    if (job->packet_len[r] == job->packet_cap[r]) {
+        int cap = job->packet_cap[r] ? 2 * job->packet_cap[r] : 4096;
+        int8_t *grown = realloc(job->packet[r], cap);
+        if (!grown)
+            return MZ_ERR_MEMORY;
+        job->packet[r] = grown;
+        job->packet_cap[r] = cap;
+    }
+    job->packet[r][job->packet_len[r]++] = (int8_t)value;
+    return 0;
+}
+
+int mz_job_set_stored(mz_job *job, int offset, int value)
+{
+    if (offset < 0 || value < -128 || value > 255)
+        return MZ_ERR_ARG;
+    if (offset >= job->stored_len) {
+        int len = imax(offset + 1, 2 * job->stored_len);
+        int8_t *grown = realloc(job->stored, len);
+        if (!grown)
+            return MZ_ERR_MEMORY;
+        memset(grown + job->stored_len, 0, len - job->stored_len);
+        job->stored = grown;
+        job->stored_len = len;
+    }
+    job->stored[offset] = (int8_t)value;
+    return 0;
+}
+
+static void completion_head(mz_job *job, int status)
+{
+    const mz_desc *d = &job->desc;
+    memset(job->cpl, 0, sizeof job->cpl);
+    put_field(job->cpl, 0, 8, status);
+    put_field(job->cpl, 8, 8, d->tag);
+    put_field(job->cpl, 16, 16, d->cookie);
+    put_field(job->cpl, 32, 16, job->sq_index);
+    put_field(job->cpl, 48, 3, job->queue);
+    put_field(job->cpl, 56, 8, job->desc_err);
+}
+
+int mz_job_run(mz_job *job)
+{
+    static int16_t dec_in[MZ_MAX_BITS];
+    static mz_dec_result result;
+    const mz_desc *d = &job->desc;
+    const mz_params *p = &job->params;
+    int crc_cb, crc_tb, payload, status;
+    int passed = 0, max_iter = 0, fallback = 0, rd_any = 0, wr_any = 0;
+    uint32_t iter_sum = 0, tb_rem;
+    uint8_t *tb_bits;
+
+    job_free_outputs(job);
+    if (p->llr_w < 6 || p->llr_w > 8 || p->harq_w < 6 || p->harq_w > 8 || p->lanes < 1)
+        return MZ_ERR_ARG;
+    if (!table_loaded && mz_bg_load(NULL))
+        return MZ_ERR_TABLE;
+
+    /* descriptor */
+    mz_desc_parse(job->desc_bytes, &job->desc);
+    job->desc_err = mz_desc_check(d, p, job->tag_in_use);
+    if (job->desc_err) {
+        completion_head(job, MZ_ST_DESC_ERR);
+        return MZ_ST_DESC_ERR;
+    }
+    if (d->op == 1)
+        return MZ_ERR_UNSUPPORTED;
+    if (mz_dec_passes(d->zc, p->lanes) < 0)
+        return MZ_ERR_ARG;
+    for (int r = 0; r < d->c; r++)
+        if (job->packet_len[r] < (r < d->ea_count ? d->ea : d->eb))
+            return MZ_ERR_NODATA;
+
+    crc_cb = d->c > 1 ? 24 : 0;
+    crc_tb = d->tbs > 3824 ? 24 : 16;
+    payload = d->kp - crc_cb;
+    job->c = d->c;
+    job->stride = mz_harq_stride(d->ncb);
+    job->tb_len = d->tbs / 8;
+    job->tb = calloc(job->tb_len, 1);
+    job->cbs = calloc((size_t)d->c * 16, 1);
+    tb_bits = calloc((size_t)d->c * payload, 1);
+    if (d->harq_en) {
+        job->harq_len = d->c * job->stride;
+        job->harq_image = calloc(job->harq_len, 1);
+    }
+    if (!job->tb || !job->cbs || !tb_bits || (d->harq_en && !job->harq_image)) {
+        free(tb_bits);
+        return MZ_ERR_MEMORY;
+    }
+
+    for (int r = 0; r < d->c; r++) {
+        mz_rr_cfg rr;
+        mz_dec_cfg dc;
+        int8_t *stored = NULL;
+        int reads = d->harq_en && !d->new_data;
+        int rd_err = reads && job->harq_rd_err[r];
+        int wr_err = d->harq_en && job->harq_wr_err[r];
+        uint8_t *rec = job->cbs + 16 * r;
+
+        /* rate recovery and combining */
+        rr.bg = d->bg;
+        rr.zc = d->zc;
+        rr.kp = d->kp;
+        rr.k = d->k;
+        rr.ncb = d->ncb;
+        rr.e = r < d->ea_count ? d->ea : d->eb;
+        rr.qm = d->qm;
+        rr.rv = d->rv;
+        rr.llr_w = p->llr_w;
+        rr.harq_w = p->harq_w;
+        rr.harq_en = d->harq_en;
+        rr.new_data = d->new_data;
+        rr.rd_err = rd_err;
+        if (reads && !rd_err) {
+            stored = calloc(d->ncb, 1);
+            if (!stored) {
+                free(tb_bits);
+                return MZ_ERR_MEMORY;
+            }
+            for (int k = 0; k < d->ncb; k++) {
+                long offset = (long)r * job->stride + k;
+                stored[k] = offset < job->stored_len ? job->stored[offset] : 0;
+            }
+        }
+        status = mz_rate_recover(&rr, job->packet[r], stored,
+                                 NULL, NULL,
+                                 d->harq_en ? job->harq_image + (size_t)r * job->stride : NULL,
+                                 dec_in);
+        free(stored);
+        if (status) {
+            free(tb_bits);
+            return status;
+        }
+
+        /* decode */
+        dc.bg = d->bg;
+        dc.zc = d->zc;
+        dc.kp = d->kp;
+        dc.crc_sel = d->c > 1 ? MZ_CRC24B : (d->tbs > 3824 ? MZ_CRC24A : MZ_CRC16);
+        dc.max_iter = d->max_iter;
+        dc.term_en = d->term_en;
+        dc.ed_en = d->ed_en;
+        dc.ed_limit = d->ed_limit;
+        dc.t0 = d->t0;
+        dc.td = d->td;
+        dc.offset = d->offset;
+        dc.cover_cols = d->cover_cols;
+        dc.harq_w = p->harq_w;
+        dc.lanes = p->lanes;
+        status = mz_decode(&dc, dec_in, &result);
+        if (status) {
+            free(tb_bits);
+            return status;
+        }
+        memcpy(tb_bits + (size_t)r * payload, result.hard, payload);
+
+        /* CB status record */
+        put_field(rec, 0, 1, result.pass);
+        put_field(rec, 1, 1, result.crc_ok);
+        put_field(rec, 2, 1, result.syn_zero);
+        put_field(rec, 3, 1, result.fallback);
+        put_field(rec, 4, 1, rd_err);
+        put_field(rec, 5, 1, wr_err);
+        put_field(rec, 8, 8, result.iterations);
+        put_field(rec, 16, 16, r);
+        put_field(rec, 32, 32, result.decided_sum);
+        put_field(rec, 64, 32, result.app_writes);
+        put_field(rec, 96, 24, result.crc_rem);
+        put_field(rec, 120, 8, result.ed_iterations);
+
+        passed += result.pass;
+        max_iter = imax(max_iter, result.iterations);
+        iter_sum += result.iterations;
+        fallback |= result.fallback;
+        rd_any |= rd_err;
+        wr_any |= wr_err;
+    }
+
+    /* transport block */
+    for (int j = 0; j < d->tbs; j++)
+        job->tb[j / 8] |= (uint8_t)(tb_bits[j] << (j % 8));
+    tb_rem = mz_crc(crc_tb == 24 ? MZ_CRC24A : MZ_CRC16, tb_bits, d->tbs + crc_tb);
+    free(tb_bits);
+
+    /* completion record */
+    status = (passed == d->c && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
+    if (job->data_wr_err)
+        status = MZ_ST_WRITE_ERR;
+    completion_head(job, status);
+    put_field(job->cpl, 64, 8, d->c);
+    put_field(job->cpl, 72, 8, passed);
+    put_field(job->cpl, 80, 8, max_iter);
+    put_field(job->cpl, 88, 1, tb_rem == 0);
+    put_field(job->cpl, 89, 1, rd_any);
+    put_field(job->cpl, 90, 1, wr_any);
+    put_field(job->cpl, 91, 1, fallback);
+    put_field(job->cpl, 92, 1, job->data_wr_err != 0);
+    put_field(job->cpl, 96, 24, tb_rem);
+    put_field(job->cpl, 128, 32, iter_sum);
+    return status;
+}

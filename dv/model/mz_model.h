@@ -192,7 +192,6 @@ typedef struct {
     int8_t *harq_image;     /* C S bytes when HARQ_EN, else none */
     int harq_len;
     uint8_t cpl[64];
-    mz_dec_result *cb_result; /* last code block's decode */
 } mz_job;
 
 void mz_desc_parse(const uint8_t bytes[64], mz_desc *d);
@@ -248,11 +247,11 @@ int mz_dpi_dec_iter_passed(int i);
  *  mz_dpi_job_run()                        run; returns STATUS or a negative error
  *  mz_dpi_job_desc_err()                   descriptor error code, 0 if none
  *  mz_dpi_job_out_len()                    bytes written at OUT_ADDR (TBS/8, 0 on an error)
- *  mz_dpi_job_out_byte(i)                  byte i of the decoded transport block
+ *  mz_dpi_job_out_byte(i)                  byte i of the decoded transport block (0 to 255)
  *  mz_dpi_job_num_cbs()                    CB status records written
  *  mz_dpi_job_cbs_word(r, w)               word w (< 4) of the CB status record of code block r
  *  mz_dpi_job_harq_len()                   bytes written at HARQ_ADDR (C S, 0 without HARQ_EN)
- *  mz_dpi_job_harq_byte(i)                 write-back byte at HARQ_ADDR + i
+ *  mz_dpi_job_harq_byte(i)                 write-back byte at HARQ_ADDR + i (0 to 255)
  *  mz_dpi_job_cpl_word(w)                  word w (< 16) of the completion record
  */
 int mz_dpi_job_reset(void);

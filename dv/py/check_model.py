@@ -1,0 +1,551 @@
+#!/usr/bin/env python3
+import argparse
+import ctypes
+import os
+import sys
+
+for _name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(_name, "1")
+
+import numpy as np  # noqa: E402
+from py3gpp import nrCRCEncode, nrRateMatchLDPC, nrRateRecoverLDPC
+from py3gpp.nrDLSCHInfo import nrDLSCHInfo
+
+import mz_schedule
+import mz_vectors as vec
+
+CRC_NAMES = {0: "24A", 1: "24B", 2: "16"}
+
+
+class Mismatch(Exception):
+    pass
+
+
+def expect(condition, text):
+    if not condition:
+        raise Mismatch(text)
+
+
+# MODEL ACCESS
+
+
+class RateConfig(ctypes.Structure):
+    _fields_ = [(name, ctypes.c_int) for name in
+                ("bg", "zc", "kp", "k", "ncb", "e", "qm", "rv", "llr_w", "harq_w", "harq_en", "new_data", "rd_err")]
+
+
+def pointer(array):
+    return array.ctypes.data_as(ctypes.c_void_p)
+
+
+class Model:
+    def __init__(self, library, tables):
+        self.lib = ctypes.CDLL(library)
+        status = self.lib.mz_bg_load(tables.encode())
+        expect(status == 0, f"base-graph table {tables} did not load ({status})")
+        self.lib.mz_crc.restype = ctypes.c_uint32
+
+    def crc(self, sel, bits):
+        bits = np.ascontiguousarray(bits, dtype=np.uint8)
+        return self.lib.mz_crc(sel, pointer(bits), len(bits))
+
+    def rate_recover(self, seg, e, qm, rv, ncb, llr, stored=None, harq_en=0, new_data=1, rd_err=0,
+                     llr_w=8, harq_w=8):
+        cfg = RateConfig(seg["bg"], seg["ZC"], seg["KP"], seg["K"], ncb, e, qm, rv, llr_w, harq_w, harq_en,
+                         new_data, rd_err)
+        llr = np.ascontiguousarray(llr, dtype=np.int8)
+        combined = np.zeros(ncb, dtype=np.int16)
+        covered = np.zeros(ncb, dtype=np.uint8)
+        image = np.zeros(vec_stride(ncb), dtype=np.int8)
+        dec_in = np.zeros(vec.COLS[seg["bg"]] * seg["ZC"], dtype=np.int16)
+        stored_ptr = None
+        if stored is not None:
+            stored = np.ascontiguousarray(stored, dtype=np.int8)
+            stored_ptr = pointer(stored)
+        status = self.lib.mz_rate_recover(ctypes.byref(cfg), pointer(llr), stored_ptr, pointer(combined),
+                                          pointer(covered), pointer(image), pointer(dec_in))
+        expect(status == 0, f"mz_rate_recover returned {status}")
+        return combined.astype(int), covered.astype(bool), image.astype(int), dec_in.astype(int)
+
+    def decode(self, cfg, llr):
+        """Engine-level decode through the DPI-C functions."""
+        lib = self.lib
+        lib.mz_dpi_dec_reset()
+        status = lib.mz_dpi_dec_cfg(cfg["bg"] - 1, cfg["zc"], cfg["kp"], cfg["crc_sel"], cfg["max_iter"],
+                                    cfg["term_en"], cfg["ed_en"], cfg["ed_limit"], cfg["t0"], cfg["td"],
+                                    cfg["offset"], cfg["cover_cols"], cfg["harq_w"], cfg["lanes"])
+        expect(status == 0, f"mz_dpi_dec_cfg returned {status}")
+        for n, value in enumerate(llr):
+            if value:
+                expect(lib.mz_dpi_dec_set_llr(n, int(value)) == 0, f"mz_dpi_dec_set_llr({n}, {value})")
+        expect(lib.mz_dpi_dec_run() == 0, "mz_dpi_dec_run failed")
+        fields = ("pass", "crc_ok", "syn_zero", "fallback", "iterations", "ed_iterations", "crc_rem",
+                  "app_writes", "decided_sum", "sched_iters", "layers")
+        result = {name: lib.mz_dpi_dec_result(i) for i, name in enumerate(fields)}
+        result["hard"] = np.array([lib.mz_dpi_dec_hard(n) for n in range(len(llr))])
+        count = result["sched_iters"]
+        result["start"] = [lib.mz_dpi_dec_iter_start(i) for i in range(count)]
+        result["cycles"] = [lib.mz_dpi_dec_iter_cycles(i) for i in range(count)]
+        result["last_write"] = [lib.mz_dpi_dec_iter_last_write(i) for i in range(count)]
+        result["iter_writes"] = [lib.mz_dpi_dec_iter_app_writes(i) for i in range(count)]
+        result["iter_passed"] = [lib.mz_dpi_dec_iter_passed(i) for i in range(count)]
+        return result
+
+    def job(self, descriptor, packets, stored=None, params=(8, 8, 384, 0), rd_err=(), wr_err=(),
+            data_err=False, tag_in_use=False):
+        """Job-level run through the DPI-C functions."""
+        lib = self.lib
+        lib.mz_dpi_job_reset()
+        expect(lib.mz_dpi_job_params(*params) == 0, "mz_dpi_job_params")
+        for i in range(16):
+            word = int.from_bytes(descriptor[4 * i:4 * i + 4], "little", signed=True)
+            expect(lib.mz_dpi_job_set_desc(i, word) == 0, "mz_dpi_job_set_desc")
+        lib.mz_dpi_job_set_ring(3, 17)
+        lib.mz_dpi_job_set_tag_in_use(int(tag_in_use))
+        for r, packet in enumerate(packets):
+            for value in packet:
+                lib.mz_dpi_job_push_llr(r, int(value))
+        if stored is not None:
+            for offset, value in enumerate(stored):
+                if value:
+                    lib.mz_dpi_job_set_stored(offset, int(value))
+        for r in rd_err:
+            lib.mz_dpi_job_set_harq_rd_err(r)
+        for r in wr_err:
+            lib.mz_dpi_job_set_harq_wr_err(r)
+        if data_err:
+            lib.mz_dpi_job_set_data_wr_err()
+        status = lib.mz_dpi_job_run()
+        expect(status >= 0, f"mz_dpi_job_run returned {status}")
+        out = bytes(lib.mz_dpi_job_out_byte(i) for i in range(lib.mz_dpi_job_out_len()))
+        cbs = [[lib.mz_dpi_job_cbs_word(r, w) & 0xFFFFFFFF for w in range(4)]
+               for r in range(lib.mz_dpi_job_num_cbs())]
+        image = np.array([lib.mz_dpi_job_harq_byte(i) for i in range(lib.mz_dpi_job_harq_len())], dtype=int)
+        cpl = [lib.mz_dpi_job_cpl_word(w) & 0xFFFFFFFF for w in range(16)]
+        return {"status": status, "desc_err": lib.mz_dpi_job_desc_err(), "out": out, "cbs": cbs,
+                "harq": np.where(image > 127, image - 256, image), "cpl": cpl}
+
+
+def vec_stride(ncb):
+    return -(-ncb // 64) * 64
+
+
+def record_field(words, lsb, width):
+    value = 0
+    for i, word in enumerate(words):
+        value |= word << (32 * i)
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+# SPECIFICATION DECODER (NumPy, written from the Decoding section independently of the C code)
+
+
+def spec_decode(cfg, llr):
+    bg, zc = cfg["bg"], cfg["zc"]
+    matrix = vec.base_graph(bg, vec.LIFTING_SET[zc])
+    layers = 4 + min(vec.ROWS[bg] - 4, max(0, cfg["cover_cols"] - vec.KB[bg] - 4))
+    top = (1 << (cfg["harq_w"] + 1)) - 1
+    z = np.arange(zc)
+    index = []
+    for r in range(layers):
+        cols = np.nonzero(matrix[r] >= 0)[0]
+        index.append(np.array([c * zc + (z + matrix[r, c] % zc) % zc for c in cols]))
+    llr = np.asarray(llr, dtype=int)
+    crc_type = CRC_NAMES[cfg["crc_sel"]]
+
+    def crc_zero(hard):
+        bits = hard[:cfg["kp"]]
+        length = 16 if crc_type == "16" else 24
+        again = nrCRCEncode(bits[:-length], crc_type)[-length:, 0]
+        return np.array_equal(again, bits[-length:])
+
+    def restart():
+        return llr.copy(), [np.zeros(i.shape, dtype=int) for i in index], np.zeros(len(llr), dtype=bool)
+
+    def iteration(state, early, threshold):
+        app, messages, decided = state
+        satisfied_all, changed, writes = True, False, 0
+        for r in range(layers):
+            v = index[r]
+            read = app[v]
+            q = np.clip(read - messages[r], -top, top)
+            parity = (read < 0).sum(axis=0) % 2
+            magnitude = np.minimum(np.abs(q), 127)
+            first = np.argmin(magnitude, axis=0)
+            columns = np.arange(zc)
+            min1 = magnitude[first, columns]
+            masked = magnitude.copy()
+            masked[first, columns] = 128
+            min2 = masked.min(axis=0)
+            is_first = np.arange(len(v))[:, None] == first[None, :]
+            negative = q < 0
+            others = (negative.sum(axis=0)[None, :] - negative) % 2
+            new = np.maximum(np.where(is_first, min2, min1) - cfg["offset"], 0)
+            new = np.where(others == 1, -new, new)
+            messages[r] = new
+            was_decided = decided[v]
+            unsatisfied = np.broadcast_to(parity == 1, v.shape)
+            value = np.clip(q + new, -top, top)
+            reenable = was_decided & unsatisfied
+            value = np.where(reenable, np.clip(np.where(read < 0, -cfg["t0"], cfg["t0"]) + new, -top, top), value)
+            write = ~was_decided | reenable
+            decide = early & ~was_decided & (np.abs(value) > threshold)
+            value = np.where(decide, np.where(value < 0, -top, top), value)
+            decided[v[reenable]] = False
+            decided[v[decide]] = True
+            app[v[write]] = value[write]
+            writes += int(write.sum())
+            changed |= bool(((value < 0) != (read < 0))[write].any())
+            satisfied_all &= not parity.any()
+        return satisfied_all and not changed, writes
+
+    state = restart()
+    early = bool(cfg["ed_en"])
+    iterations = ed_iterations = fallback = 0
+    writes_total = decided_sum = 0
+    passed = False
+    while iterations < cfg["max_iter"]:
+        passed, writes = iteration(state, early, cfg["t0"] + cfg["td"] * iterations)
+        writes_total += writes
+        iterations += 1
+        if early:
+            ed_iterations += 1
+            decided_sum += int(state[2].sum())
+            end = False
+            if passed:
+                if crc_zero((state[0] < 0).astype(int)):
+                    break
+                end = True
+            elif ed_iterations == cfg["ed_limit"]:
+                end = True
+            if end:
+                if iterations == cfg["max_iter"]:
+                    break
+                early, fallback = False, 1
+                state = restart()
+        elif cfg["term_en"] and passed:
+            break
+    hard = (state[0] < 0).astype(int)
+    syn_zero = passed or vec.syndrome(bg, zc, hard, layers) == 0
+    crc_ok = crc_zero(hard)
+    return {"pass": int(syn_zero and crc_ok), "crc_ok": int(crc_ok), "syn_zero": int(syn_zero),
+            "fallback": fallback, "iterations": iterations, "ed_iterations": ed_iterations,
+            "app_writes": writes_total, "decided_sum": decided_sum, "layers": layers, "hard": hard}
+
+
+def engine_cfg(bg, zc, kp, **extra):
+    cfg = {"bg": bg, "zc": zc, "kp": kp, "crc_sel": 1, "max_iter": 8, "term_en": 1, "ed_en": 0, "ed_limit": 0,
+           "t0": 0, "td": 0, "offset": 1, "cover_cols": vec.COLS[bg], "harq_w": 8, "lanes": 384}
+    cfg.update(extra)
+    return cfg
+
+
+# CHECKS
+
+
+def check_crc(model, rng, report):
+    count = 0
+    for sel, name in CRC_NAMES.items():
+        for length in (1, 7, 24, 100, 1000, 8424):
+            message = rng.integers(0, 2, length)
+            coded = nrCRCEncode(message, name)[:, 0].astype(np.uint8)
+            width = 16 if name == "16" else 24
+            parity = int("".join(str(b) for b in coded[-width:]), 2)
+            expect(model.crc(sel, message) == parity, f"CRC{name} of {length} bits differs from nrCRCEncode")
+            expect(model.crc(sel, coded) == 0, f"CRC{name} remainder of a coded block is not zero")
+            coded[rng.integers(0, len(coded))] ^= 1
+            expect(model.crc(sel, coded) != 0, f"CRC{name} missed a single bit error")
+            count += 1
+    report.append(f"CRC: {count} random messages match nrCRCEncode (CRC24A, CRC24B, CRC16)")
+
+
+RATE_CASES = [  # (tbs, R, qm, g, rv) with BG and C taken by nrDLSCHInfo
+    (8424, 0.8, 2, 10000, 0), (8424, 0.8, 4, 16000, 1), (8424, 0.7, 6, 30000, 2), (8424, 0.7, 8, 40000, 3),
+    (288, 0.3, 6, 330, 0), (288, 0.3, 6, 2988, 3), (3000, 0.5, 1, 7000, 2), (20016, 0.7, 6, 60006, 1),
+    (5000, 0.3, 2, 13000, 3), (24, 0.2, 4, 600, 2), (1200, 0.2, 8, 8000, 1),
+]
+
+
+def check_rate(model, rng, report):
+    matched = recovered = 0
+    for tbs, rate, qm, g, rv in RATE_CASES:
+        info = nrDLSCHInfo(tbs, rate)
+        seg = vec.segment(tbs, int(info["BGN"]))
+        expect(seg["ZC"] == info["Zc"] and seg["C"] == info["C"], f"segmentation of TBS {tbs} differs")
+        c, n = seg["C"], seg["N"]
+        split = vec.e_split(g, c, qm)
+        blocks = vec.code_blocks(rng.integers(0, 2, tbs), seg)
+        coded = vec.ldpc_encode(blocks, seg["bg"], seg["ZC"])
+        ours = np.concatenate([vec.rate_match(coded[:, r], seg, vec.e_of(split, r), rv, qm, n)[0]
+                               for r in range(c)])
+        theirs = nrRateMatchLDPC(coded.astype(float), g, rv, vec.MODULATION[qm], 1)
+        expect(np.array_equal(ours, theirs.astype(int)), f"rate matching TBS {tbs} rv {rv} Qm {qm} differs")
+        matched += 1
+
+        # small LLRs so that no lap sum saturates
+        llrs = rng.integers(-20, 21, g)
+        reference = nrRateRecoverLDPC(llrs.astype(float), tbs, rate, rv, vec.MODULATION[qm], 1, c)
+        start = 0
+        filler = vec.filler_range(seg)
+        for r in range(c):
+            e = vec.e_of(split, r)
+            combined, covered, _, dec_in = model.rate_recover(seg, e, qm, rv, n, llrs[start:start + e])
+            start += e
+            column = reference[:, r]
+            mask = np.ones(n, dtype=bool)
+            mask[filler[0]:filler[1]] = False
+            expect(np.array_equal(combined[mask], column[mask].astype(int)),
+                   f"rate recovery TBS {tbs} rv {rv} Qm {qm} CB {r} differs from nrRateRecoverLDPC")
+            expect(np.isinf(column[~mask]).all() and (dec_in[2 * seg["ZC"]:][~mask] == 127).all(),
+                   f"filler of TBS {tbs} CB {r}")
+            expect(not covered[~mask].any(), "a filler position is covered")
+            recovered += 1
+    report.append(f"rate matching: {matched} transport blocks match nrRateMatchLDPC (Ncb = N)")
+    report.append(f"rate recovery: {recovered} code blocks match nrRateRecoverLDPC (Ncb = N, no saturation)")
+
+
+def check_combining(model, rng, report):
+    """Saturation, coverage, HARQ combining and the write-back image against the rules written out here."""
+    seg = vec.segment(10000, 1)
+    zc = seg["ZC"]
+    filler = vec.filler_range(seg)
+    count = 0
+    for ncb, e, rv, qm, llr_w, harq_w in ((12000, 16000, 3, 2, 8, 8), (4800, 20000, 2, 4, 6, 7),
+                                          (15840, 3000, 1, 8, 7, 6), (9000, 30000, 0, 6, 8, 6)):
+        llr = rng.integers(-128, 128, e)
+        stored = rng.integers(-128, 128, ncb)
+        limit_llr, limit_harq = (1 << (llr_w - 1)) - 1, (1 << (harq_w - 1)) - 1
+        interleaved = np.clip(llr, -limit_llr, limit_llr).reshape(e // qm, qm).T.reshape(-1)
+        positions = vec.select_positions(e, vec.k0(1, zc, ncb, rv), ncb, filler)
+        new = np.zeros(ncb, dtype=int)
+        hit = np.zeros(ncb, dtype=bool)
+        for value, k in zip(interleaved, positions):
+            new[k] = np.clip(new[k] + value, -limit_harq, limit_harq)
+            hit[k] = True
+        old = np.clip(stored, -limit_harq, limit_harq)
+        for harq_en, new_data, rd_err in ((0, 0, 0), (1, 1, 0), (1, 0, 0), (1, 0, 1)):
+            if harq_en and not new_data:
+                base = np.zeros(ncb, dtype=int) if rd_err else old
+                expected = np.where(hit, np.clip(base + new, -limit_harq, limit_harq), base)
+            else:
+                expected = new.copy()
+            expected[filler[0]:filler[1]] = 0
+            codeword = np.zeros(vec.COLS[1] * zc, dtype=int)
+            codeword[2 * zc:2 * zc + ncb] = expected
+            codeword[seg["KP"]:seg["K"]] = limit_harq
+            combined, covered, image, dec_in = model.rate_recover(
+                seg, e, qm, rv, ncb, llr, stored, harq_en, new_data, rd_err, llr_w, harq_w)
+            expect(np.array_equal(covered, hit), f"coverage Ncb {ncb} rv {rv}")
+            expect(np.array_equal(combined, expected), f"combining Ncb {ncb} rv {rv} mode {harq_en}{new_data}{rd_err}")
+            expect(np.array_equal(image[:ncb], expected) and not image[ncb:].any(), "write-back image")
+            expect(np.array_equal(dec_in, codeword), f"decoder input Ncb {ncb} rv {rv}")
+            count += 1
+    report.append(f"combining: {count} saturation, coverage, HARQ and write-back cases match "
+                  f"(LLR_W and HARQ_W 6 to 8, filler, Ncb from K - 2Zc to N)")
+
+
+def check_encoder(model, rng, report):
+    count = 0
+    for bg in (1, 2):
+        for zc in (2, 7, 40, 64, 72, 104, 208, 384):
+            k = vec.KB[bg] * zc
+            message = rng.integers(0, 2, k)
+            blocks = message[:, None].copy()
+            ours = np.zeros(vec.COLS[bg] * zc, dtype=np.uint8)
+            status = model.lib.mz_ldpc_encode(bg, zc, pointer(message.astype(np.uint8)), pointer(ours))
+            theirs = vec.ldpc_encode(blocks, bg, zc)[:, 0]
+            expect(status == 0 and np.array_equal(ours[2 * zc:], theirs), f"encoder BG{bg} Zc {zc} differs from py3gpp")
+            count += 1
+    report.append(f"encoder: {count} codewords match py3gpp (the Zc set's own graph where nrLDPCEncode takes another)")
+
+
+def check_schedule(model, report):
+    count = 0
+    for bg in (1, 2):
+        rows = mz_schedule.base_graph(bg)
+        for zc in (2, 36, 104, 208, 352, 384):
+            for lanes in (96, 192, 384):
+                if zc > 4 * lanes:
+                    continue
+                for layers in (4, 5, 17, vec.ROWS[bg]):
+                    for gated in (0, 1):
+                        arrays = [(ctypes.c_int * 4)() for _ in range(4)]
+                        status = model.lib.mz_schedule(bg, zc, lanes, layers, 4, gated, *arrays)
+                        reference = mz_schedule.schedule(bg, zc, lanes, layers, 4, bool(gated), "nat", rows)
+                        origin = reference[0]["start"]
+                        ours = [tuple(a[i] for a in arrays) for i in range(4)]
+                        theirs = [(it["start"] - origin, it["cycles"], it["end"] - origin, it["reads"])
+                                  for it in reference]
+                        expect(status == 0 and ours == theirs,
+                               f"schedule BG{bg} Zc {zc} lanes {lanes} layers {layers} gated {gated}: "
+                               f"{ours} against {theirs}")
+                        count += 1
+    report.append(f"schedule: {count} configurations match dv/py/mz_schedule.py over 4 iterations")
+
+
+def engine_cases():
+    yield engine_cfg(1, 384, 8448), None
+    yield engine_cfg(1, 384, 8448), 3.0
+    yield engine_cfg(1, 2, 30, term_en=0, max_iter=3), None
+    yield engine_cfg(2, 40, 304, cover_cols=13), 4.0
+    yield engine_cfg(2, 104, 1040, offset=0, max_iter=12, lanes=96), 1.5
+    yield engine_cfg(1, 208, 4000, cover_cols=30, harq_w=6, offset=2, lanes=96), 2.0
+    yield engine_cfg(1, 64, 1408, ed_en=1, ed_limit=5, t0=150, td=10, max_iter=10), 2.5
+    yield engine_cfg(1, 64, 1408, ed_en=1, ed_limit=3, t0=60, td=0, max_iter=6, term_en=0), 1.5
+    yield engine_cfg(2, 64, 640, ed_en=1, ed_limit=2, t0=40, td=5, max_iter=3), 0.5
+    yield engine_cfg(2, 72, 720, ed_en=1, ed_limit=8, t0=100, td=30, max_iter=8, harq_w=7), 1.0
+
+
+def check_engine(model, seeds, report):
+    count = fallbacks = decided = 0
+    for cfg, snr in engine_cases():
+        for seed in seeds:
+            codeword, llr = vec.engine_block(cfg["bg"], cfg["zc"], cfg["kp"], snr, seed, cfg["harq_w"])
+            ours = model.decode(cfg, llr)
+            spec = spec_decode(cfg, llr)
+            for name in ("pass", "crc_ok", "syn_zero", "fallback", "iterations", "ed_iterations", "app_writes",
+                         "decided_sum", "layers"):
+                expect(ours[name] == spec[name], f"engine {cfg} snr {snr} seed {seed}: {name} "
+                                                  f"{ours[name]} against {spec[name]}")
+            expect(np.array_equal(ours["hard"], spec["hard"]), f"engine {cfg} snr {snr}: hard decisions differ")
+            expect(sum(ours["iter_writes"]) == ours["app_writes"], "per-iteration APP writes do not add up")
+            if snr is None:
+                expect(ours["pass"] and np.array_equal(ours["hard"][:cfg["kp"]], codeword[:cfg["kp"]]),
+                       f"noiseless BG{cfg['bg']} Zc {cfg['zc']} did not decode")
+            if not cfg["ed_en"]:
+                degrees = sum(int((vec.base_graph(cfg["bg"], 0)[r] >= 0).sum()) for r in range(ours["layers"]))
+                expect(ours["app_writes"] == ours["iterations"] * cfg["zc"] * degrees,
+                       "APP writes without early decision are not Zc times the decoded degrees")
+            fallbacks += ours["fallback"]
+            decided += ours["decided_sum"] > 0
+            count += 1
+    report.append(f"engine: {count} decodes match the NumPy transcription of the Decoding section bit for bit "
+                  f"({fallbacks} with fallback, {decided} with decided bits)")
+
+
+def run_case(model, case, seed):
+    job = vec.transmissions(case, seed)
+    stored = None
+    results = []
+    for tx in job["tx"]:
+        result = model.job(tx["descriptor"], tx["packets"], stored)
+        stored = result["harq"] if len(result["harq"]) else None
+        results.append(result)
+    return job, results
+
+
+def check_jobs(model, seed, report):
+    cases = vec.read_cases()
+    for name, case in cases.items():
+        job, results = run_case(model, case, seed)
+        sent = vec.tb_bytes(job["tb"])
+        last = results[-1]
+        iterations = [[record_field(r, 8, 8) for r in res["cbs"]] for res in results]
+        expect(last["status"] == 0 and last["out"] == sent,
+               f"case {name}: status {last['status']}, output {'matches' if last['out'] == sent else 'differs'}")
+        expect(record_field(last["cpl"], 64, 8) == job["seg"]["C"] == record_field(last["cpl"], 72, 8),
+               f"case {name}: NUM_CB or CB_PASSED")
+        expect(record_field(last["cpl"], 88, 1) == 1 and record_field(last["cpl"], 96, 24) == 0,
+               f"case {name}: TB CRC")
+        expect(record_field(last["cpl"], 128, 32) == sum(iterations[-1]), f"case {name}: ITER_SUM")
+        expect(record_field(last["cpl"], 80, 8) == max(iterations[-1]), f"case {name}: MAX_ITER")
+        for res in results:
+            passed = sum(record_field(r, 0, 1) for r in res["cbs"])
+            tb_ok, tb_crc = record_field(res["cpl"], 88, 1), record_field(res["cpl"], 96, 24)
+            expect(tb_ok == (tb_crc == 0), f"case {name}: TB_CRC_OK against TB_CRC")
+            expect(res["status"] == (0 if passed == job["seg"]["C"] and tb_ok else 1), f"case {name}: STATUS")
+            expect(record_field(res["cpl"], 72, 8) == passed, f"case {name}: CB_PASSED")
+            if job["seg"]["C"] == 1:
+                expect(tb_crc == record_field(res["cbs"][0], 96, 24), f"case {name}: TB CRC of one code block")
+            if len(res["harq"]):
+                stride = vec_stride(job["tx"][0]["fields"]["NCB"])
+                expect(len(res["harq"]) == stride * job["seg"]["C"], f"case {name}: HARQ image length")
+        report.append(f"job {name}: C = {job['seg']['C']}, Zc = {job['seg']['ZC']}, F = {job['seg']['F']}, "
+                      f"status per transmission {[r['status'] for r in results]}, iterations {iterations}")
+
+
+def check_first_transmission(model, report):
+    case = {"name": "first", "bg": 2, "tbs": 288, "qm": 6, "g": 330, "rv": [0], "snr": None}
+    job, results = run_case(model, case, 1)
+    seg, fields = job["seg"], job["tx"][0]["fields"]
+    expect((seg["KP"], seg["ZC"], seg["F"], fields["EA"]) == (304, 40, 96, 330), f"segmentation {seg}")
+    expect(results[0]["status"] == 0 and results[0]["out"] == vec.tb_bytes(job["tb"]),
+           f"BG2 TBS 288 first transmission did not pass: status {results[0]['status']}")
+    report.append(f"BG2 TBS 288 K' 304 Zc 40 F 96 Qm 6 E 330 rv 0 noiseless: passed, COVER_COLS "
+                  f"{fields['COVER_COLS']}, {record_field(results[0]['cbs'][0], 8, 8)} iterations")
+
+
+def check_descriptors(model, report):
+    """Each check of the descriptor list broken alone gives its code."""
+    case = {"name": "desc", "bg": 1, "tbs": 10000, "qm": 4, "g": 12000, "rv": [0], "snr": None}
+    job = vec.transmissions(case, 2)
+    good = dict(job["tx"][0]["fields"])
+    broken = [
+        (1, {"OP": 1}), (1, {"OP": 2}), (2, {"ZC": 17}), (3, {"K": good["K"] + 240}),
+        (4, {"F": good["F"] + 1}), (4, {"KP": good["K"] + 1}), (5, {"TBS": good["TBS"] + 8}),
+        (5, {"TBS": good["TBS"] + 4}), (5, {"C": 0}), (6, {"EA": 6002}), (6, {"EB": 32772}),
+        (6, {"EA_COUNT": 3}), (7, {"QM": 3, "EA": 6000, "EB": 6000}), (8, {"CBS_ADDR": 0x300020}),
+        (8, {"IN_ADDR": 0x40001}), (9, {}), (10, {"NCB": good["K"] - 2 * good["ZC"] - 1}),
+        (10, {"NCB": 66 * good["ZC"] + 1}), (11, {"MAX_ITER": 0}), (11, {"ED_EN": 1, "ED_LIMIT": 0}),
+    ]
+    for code, change in broken:
+        fields = dict(good, **change)
+        result = model.job(vec.pack_descriptor(fields), job["tx"][0]["packets"], tag_in_use=(code == 9))
+        expect(result["status"] == 2 and result["desc_err"] == code,
+               f"descriptor with {change} gave status {result['status']} code {result['desc_err']}, expected {code}")
+        expect(record_field(result["cpl"], 56, 8) == code and record_field(result["cpl"], 16, 16) == good["COOKIE"]
+               and not any(result["cpl"][2:]) and not result["out"] and not result["cbs"],
+               f"record of descriptor error {code}")
+    result = model.job(vec.pack_descriptor(good), job["tx"][0]["packets"], data_err=True)
+    expect(result["status"] == 4 and record_field(result["cpl"], 92, 1) == 1, "data write error")
+    report.append(f"descriptor checks: {len(broken)} broken descriptors give their error codes, "
+                  f"data write error gives status 4")
+
+
+def check_harq_errors(model, report):
+    case = {"name": "harq", "bg": 2, "tbs": 5000, "qm": 2, "g": 13000, "rv": [0, 2], "snr": None}
+    job = vec.transmissions(case, 3)
+    first = model.job(job["tx"][0]["descriptor"], job["tx"][0]["packets"])
+    second = model.job(job["tx"][1]["descriptor"], job["tx"][1]["packets"], first["harq"], rd_err=[1], wr_err=[0])
+    expect(record_field(second["cbs"][1], 4, 1) == 1 and record_field(second["cbs"][0], 4, 1) == 0,
+           "HARQ_RD_ERR of the CB status")
+    expect(record_field(second["cbs"][0], 5, 1) == 1 and record_field(second["cpl"], 89, 2) == 3,
+           "HARQ error flags of the record")
+    stride = vec_stride(job["tx"][0]["fields"]["NCB"])
+    fresh = model.job(job["tx"][1]["descriptor"], job["tx"][1]["packets"], None)
+    expect(np.array_equal(second["harq"][stride:], fresh["harq"][stride:]),
+           "a HARQ read error does not combine with zeros")
+    report.append("HARQ errors: read error combines with zeros and is flagged, write error is flagged")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the C reference model against py3gpp and the specification")
+    parser.add_argument("--lib", required=True, help="shared library of the model")
+    parser.add_argument("--tables", required=True, help="base-graph table file")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    report = []
+    try:
+        model = Model(args.lib, args.tables)
+        rng = np.random.default_rng(args.seed)
+        check_crc(model, rng, report)
+        check_rate(model, rng, report)
+        check_combining(model, rng, report)
+        check_encoder(model, rng, report)
+        check_schedule(model, report)
+        check_engine(model, (args.seed, args.seed + 1), report)
+        check_first_transmission(model, report)
+        check_descriptors(model, report)
+        check_harq_errors(model, report)
+        check_jobs(model, args.seed, report)
+    except (Mismatch, ValueError, OSError, RuntimeError, KeyError) as error:
+        print("\n".join(report))
+        print(f"model_check FAIL: {type(error).__name__}: {error}")
+        return 1
+    print("\n".join(report))
+    print("model_check PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
