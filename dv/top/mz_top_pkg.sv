@@ -1,0 +1,1071 @@
+package mz_top_pkg;
+
+  `include "mz_defs.vh"
+
+  // MODEL
+  import "DPI-C" function int mz_bg_load(input string path);
+  import "DPI-C" function int mz_dpi_job_reset();
+  import "DPI-C" function int mz_dpi_job_params(
+    input int llr_w,
+    input int harq_w,
+    input int lanes,
+    input int encoder_present
+  );
+  import "DPI-C" function int mz_dpi_job_set_desc(input int i, input int word);
+  import "DPI-C" function int mz_dpi_job_set_ring(input int queue, input int sq_index);
+  import "DPI-C" function int mz_dpi_job_set_tag_in_use(input int flag);
+  import "DPI-C" function int mz_dpi_job_push_llr(input int r, input int value);
+  import "DPI-C" function int mz_dpi_job_set_stored(input int offset, input int value);
+  import "DPI-C" function int mz_dpi_job_set_harq_rd_err(input int r);
+  import "DPI-C" function int mz_dpi_job_set_harq_wr_err(input int r);
+  import "DPI-C" function int mz_dpi_job_set_data_wr_err();
+  import "DPI-C" function int mz_dpi_job_run();
+  import "DPI-C" function int mz_dpi_job_desc_err();
+  import "DPI-C" function int mz_dpi_job_out_len();
+  import "DPI-C" function int mz_dpi_job_out_byte(input int i);
+  import "DPI-C" function int mz_dpi_job_num_cbs();
+  import "DPI-C" function int mz_dpi_job_cbs_word(input int r, input int w);
+  import "DPI-C" function int mz_dpi_job_harq_len();
+  import "DPI-C" function int mz_dpi_job_harq_byte(input int i);
+  import "DPI-C" function int mz_dpi_job_cpl_word(input int w);
+
+  // RESULTS
+  int unsigned error_count;
+  int unsigned check_count;
+  longint unsigned cycle;
+
+  function automatic void fail(input string message);
+    error_count++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void check(input bit ok, input string message);
+    check_count++;
+    if (!ok) fail(message);
+  endfunction
+
+  function automatic void note(input string message);
+    $display("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int chance(input int percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  // MEMORY RANGES
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    string name;
+  } region_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit write;
+    int remaining;  // bursts still to fail, -1 for every one
+    int hits;
+    string name;
+  } injection_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int len;
+    int id;
+    int beat;
+    longint unsigned ready_at;
+    longint unsigned order;
+    bit error;
+  } burst_t;
+
+  // DDR SLAVE
+  class mz_ddr;
+    virtual mz_axi_if vif;
+    logic [511:0] lines[longint unsigned];
+    region_t write_regions[$];
+    region_t read_regions[$];
+    injection_t injections[$];
+
+    int rd_lat_min = 8;
+    int rd_lat_max = 90;
+    int wr_lat_min = 4;
+    int wr_lat_max = 60;
+    bit fixed_latency = 0;
+    int fixed_rd_lat = 150;
+    int fixed_wr_lat = 150;
+    int ar_ready_pct = 80;
+    int aw_ready_pct = 80;
+    int w_ready_pct = 85;
+    int r_valid_pct = 85;
+    int b_valid_pct = 80;
+    bit interleave = 1;
+    bit reorder = 1;
+
+    burst_t rq[16][$];
+    burst_t wq[$];
+    burst_t bq[16][$];
+    int reads_out;
+    int writes_out;
+    int r_current;
+    longint unsigned order;
+
+    bit r_valid;
+    int r_id;
+    bit b_valid;
+    int b_id;
+
+    int rd_bursts;
+    int wr_bursts;
+    int rd_error_bursts;
+    int wr_error_bursts;
+    int max_reads_out;
+    int max_writes_out;
+    longint unsigned last_b_cycle[16];
+    longint unsigned last_b_addr[16];
+
+    function new(virtual mz_axi_if vif);
+      this.vif = vif;
+      r_current = -1;
+    endfunction
+
+    // Backdoor
+    function void write_byte(longint unsigned addr, byte value);
+      longint unsigned line = addr >> 6;
+      logic [511:0] data = lines.exists(line) ? lines[line] : '0;
+      data[8*addr[5:0]+:8] = value;
+      lines[line] = data;
+    endfunction
+
+    function byte read_byte(longint unsigned addr);
+      longint unsigned line = addr >> 6;
+      logic [511:0] data = lines.exists(line) ? lines[line] : '0;
+      return data[8*addr[5:0]+:8];
+    endfunction
+
+    function void clear_range(longint unsigned addr, int count);
+      for (int i = 0; i < count; i++) write_byte(addr + i, 8'h00);
+    endfunction
+
+    function void allow_write(longint unsigned lo, longint unsigned bytes, string name);
+      region_t region;
+      region.lo = lo;
+      region.hi = lo + bytes;
+      region.name = name;
+      write_regions.push_back(region);
+    endfunction
+
+    function void allow_read(longint unsigned lo, longint unsigned bytes, string name);
+      region_t region;
+      region.lo = lo;
+      region.hi = lo + bytes;
+      region.name = name;
+      read_regions.push_back(region);
+    endfunction
+
+    function void inject(longint unsigned lo, longint unsigned bytes, bit write, int count,
+                         string name);
+      injection_t item;
+      item.lo = lo;
+      item.hi = lo + bytes;
+      item.write = write;
+      item.remaining = count;
+      item.hits = 0;
+      item.name = name;
+      injections.push_back(item);
+    endfunction
+
+    function int injection_hits(string name);
+      foreach (injections[i]) if (injections[i].name == name) return injections[i].hits;
+      return -1;
+    endfunction
+
+    // True when a write to addr may have been refused by an injection
+    function bit write_injected(longint unsigned addr);
+      foreach (injections[i])
+      if (injections[i].write && addr >= injections[i].lo && addr < injections[i].hi) return 1;
+      return 0;
+    endfunction
+
+    function bit take_injection(longint unsigned lo, longint unsigned hi, bit write);
+      foreach (injections[i]) begin
+        if (injections[i].write == write && injections[i].remaining != 0 &&
+            lo < injections[i].hi && hi > injections[i].lo) begin
+          if (injections[i].remaining > 0) injections[i].remaining--;
+          injections[i].hits++;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function bit covered(ref region_t regions[$], input longint unsigned lo,
+                         input longint unsigned hi);
+      longint unsigned position = lo;
+      bit moved = 1;
+      while (position < hi && moved) begin
+        moved = 0;
+        foreach (regions[i]) begin
+          if (position >= regions[i].lo && position < regions[i].hi) begin
+            position = regions[i].hi;
+            moved = 1;
+          end
+        end
+      end
+      return position >= hi;
+    endfunction
+
+    function void check_burst(string kind, int id, longint unsigned addr, int len, int size,
+                              int burst, int cache, int prot);
+      check(burst == 1, $sformatf("%s burst id %0d addr %h: AxBURST %0d, not INCR", kind, id,
+                                  addr, burst));
+      check(size == 6, $sformatf("%s burst id %0d addr %h: AxSIZE %0d, not 6", kind, id, addr,
+                                 size));
+      check(addr[5:0] == 0, $sformatf("%s burst id %0d addr %h not 64-byte aligned", kind, id,
+                                      addr));
+      check(len <= 64, $sformatf("%s burst id %0d addr %h: %0d beats", kind, id, addr, len));
+      check((addr & 64'hFFF) + 64 * len <= 4096, $sformatf(
+            "%s burst id %0d addr %h of %0d beats crosses 4 KB", kind, id, addr, len));
+      check(cache == 4'b0011, $sformatf("%s burst id %0d: AxCACHE %b", kind, id, cache));
+      check(prot == 0, $sformatf("%s burst id %0d: AxPROT %b", kind, id, prot));
+    endfunction
+
+    function int read_latency();
+      return fixed_latency ? fixed_rd_lat : $urandom_range(rd_lat_max, rd_lat_min);
+    endfunction
+
+    function int write_latency();
+      return fixed_latency ? fixed_wr_lat : $urandom_range(wr_lat_max, wr_lat_min);
+    endfunction
+
+    function int outstanding();
+      return reads_out + writes_out;
+    endfunction
+
+    function void drop_all();
+      foreach (rq[i]) rq[i].delete();
+      foreach (bq[i]) bq[i].delete();
+      wq.delete();
+      reads_out = 0;
+      writes_out = 0;
+      r_current = -1;
+      r_valid = 0;
+      b_valid = 0;
+    endfunction
+
+    function void drive_idle();
+      vif.arready <= 1'b0;
+      vif.awready <= 1'b0;
+      vif.wready <= 1'b0;
+      vif.rvalid <= 1'b0;
+      vif.bvalid <= 1'b0;
+      vif.rid <= '0;
+      vif.rdata <= '0;
+      vif.rresp <= '0;
+      vif.rlast <= 1'b0;
+      vif.bid <= '0;
+      vif.bresp <= '0;
+    endfunction
+
+    // Handshakes seen at this edge
+    function void accept_ar();
+      burst_t item;
+      item.addr = vif.araddr;
+      item.len = vif.arlen + 1;
+      item.id = vif.arid;
+      item.beat = 0;
+      item.ready_at = cycle + read_latency();
+      item.order = order++;
+      check_burst("read", item.id, item.addr, item.len, vif.arsize, vif.arburst, vif.arcache,
+                  vif.arprot);
+      check(covered(read_regions, item.addr, item.addr + 64 * item.len), $sformatf(
+            "read id %0d addr %h of %0d beats outside every buffer", item.id, item.addr,
+            item.len));
+      item.error = take_injection(item.addr, item.addr + 64 * item.len, 0);
+      rq[item.id].push_back(item);
+      reads_out++;
+      rd_bursts++;
+      if (item.error) rd_error_bursts++;
+      if (reads_out > max_reads_out) max_reads_out = reads_out;
+      check(reads_out <= MZ_MAX_RD_OUTSTANDING, $sformatf("%0d reads outstanding", reads_out));
+    endfunction
+
+    function void accept_aw();
+      burst_t item;
+      item.addr = vif.awaddr;
+      item.len = vif.awlen + 1;
+      item.id = vif.awid;
+      item.beat = 0;
+      item.order = order++;
+      check_burst("write", item.id, item.addr, item.len, vif.awsize, vif.awburst, vif.awcache,
+                  vif.awprot);
+      item.error = take_injection(item.addr, item.addr + 64 * item.len, 1);
+      wq.push_back(item);
+      writes_out++;
+      wr_bursts++;
+      if (item.error) wr_error_bursts++;
+      if (writes_out > max_writes_out) max_writes_out = writes_out;
+      check(writes_out <= MZ_MAX_WR_OUTSTANDING, $sformatf("%0d writes outstanding",
+                                                           writes_out));
+    endfunction
+
+    function void accept_w();
+      burst_t item;
+      longint unsigned addr;
+      longint unsigned line;
+      logic [511:0] data;
+      logic [63:0] strobe;
+      bit last_expected;
+      if (wq.size() == 0) begin
+        fail("write beat without a write address");
+        return;
+      end
+      item = wq[0];
+      addr = item.addr + 64 * item.beat;
+      line = addr >> 6;
+      strobe = vif.wstrb;
+      last_expected = item.beat == item.len - 1;
+      check(vif.wlast == last_expected, $sformatf(
+            "write id %0d addr %h beat %0d of %0d: WLAST %0b", item.id, item.addr, item.beat,
+            item.len, vif.wlast));
+      for (int b = 0; b < 64; b++) begin
+        if (strobe[b] && !covered(write_regions, addr + b, addr + b + 1)) begin
+          fail($sformatf("write id %0d to byte %h outside every buffer", item.id, addr + b));
+          break;
+        end
+      end
+      if (!item.error) begin
+        data = lines.exists(line) ? lines[line] : '0;
+        for (int b = 0; b < 64; b++) if (strobe[b]) data[8*b+:8] = vif.wdata[8*b+:8];
+        lines[line] = data;
+      end
+      wq[0].beat++;
+      if (vif.wlast || wq[0].beat == item.len) begin
+        item = wq.pop_front();
+        item.ready_at = cycle + write_latency();
+        bq[item.id].push_back(item);
+      end
+    endfunction
+
+    function int pick(ref burst_t queues[16][$], input bit continuing, input int current);
+      int candidates[$];
+      int best;
+      if (continuing) return current;
+      for (int id = 0; id < 16; id++) begin
+        if (queues[id].size() != 0 && queues[id][0].ready_at <= cycle) candidates.push_back(id);
+      end
+      if (candidates.size() == 0) return -1;
+      if (reorder) return candidates[$urandom_range(candidates.size()-1, 0)];
+      best = candidates[0];
+      foreach (candidates[i]) if (queues[candidates[i]][0].order < queues[best][0].order) best = candidates[i];
+      return best;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          drop_all();
+          drive_idle();
+          continue;
+        end
+
+        // HANDSHAKES
+        if (vif.arvalid === 1'b1 && vif.arready === 1'b1) accept_ar();
+        if (vif.awvalid === 1'b1 && vif.awready === 1'b1) accept_aw();
+        if (vif.wvalid === 1'b1 && vif.wready === 1'b1) accept_w();
+        if (r_valid && vif.rready === 1'b1) begin
+          rq[r_id][0].beat++;
+          if (rq[r_id][0].beat == rq[r_id][0].len) begin
+            void'(rq[r_id].pop_front());
+            reads_out--;
+            r_current = -1;
+          end else begin
+            r_current = r_id;
+          end
+          r_valid = 0;
+        end
+        if (b_valid && vif.bready === 1'b1) begin
+          burst_t item = bq[b_id].pop_front();
+          last_b_cycle[b_id] = cycle;
+          last_b_addr[b_id] = item.addr;
+          writes_out--;
+          b_valid = 0;
+        end
+
+        // READ DATA
+        if (!r_valid) begin
+          int id = pick(rq, !interleave && r_current >= 0, r_current);
+          if (id >= 0 && (fixed_latency || chance(r_valid_pct))) begin
+            burst_t item = rq[id][0];
+            longint unsigned line = (item.addr >> 6) + item.beat;
+            r_valid = 1;
+            r_id = id;
+            vif.rid <= 4'(id);
+            vif.rdata <= lines.exists(line) ? lines[line] : '0;
+            vif.rresp <= item.error ? 2'b10 : 2'b00;
+            vif.rlast <= item.beat == item.len - 1;
+          end
+        end
+        vif.rvalid <= r_valid;
+
+        // WRITE RESPONSES
+        if (!b_valid) begin
+          int id = pick(bq, 0, -1);
+          if (id >= 0 && (fixed_latency || chance(b_valid_pct))) begin
+            b_valid = 1;
+            b_id = id;
+            vif.bid <= 4'(id);
+            vif.bresp <= bq[id][0].error ? 2'b10 : 2'b00;
+          end
+        end
+        vif.bvalid <= b_valid;
+
+        // READY
+        vif.arready <= fixed_latency || chance(ar_ready_pct);
+        vif.awready <= fixed_latency || chance(aw_ready_pct);
+        vif.wready <= (wq.size() != 0 || vif.awvalid === 1'b1) && (fixed_latency || chance(w_ready_pct));
+      end
+    endtask
+  endclass
+
+  // JOB
+  class mz_job;
+    string name;
+    int index;
+    int queue;
+    int sq_index;
+    bit tag_in_use;
+    bit packet_only;  // a bare packet with no descriptor
+    int packet_tag;
+    logic [511:0] desc;
+    int packet_len[$];
+    int packet_start[$];
+    byte llr[$];
+    byte stored[$];
+
+    // injections and outcome
+    bit data_wr_err;
+    bit harq_rd_err[256];
+    bit harq_wr_err[256];
+    int outcome;
+
+    // expected
+    int exp_status;
+    int exp_desc_err;
+    byte exp_tb[$];
+    byte exp_cbs[$];
+    byte exp_harq[$];
+    logic [511:0] exp_cpl;
+    int exp_num_cbs;
+
+    // seen
+    bit done;
+    logic [511:0] seen_cpl;
+    int packets_sent;
+    int beats_sent;
+    longint unsigned first_beat_cycle;
+    longint unsigned last_beat_cycle;
+    longint unsigned done_cycle;
+
+    function longint unsigned field(int position, int width);
+      logic [511:0] value = desc >> position;
+      longint unsigned result = 0;
+      for (int i = 0; i < width && i < 64; i++) result[i] = value[i];
+      return result;
+    endfunction
+
+    function void set_field(int position, int width, longint unsigned value);
+      for (int i = 0; i < width; i++) desc[position+i] = value[i];
+    endfunction
+
+    function int op();
+      return int'(field(MZ_D_OP, 2));
+    endfunction
+    function int tag();
+      return packet_only ? packet_tag : int'(field(MZ_D_TAG, 8));
+    endfunction
+    function int cbs();
+      return int'(field(MZ_D_C, 8));
+    endfunction
+    function int ncb();
+      return int'(field(MZ_D_NCB, 16));
+    endfunction
+    function int stride();
+      return (ncb() + 63) / 64 * 64;
+    endfunction
+    function int tbs();
+      return int'(field(MZ_D_TBS, 24));
+    endfunction
+    function int harq_en();
+      return int'(field(MZ_D_HARQ_EN, 1));
+    endfunction
+    function int new_data();
+      return int'(field(MZ_D_NEW_DATA, 1));
+    endfunction
+    function int cookie();
+      return int'(field(MZ_D_COOKIE, 16));
+    endfunction
+    function longint unsigned harq_addr();
+      return field(MZ_D_HARQ_ADDR, 64);
+    endfunction
+    function longint unsigned out_addr();
+      return field(MZ_D_OUT_ADDR, 64);
+    endfunction
+    function longint unsigned cbs_addr();
+      return field(MZ_D_CBS_ADDR, 64);
+    endfunction
+    function int beats(int r);
+      return (packet_len[r] + 63) / 64;
+    endfunction
+    function int total_beats();
+      int sum = 0;
+      foreach (packet_len[r]) sum += beats(r);
+      return sum;
+    endfunction
+
+    function void add_packet(int length);
+      packet_start.push_back(llr.size());
+      packet_len.push_back(length);
+    endfunction
+
+    function string describe();
+      return $sformatf("job %s (queue %0d, index %0d, tag %0d)", name, queue, sq_index, tag());
+    endfunction
+  endclass
+
+  localparam int OUTCOME_MODEL = 0;  // the record and data the model gives
+  localparam int OUTCOME_MODEL_OR_ABORT = 1;  // either, with later jobs of the queue aborted
+  localparam int OUTCOME_ABORT = 2;  // status 3
+  localparam int OUTCOME_HALT = 3;  // no record seen: its write fails and the queue halts
+
+  // DEMAPPER SOURCE
+  class mz_demapper;
+    virtual mz_axis_if vif;
+    mz_job packets_job[$];
+    int packets_index[$];
+    int gap_pct = 10;
+    int packet_gap_max = 6;
+    int pause_job = -1;  // stop sending at beat pause_beat of packet pause_packet of this job
+    int pause_packet;
+    int pause_beat;
+    bit paused;
+    int total_beats;
+
+    mz_job job;
+    int packet;
+    int beat;
+    bit valid;
+    int gap;
+
+    function new(virtual mz_axis_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void send(mz_job job, int first, int count);
+      for (int r = first; r < first + count; r++) begin
+        packets_job.push_back(job);
+        packets_index.push_back(r);
+      end
+    endfunction
+
+    function bit busy();
+      return job != null || packets_job.size() != 0;
+    endfunction
+
+    function void flush();
+      packets_job.delete();
+      packets_index.delete();
+      job = null;
+      valid = 0;
+      paused = 0;
+      pause_job = -1;
+    endfunction
+
+    function void release_pause();
+      paused = 0;
+      pause_job = -1;
+    endfunction
+
+    function logic [511:0] beat_data();
+      logic [511:0] data;
+      int base = job.packet_start[packet] + 64 * beat;
+      for (int i = 0; i < 64; i++) begin
+        if (64 * beat + i < job.packet_len[packet]) data[8*i+:8] = job.llr[base+i];
+        else data[8*i+:8] = 8'($urandom());
+      end
+      return data;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          flush();
+          vif.tvalid <= 1'b0;
+          vif.tlast <= 1'b0;
+          vif.tdata <= '0;
+          vif.tuser <= '0;
+          continue;
+        end
+
+        if (valid && vif.tready === 1'b1) begin
+          total_beats++;
+          job.beats_sent++;
+          if (job.beats_sent == 1) job.first_beat_cycle = cycle;
+          valid = 0;
+          beat++;
+          if (beat == job.beats(packet)) begin
+            job.packets_sent++;
+            if (job.packets_sent == job.packet_len.size()) job.last_beat_cycle = cycle;
+            job = null;
+            gap = $urandom_range(packet_gap_max, 0);
+          end
+        end
+
+        if (!valid && job == null && packets_job.size() != 0) begin
+          if (gap > 0) begin
+            gap--;
+          end else begin
+            job = packets_job.pop_front();
+            packet = packets_index.pop_front();
+            beat = 0;
+          end
+        end
+
+        if (job != null && pause_job == job.index && packet == pause_packet && beat == pause_beat)
+          paused = 1;
+
+        if (!valid && job != null && !paused && !chance(gap_pct)) begin
+          valid = 1;
+          vif.tdata <= beat_data();
+          vif.tuser <= 8'(job.tag());
+          vif.tlast <= beat == job.beats(packet) - 1;
+        end
+        vif.tvalid <= valid;
+      end
+    endtask
+  endclass
+
+  // HOST
+  class mz_host;
+    virtual mz_axil_if vif;
+    mz_ddr ddr;
+    mz_demapper source;
+    semaphore bus;
+    int llr_w;
+    int harq_w;
+    int lanes;
+
+    longint unsigned sq_base[8];
+    int sq_size[8];
+    int sq_tail[8];
+    longint unsigned cq_base[8];
+    int cq_size[8];
+    int cq_head[8];
+    bit service_on[8];
+    bit halted[8];
+    bit aborted_seen[8];
+    mz_job expected[8][$];
+    mz_job jobs[$];
+    int records_seen;
+    int b_timeout = 20000;
+
+    byte shadow[longint unsigned];
+    bit shadow_undefined[longint unsigned];  // HARQ areas of aborted jobs, keyed by area address
+    mz_job harq_writer[longint unsigned];
+
+    int cbs_decoded;
+    int cbs_failed;
+
+    function new(virtual mz_axil_if vif, mz_ddr ddr, mz_demapper source, int llr_w, int harq_w,
+                 int lanes);
+      this.vif = vif;
+      this.ddr = ddr;
+      this.source = source;
+      this.llr_w = llr_w;
+      this.harq_w = harq_w;
+      this.lanes = lanes;
+      bus = new(1);
+    endfunction
+
+    function void drive_idle();
+      vif.awvalid <= 1'b0;
+      vif.wvalid <= 1'b0;
+      vif.bready <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.rready <= 1'b0;
+      vif.awaddr <= '0;
+      vif.awprot <= '0;
+      vif.wdata <= '0;
+      vif.wstrb <= '0;
+      vif.araddr <= '0;
+      vif.arprot <= '0;
+    endfunction
+
+    // Models reset with the block: outstanding register accesses are dropped
+    function void reset();
+      drive_idle();
+      foreach (service_on[q]) service_on[q] = 0;
+      bus = new(1);
+    endfunction
+
+    // REGISTER ACCESS
+    task write32(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe = 4'hF);
+      bit aw_done;
+      bit w_done;
+      int waited;
+      bit [1:0] order = 2'($urandom_range(2, 0));
+      bus.get();
+      aw_done = 0;
+      w_done = 0;
+      if (order != 2) begin
+        vif.awvalid <= 1'b1;
+        vif.awaddr <= addr;
+        vif.awprot <= 3'b000;
+      end
+      if (order != 1) begin
+        vif.wvalid <= 1'b1;
+        vif.wdata <= data;
+        vif.wstrb <= strobe;
+      end
+      vif.bready <= 1'b1;
+      waited = 0;
+      forever begin
+        @(posedge vif.clk);
+        waited++;
+        if (!vif.rst_n) break;
+        if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+          aw_done = 1;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+          w_done = 1;
+          vif.wvalid <= 1'b0;
+        end
+        if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+          check(aw_done && w_done, $sformatf("register write %h answered before its address and data",
+                                            addr));
+          check(vif.bresp == 2'b00, $sformatf("register write %h: BRESP %0d", addr, vif.bresp));
+          vif.bready <= 1'b0;
+          break;
+        end
+        if (!aw_done && vif.awvalid !== 1'b1) begin
+          vif.awvalid <= 1'b1;
+          vif.awaddr <= addr;
+          vif.awprot <= 3'b000;
+        end
+        if (!w_done && vif.wvalid !== 1'b1) begin
+          vif.wvalid <= 1'b1;
+          vif.wdata <= data;
+          vif.wstrb <= strobe;
+        end
+        if (waited > b_timeout) begin
+          fail($sformatf("register write %h not answered", addr));
+          drive_idle();
+          break;
+        end
+      end
+      bus.put();
+    endtask
+
+    task read32(bit [11:0] addr, output bit [31:0] data);
+      int waited = 0;
+      bit ar_done = 0;
+      bus.get();
+      data = '0;
+      vif.arvalid <= 1'b1;
+      vif.araddr <= addr;
+      vif.arprot <= 3'b000;
+      vif.rready <= 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        waited++;
+        if (!vif.rst_n) break;
+        if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+          ar_done = 1;
+          vif.arvalid <= 1'b0;
+        end
+        if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
+          check(ar_done, $sformatf("register read %h answered before its address", addr));
+          check(vif.rresp == 2'b00, $sformatf("register read %h: RRESP %0d", addr, vif.rresp));
+          check(!$isunknown(vif.rdata), $sformatf("register read %h: data %h", addr, vif.rdata));
+          data = vif.rdata;
+          vif.rready <= 1'b0;
+          break;
+        end
+        if (waited > b_timeout) begin
+          fail($sformatf("register read %h not answered", addr));
+          drive_idle();
+          break;
+        end
+      end
+      bus.put();
+    endtask
+
+    function bit [11:0] qreg(int q, bit [11:0] offset);
+      return MZ_R_QUEUE + 12'(q) * MZ_R_QUEUE_STRIDE + offset;
+    endfunction
+
+    task qwrite(int q, bit [11:0] offset, bit [31:0] data);
+      write32(qreg(q, offset), data);
+    endtask
+
+    task qread(int q, bit [11:0] offset, output bit [31:0] data);
+      read32(qreg(q, offset), data);
+    endtask
+
+    // RINGS
+    task setup_queue(int q, longint unsigned sq_base_addr, int sq_entries,
+                     longint unsigned cq_base_addr, int cq_entries, bit irq_enable = 1);
+      sq_base[q] = sq_base_addr;
+      sq_size[q] = sq_entries;
+      sq_tail[q] = 0;
+      cq_base[q] = cq_base_addr;
+      cq_size[q] = cq_entries;
+      cq_head[q] = 0;
+      halted[q] = 0;
+      aborted_seen[q] = 0;
+      ddr.allow_read(sq_base_addr, 64 * sq_entries, $sformatf("SQ %0d", q));
+      ddr.allow_write(cq_base_addr, 64 * cq_entries, $sformatf("CQ %0d", q));
+      qwrite(q, MZ_RQ_SQ_BASE_LO, sq_base_addr[31:0]);
+      qwrite(q, MZ_RQ_SQ_BASE_HI, sq_base_addr[63:32]);
+      qwrite(q, MZ_RQ_SQ_SIZE, sq_entries);
+      qwrite(q, MZ_RQ_SQ_HEAD, 0);
+      qwrite(q, MZ_RQ_SQ_TAIL, 0);
+      qwrite(q, MZ_RQ_CQ_BASE_LO, cq_base_addr[31:0]);
+      qwrite(q, MZ_RQ_CQ_BASE_HI, cq_base_addr[63:32]);
+      qwrite(q, MZ_RQ_CQ_SIZE, cq_entries);
+      qwrite(q, MZ_RQ_CQ_HEAD, 0);
+      qwrite(q, MZ_RQ_CQ_TAIL, 0);
+      qwrite(q, MZ_RQ_IRQ_EN, irq_enable);
+      qwrite(q, MZ_RQ_CTRL, 1 << MZ_QCTRL_ENABLE);
+      service_on[q] = irq_enable;
+    endtask
+
+    // Expected results of a job from the model, in submission order
+    function void predict(mz_job job);
+      int status;
+      int c;
+      int stride;
+      longint unsigned area;
+      void'(mz_dpi_job_reset());
+      void'(mz_dpi_job_params(llr_w, harq_w, lanes, 0));
+      for (int i = 0; i < 16; i++) void'(mz_dpi_job_set_desc(i, job.desc[32*i+:32]));
+      void'(mz_dpi_job_set_ring(job.queue, job.sq_index));
+      void'(mz_dpi_job_set_tag_in_use(job.tag_in_use));
+      foreach (job.packet_len[r])
+      for (int i = 0; i < job.packet_len[r]; i++)
+      void'(mz_dpi_job_push_llr(r, job.llr[job.packet_start[r]+i]));
+      c = job.cbs();
+      stride = job.stride();
+      area = job.harq_addr();
+      if (job.op() == 0 && job.harq_en() && !job.new_data()) begin
+        check(!shadow_undefined.exists(area), $sformatf(
+              "%s combines onto the HARQ area of an aborted job", job.describe()));
+        for (int i = 0; i < c * stride; i++)
+        if (shadow.exists(area + i)) void'(mz_dpi_job_set_stored(i, shadow[area+i]));
+      end
+      for (int r = 0; r < 256; r++) begin
+        if (job.harq_rd_err[r]) void'(mz_dpi_job_set_harq_rd_err(r));
+        if (job.harq_wr_err[r]) void'(mz_dpi_job_set_harq_wr_err(r));
+      end
+      if (job.data_wr_err) void'(mz_dpi_job_set_data_wr_err());
+      status = mz_dpi_job_run();
+      if (status < 0) begin
+        fail($sformatf("model refused %s: %0d", job.describe(), status));
+        return;
+      end
+      job.exp_status = status;
+      job.exp_desc_err = mz_dpi_job_desc_err();
+      job.exp_tb.delete();
+      for (int i = 0; i < mz_dpi_job_out_len(); i++) job.exp_tb.push_back(8'(mz_dpi_job_out_byte(i)));
+      job.exp_num_cbs = mz_dpi_job_num_cbs();
+      job.exp_cbs.delete();
+      for (int r = 0; r < job.exp_num_cbs; r++)
+      for (int w = 0; w < 4; w++) begin
+        bit [31:0] word = mz_dpi_job_cbs_word(r, w);
+        for (int b = 0; b < 4; b++) job.exp_cbs.push_back(word[8*b+:8]);
+      end
+      job.exp_harq.delete();
+      for (int i = 0; i < mz_dpi_job_harq_len(); i++)
+      job.exp_harq.push_back(8'(mz_dpi_job_harq_byte(i)));
+      for (int w = 0; w < 16; w++) job.exp_cpl[32*w+:32] = mz_dpi_job_cpl_word(w);
+
+      // Shadow of the HARQ memory that later jobs combine onto
+      if (job.exp_desc_err == 0 && job.exp_harq.size() != 0) begin
+        if (job.outcome == OUTCOME_MODEL) begin
+          foreach (job.exp_harq[i])
+          if (!ddr.write_injected(area + i)) shadow[area+i] = job.exp_harq[i];
+          if (shadow_undefined.exists(area)) shadow_undefined.delete(area);
+        end else begin
+          shadow_undefined[area] = 1;
+        end
+      end
+    endfunction
+
+    // Aborted and fetch-error records hold only their first fields
+    function logic [511:0] short_record(mz_job job, int status);
+      logic [511:0] record = '0;
+      record[MZ_C_STATUS+:8] = 8'(status);
+      if (status != MZ_ST_FETCH_ERR) begin
+        record[MZ_C_TAG+:8] = 8'(job.tag());
+        record[MZ_C_COOKIE+:16] = 16'(job.cookie());
+      end
+      record[MZ_C_SQ_INDEX+:16] = 16'(job.sq_index);
+      record[MZ_C_QUEUE+:3] = 3'(job.queue);
+      return record;
+    endfunction
+
+    // Posts the descriptor; packets are sent by the caller
+    task submit(mz_job job, bit ring_doorbell = 1);
+      int q = job.queue;
+      int c;
+      job.sq_index = sq_tail[q];
+      predict(job);
+      c = job.cbs();
+      if (job.exp_desc_err == 0 && job.op() == 0) begin
+        ddr.allow_write(job.out_addr(), job.tbs() / 8, {job.name, " output"});
+        ddr.allow_write(job.cbs_addr(), 16 * c, {job.name, " CB status"});
+        if (job.harq_en()) begin
+          ddr.allow_write(job.harq_addr(), c * job.stride(), {job.name, " HARQ"});
+          harq_writer[job.harq_addr()] = job;
+        end
+        ddr.allow_read(job.harq_addr(), c * job.stride(), {job.name, " HARQ"});
+      end
+      for (int i = 0; i < 64; i++)
+      ddr.write_byte(sq_base[q] + 64 * sq_tail[q] + i, job.desc[8*i+:8]);
+      sq_tail[q] = (sq_tail[q] + 1) % sq_size[q];
+      expected[q].push_back(job);
+      jobs.push_back(job);
+      if (ring_doorbell) qwrite(q, MZ_RQ_SQ_TAIL, sq_tail[q]);
+    endtask
+
+    task doorbell(int q);
+      qwrite(q, MZ_RQ_SQ_TAIL, sq_tail[q]);
+    endtask
+
+    // COMPLETIONS
+    function void compare_bytes(string what, longint unsigned addr, ref byte expected_bytes[$]);
+      int mismatches = 0;
+      foreach (expected_bytes[i]) begin
+        byte seen;
+        if (ddr.write_injected(addr + i)) continue;
+        seen = ddr.read_byte(addr + i);
+        check_count++;
+        if (seen !== expected_bytes[i]) begin
+          if (mismatches < 8)
+            fail($sformatf("%s byte %0d at %h: %h, expected %h", what, i, addr + i, seen,
+                           expected_bytes[i]));
+          mismatches++;
+        end
+      end
+      if (mismatches >= 8) fail($sformatf("%s: %0d bytes differ", what, mismatches));
+    endfunction
+
+    function string record_text(logic [511:0] record);
+      return $sformatf(
+          "status %0d tag %0d cookie %h index %0d queue %0d desc_err %0d cbs %0d passed %0d iter %0d crc_ok %0b flags %b crc %h iter_sum %0d",
+          record[MZ_C_STATUS+:8], record[MZ_C_TAG+:8], record[MZ_C_COOKIE+:16],
+          record[MZ_C_SQ_INDEX+:16], record[MZ_C_QUEUE+:3], record[MZ_C_DESC_ERR+:8],
+          record[MZ_C_NUM_CB+:8], record[MZ_C_CB_PASSED+:8], record[MZ_C_MAX_ITER+:8],
+          record[MZ_C_TB_CRC_OK], record[MZ_C_DATA_WR_ERR:MZ_C_HARQ_RD_ERR],
+          record[MZ_C_TB_CRC+:24], record[MZ_C_ITER_SUM+:32]);
+    endfunction
+
+    function void check_record(int q, logic [511:0] record);
+      mz_job job;
+      bit as_model;
+      bit as_abort;
+      logic [511:0] aborted;
+      records_seen++;
+      if (expected[q].size() == 0) begin
+        fail($sformatf("queue %0d: record with no job outstanding: %s", q, record_text(record)));
+        return;
+      end
+      job = expected[q].pop_front();
+      job.done = 1;
+      job.done_cycle = cycle;
+      job.seen_cpl = record;
+      aborted = short_record(job, MZ_ST_ABORTED);
+      as_model = record === job.exp_cpl;
+      as_abort = record === aborted;
+      case (job.outcome)
+        OUTCOME_MODEL: check(as_model, $sformatf("%s record\n  seen     %s\n  expected %s",
+                                                 job.describe(), record_text(record),
+                                                 record_text(job.exp_cpl)));
+        OUTCOME_MODEL_OR_ABORT:
+        check(as_abort || (as_model && !aborted_seen[q]), $sformatf(
+              "%s record (model or aborted)\n  seen     %s\n  expected %s\n  or       %s",
+              job.describe(), record_text(record), record_text(job.exp_cpl),
+              record_text(aborted)));
+        OUTCOME_ABORT:
+        check(as_abort, $sformatf("%s record (aborted)\n  seen     %s\n  expected %s",
+                                  job.describe(), record_text(record), record_text(aborted)));
+        default: fail($sformatf("%s record seen, but its write should have failed", job.describe()));
+      endcase
+      if (as_abort) aborted_seen[q] = 1;
+      if (!as_model || job.exp_desc_err != 0 || job.op() != 0) return;
+
+      // Data of a job with the model's record
+      compare_bytes({job.name, " transport block"}, job.out_addr(), job.exp_tb);
+      compare_bytes({job.name, " CB status"}, job.cbs_addr(), job.exp_cbs);
+      if (job.exp_harq.size() != 0 && harq_writer[job.harq_addr()] == job)
+        compare_bytes({job.name, " HARQ write-back"}, job.harq_addr(), job.exp_harq);
+      for (int r = 0; r < job.exp_num_cbs; r++) begin
+        cbs_decoded++;
+        if (!job.exp_cbs[16*r][MZ_S_PASS]) cbs_failed++;
+      end
+    endfunction
+
+    task service_queue(int q);
+      bit [31:0] tail;
+      bit [31:0] status;
+      qread(q, MZ_RQ_CQ_TAIL, tail);
+      if (!vif.rst_n) return;
+      if (tail == cq_head[q]) begin
+        qread(q, MZ_RQ_STATUS, status);
+        if (status[MZ_QSTATUS_HALTED]) begin
+          if (!halted[q]) note($sformatf("queue %0d halted, error code %0d", q, status[15:8]));
+          halted[q] = 1;
+          service_on[q] = 0;
+        end else begin
+          fail($sformatf("queue %0d: interrupt with CQ_TAIL = CQ_HEAD = %0d and the queue not halted",
+                         q, tail));
+        end
+        return;
+      end
+      check(tail < cq_size[q], $sformatf("queue %0d: CQ_TAIL %0d beyond the ring", q, tail));
+      while (cq_head[q] != tail && tail < cq_size[q]) begin
+        logic [511:0] record;
+        for (int i = 0; i < 64; i++)
+        record[8*i+:8] = ddr.read_byte(cq_base[q] + 64 * cq_head[q] + i);
+        check_record(q, record);
+        cq_head[q] = (cq_head[q] + 1) % cq_size[q];
+      end
+      qwrite(q, MZ_RQ_CQ_HEAD, cq_head[q]);
+    endtask
+
+    // Interrupt service: one pass over the queues whose line is high
+    task service();
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) continue;
+        for (int q = 0; q < 8; q++) begin
+          if (service_on[q] && vif.irq[q] === 1'b1) begin
+            service_queue(q);
+            repeat (4) @(posedge vif.clk);
+          end
+        end
+      end
+    endtask
+
+    function int outstanding_jobs();
+      int count = 0;
+      for (int q = 0; q < 8; q++)
+      for (int i = 0; i < expected[q].size(); i++)
+      if (expected[q][i].outcome != OUTCOME_HALT) count++;
+      return count;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,883 @@
+// HELPERS
+
+task automatic set_queue_enable(int q, bit enable, bit abort = 0);
+  host.qwrite(q, MZ_RQ_CTRL, {30'b0, abort, enable});
+endtask
+
+task automatic read_drain(output int valid_count, output bit [7:0] valid, output bit [31:0] entries[8]);
+  bit [31:0] data;
+  host.read32(MZ_R_DRAIN, data);
+  valid = data[7:0];
+  valid_count = $countones(valid);
+  for (int i = 0; i < 8; i++) host.read32(MZ_R_DRAIN_TAG + 12'(4 * i), entries[i]);
+endtask
+
+// Index of the valid drain entry holding tag and count, or -1
+task automatic find_drain(int tag, int count, output int index);
+  int valid_count;
+  bit [7:0] valid;
+  bit [31:0] entries[8];
+  read_drain(valid_count, valid, entries);
+  index = -1;
+  for (int i = 0; i < 8; i++)
+  if (valid[i] && entries[i][7:0] == 8'(tag) && (count < 0 || entries[i][31:16] == 16'(count)))
+    index = i;
+endtask
+
+task automatic clear_drain_tag(int tag);
+  int valid_count;
+  bit [7:0] valid;
+  bit [31:0] entries[8];
+  read_drain(valid_count, valid, entries);
+  for (int i = 0; i < 8; i++)
+  if (valid[i] && entries[i][7:0] == 8'(tag))
+    host.write32(MZ_R_CMD, (1 << MZ_CMD_DRAIN_CLEAR) | (i << MZ_CMD_DRAIN_INDEX));
+endtask
+
+task automatic restart_queue(int q);
+  set_queue_enable(q, 0, 0);
+  host.qwrite(q, MZ_RQ_SQ_HEAD, host.sq_tail[q]);
+  host.qwrite(q, MZ_RQ_CQ_TAIL, host.cq_head[q]);
+  set_queue_enable(q, 1, 0);
+  host.service_on[q] = 1;
+  host.aborted_seen[q] = 0;
+endtask
+
+// A retransmission on queue q onto a stored buffer written by the model from transmission 0
+task automatic retransmission(string case_name, int q, int t, output mz_job job);
+  mz_job first = load(case_name, 0);
+  place(first, q);
+  preload(first);
+  job = load(case_name, t);
+  place(job, q);
+  share_harq(job, first);
+endtask
+
+// Models reset with the block: in-flight jobs are dropped and their HARQ areas undefined
+function automatic void forget_jobs();
+  for (int q = 0; q < 8; q++) begin
+    for (int i = 0; i < host.expected[q].size(); i++) begin
+      mz_job job = host.expected[q][i];
+      if (job.harq_en()) host.shadow_undefined[job.harq_addr()] = 1;
+    end
+    host.expected[q].delete();
+  end
+endfunction
+
+// Register write and read of one register in the same cycle; the write is served first
+task automatic lite_write_read_same_cycle(bit [11:0] addr, bit [31:0] data, output bit [31:0] read);
+  bit aw_done = 0;
+  bit w_done = 0;
+  bit b_done = 0;
+  bit ar_done = 0;
+  bit r_done = 0;
+  int waited = 0;
+  host.bus.get();
+  axil.awvalid <= 1'b1;
+  axil.awaddr <= addr;
+  axil.awprot <= 3'b000;
+  axil.wvalid <= 1'b1;
+  axil.wdata <= data;
+  axil.wstrb <= 4'hF;
+  axil.bready <= 1'b1;
+  axil.arvalid <= 1'b1;
+  axil.araddr <= addr;
+  axil.arprot <= 3'b000;
+  axil.rready <= 1'b1;
+  read = '0;
+  while (!(b_done && r_done) && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+    if (axil.awvalid && axil.awready) begin
+      aw_done = 1;
+      axil.awvalid <= 1'b0;
+    end
+    if (axil.wvalid && axil.wready) begin
+      w_done = 1;
+      axil.wvalid <= 1'b0;
+    end
+    if (axil.arvalid && axil.arready) begin
+      ar_done = 1;
+      axil.arvalid <= 1'b0;
+    end
+    if (axil.bvalid && axil.bready) begin
+      b_done = 1;
+      axil.bready <= 1'b0;
+      check(axil.bresp == 0, "first-cycle register write: BRESP not OKAY");
+    end
+    if (axil.rvalid && axil.rready) begin
+      r_done = 1;
+      read = axil.rdata;
+      axil.rready <= 1'b0;
+      check(axil.rresp == 0, "first-cycle register read: RRESP not OKAY");
+    end
+  end
+  check(b_done && r_done, "first-cycle register write and read not both answered");
+  host.bus.put();
+endtask
+
+function automatic string gbps(real bits, real cycles);
+  return $sformatf("%0.3f bits per cycle, %0.3f Gb/s at 384 MHz", bits / cycles,
+                   bits / cycles * 0.384);
+endfunction
+
+// TESTS
+
+// Models against the loop-back stand-in
+task automatic test_loopback();
+`ifdef MZ_LOOPBACK
+  bit [31:0] data;
+  mz_job job;
+  check_idle_at_end = 0;
+  check_counters_at_end = 0;
+  host.read32(MZ_R_ID, data);
+  check(data == MZ_ID_VALUE, $sformatf("ID %h", data));
+  setup_queue(3, 8, 8);
+  host.qread(3, MZ_RQ_SQ_SIZE, data);
+  check(data == 8, $sformatf("SQ_SIZE read back %0d", data));
+  host.qread(3, MZ_RQ_SQ_BASE_LO, data);
+  check(data == host.sq_base[3][31:0], "SQ_BASE_LO read back");
+  host.write32(12'h3F0, 32'hA5A5_0000, 4'b1100);
+  host.write32(12'h3F0, 32'h0000_5A5A, 4'b0011);
+  host.read32(12'h3F0, data);
+  check(data == 32'hA5A5_5A5A, $sformatf("strobed register writes read back %h", data));
+
+  // Ring round trip: records written where the block would write them
+  for (int n = 0; n < 3; n++) begin
+    job = load("top_small", 0);
+    place(job, 3);
+    host.submit(job);
+    for (int i = 0; i < 64; i++) begin
+      check(ddr.read_byte(host.sq_base[3] + 64 * job.sq_index + i) == job.desc[8*i+:8],
+            "descriptor in the submission ring");
+      ddr.write_byte(host.cq_base[3] + 64 * job.sq_index + i, job.exp_cpl[8*i+:8]);
+    end
+    foreach (job.exp_tb[i]) ddr.write_byte(job.out_addr() + i, job.exp_tb[i]);
+    if ($test$plusargs("CORRUPT") && n == 1) ddr.write_byte(job.out_addr() + 3, ~job.exp_tb[3]);
+    foreach (job.exp_cbs[i]) ddr.write_byte(job.cbs_addr() + i, job.exp_cbs[i]);
+    foreach (job.exp_harq[i]) ddr.write_byte(job.harq_addr() + i, job.exp_harq[i]);
+    u_dut.registers[(MZ_R_QUEUE+3*MZ_R_QUEUE_STRIDE+MZ_RQ_CQ_TAIL)>>2] = job.sq_index + 1;
+    wait_done(job, 5000);
+  end
+
+  // Stream
+  job = load("top_c2_bg2", 0);
+  place(job, 0);
+  source.send(job, 0, job.packet_len.size());
+  while (source.busy()) @(posedge clk);
+  wait_cycles(5);
+  check(u_dut.beats_taken == job.total_beats(), $sformatf("sink took %0d beats of %0d",
+                                                          u_dut.beats_taken, job.total_beats()));
+  check(u_dut.packets_taken == job.packet_len.size(), "sink packet count");
+
+  // Memory round trip, with one read range failing
+  ddr.allow_write(64'h0000_0007_0000_0000, 64 * 4200, "scratch");
+  ddr.allow_read(64'h0000_0007_0000_0000, 64 * 4200, "scratch");
+  ddr.inject(64'h0000_0007_0000_0000 + 64 * 2000, 64 * 300, 0, -1, "scratch read");
+  u_dut.master_enable = 1;
+  while (u_dut.bursts_read < u_dut.total_bursts && cycle < 200000) @(posedge clk);
+  check(u_dut.bursts_read == u_dut.total_bursts, $sformatf("%0d of %0d bursts read back",
+                                                           u_dut.bursts_read, u_dut.total_bursts));
+  check(u_dut.data_errors == 0, $sformatf("%0d read-back mismatches", u_dut.data_errors));
+  check(ddr.max_reads_out > 1 && ddr.max_writes_out > 1, "memory model never overlapped bursts");
+  check(u_dut.error_responses > 0 && ddr.injection_hits("scratch read") > 0,
+        "injected read error never seen by the master");
+  note($sformatf("loop-back: %0d bursts, %0d error responses", u_dut.bursts_read,
+                 u_dut.error_responses));
+`else
+  fail("the loopback test runs only against the loop-back stand-in");
+`endif
+endtask
+
+// One queue, one code block, rv 0, without and then with HARQ
+task automatic test_single_cb();
+  mz_job job;
+  check_after_reset();
+  setup_queue(0);
+  job = load("top_small", 0);
+  place(job, 0);
+  job.set_field(MZ_D_HARQ_EN, 1, 0);
+  run_job(job);
+  wait_done(job);
+  job = load("top_small", 0);
+  place(job, 0);
+  run_job(job);
+  wait_done(job);
+endtask
+
+// Several multi-CB transport blocks on two queues, decode lengths mixed so that
+// code blocks finish out of order on two engines
+task automatic test_multi_cb();
+  mz_job job;
+  check_after_reset();
+  setup_queue(0);
+  setup_queue(2);
+  job = load("top_c3_bg1", 0);
+  place(job, 2);
+  run_job(job);
+  job = load("top_c2_bg2", 0);
+  place(job, 2);
+  run_job(job);
+  job = load("top_small", 0);
+  place(job, 0);
+  run_job(job);
+  job = load("top_c2_bg2_noisy", 0);
+  place(job, 2);
+  run_job(job);
+  job = load("top_c3_bg1", 0);
+  place(job, 0);
+  job.set_field(MZ_D_TERM_EN, 1, 0);
+  run_job(job);
+  wait_all();
+endtask
+
+task automatic test_qm_all();
+  mz_job job;
+  string names[5] = '{"top_qm1", "top_qm2", "top_qm4", "top_qm6", "top_qm8"};
+  setup_queue(0);
+  foreach (names[i]) begin
+    job = load(names[i], 0);
+    place(job, 0);
+    run_job(job);
+  end
+  wait_all();
+endtask
+
+// rv 0, 2, 3, 1 of one HARQ process back to back, each combining onto the
+// write-back of the one before while it may still be in flight
+task automatic test_rv_all();
+  mz_job first;
+  mz_job job;
+  setup_queue(0);
+  first = load("top_rv_chain", 0);
+  place(first, 0);
+  run_job(first);
+  for (int t = 1; t < 4; t++) begin
+    job = load("top_rv_chain", t);
+    place(job, 0);
+    share_harq(job, first);
+    run_job(job);
+  end
+  wait_all();
+endtask
+
+task automatic test_lbrm_rv3();
+  mz_job first;
+  mz_job job;
+  setup_queue(0);
+  first = load("top_lbrm_rv3", 0);
+  place(first, 0);
+  run_job(first);
+  job = load("top_lbrm_rv3", 1);
+  place(job, 0);
+  share_harq(job, first);
+  run_job(job);
+  first = load("top_lbrm_odd", 0);
+  place(first, 0);
+  run_job(first);
+  job = load("top_lbrm_odd", 1);
+  place(job, 0);
+  share_harq(job, first);
+  run_job(job);
+  wait_all();
+endtask
+
+task automatic test_zc2_filler();
+  mz_job first;
+  mz_job job;
+  setup_queue(0);
+  first = load("top_zc2_bg1", 0);
+  place(first, 0);
+  run_job(first);
+  job = load("top_zc2_bg1", 1);
+  place(job, 0);
+  share_harq(job, first);
+  run_job(job);
+  job = load("top_zc2_bg2", 0);
+  place(job, 0);
+  run_job(job);
+  wait_all();
+endtask
+
+// E above Ncb, so later laps add onto the same positions
+task automatic test_repetition();
+  mz_job first;
+  mz_job job;
+  setup_queue(1);
+  first = load("top_repeat", 0);
+  place(first, 1);
+  run_job(first);
+  job = load("top_repeat", 1);
+  place(job, 1);
+  share_harq(job, first);
+  run_job(job);
+  wait_all();
+endtask
+
+// New data over a stored buffer full of other values, a combining retransmission,
+// and a job without HARQ that must leave the area alone
+task automatic test_harq_new_data();
+  mz_job first;
+  mz_job job;
+  setup_queue(0);
+  first = load("top_harq_retx", 0);
+  place(first, 0);
+  for (int i = 0; i < first.cbs() * first.stride(); i++) begin
+    byte value = 8'($urandom());
+    ddr.write_byte(first.harq_addr() + i, value);
+    host.shadow[first.harq_addr()+i] = value;
+  end
+  run_job(first);
+  job = load("top_harq_retx", 1);
+  place(job, 0);
+  share_harq(job, first);
+  run_job(job);
+  wait_all();
+  job = load("top_harq_retx", 2);
+  place(job, 0);
+  share_harq(job, first);
+  job.set_field(MZ_D_HARQ_EN, 1, 0);
+  run_job(job);
+  job = load("top_harq_retx", 2);
+  place(job, 0);
+  share_harq(job, first);
+  run_job(job);
+  wait_all();
+endtask
+
+task automatic test_crc_types();
+  mz_job job;
+  string names[4] = '{"top_crc16", "top_crc16_c1_bg1", "top_crc24a", "top_crc24a_c2"};
+  setup_queue(0);
+  foreach (names[i]) begin
+    job = load(names[i], 0);
+    place(job, 0);
+    run_job(job);
+  end
+  wait_all();
+endtask
+
+// Four queues, packets of different queues interleaved at packet boundaries
+task automatic test_mixed_queues();
+  string names[5] = '{"top_small", "top_qm2", "top_zc2_bg2", "top_c2_bg2", "top_qm4"};
+  mz_job per_queue[4][$];
+  int sent[4];
+  int pending;
+  check_after_reset();
+  for (int q = 0; q < 4; q++) setup_queue(q, 8, 8);
+  for (int n = 0; n < 12; n++) begin
+    int q = $urandom_range(3, 0);
+    mz_job job = load(names[$urandom_range(4, 0)], 0);
+    place(job, q);
+    host.submit(job);
+    per_queue[q].push_back(job);
+  end
+  foreach (sent[q]) sent[q] = 0;
+  pending = 12;
+  while (pending != 0) begin
+    int q = $urandom_range(3, 0);
+    if (per_queue[q].size() != 0) begin
+      mz_job job = per_queue[q][0];
+      source.send(job, sent[q], 1);
+      sent[q]++;
+      if (sent[q] == job.packet_len.size()) begin
+        void'(per_queue[q].pop_front());
+        sent[q] = 0;
+        pending--;
+      end
+    end
+  end
+  wait_all();
+endtask
+
+// A completion ring of two entries holds one record: later records wait, none is lost
+task automatic test_cq_full();
+  mz_job jobs[$];
+  bit [31:0] data;
+  setup_queue(1, 16, 2);
+  host.service_on[1] = 0;
+  for (int n = 0; n < 6; n++) begin
+    mz_job job = load(n % 2 ? "top_zc2_bg2" : "top_small", 0);
+    place(job, 1);
+    run_job(job);
+    jobs.push_back(job);
+  end
+  poll(host.qreg(1, MZ_RQ_CQ_TAIL), '1, 1, 200000, data);
+  wait_cycles(6000);
+  host.qread(1, MZ_RQ_CQ_TAIL, data);
+  check(data == 1, $sformatf("CQ_TAIL %0d with a full ring of two entries", data));
+  host.qread(1, MZ_RQ_STATUS, data);
+  check(data[MZ_QSTATUS_BUSY], "queue not busy while its records are held");
+  check(axil.irq[1] === 1'b1, "no interrupt with a record waiting");
+  host.service_on[1] = 1;
+  wait_all();
+endtask
+
+// Reset in mid-traffic with the models, then an access on every port in the first
+// cycle after reset
+task automatic test_reset_mid();
+  mz_job job;
+  mz_job early;
+  bit [31:0] data;
+  setup_queue(0);
+  setup_queue(1);
+  for (int n = 0; n < 4; n++) begin
+    job = load(n % 2 ? "top_c2_bg2" : "top_c3_bg1", 0);
+    place(job, n % 2);
+    run_job(job);
+  end
+  wait_cycles(2500);
+  check(ddr.outstanding() != 0 || source.busy(), "no traffic in flight at the reset");
+
+  @(posedge clk);
+  rst_n <= 1'b0;
+  host.reset();
+  wait_cycles(3);
+  forget_jobs();
+  queues_used.delete();
+
+  // A packet waits at the ingress, its job is posted after reset
+  early = load("top_small", 0);
+  place(early, 0);
+  source.gap_pct = 0;
+  source.send(early, 0, early.packet_len.size());
+  ddr.ar_ready_pct = 100;
+  ddr.aw_ready_pct = 100;
+  ddr.w_ready_pct = 100;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  lite_write_read_same_cycle(host.qreg(5, MZ_RQ_IRQ_EN), 32'h1, data);
+  check(data[0] == 1'b1, "register read in the cycle of a write to it did not see the write");
+  check(early.beats_sent == 0, "a beat was taken with no job posted");
+  ddr.ar_ready_pct = 80;
+  ddr.aw_ready_pct = 80;
+  ddr.w_ready_pct = 85;
+  source.gap_pct = 10;
+  host.qwrite(5, MZ_RQ_IRQ_EN, 0);
+
+  check_after_reset();
+  setup_queue(0);
+  host.submit(early);
+  wait_done(early);
+  for (int n = 0; n < 3; n++) begin
+    job = load(n % 2 ? "top_c2_bg2" : "top_qm4", 0);
+    place(job, n % 2);
+    if (n == 1) setup_queue(1);
+    run_job(job);
+  end
+  wait_all();
+endtask
+
+// A bad descriptor whose packets follow, then a queue-0 job behind them
+task automatic test_bad_desc_drain();
+  mz_job bad;
+  mz_job job;
+  int index;
+  setup_queue(0);
+  setup_queue(1);
+  bad = load("top_abort_c2", 0);
+  place(bad, 1);
+  bad.set_field(MZ_D_QM, 4, 6);
+  bad.set_field(MZ_D_EA, 16, 16900);
+  bad.set_field(MZ_D_EB, 16, 16900);
+  random_packets(bad, bad.cbs(), 16900);
+  host.submit(bad);
+  wait_done(bad);
+  check(bad.seen_cpl[MZ_C_STATUS+:8] == MZ_ST_DESC_ERR && bad.seen_cpl[MZ_C_DESC_ERR+:8] == MZ_DE_E,
+        "bad descriptor not completed with error code 6");
+  find_drain(bad.tag(), bad.cbs(), index);
+  check(index >= 0, $sformatf("no drain entry for tag %0d with %0d packets due", bad.tag(),
+                              bad.cbs()));
+  source.send(bad, 0, bad.cbs());
+  job = load("top_small", 0);
+  place(job, 0);
+  run_job(job);
+  wait_done(job);
+  check(bad.packets_sent == bad.cbs(), "packets of the bad descriptor not all taken");
+  wait_cycles(20);
+  expect_reg(MZ_R_DRAIN, 32'hFF, 0, "drain entry after its last packet");
+endtask
+
+// A packet with a tag no job has is held, shown and discarded by command
+task automatic test_unknown_tag();
+  mz_job stray;
+  mz_job job;
+  bit [31:0] data;
+  setup_queue(0);
+  stray = load("top_small", 0);
+  stray.packet_only = 1;
+  stray.packet_tag = 8'hEE;
+  stray.index = ++job_counter;
+  host.write32(MZ_R_CMD, 1 << MZ_CMD_DISCARD);
+  source.send(stray, 0, 1);
+  poll(MZ_R_STATUS, 32'h0000_FF02, 32'h0000_EE02, 5000, data);
+  check(stray.beats_sent == 0, "a beat of the held packet was taken");
+  job = load("top_small", 0);
+  place(job, 0);
+  run_job(job);
+  wait_cycles(3000);
+  check(!job.done, "job behind a held packet completed");
+  host.write32(MZ_R_CMD, 1 << MZ_CMD_DISCARD);
+  wait_done(job);
+  check(stray.packets_sent == 1, "held packet not taken through its TLAST");
+  expect_reg(MZ_R_STATUS, 32'h2, 0, "HELD after the discard");
+  host.write32(MZ_R_CMD, 1 << MZ_CMD_DISCARD);
+  job = load("top_qm2", 0);
+  place(job, 0);
+  run_job(job);
+  wait_done(job);
+endtask
+
+// A second live job with the same tag is refused (code 9); software clears the
+// drain entry it leaves before the first job's packets are sent
+task automatic test_dup_tag();
+  mz_job first;
+  mz_job second;
+  mz_job later;
+  int index;
+  bit [31:0] data;
+  setup_queue(1);
+  setup_queue(2);
+  first = load("top_c2_bg2", 0);
+  place(first, 1);
+  host.submit(first);
+  poll(host.qreg(1, MZ_RQ_STATUS), 32'h4, 32'h4, 5000, data);
+  second = load("top_small", 0);
+  place(second, 2);
+  second.set_field(MZ_D_TAG, 8, first.tag());
+  second.tag_in_use = 1;
+  host.submit(second);
+  wait_done(second);
+  find_drain(first.tag(), second.cbs(), index);
+  check(index >= 0, "no drain entry for the refused job");
+  clear_drain_tag(first.tag());
+  expect_reg(MZ_R_DRAIN, 32'hFF, 0, "drain entry after DRAIN_CLEAR");
+  source.send(first, 0, first.cbs());
+  wait_done(first);
+  later = load("top_small", 0);
+  place(later, 2);
+  later.set_field(MZ_D_TAG, 8, first.tag());
+  run_job(later);
+  wait_done(later);
+endtask
+
+// SLVERR on writes of one job's output data, then a job after it
+task automatic slverr_write(string kind);
+  mz_job job;
+  mz_job after;
+  bit [31:0] data;
+  int q = kind == "cpl" ? 1 : 0;
+  check_counters_at_end = 0;
+  setup_queue(q);
+  job = load(kind == "harq_wr" || kind == "harq_rd" ? "top_c2_bg2" : "top_c2_bg2_noisy", 0);
+  if (kind == "harq_rd") retransmission("top_c2_bg2", q, 1, job);
+  else place(job, q);
+  case (kind)
+    "data": begin
+      ddr.inject(job.out_addr() + 64, 64, 1, -1, kind);
+      job.data_wr_err = 1;
+    end
+    "cbs": begin
+      ddr.inject(job.cbs_addr() + 16, 16, 1, -1, kind);
+      job.data_wr_err = 1;
+    end
+    "cpl": begin
+      ddr.inject(host.cq_base[q] + 64 * host.cq_head[q], 64, 1, -1, kind);
+      job.outcome = OUTCOME_HALT;
+      check_idle_at_end = 0;
+    end
+    "harq_wr": begin
+      ddr.inject(job.harq_addr(), job.stride(), 1, -1, kind);
+      job.harq_wr_err[0] = 1;
+    end
+    "harq_rd": begin
+      ddr.inject(job.harq_addr() + job.stride(), job.stride(), 0, -1, kind);
+      job.harq_rd_err[1] = 1;
+    end
+    default: fail({"unknown injection ", kind});
+  endcase
+  run_job(job);
+  if (kind == "cpl") begin
+    poll(host.qreg(q, MZ_RQ_STATUS), 32'hFF01, 32'h0201, 400000, data);
+    expect_reg(host.qreg(q, MZ_RQ_CQ_TAIL), '1, 0, "CQ_TAIL after a failed record write");
+    expect_reg(MZ_R_ERR, 32'hFF, 1 << q, "ERR queue-halted bits");
+    wait_cycles(200);
+    check(axil.irq[q] === 1'b1, "no interrupt for a halted queue");
+    void'(host.expected[q].pop_front());
+    host.compare_bytes({job.name, " transport block"}, job.out_addr(), job.exp_tb);
+    host.compare_bytes({job.name, " CB status"}, job.cbs_addr(), job.exp_cbs);
+    setup_queue(0);
+  end else begin
+    wait_done(job);
+  end
+  check(ddr.injection_hits(kind) > 0, $sformatf("injected %s error never hit", kind));
+  host.read32(MZ_R_ERR, data);
+  case (kind)
+    "data", "cbs": check(data[10], "ERR[10] not set by a data or status write error");
+    "harq_wr": check(data[9], "ERR[9] not set by a HARQ write error");
+    "harq_rd": check(data[8], "ERR[8] not set by a HARQ read error");
+    default: ;
+  endcase
+  host.read32(MZ_R_CNT_AXI_ERR, data);
+  if (kind == "harq_rd")
+    check(data >= ddr.rd_error_bursts, $sformatf("CNT_AXI_ERR %0d after %0d failed read bursts", data,
+                                                 ddr.rd_error_bursts));
+  else
+    check(data == ddr.wr_error_bursts, $sformatf("CNT_AXI_ERR %0d after %0d failed write bursts",
+                                                 data, ddr.wr_error_bursts));
+  host.write32(MZ_R_ERR, 32'h700);
+  expect_reg(MZ_R_ERR, 32'h700, 0, "ERR bits after a write of ones");
+  after = load("top_small", 0);
+  place(after, 0);
+  run_job(after);
+  wait_done(after);
+endtask
+
+// STOP with one job still needing packets, a packet in progress and a job decoding:
+// the ingress closes at TLAST, the waiting job is aborted, IDLE follows, then reset
+task automatic test_stop_idle();
+  mz_job running;
+  mz_job waiting;
+  mz_job job;
+  bit [31:0] data;
+  int index;
+  setup_queue(0);
+  setup_queue(1);
+  running = load("top_abort_c2", 0);
+  place(running, 0);
+  source.pause_job = running.index;
+  source.pause_packet = 1;
+  source.pause_beat = 10;
+  run_job(running);
+  waiting = load("top_c2_bg2", 0);
+  place(waiting, 1);
+  waiting.outcome = OUTCOME_ABORT;
+  host.submit(waiting);
+  while (!source.paused) @(posedge clk);
+  poll(host.qreg(1, MZ_RQ_STATUS), 32'h4, 32'h4, 5000, data);
+  host.write32(MZ_R_CTRL, 1 << MZ_CTRL_STOP);
+  wait_cycles(50);
+  expect_reg(MZ_R_STATUS, 32'h5, 0, "CLOSED or IDLE in the middle of a packet");
+  source.release_pause();
+  poll(MZ_R_STATUS, 32'h4, 32'h4, 5000, data);
+  wait_done(waiting);
+  wait_done(running);
+  poll(MZ_R_STATUS, 32'h1, 32'h1, 20000, data);
+  find_drain(waiting.tag(), waiting.cbs(), index);
+  check(index >= 0, "no drain entry for the job aborted by STOP");
+  check(ddr.outstanding() == 0, "IDLE with bursts outstanding");
+
+  apply_reset(5);
+  queues_used.delete();
+  check_after_reset();
+  expect_reg(MZ_R_STATUS, 32'h7, 32'h1, "STATUS after reset");
+  setup_queue(0);
+  job = load("top_small", 0);
+  place(job, 0);
+  run_job(job);
+  wait_done(job);
+endtask
+
+// A job whose C failed its check drains its tag until cleared; the tag is refused
+// (code 9) while the entry lives and accepted after DRAIN_CLEAR
+task automatic test_drain_reuse();
+  mz_job bad;
+  mz_job refused;
+  mz_job stray;
+  mz_job job;
+  int index;
+  check_counters_at_end = 0;
+  setup_queue(1);
+  setup_queue(2);
+  bad = load("top_small", 0);
+  place(bad, 1);
+  bad.set_field(MZ_D_TBS, 24, bad.tbs() + 8);
+  host.submit(bad);
+  wait_done(bad);
+  check(bad.seen_cpl[MZ_C_DESC_ERR+:8] == MZ_DE_TBS, "TBS mismatch not refused with code 5");
+  find_drain(bad.tag(), 16'hFFFF, index);
+  check(index >= 0, "no drain entry with count 0xFFFF");
+  stray = copy(bad, ".packet");
+  stray.packet_only = 1;
+  stray.packet_tag = bad.tag();
+  source.send(stray, 0, 1);
+  while (source.busy()) @(posedge clk);
+  find_drain(bad.tag(), 16'hFFFF, index);
+  check(index >= 0, "drain entry of count 0xFFFF gone after one packet");
+
+  refused = load("top_small", 0);
+  place(refused, 2);
+  refused.set_field(MZ_D_TAG, 8, bad.tag());
+  refused.tag_in_use = 1;
+  host.submit(refused);
+  wait_done(refused);
+  check(refused.seen_cpl[MZ_C_DESC_ERR+:8] == MZ_DE_TAG, "reused tag not refused with code 9");
+
+  clear_drain_tag(bad.tag());
+  expect_reg(MZ_R_DRAIN, 32'hFF, 0, "drain entries after DRAIN_CLEAR");
+  job = load("top_small", 0);
+  place(job, 2);
+  job.set_field(MZ_D_TAG, 8, bad.tag());
+  run_job(job);
+  wait_done(job);
+endtask
+
+// Abort of queue 1 at ingress beat 100 of 264, mid-walk or mid-decode; queue 0's
+// retransmission behind it is checked against the model, then queue 1 restarts
+task automatic test_abort(string when);
+  mz_job victim;
+  mz_job retx;
+  mz_job job;
+  bit [31:0] data;
+  setup_queue(0);
+  setup_queue(1);
+  retransmission("top_full_rv2", 0, 1, retx);
+  victim = load(when == "ingress" ? "top_abort_c2" : "top_abort", 0);
+  place(victim, 1);
+  victim.outcome = OUTCOME_ABORT;
+  if (when == "ingress") begin
+    source.pause_job = victim.index;
+    source.pause_packet = 0;
+    source.pause_beat = 100;
+  end
+  run_job(victim);
+  run_job(retx);
+  case (when)
+    "ingress": while (!source.paused) @(posedge clk);
+    "walk": begin
+      while (victim.packets_sent == 0) @(posedge clk);
+      wait_cycles(40);
+    end
+    default: begin
+      while (victim.packets_sent == 0) @(posedge clk);
+      wait_cycles(1500);
+    end
+  endcase
+  note($sformatf("abort of queue 1 %s", when));
+  set_queue_enable(1, 1, 1);
+  source.release_pause();
+  wait_done(victim);
+  wait_done(retx);
+  poll(host.qreg(1, MZ_RQ_STATUS), 32'h2, 32'h2, 20000, data);
+  wait_cycles(100);
+  expect_reg(MZ_R_DRAIN, 32'hFF, 0, "drain entries after the aborted job's packets");
+
+  restart_queue(1);
+  job = load("top_c2_bg2", 0);
+  place(job, 1);
+  run_job(job);
+  wait_done(job);
+  check_counters_at_end = 0;
+endtask
+
+// PERFORMANCE
+
+// BG1 Zc 384, every column sent, combining onto a stored buffer, 8 iterations,
+// memory at 150 cycles: last LLR beat to the completion record's response
+task automatic test_perf_latency();
+  mz_job job;
+  longint unsigned latency;
+  ddr.fixed_latency = 1;
+  source.gap_pct = 0;
+  source.packet_gap_max = 0;
+  setup_queue(0);
+  retransmission("top_latency", 0, 1, job);
+  run_job(job);
+  wait_done(job);
+  latency = ddr.last_b_cycle[0] - job.last_beat_cycle;
+  check(ddr.last_b_addr[0] == host.cq_base[0] + 64 * job.sq_index,
+        "last queue-0 response is not the completion record's");
+  $display("PERF latency: %0d cycles from the last LLR beat to the completion record's response (target 6000): %s",
+           latency, latency <= 6000 ? "met" : "MISSED");
+  $display("PERF latency: %0d cycles from the first to the last LLR beat", job.last_beat_cycle -
+                                                                           job.first_beat_cycle);
+  check(latency <= 6000, $sformatf("latency %0d cycles above the 6000-cycle target", latency));
+endtask
+
+// Two engines, BG1 K = 8448, E = 16896, 6 iterations, no termination, combining on
+task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count);
+  mz_job jobs[$];
+  longint unsigned start;
+  longint unsigned finish;
+  real bits;
+  real steady_bits;
+  real whole;
+  real steady;
+  int blocks = 0;
+  for (int n = 0; n < jobs_count; n++) begin
+    mz_job job;
+    if (retransmit) retransmission("top_tput", n % 2, 1, job);
+    else begin
+      job = load("top_tput", 0);
+      place(job, n % 2);
+    end
+    jobs.push_back(job);
+  end
+  foreach (jobs[n]) run_job(jobs[n]);
+  foreach (jobs[n]) wait_done(jobs[n]);
+  start = jobs[0].first_beat_cycle;
+  finish = 0;
+  foreach (jobs[n]) begin
+    blocks += jobs[n].cbs();
+    if (jobs[n].done_cycle > finish) finish = jobs[n].done_cycle;
+  end
+  bits = 8424.0 * blocks;
+  whole = 0.384 * bits / real'(finish - start);
+  steady_bits = 8424.0 * (blocks - jobs[0].cbs());
+  steady = 0.384 * steady_bits / real'(finish - jobs[0].done_cycle);
+  $display("PERF throughput %s: %0d code blocks in %0d cycles from the first beat: %s", label,
+           blocks, finish - start, gbps(bits, real'(finish - start)));
+  $display("PERF throughput %s: after the first job, %s (target 2.000 Gb/s): %s", label, gbps(
+           steady_bits, real'(finish - jobs[0].done_cycle)), steady >= 2.0 ? "met" : "MISSED");
+  check(steady >= 2.0, $sformatf("throughput %s %0.3f Gb/s below the 2 Gb/s target", label,
+                                 steady));
+endtask
+
+task automatic test_perf_throughput();
+  ddr.ar_ready_pct = 100;
+  ddr.aw_ready_pct = 100;
+  ddr.w_ready_pct = 100;
+  ddr.r_valid_pct = 100;
+  ddr.b_valid_pct = 100;
+  source.gap_pct = 0;
+  source.packet_gap_max = 0;
+  setup_queue(0);
+  setup_queue(1);
+  perf_throughput_phase("rv 0", 0, 4);
+  perf_throughput_phase("rv 2 onto rv 0", 1, 4);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "loopback": test_loopback();
+    "single_cb": test_single_cb();
+    "multi_cb": test_multi_cb();
+    "qm_all": test_qm_all();
+    "rv_all": test_rv_all();
+    "lbrm_rv3": test_lbrm_rv3();
+    "zc2_filler": test_zc2_filler();
+    "repetition": test_repetition();
+    "harq_new_data": test_harq_new_data();
+    "crc_types": test_crc_types();
+    "mixed_queues": test_mixed_queues();
+    "cq_full": test_cq_full();
+    "reset_mid": test_reset_mid();
+    "bad_desc_drain": test_bad_desc_drain();
+    "unknown_tag": test_unknown_tag();
+    "dup_tag": test_dup_tag();
+    "slverr_data": slverr_write("data");
+    "slverr_cbs": slverr_write("cbs");
+    "slverr_cpl": slverr_write("cpl");
+    "slverr_harq_wr": slverr_write("harq_wr");
+    "slverr_harq_rd": slverr_write("harq_rd");
+    "stop_idle": test_stop_idle();
+    "drain_reuse": test_drain_reuse();
+    "abort_ingress": test_abort("ingress");
+    "abort_walk": test_abort("walk");
+    "abort_decode": test_abort("decode");
+    "perf_latency": test_perf_latency();
+    "perf_throughput": test_perf_throughput();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask

@@ -1,0 +1,47 @@
+TOP_VECTORS := $(BUILD)/vectors/top
+TOP_MODEL := dv/model/mz_model.c dv/model/mz_dpi.c
+TOP_ARGS = $(TOP_MODEL) +VEC=$(TOP_VECTORS) +BG_TABLES=$(TOP_VECTORS)/bg_tables.txt
+
+$(TOP_VECTORS)/done: dv/py/top_vectors.py dv/py/mz_vectors.py dv/tests/cases/top_cases.txt | $(BUILD)/vectors
+	python3 dv/py/top_vectors.py --out $(TOP_VECTORS) > $(TOP_VECTORS).log
+	touch $@
+
+# Models and checker against the loop-back stand-in
+TESTS += top/top_loopback
+top_loopback_BENCH := mz_top_loopback
+top_loopback_PRE := $(TOP_VECTORS)/done
+top_loopback_ARGS = $(TOP_ARGS) +TEST=loopback
+
+# Tests of the block: NAME or NAME:SUFFIX:PARAMETERS
+TOP_TESTS := single_cb single_cb:e1:-GNUM_ENGINES=1 multi_cb multi_cb:e1:-GNUM_ENGINES=1 \
+  qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
+  reset_mid bad_desc_drain unknown_tag dup_tag slverr_data slverr_cbs slverr_cpl slverr_harq_wr \
+  slverr_harq_rd stop_idle drain_reuse abort_ingress abort_walk abort_decode perf_latency \
+  perf_throughput
+
+# Tests that fail at present, kept out of make test and run by make top-known-issues
+TOP_KNOWN_ISSUES :=
+
+top_test_word = $(subst :, ,$(1))
+top_test_name = top_$(firstword $(call top_test_word,$(1)))$(if $(word 2,$(call top_test_word,$(1))),_$(word 2,$(call top_test_word,$(1))))
+
+define TOP_TEST_RULES
+$(call top_test_name,$(1))_BENCH := mz_ldpc_top
+$(call top_test_name,$(1))_PRE := $(TOP_VECTORS)/done
+$(call top_test_name,$(1))_ARGS = $(TOP_ARGS) +TEST=$(firstword $(call top_test_word,$(1))) $(word 3,$(call top_test_word,$(1)))
+endef
+
+ifneq ($(wildcard rtl/mz_ldpc_top.f),)
+$(foreach test,$(TOP_TESTS),$(eval $(call TOP_TEST_RULES,$(test))))
+TESTS += $(addprefix top/,$(filter-out $(TOP_KNOWN_ISSUES),$(foreach test,$(TOP_TESTS),$(call top_test_name,$(test)))))
+endif
+
+.PHONY: top-known-issues
+top-known-issues: $(TOP_VECTORS)/done | $(BUILD)/sim
+	@for name in $(TOP_KNOWN_ISSUES); do \
+	  args="$$(echo $(TOP_TESTS) | tr ' ' '\n' | awk -F: -v n=$$name '{t = "top_" $$1 ($$2 ? "_" $$2 : "")} t == n {print "+TEST=" $$1 " " $$3}')"; \
+	  timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_FILES) dv/top/tb_mz_ldpc_top.f $(SIM_TOP) tb_mz_ldpc_top \
+	    $(SIM_SEED) $(SEED) $(TOP_ARGS) $$args > $(BUILD)/sim/$$name.log 2>&1; \
+	  if grep -q '^PASS' $(BUILD)/sim/$$name.log; then echo "PASS  $$name (listed as a known issue)"; \
+	  else echo "FAIL  $$name (known issue)  $(BUILD)/sim/$$name.log"; fi; \
+	done
