@@ -441,7 +441,7 @@ package mz_top_pkg;
     int packet_len[$];
     int packet_start[$];
     byte llr[$];
-    byte stored[$];
+    byte sent_tb[$];  // transport block the vectors were built from
 
     // injections and outcome
     bit data_wr_err;

@@ -148,6 +148,12 @@ module tb_mz_ldpc_top;
     if (fd == 0) $fatal(1, "no LLRs in %s", folder);
     while ($fscanf(fd, "%h", beat) == 1) beats.push_back(beat);
     $fclose(fd);
+    fd = $fopen({folder, "/tb.hex"}, "r");
+    if (fd != 0) begin
+      int value;
+      while ($fscanf(fd, "%h", value) == 1) job.sent_tb.push_back(8'(value));
+      $fclose(fd);
+    end
     job.name = $sformatf("%s.tx%0d", case_name, t);
     job.index = ++job_counter;
     c = job.cbs();

@@ -189,6 +189,37 @@ task automatic test_loopback();
 `endif
 endtask
 
+// Every vector through the model: a passed job must give back the transport block sent
+task automatic test_model_vectors();
+  string names[$] = '{"top_small", "top_c2_bg2", "top_c2_bg2_noisy", "top_c3_bg1", "top_z208_c2",
+                      "top_qm1", "top_qm2", "top_qm4", "top_qm6", "top_qm8", "top_rv_chain",
+                      "top_lbrm_rv3", "top_lbrm_odd", "top_zc2_bg1", "top_zc2_bg2", "top_repeat",
+                      "top_harq_retx", "top_crc16", "top_crc16_c1_bg1", "top_crc24a",
+                      "top_crc24a_c2", "top_full_rv2", "top_abort", "top_abort_c2", "top_latency",
+                      "top_tput"};
+  int passed = 0;
+  check_idle_at_end = 0;
+  check_counters_at_end = 0;
+  foreach (names[n]) begin
+    mz_job first = load(names[n], 0);
+    place(first, 0);
+    host.predict(first);
+    check(first.exp_desc_err == 0, $sformatf("%s refused by the model with code %0d", first.name,
+                                             first.exp_desc_err));
+    check(first.exp_tb.size() == first.tbs() / 8 && first.sent_tb.size() == first.tbs() / 8,
+          $sformatf("%s: %0d and %0d transport block bytes", first.name, first.exp_tb.size(),
+                    first.sent_tb.size()));
+    if (first.exp_status == MZ_ST_OK) begin
+      passed++;
+      check(first.exp_tb == first.sent_tb, $sformatf("%s passed with other bytes than sent",
+                                                     first.name));
+    end
+    note($sformatf("%s: status %0d, %0d of %0d code blocks passed", first.name, first.exp_status,
+                   first.exp_cpl[MZ_C_CB_PASSED+:8], first.cbs()));
+  end
+  check(passed > names.size() / 2, $sformatf("only %0d of %0d vectors decode", passed, names.size()));
+endtask
+
 // One queue, one code block, rv 0, without and then with HARQ
 task automatic test_single_cb();
   mz_job job;
@@ -851,6 +882,7 @@ endtask
 task automatic run_test(string name);
   case (name)
     "loopback": test_loopback();
+    "model_vectors": test_model_vectors();
     "single_cb": test_single_cb();
     "multi_cb": test_multi_cb();
     "qm_all": test_qm_all();

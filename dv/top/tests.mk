@@ -12,6 +12,12 @@ top_loopback_BENCH := mz_top_loopback
 top_loopback_PRE := $(TOP_VECTORS)/done
 top_loopback_ARGS = $(TOP_ARGS) +TEST=loopback
 
+# Every vector through the model, against the transport block it was built from
+TESTS += top/top_model_vectors
+top_model_vectors_BENCH := mz_top_loopback
+top_model_vectors_PRE := $(TOP_VECTORS)/done
+top_model_vectors_ARGS = $(TOP_ARGS) +TEST=model_vectors
+
 # Tests of the block: NAME or NAME:SUFFIX:PARAMETERS
 TOP_TESTS := single_cb single_cb:e1:-GNUM_ENGINES=1 multi_cb multi_cb:e1:-GNUM_ENGINES=1 \
   qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
@@ -19,8 +25,8 @@ TOP_TESTS := single_cb single_cb:e1:-GNUM_ENGINES=1 multi_cb multi_cb:e1:-GNUM_E
   slverr_harq_rd stop_idle drain_reuse abort_ingress abort_walk abort_decode perf_latency \
   perf_throughput
 
-# Tests that fail at present, kept out of make test and run by make top-known-issues
-TOP_KNOWN_ISSUES :=
+# Tests of the block that fail today (see the known-issues list); they still run
+TOP_KNOWN_FAILS :=
 
 top_test_word = $(subst :, ,$(1))
 top_test_name = top_$(firstword $(call top_test_word,$(1)))$(if $(word 2,$(call top_test_word,$(1))),_$(word 2,$(call top_test_word,$(1))))
@@ -31,17 +37,9 @@ $(call top_test_name,$(1))_PRE := $(TOP_VECTORS)/done
 $(call top_test_name,$(1))_ARGS = $(TOP_ARGS) +TEST=$(firstword $(call top_test_word,$(1))) $(word 3,$(call top_test_word,$(1)))
 endef
 
+# The tests join once the top's file list exists
 ifneq ($(wildcard rtl/mz_ldpc_top.f),)
 $(foreach test,$(TOP_TESTS),$(eval $(call TOP_TEST_RULES,$(test))))
-TESTS += $(addprefix top/,$(filter-out $(TOP_KNOWN_ISSUES),$(foreach test,$(TOP_TESTS),$(call top_test_name,$(test)))))
+TESTS += $(addprefix top/,$(foreach test,$(TOP_TESTS),$(call top_test_name,$(test))))
+KNOWN_FAILS += $(TOP_KNOWN_FAILS)
 endif
-
-.PHONY: top-known-issues
-top-known-issues: $(TOP_VECTORS)/done | $(BUILD)/sim
-	@for name in $(TOP_KNOWN_ISSUES); do \
-	  args="$$(echo $(TOP_TESTS) | tr ' ' '\n' | awk -F: -v n=$$name '{t = "top_" $$1 ($$2 ? "_" $$2 : "")} t == n {print "+TEST=" $$1 " " $$3}')"; \
-	  timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_FILES) dv/top/tb_mz_ldpc_top.f $(SIM_TOP) tb_mz_ldpc_top \
-	    $(SIM_SEED) $(SEED) $(TOP_ARGS) $$args > $(BUILD)/sim/$$name.log 2>&1; \
-	  if grep -q '^PASS' $(BUILD)/sim/$$name.log; then echo "PASS  $$name (listed as a known issue)"; \
-	  else echo "FAIL  $$name (known issue)  $(BUILD)/sim/$$name.log"; fi; \
-	done
