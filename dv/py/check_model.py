@@ -191,6 +191,7 @@ def spec_decode(cfg, llr):
             write = ~was_decided | reenable
             decide = early & ~was_decided & (np.abs(value) > threshold)
             value = np.where(decide, np.where(value < 0, -top, top), value)
+            counts["reenabled"] += int(reenable.sum())
             decided[v[reenable]] = False
             decided[v[decide]] = True
             app[v[write]] = value[write]
@@ -199,6 +200,7 @@ def spec_decode(cfg, llr):
             satisfied_all &= not parity.any()
         return satisfied_all and not changed, writes
 
+    counts = {"reenabled": 0}
     state = restart()
     early = bool(cfg["ed_en"])
     iterations = ed_iterations = fallback = 0
@@ -230,7 +232,8 @@ def spec_decode(cfg, llr):
     crc_ok = crc_zero(hard)
     return {"pass": int(syn_zero and crc_ok), "crc_ok": int(crc_ok), "syn_zero": int(syn_zero),
             "fallback": fallback, "iterations": iterations, "ed_iterations": ed_iterations,
-            "app_writes": writes_total, "decided_sum": decided_sum, "layers": layers, "hard": hard}
+            "app_writes": writes_total, "decided_sum": decided_sum, "layers": layers, "hard": hard,
+            "reenabled": counts["reenabled"]}
 
 
 def engine_cfg(bg, zc, kp, **extra):
@@ -397,7 +400,7 @@ def engine_cases():
 
 
 def check_engine(model, seeds, report):
-    count = fallbacks = decided = 0
+    count = fallbacks = decided = exhausted = 0
     for cfg, snr in engine_cases():
         for seed in seeds:
             codeword, llr = vec.engine_block(cfg["bg"], cfg["zc"], cfg["kp"], snr, seed, cfg["harq_w"])
@@ -418,9 +421,60 @@ def check_engine(model, seeds, report):
                        "APP writes without early decision are not Zc times the decoded degrees")
             fallbacks += ours["fallback"]
             decided += ours["decided_sum"] > 0
+            exhausted += bool(spec["reenabled"] and ours["fallback"] and ours["iterations"] == cfg["max_iter"])
             count += 1
+    expect(fallbacks and decided and exhausted, "the engine cases no longer reach decided bits, a re-enable, "
+                                                "a fallback and a fallback that exhausts the cap")
     report.append(f"engine: {count} decodes match the NumPy transcription of the Decoding section bit for bit "
-                  f"({fallbacks} with fallback, {decided} with decided bits)")
+                  f"({fallbacks} with fallback, {decided} with decided bits, {exhausted} with a re-enabled bit "
+                  f"and a fallback that exhausts the cap)")
+
+
+def check_crc_fallback(model, rng, report):
+    """A valid codeword whose CRC is wrong: the early-decision pass ends on the CRC and falls back."""
+    bg, zc, kp = 2, 64, 640
+    message = nrCRCEncode(rng.integers(0, 2, kp - 24), "24B")[:, 0]
+    message[kp - 1] ^= 1
+    coded = vec.ldpc_encode(message[:, None], bg, zc)[:, 0]
+    codeword = np.concatenate((message[:2 * zc], coded))
+    llr = np.where(codeword == 0, 40, -40)
+    llr[:2 * zc] = 0
+    cfg = engine_cfg(bg, zc, kp, ed_en=1, ed_limit=4, t0=100, td=10, max_iter=6)
+    ours, spec = model.decode(cfg, llr), spec_decode(cfg, llr)
+    for name in ("pass", "syn_zero", "fallback", "iterations", "ed_iterations", "app_writes", "decided_sum"):
+        expect(ours[name] == spec[name], f"CRC fallback case: {name} {ours[name]} against {spec[name]}")
+    expect(ours["fallback"] and ours["syn_zero"] and not ours["pass"] and ours["ed_iterations"] < 4
+           and ours["iterations"] < 6, f"CRC fallback case: {ours['ed_iterations']} early-decision iterations, "
+                                       f"{ours['iterations']} in all, pass {ours['pass']}")
+    report.append(f"early decision with a wrong CRC: the pass ends after {ours['ed_iterations']} iterations on the "
+                  f"CRC, falls back and stops failed after {ours['iterations']}")
+
+
+def probe_harq_width(model, report):
+    """Known issue, reported without failing: with HARQ_W of 6 or 7 the APP range (A = 127 or 255)
+    is too narrow for 7-bit check messages, and a decode that keeps iterating drifts away."""
+    bg, zc, kp = 1, 208, 4200
+    codeword, _ = vec.engine_block(bg, zc, kp, None, 1)
+    lines = []
+    for width in (6, 7, 8):
+        limit = (1 << (width - 1)) - 1
+        noisy = long = 0
+        for seed in range(5):
+            rng = np.random.default_rng(seed)
+            for amplitude, term, count in ((0.375 * (limit + 1), 1, 20), (0.625 * (limit + 1), 0, 8)):
+                values = np.where(codeword == 0, amplitude, -amplitude)
+                values = values + amplitude / 2 * rng.standard_normal(len(codeword))
+                llr = np.clip(np.rint(values), -limit, limit).astype(int)
+                llr[:2 * zc] = 0
+                llr[kp:vec.KB[bg] * zc] = limit
+                result = model.decode(engine_cfg(bg, zc, kp, harq_w=width, term_en=term, max_iter=count), llr)
+                if term:
+                    noisy += result["pass"]
+                else:
+                    long += result["pass"]
+        lines.append(f"HARQ_W {width}: {noisy}/5 pass with termination at amplitude {0.375 * (limit + 1):g}, "
+                     f"{long}/5 after 8 iterations without termination at amplitude {0.625 * (limit + 1):g}")
+    report.append("probe, BG1 Zc 208 K' 4200, noise of half the amplitude: " + "; ".join(lines))
 
 
 def run_case(model, case, seed):
@@ -534,10 +588,12 @@ def main():
         check_encoder(model, rng, report)
         check_schedule(model, report)
         check_engine(model, (args.seed, args.seed + 1), report)
+        check_crc_fallback(model, rng, report)
         check_first_transmission(model, report)
         check_descriptors(model, report)
         check_harq_errors(model, report)
         check_jobs(model, args.seed, report)
+        probe_harq_width(model, report)
     except (Mismatch, ValueError, OSError, RuntimeError, KeyError) as error:
         print("\n".join(report))
         print(f"model_check FAIL: {type(error).__name__}: {error}")
