@@ -12,7 +12,7 @@ package mz_top_pkg;
     input int encoder_present
   );
   import "DPI-C" function int mz_dpi_job_set_desc(input int i, input int word);
-  import "DPI-C" function int mz_dpi_job_set_ring(input int queue, input int sq_index);
+  import "DPI-C" function int mz_dpi_job_set_ring(input int queue_number, input int sq_index);
   import "DPI-C" function int mz_dpi_job_set_tag_in_use(input int flag);
   import "DPI-C" function int mz_dpi_job_push_llr(input int r, input int value);
   import "DPI-C" function int mz_dpi_job_set_stored(input int offset, input int value);
@@ -103,6 +103,9 @@ package mz_top_pkg;
 
     burst_t rq[16][$];
     burst_t wq[$];
+    logic [511:0] w_early_data[$];
+    logic [63:0] w_early_strobe[$];
+    logic w_early_last[$];
     burst_t bq[16][$];
     int reads_out;
     int writes_out;
@@ -238,13 +241,16 @@ package mz_top_pkg;
     endfunction
 
     function int outstanding();
-      return reads_out + writes_out;
+      return reads_out + writes_out + w_early_data.size();
     endfunction
 
     function void drop_all();
       foreach (rq[i]) rq[i].delete();
       foreach (bq[i]) bq[i].delete();
       wq.delete();
+      w_early_data.delete();
+      w_early_strobe.delete();
+      w_early_last.delete();
       reads_out = 0;
       writes_out = 0;
       r_current = -1;
@@ -308,25 +314,25 @@ package mz_top_pkg;
                                                            writes_out));
     endfunction
 
-    function void accept_w();
+    // A beat ahead of its address waits in w_early
+    function void accept_w(logic [511:0] wdata, logic [63:0] strobe, logic wlast);
       burst_t item;
       longint unsigned addr;
       longint unsigned line;
       logic [511:0] data;
-      logic [63:0] strobe;
       bit last_expected;
       if (wq.size() == 0) begin
-        fail("write beat without a write address");
+        w_early_data.push_back(wdata);
+        w_early_strobe.push_back(strobe);
+        w_early_last.push_back(wlast);
         return;
       end
       item = wq[0];
       addr = item.addr + 64 * item.beat;
       line = addr >> 6;
-      strobe = vif.wstrb;
       last_expected = item.beat == item.len - 1;
-      check(vif.wlast == last_expected, $sformatf(
-            "write id %0d addr %h beat %0d of %0d: WLAST %0b", item.id, item.addr, item.beat,
-            item.len, vif.wlast));
+      check(wlast == last_expected, $sformatf("write id %0d addr %h beat %0d of %0d: WLAST %0b",
+                                              item.id, item.addr, item.beat, item.len, wlast));
       for (int b = 0; b < 64; b++) begin
         if (strobe[b] && !covered(write_regions, addr + b, addr + b + 1)) begin
           fail($sformatf("write id %0d to byte %h outside every buffer", item.id, addr + b));
@@ -335,14 +341,23 @@ package mz_top_pkg;
       end
       if (!item.error) begin
         data = lines.exists(line) ? lines[line] : '0;
-        for (int b = 0; b < 64; b++) if (strobe[b]) data[8*b+:8] = vif.wdata[8*b+:8];
+        for (int b = 0; b < 64; b++) if (strobe[b]) data[8*b+:8] = wdata[8*b+:8];
         lines[line] = data;
       end
       wq[0].beat++;
-      if (vif.wlast || wq[0].beat == item.len) begin
+      if (wlast || wq[0].beat == item.len) begin
         item = wq.pop_front();
         item.ready_at = cycle + write_latency();
         bq[item.id].push_back(item);
+      end
+    endfunction
+
+    function void accept_early();
+      while (wq.size() != 0 && w_early_data.size() != 0) begin
+        logic [511:0] data = w_early_data.pop_front();
+        logic [63:0] strobe = w_early_strobe.pop_front();
+        logic last = w_early_last.pop_front();
+        accept_w(data, strobe, last);
       end
     endfunction
 
@@ -372,7 +387,8 @@ package mz_top_pkg;
         // HANDSHAKES
         if (vif.arvalid === 1'b1 && vif.arready === 1'b1) accept_ar();
         if (vif.awvalid === 1'b1 && vif.awready === 1'b1) accept_aw();
-        if (vif.wvalid === 1'b1 && vif.wready === 1'b1) accept_w();
+        accept_early();
+        if (vif.wvalid === 1'b1 && vif.wready === 1'b1) accept_w(vif.wdata, vif.wstrb, vif.wlast);
         if (r_valid && vif.rready === 1'b1) begin
           rq[r_id][0].beat++;
           if (rq[r_id][0].beat == rq[r_id][0].len) begin
@@ -423,7 +439,7 @@ package mz_top_pkg;
         // READY
         vif.arready <= fixed_latency || chance(ar_ready_pct);
         vif.awready <= fixed_latency || chance(aw_ready_pct);
-        vif.wready <= (wq.size() != 0 || vif.awvalid === 1'b1) && (fixed_latency || chance(w_ready_pct));
+        vif.wready <= (wq.size() != 0 || w_early_data.size() < 64) && (fixed_latency || chance(w_ready_pct));
       end
     endtask
   endclass
@@ -556,6 +572,7 @@ package mz_top_pkg;
     int beat;
     bit valid;
     int gap;
+    bit in_reset;
 
     function new(virtual mz_axis_if vif);
       this.vif = vif;
@@ -599,14 +616,17 @@ package mz_top_pkg;
     task run();
       forever begin
         @(posedge vif.clk);
+        // Packets queued during reset are kept for the first cycle after it
         if (!vif.rst_n) begin
-          flush();
+          if (!in_reset) flush();
+          in_reset = 1;
           vif.tvalid <= 1'b0;
           vif.tlast <= 1'b0;
           vif.tdata <= '0;
           vif.tuser <= '0;
           continue;
         end
+        in_reset = 0;
 
         if (valid && vif.tready === 1'b1) begin
           total_beats++;
@@ -707,6 +727,9 @@ package mz_top_pkg;
       drive_idle();
       foreach (service_on[q]) service_on[q] = 0;
       bus = new(1);
+      records_seen = 0;
+      cbs_decoded = 0;
+      cbs_failed = 0;
     endfunction
 
     // REGISTER ACCESS

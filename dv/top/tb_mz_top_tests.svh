@@ -369,6 +369,14 @@ task automatic test_harq_new_data();
   share_harq(job, first);
   job.set_field(MZ_D_HARQ_EN, 1, 0);
   run_job(job);
+  wait_done(job);
+  for (int i = 0; i < first.cbs() * first.stride(); i++) begin
+    longint unsigned addr = first.harq_addr() + i;
+    if (ddr.read_byte(addr) !== host.shadow[addr]) begin
+      fail($sformatf("HARQ byte %0d changed by a job without HARQ", i));
+      break;
+    end
+  end
   job = load("top_harq_retx", 2);
   place(job, 0);
   share_harq(job, first);
