@@ -87,6 +87,7 @@ module mz_opk_pack (
   reg                      s1_final_q;
   reg                      s1_crc_valid_q;
   reg                      s1_crc_clear_q;
+  reg                      crc_first_q;     // the next feed starts the remainder from zero
   reg  [        CHUNK-1:0] s1_crc_data_q;
   reg  [              7:0] s1_crc_bits_q;
 
@@ -110,6 +111,7 @@ module mz_opk_pack (
       s1_final_q     <= 1'b0;
       s1_crc_valid_q <= 1'b0;
       s1_crc_clear_q <= 1'b0;
+      crc_first_q    <= 1'b0;
       s1_crc_data_q  <= {CHUNK{1'b0}};
       s1_crc_bits_q  <= 8'd0;
     end else begin
@@ -129,7 +131,7 @@ module mz_opk_pack (
         input_done_q   <= 1'b0;
         flush_q        <= 1'b0;
         previous_q     <= {CHUNK{1'b0}};
-        s1_crc_clear_q <= 1'b1;
+        crc_first_q    <= 1'b1;
       end else begin
         if (in_fire) begin
           previous_q <= mz_opk_pack_in_data_i;
@@ -145,7 +147,7 @@ module mz_opk_pack (
         end
         if (crc_feed) begin
           seg_left_q     <= seg_left_q - {8'd0, crc_bits};
-          s1_crc_clear_q <= 1'b0;
+          crc_first_q    <= 1'b0;
         end
         if (busy_q && input_done_q && !flush_q && !s1_valid_q && !s1_crc_valid_q) begin
           busy_q <= 1'b0;
@@ -157,7 +159,8 @@ module mz_opk_pack (
         s1_final_q <= (taken_q + 1'b1 == out_chunks_q);
       end
       if (crc_feed) begin
-        s1_crc_data_q <= mz_opk_pack_in_data_i;
+        s1_crc_data_q  <= mz_opk_pack_in_data_i;
+        s1_crc_clear_q <= crc_first_q;
         s1_crc_bits_q <= crc_bits;
       end
     end
