@@ -220,6 +220,54 @@ task automatic test_model_vectors();
   check(passed > names.size() / 2, $sformatf("only %0d of %0d vectors decode", passed, names.size()));
 endtask
 
+// Register file rules: unmapped offsets, strobes, write-one-to-clear, ring
+// pointers locked while enabled, counters cleared by a write, ring size at enable
+task automatic test_registers();
+  bit [31:0] data;
+  bit [11:0] unmapped[5] = '{12'h01C, 12'h03C, 12'h0FC, 12'h134, 12'h33C};
+  check_after_reset();
+  foreach (unmapped[i]) begin
+    host.write32(unmapped[i], 32'hFFFF_FFFF);
+    expect_reg(unmapped[i], '1, 0, "unmapped offset");
+  end
+  host.qwrite(4, MZ_RQ_SQ_BASE_LO, 32'h1234_5640);
+  host.write32(host.qreg(4, MZ_RQ_SQ_BASE_LO), 32'hAB00_0000, 4'b1000);
+  expect_reg(host.qreg(4, MZ_RQ_SQ_BASE_LO), '1, 32'hAB34_5640, "SQ_BASE_LO after a one-byte write");
+  host.qwrite(4, MZ_RQ_SQ_BASE_HI, 32'h0000_0007);
+  expect_reg(host.qreg(4, MZ_RQ_SQ_BASE_HI), '1, 32'h7, "SQ_BASE_HI");
+  host.qwrite(4, MZ_RQ_CQ_SIZE, 1234);
+  expect_reg(host.qreg(4, MZ_RQ_CQ_SIZE), '1, 1234, "CQ_SIZE");
+  host.qwrite(4, MZ_RQ_CQ_HEAD, 17);
+  expect_reg(host.qreg(4, MZ_RQ_CQ_HEAD), '1, 17, "CQ_HEAD");
+  host.qwrite(4, MZ_RQ_IRQ_EN, 1);
+  expect_reg(host.qreg(4, MZ_RQ_IRQ_EN), 32'h1, 1, "IRQ_EN");
+  host.write32(MZ_R_ID, 0);
+  expect_reg(MZ_R_ID, '1, MZ_ID_VALUE, "ID after a write");
+  host.write32(MZ_R_CNT_JOBS, 0);
+  expect_reg(MZ_R_CNT_JOBS, '1, 0, "CNT_JOBS after a write");
+
+  // A ring size below 2 at enable halts the queue with code 3
+  host.qwrite(4, MZ_RQ_SQ_SIZE, 1);
+  host.qwrite(4, MZ_RQ_CQ_SIZE, 8);
+  host.qwrite(4, MZ_RQ_IRQ_EN, 0);
+  set_queue_enable(4, 1);
+  poll(host.qreg(4, MZ_RQ_STATUS), 32'hFF01, 32'h0301, 2000, data);
+  host.read32(MZ_R_ERR, data);
+  check(data[4], "ERR halted bit of queue 4 not set");
+
+  // Ring pointers are locked while the queue is enabled
+  setup_queue(0);
+  host.qwrite(0, MZ_RQ_SQ_HEAD, 5);
+  expect_reg(host.qreg(0, MZ_RQ_SQ_HEAD), '1, 0, "SQ_HEAD written while enabled");
+  host.qwrite(0, MZ_RQ_CQ_TAIL, 5);
+  expect_reg(host.qreg(0, MZ_RQ_CQ_TAIL), '1, 0, "CQ_TAIL written while enabled");
+  host.qwrite(0, MZ_RQ_SQ_SIZE, 99);
+  expect_reg(host.qreg(0, MZ_RQ_SQ_SIZE), '1, 16, "SQ_SIZE written while enabled");
+  host.write32(MZ_R_CTRL, 1);
+  expect_reg(MZ_R_CTRL, 32'h1, 1, "CTRL.STOP");
+  host.write32(MZ_R_CTRL, 0);
+endtask
+
 // One queue, one code block, rv 0, without and then with HARQ
 task automatic test_single_cb();
   mz_job job;
@@ -307,6 +355,13 @@ task automatic test_lbrm_rv3();
   place(first, 0);
   run_job(first);
   job = load("top_lbrm_odd", 1);
+  place(job, 0);
+  share_harq(job, first);
+  run_job(job);
+  first = load("top_z208_c2", 0);
+  place(first, 0);
+  run_job(first);
+  job = load("top_z208_c2", 1);
   place(job, 0);
   share_harq(job, first);
   run_job(job);
@@ -891,6 +946,7 @@ task automatic run_test(string name);
   case (name)
     "loopback": test_loopback();
     "model_vectors": test_model_vectors();
+    "registers": test_registers();
     "single_cb": test_single_cb();
     "multi_cb": test_multi_cb();
     "qm_all": test_qm_all();

@@ -18,8 +18,10 @@ top_model_vectors_BENCH := mz_top_loopback
 top_model_vectors_PRE := $(TOP_VECTORS)/done
 top_model_vectors_ARGS = $(TOP_ARGS) +TEST=model_vectors
 
-# Tests of the block: NAME or NAME:SUFFIX:PARAMETERS
-TOP_TESTS := single_cb single_cb:e1:-GNUM_ENGINES=1 multi_cb multi_cb:e1:-GNUM_ENGINES=1 \
+# Tests of the block: NAME or NAME:SUFFIX:PARAMETERS, with commas between parameters
+TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM_ENGINES=4 \
+  multi_cb multi_cb:e1:-GNUM_ENGINES=1 multi_cb:l96:-GLANES=96 multi_cb:l192:-GLANES=192 \
+  multi_cb:w6:-GLLR_W=6,-GHARQ_W=6 rv_all:w7:-GLLR_W=7,-GHARQ_W=7 mixed_queues:j2:-GJOBS_PER_QUEUE=2 \
   qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
   reset_mid bad_desc_drain unknown_tag dup_tag slverr_data slverr_cbs slverr_cpl slverr_harq_wr \
   slverr_harq_rd stop_idle drain_reuse abort_ingress abort_walk abort_decode perf_latency \
@@ -28,13 +30,14 @@ TOP_TESTS := single_cb single_cb:e1:-GNUM_ENGINES=1 multi_cb multi_cb:e1:-GNUM_E
 # Tests of the block that fail today (see the known-issues list); they still run
 TOP_KNOWN_FAILS :=
 
+comma := ,
 top_test_word = $(subst :, ,$(1))
 top_test_name = top_$(firstword $(call top_test_word,$(1)))$(if $(word 2,$(call top_test_word,$(1))),_$(word 2,$(call top_test_word,$(1))))
 
 define TOP_TEST_RULES
 $(call top_test_name,$(1))_BENCH := mz_ldpc_top
 $(call top_test_name,$(1))_PRE := $(TOP_VECTORS)/done
-$(call top_test_name,$(1))_ARGS = $(TOP_ARGS) +TEST=$(firstword $(call top_test_word,$(1))) $(word 3,$(call top_test_word,$(1)))
+$(call top_test_name,$(1))_ARGS = $(TOP_ARGS) +TEST=$(firstword $(call top_test_word,$(1))) $(subst $(comma), ,$(word 3,$(call top_test_word,$(1))))
 endef
 
 # The tests join once the top's file list exists
