@@ -358,6 +358,13 @@ module mz_top_checker (
   // COMPLETION ORDER IN MEMORY
   // Ring registers are taken from the register writes; a record goes to the slot after
   // the previous record of its queue with the next ring index, or rewrites that record.
+  longint unsigned sq_base[8];
+  int cq_tail[8];
+  int cq_head[8];
+  bit irq_enable[8];
+  bit halted[8];
+  int irq_stable[8];
+  bit irq_expected_last[8];
   longint unsigned cq_base[8];
   int cq_size[8];
   int sq_size[8];
@@ -390,7 +397,13 @@ module mz_top_checker (
       MZ_RQ_CQ_TAIL: begin
         next_slot[q] = data;
         any_record[q] = 0;
+        cq_tail[q] = data;
       end
+      MZ_RQ_CQ_HEAD: cq_head[q] = data;
+      MZ_RQ_IRQ_EN: irq_enable[q] = data[0];
+      MZ_RQ_SQ_BASE_LO: sq_base[q][31:0] = data;
+      MZ_RQ_SQ_BASE_HI: sq_base[q][63:32] = data;
+      MZ_RQ_CTRL: if (data[MZ_QCTRL_ENABLE] && (sq_size[q] < 2 || cq_size[q] < 2)) halted[q] = 1;
       MZ_RQ_SQ_HEAD: begin
         next_index[q] = data;
         any_record[q] = 0;
@@ -471,6 +484,66 @@ module mz_top_checker (
   end
 
   // INTERRUPTS
+  // The tail moves on the OKAY response of a record write. A queue that may have halted
+  // (record write or descriptor read error, ring too small) is no longer checked.
+  write_note_t b_notes[16][$];
+  longint unsigned r_notes[16][$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < 8; q++) begin
+        sq_base[q] = 0;
+        cq_tail[q] = 0;
+        cq_head[q] = 0;
+        irq_enable[q] = 0;
+        halted[q] = 0;
+        irq_stable[q] = 0;
+        irq_expected_last[q] = 0;
+      end
+      foreach (b_notes[i]) begin
+        b_notes[i].delete();
+        r_notes[i].delete();
+      end
+    end else begin
+      if (aw_fire) begin
+        automatic write_note_t note;
+        note.q = ring_of(m_axi_awaddr);
+        note.addr = m_axi_awaddr;
+        b_notes[m_axi_awid].push_back(note);
+      end
+      if (b_fire && b_notes[m_axi_bid].size() != 0) begin
+        automatic write_note_t note = b_notes[m_axi_bid].pop_front();
+        if (note.q >= 0) begin
+          if (m_axi_bresp == 2'b00)
+            cq_tail[note.q] = int'((note.addr - cq_base[note.q]) / 64 + 1) % cq_size[note.q];
+          else halted[note.q] = 1;
+        end
+      end
+      if (ar_fire) r_notes[m_axi_arid].push_back(m_axi_araddr);
+      if (r_fire && r_notes[m_axi_rid].size() != 0) begin
+        if (m_axi_rid == MZ_RID_DESC && m_axi_rresp != 2'b00) begin
+          for (int q = 0; q < 8; q++)
+          if (sq_size[q] > 1 && r_notes[m_axi_rid][0] >= sq_base[q] &&
+              r_notes[m_axi_rid][0] < sq_base[q] + 64 * sq_size[q])
+            halted[q] = 1;
+        end
+        if (m_axi_rlast) void'(r_notes[m_axi_rid].pop_front());
+      end
+      for (int q = 0; q < 8; q++) begin
+        automatic bit expected = irq_enable[q] && cq_tail[q] != cq_head[q];
+        if (expected != irq_expected_last[q]) irq_stable[q] = 0;
+        else if (irq_stable[q] < 100) irq_stable[q]++;
+        irq_expected_last[q] = expected;
+`ifndef MZ_LOOPBACK
+        if (!halted[q] && irq_stable[q] >= 4)
+          check(irq[q] == expected, $sformatf(
+                "irq[%0d] = %0b with IRQ_EN %0b, CQ_TAIL %0d and CQ_HEAD %0d", q, irq[q],
+                irq_enable[q], cq_tail[q], cq_head[q]));
+`endif
+      end
+    end
+  end
+
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
   else fail("irq unknown");
