@@ -484,6 +484,33 @@ task automatic test_mixed_queues();
   wait_all();
 endtask
 
+// Random jobs over four queues: HARQ processes stay on one queue, so every retransmission
+// combines onto the write-back before it
+task automatic test_random_mix();
+  string names[$] = '{"top_small", "top_c2_bg2", "top_qm1", "top_qm6", "top_qm8", "top_rv_chain",
+                      "top_lbrm_odd", "top_zc2_bg1", "top_zc2_bg2", "top_repeat", "top_harq_retx",
+                      "top_crc16", "top_z208_c2"};
+  int transmissions[$] = '{1, 2, 1, 1, 1, 4, 2, 2, 1, 2, 3, 1, 2};
+  int rounds = 16;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  for (int q = 0; q < 4; q++) setup_queue(q, 8, 4);
+  for (int n = 0; n < rounds; n++) begin
+    int pick = $urandom_range(names.size() - 1, 0);
+    int q = $urandom_range(3, 0);
+    mz_job first = load(names[pick], 0);
+    place(first, q);
+    run_job(first);
+    for (int t = 1; t < transmissions[pick]; t++) begin
+      mz_job job = load(names[pick], t);
+      place(job, q);
+      share_harq(job, first);
+      run_job(job);
+    end
+    if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(3000, 0));
+  end
+  wait_all();
+endtask
+
 // A completion ring of two entries holds one record: later records wait, none is lost
 task automatic test_cq_full();
   mz_job jobs[$];
@@ -958,6 +985,7 @@ task automatic run_test(string name);
     "crc_types": test_crc_types();
     "mixed_queues": test_mixed_queues();
     "cq_full": test_cq_full();
+    "random_mix": test_random_mix();
     "reset_mid": test_reset_mid();
     "bad_desc_drain": test_bad_desc_drain();
     "unknown_tag": test_unknown_tag();
