@@ -43,8 +43,8 @@ Parameters
      - 4
      - job-table slots of each queue
 
-The APP width is ``HARQ_W + 2``. A check message has a sign and a 7-bit
-magnitude.
+The APP width is ``HARQ_W + 2``. A check message has a sign and a magnitude
+of ``HARQ_W - 1`` bits.
 
 Ports
 -----
@@ -657,8 +657,8 @@ Decoding
 The decoder runs layered offset min-sum over the base graph of ``BG``
 (TS 38.212 section 5.3.2) lifted by Zc, with shift V mod Zc for each entry.
 Let A = 2^(HARQ_W+1) - 1, the largest APP magnitude, and sat_A saturate
-symmetrically to +-A. The APP of every codeword bit starts at its decoder
-input. The check message R of every edge and check starts at 0.
+symmetrically to +-A, and B = 2^(HARQ_W-1) - 1, the largest check message
+magnitude. The APP of every codeword bit starts at its decoder input. The check message R of every edge and check starts at 0.
 
 Decoded rows
   Let Kb be 22 (BG1) or 10 (BG2) and M the rows of the base graph. Rows 0 to
@@ -672,7 +672,7 @@ Layer update
   and v_e = c_e Zc + ((z + s_e) mod Zc).
 
   * Q_e = sat_A(APP(v_e) - R_old(e)).
-  * With m_e = min(|Q_e|, 127), min1 is the smallest m_e at edge i1 (the
+  * With m_e = min(|Q_e|, B), min1 is the smallest m_e at edge i1 (the
     first such edge), and min2 the smallest m_e over the other edges.
   * The new message is R_new(e) = sign_e max(m - ``OFFSET``, 0), with
     m = min2 at i1 and min1 elsewhere, and sign_e negative when an odd number

@@ -277,7 +277,7 @@ int mz_syndrome(int bg, int zc, int layers, const uint8_t *hard)
 
 typedef struct {
     const mz_dec_cfg *cfg;
-    int cols, layers, zc, max_app;
+    int cols, layers, zc, max_app, max_msg;
     int shift[MZ_MAX_ROWS][MAX_DEGREE];
     int msg_base[MZ_MAX_ROWS + 1];
     int16_t app[MZ_MAX_BITS];
@@ -311,7 +311,7 @@ static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *wri
         for (int z = 0; z < zc; z++) {
             int bit[MAX_DEGREE], read[MAX_DEGREE], q[MAX_DEGREE];
             int16_t *message = d->msg + (size_t)(d->msg_base[r]) * zc;
-            int min1 = 128, min2 = 128, first = -1, negatives = 0, parity = 0;
+            int min1 = d->max_msg + 1, min2 = d->max_msg + 1, first = -1, negatives = 0, parity = 0;
 
             /* phase 1 */
             for (int e = 0; e < degree; e++) {
@@ -321,7 +321,7 @@ static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *wri
                 q[e] = sat_app(d, read[e] - message[e * zc + z]);
                 parity ^= read[e] < 0;
                 negatives += q[e] < 0;
-                magnitude = imin(q[e] < 0 ? -q[e] : q[e], 127);
+                magnitude = imin(q[e] < 0 ? -q[e] : q[e], d->max_msg);
                 if (magnitude < min1) {
                     min2 = min1;
                     min1 = magnitude;
@@ -396,6 +396,7 @@ int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
     d.cols = graph_cols[bg - 1];
     d.layers = mz_dec_layers(bg, cfg->cover_cols);
     d.max_app = (1 << (cfg->harq_w + 1)) - 1;
+    d.max_msg = (1 << (cfg->harq_w - 1)) - 1;
     d.msg_base[0] = 0;
     for (int r = 0; r < d.layers; r++) {
         for (int e = 0; e < row_degree[bg - 1][r]; e++)

@@ -170,12 +170,12 @@ def spec_decode(cfg, llr):
             read = app[v]
             q = np.clip(read - messages[r], -top, top)
             parity = (read < 0).sum(axis=0) % 2
-            magnitude = np.minimum(np.abs(q), 127)
+            magnitude = np.minimum(np.abs(q), (1 << (cfg["harq_w"] - 1)) - 1)
             first = np.argmin(magnitude, axis=0)
             columns = np.arange(zc)
             min1 = magnitude[first, columns]
             masked = magnitude.copy()
-            masked[first, columns] = 128
+            masked[first, columns] = 1 << (cfg["harq_w"] - 1)
             min2 = masked.min(axis=0)
             is_first = np.arange(len(v))[:, None] == first[None, :]
             negative = q < 0
@@ -450,9 +450,9 @@ def check_crc_fallback(model, rng, report):
                   f"CRC, falls back and stops failed after {ours['iterations']}")
 
 
-def probe_harq_width(model, report):
-    """Known issue, reported without failing: with HARQ_W of 6 or 7 the APP range (A = 127 or 255)
-    is too narrow for 7-bit check messages, and a decode that keeps iterating drifts away."""
+def check_harq_width(model, report):
+    """Every HARQ_W keeps a decoded codeword through later iterations, because the message magnitude
+    scales with HARQ_W (with 7-bit messages at HARQ_W of 6 or 7 the APP range was too narrow and decodes drifted)."""
     bg, zc, kp = 1, 208, 4200
     codeword, _ = vec.engine_block(bg, zc, kp, None, 1)
     lines = []
@@ -472,9 +472,10 @@ def probe_harq_width(model, report):
                     noisy += result["pass"]
                 else:
                     long += result["pass"]
+        expect(noisy == 5 and long == 5, f"HARQ_W {width}: {noisy}/5 and {long}/5 blocks pass")
         lines.append(f"HARQ_W {width}: {noisy}/5 pass with termination at amplitude {0.375 * (limit + 1):g}, "
                      f"{long}/5 after 8 iterations without termination at amplitude {0.625 * (limit + 1):g}")
-    report.append("probe, BG1 Zc 208 K' 4200, noise of half the amplitude: " + "; ".join(lines))
+    report.append("HARQ widths, BG1 Zc 208 K' 4200, noise of half the amplitude: " + "; ".join(lines))
 
 
 def run_case(model, case, seed):
@@ -593,7 +594,7 @@ def main():
         check_descriptors(model, report)
         check_harq_errors(model, report)
         check_jobs(model, args.seed, report)
-        probe_harq_width(model, report)
+        check_harq_width(model, report)
     except (Mismatch, ValueError, OSError, RuntimeError, KeyError) as error:
         print("\n".join(report))
         print(f"model_check FAIL: {type(error).__name__}: {error}")
