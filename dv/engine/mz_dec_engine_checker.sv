@@ -118,7 +118,10 @@ module mz_dec_engine_checker #(
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !(mz_eng_cmd_ready_o || mz_eng_hb_valid_o || mz_eng_res_valid_o
       || mz_eng_ib_rd_en_o || mz_eng_busy_o || mz_eng_iter_start_o || mz_eng_iter_done_o))
-  else fail("a valid, ready, read or pulse output is high in reset");
+  else
+    fail($sformatf("output high in reset: ready %b hb_valid %b res_valid %b rd_en %b busy %b iter_start %b iter_done %b",
+                   mz_eng_cmd_ready_o, mz_eng_hb_valid_o, mz_eng_res_valid_o, mz_eng_ib_rd_en_o, mz_eng_busy_o,
+                   mz_eng_iter_start_o, mz_eng_iter_done_o));
 
   a_ready_after_reset :
   assert property (@(posedge clk) rst_n && $past(!rst_n) |-> mz_eng_cmd_ready_o)

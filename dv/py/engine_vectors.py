@@ -14,7 +14,9 @@ Case fields (key=value, defaults in DEFAULTS):
   crc        24a, 24b, 16, or auto (16 when K' - 16 <= 3824, else 24a or 24b)
   crcok      0 sends a payload without a valid CRC (zero syndrome, CRC mismatch)
   llr        snr:X (codeword over BPSK at Es/N0 = X dB), clean:A (codeword at
-             +-A), rand:M (every bit uniform in -M..M, no codeword)
+             +-A), rand:M (no codeword: every bit uniform in -M..M, with the
+             punctured columns at 0 and filler at +max as rate recovery gives
+             them), raw:M (every bit uniform in -M..M, punctured and filler too)
   tx         codeword bits sent from k0 = 0 of the circular buffer, skipping
              filler (all, rand, or a count E)
   cover      COVER_COLS (auto: the columns the transmission reaches, rand, N)
@@ -147,9 +149,12 @@ def resolve(name, fields, harq_w, rng):
     bits = None
     cover_reach = cols
     kind, _, value = fields["llr"].partition(":")
-    if kind == "rand":
+    if kind in ("rand", "raw"):
         magnitude = min(int(value), top)
         llr = rng.integers(-magnitude, magnitude + 1, n_bits)
+        if kind == "rand":
+            llr[kp:k] = top
+            llr[:2 * zc] = 0
     elif kind in ("snr", "clean"):
         if fields["crcok"] == "1" and kp >= crc_len:
             payload = rng.integers(0, 2, kp - crc_len)
@@ -183,6 +188,7 @@ def resolve(name, fields, harq_w, rng):
             received = np.clip(np.rint(2.0 * y / sigma2 * 2.0 ** (harq_w - 7)), -top, top).astype(int)
         llr[positions + 2 * zc] = received
         llr[kp:k] = top
+        llr[:2 * zc] = 0
         cover_reach = int((positions[-1] + 2 * zc) // zc) + 1
     else:
         raise ValueError(f"{name}: unknown llr {fields['llr']}")
