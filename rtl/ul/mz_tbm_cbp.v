@@ -49,9 +49,10 @@ module mz_tbm_cbp #(
   // A request is taken only when the answer queue has room for it and every answer ahead of it.
   reg                  a_valid_q;
   reg                  b_valid_q;
+  reg                  c_valid_q;
   wire [  COUNT_W-1:0] out_count;
   wire [  COUNT_W-1:0] pending = out_count + {{(COUNT_W - 1) {1'b0}}, a_valid_q} +
-      {{(COUNT_W - 1) {1'b0}}, b_valid_q};
+      {{(COUNT_W - 1) {1'b0}}, b_valid_q} + {{(COUNT_W - 1) {1'b0}}, c_valid_q};
   wire [  INDEX_W-1:0] req_index = slot_index(mz_tbm_cbp_req_job_i);
   wire                 k0_ready = mz_tbm_cbp_k0_valid_i[req_index];
   wire                 req_fire;
@@ -97,7 +98,7 @@ module mz_tbm_cbp #(
     end
   end
 
-  // STAGE B: FIELDS AND OFFSETS
+  // STAGE B: FIELDS
   wire [ 7:0] d_c = desc[MZ_D_C+:8];
   wire [15:0] d_kp = desc[MZ_D_KP+:16];
   wire [15:0] d_ncb = desc[MZ_D_NCB+:16];
@@ -120,7 +121,7 @@ module mz_tbm_cbp #(
   reg  [15:0] b_kp_q;
   reg  [15:0] b_k_q;
   reg  [63:0] b_harq_base_q;
-  reg  [24:0] b_harq_offset_q;
+  reg  [16:0] b_stride_q;
   reg  [ 7:0] b_max_iter_q;
   reg         b_term_en_q;
   reg         b_ed_en_q;
@@ -137,7 +138,7 @@ module mz_tbm_cbp #(
   reg  [15:0] b_payload_q;
   reg  [15:0] b_segment_q;
   reg  [63:0] b_out_base_q;
-  reg  [20:0] b_out_offset_q;
+  reg  [12:0] b_segment_bytes_q;
   reg  [63:0] b_cbs_base_q;
   reg         b_last_q;
 
@@ -155,7 +156,7 @@ module mz_tbm_cbp #(
       b_kp_q          <= 16'd0;
       b_k_q           <= 16'd0;
       b_harq_base_q   <= 64'd0;
-      b_harq_offset_q <= 25'd0;
+      b_stride_q      <= 17'd0;
       b_max_iter_q    <= 8'd0;
       b_term_en_q     <= 1'b0;
       b_ed_en_q       <= 1'b0;
@@ -172,7 +173,7 @@ module mz_tbm_cbp #(
       b_payload_q     <= 16'd0;
       b_segment_q     <= 16'd0;
       b_out_base_q    <= 64'd0;
-      b_out_offset_q  <= 21'd0;
+      b_segment_bytes_q <= 13'd0;
       b_cbs_base_q    <= 64'd0;
       b_last_q        <= 1'b0;
     end else begin
@@ -189,7 +190,7 @@ module mz_tbm_cbp #(
         b_kp_q          <= d_kp;
         b_k_q           <= desc[MZ_D_K+:16];
         b_harq_base_q   <= desc[MZ_D_HARQ_ADDR+:64];
-        b_harq_offset_q <= a_cb_q * stride;
+        b_stride_q      <= stride;
         b_max_iter_q    <= desc[MZ_D_MAX_ITER+:8];
         b_term_en_q     <= desc[MZ_D_TERM_EN];
         b_ed_en_q       <= desc[MZ_D_ED_EN];
@@ -206,15 +207,18 @@ module mz_tbm_cbp #(
         b_payload_q     <= last ? (segment - tb_crc_bits) : segment;
         b_segment_q     <= segment;
         b_out_base_q    <= desc[MZ_D_OUT_ADDR+:64];
-        b_out_offset_q  <= a_cb_q * segment[15:3];
+        b_segment_bytes_q <= segment[15:3];
         b_cbs_base_q    <= desc[MZ_D_CBS_ADDR+:64];
         b_last_q        <= last;
       end
     end
   end
 
-  // STAGE C: ADDRESSES AND PACKING
-  reg [MZ_CBP_W-1:0] prm;
+  // STAGE C: OFFSETS, ADDRESSES AND PACKING
+  // The RAM output is registered in stage B so that the offset products start from flops.
+  wire [        24:0] harq_offset = b_cb_q * b_stride_q;
+  wire [        20:0] out_offset = b_cb_q * b_segment_bytes_q;
+  reg  [MZ_CBP_W-1:0] prm;
 
   always @(*) begin
     prm                                = {MZ_CBP_W{1'b0}};
@@ -228,7 +232,7 @@ module mz_tbm_cbp #(
     prm[MZ_P_HARQ_EN]                  = b_harq_en_q;
     prm[MZ_P_KP+:16]                   = b_kp_q;
     prm[MZ_P_K+:16]                    = b_k_q;
-    prm[MZ_P_HARQ_ADDR+:64]            = b_harq_base_q + {39'd0, b_harq_offset_q};
+    prm[MZ_P_HARQ_ADDR+:64]            = b_harq_base_q + {39'd0, harq_offset};
     prm[MZ_P_MAX_ITER+:8]              = b_max_iter_q;
     prm[MZ_P_TERM_EN]                  = b_term_en_q;
     prm[MZ_P_ED_EN]                    = b_ed_en_q;
@@ -244,9 +248,23 @@ module mz_tbm_cbp #(
     prm[MZ_P_TB_CRC_SEL+:2]            = b_tb_sel_q;
     prm[MZ_P_PAYLOAD_BITS+:16]         = b_payload_q;
     prm[MZ_P_SEG_BITS+:16]             = b_segment_q;
-    prm[MZ_P_OUT_ADDR+:64]             = b_out_base_q + {43'd0, b_out_offset_q};
+    prm[MZ_P_OUT_ADDR+:64]             = b_out_base_q + {43'd0, out_offset};
     prm[MZ_P_CBS_ADDR+:64]             = b_cbs_base_q + {52'd0, b_cb_q, 4'd0};
     prm[MZ_P_LAST_CB]                  = b_last_q;
+  end
+
+  reg [MZ_CBP_W-1:0] c_prm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid_q <= 1'b0;
+      c_prm_q   <= {MZ_CBP_W{1'b0}};
+    end else begin
+      c_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        c_prm_q <= prm;
+      end
+    end
   end
 
   // ANSWER QUEUE
@@ -258,15 +276,15 @@ module mz_tbm_cbp #(
   ) u_answer (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(b_valid_q),
+      .push_valid(c_valid_q),
       .push_ready(out_ready_unused),
-      .push_data (prm),
+      .push_data (c_prm_q),
       .pop_valid (mz_tbm_cbp_valid_o),
       .pop_ready (mz_tbm_cbp_ready_i),
       .pop_data  (mz_tbm_cbp_prm_o),
       .count     (out_count)
   );
 
-  assign mz_tbm_cbp_idle_o = !a_valid_q && !b_valid_q && (out_count == {COUNT_W{1'b0}});
+  assign mz_tbm_cbp_idle_o = !a_valid_q && !b_valid_q && !c_valid_q && (out_count == {COUNT_W{1'b0}});
 
 endmodule
