@@ -13,6 +13,7 @@ module tb_mz_dec_engine #(
   localparam integer ITER_BUDGET = 380;  // BG1, 46 layers, Zc = 384, one pass
   localparam integer ACCEPT_LIMIT = 64;
   localparam integer RESET_CYCLES = 3;
+  localparam integer ABORT_LIMIT = 300;
   localparam integer LLR_MAX = (1 << (HARQ_W - 1)) - 1;
 
   localparam integer ACT_NONE = 0;
@@ -327,6 +328,7 @@ module tb_mz_dec_engine #(
   string  failed_names = "";
   string  known_names = "";
   reg     [31:0] case_rng;
+  longint        abort_cycle;
 
   reg     [7:0] llr_file[0:MAX_BITS-1];
   integer       llr[0:MAX_BITS-1];
@@ -432,8 +434,7 @@ module tb_mz_dec_engine #(
         model_decode(max_iter);
         $display("[engine] %s: passes in iteration %0d with termination, cap set to %0d", name, passed_at, max_iter);
         if (exp_pass != 1 || exp_syn_zero != 1 || exp_iter != max_iter) begin
-          case_error($sformatf({"model: block that passes iteration %0d with termination gives pass %0d ",
-                                "syn_zero %0d iterations %0d at cap %0d"},
+          case_error($sformatf("model: block that passes iteration %0d with termination gives pass %0d syn_zero %0d iterations %0d at cap %0d",
                                passed_at, exp_pass, exp_syn_zero, exp_iter, max_iter));
         end
       end
@@ -544,6 +545,11 @@ module tb_mz_dec_engine #(
     if (action == ACT_ABORT || action == ACT_ABORT_EARLY) begin
       check_field("aborted", got_aborted, 1);
       check_field("hard-bit beats after an abort", n_beats, 0);
+
+      // The abort takes effect at the next layer boundary, after the APP load at the latest
+      if (res_cycle - abort_cycle > ABORT_LIMIT + 68 * passes) begin
+        case_error($sformatf("result %0d cycles after the abort", res_cycle - abort_cycle));
+      end
       return;
     end
 
@@ -730,10 +736,14 @@ module tb_mz_dec_engine #(
 
       // mid-decode events
       bound = watchdog_cycles();
-      if (!hung && action == ACT_ABORT_EARLY) abort = 1'b1;
+      if (!hung && action == ACT_ABORT_EARLY) begin
+        abort = 1'b1;
+        abort_cycle = cycle;
+      end
       if (!hung && action == ACT_ABORT) begin
         wait_into_decode(bound);
         abort = 1'b1;
+        abort_cycle = cycle;
       end
       if (!hung && action == ACT_RESET) begin
         wait_into_decode(bound);
@@ -767,8 +777,8 @@ module tb_mz_dec_engine #(
 
       close_case;
       if (action == ACT_ABORT || action == ACT_ABORT_EARLY) begin
-        $display("[engine] %s BG%0d Zc=%0d K'=%0d cap=%0d | aborted %0d after %0d iteration starts | %0d cycles | %s",
-                 name, bg, zc, kp, max_iter, got_aborted, n_starts, res_cycle - accept_cycle,
+        $display("[engine] %s BG%0d Zc=%0d K'=%0d cap=%0d | aborted %0d after %0d iteration starts | result %0d cycles after the abort | %s",
+                 name, bg, zc, kp, max_iter, got_aborted, n_starts, res_cycle - abort_cycle,
                  case_errors ? (known ? "KNOWN ISSUE" : "FAIL") : "ok");
       end else $display(
           "[engine] %s BG%0d Zc=%0d K'=%0d L=%0d cap=%0d term=%0d off=%0d | iter %0d pass %0d syn %0d crc_ok %0d | %0d cycles | %s",
