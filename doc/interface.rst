@@ -282,7 +282,9 @@ Queue ``q`` (0 to 7) has its registers at 0x100 + 0x40q.
      - [0] interrupt enable
 
 Base, size, ``SQ_HEAD`` and ``CQ_TAIL`` can be written only while ``ENABLE``
-is 0 and ``BUSY`` is 0. Other writes to them are ignored. ``SQ_TAIL`` and
+is 0 and either ``BUSY`` is 0 or the queue is halted. Other writes to them are
+ignored. Setting ``ENABLE`` clears ``HALTED`` and the error code, and the jobs
+a halted queue still holds are then completed from the new ``CQ_TAIL``. ``SQ_TAIL`` and
 ``CQ_HEAD`` can be written at any time, and the hardware sees a new value from
 the next cycle. A ring is empty when head equals tail and holds at most
 size - 1 entries. Software must keep every index below the size, and the
@@ -803,8 +805,9 @@ Errors
    * - full completion ring
      - records held, fetch stops when the queue's slots are full
    * - ``ABORT``
-     - fetching of the queue stops. Every fetched job of the queue completes
-       with status 3, in order, after its in-flight work stops.
+     - fetching of the queue stops. Every fetched job of the queue whose
+       record is not yet issued completes with status 3, descriptor-error
+       jobs included, in order, after its in-flight work stops.
        ``ABORT_DONE`` is set when no job of the queue remains
 
 An aborted queue acts at packet boundaries on the ingress: a code block whose
