@@ -212,19 +212,27 @@ Code-block events (to TBM)
    * - ``mz_dsp_drop_valid``, ``_job``, ``_cb``
      - 1, 6, 8
      - pulse: a block was released without decoding (abort)
-   * - ``mz_opk_cbw_valid``, ``_job``, ``_cb``, ``_pass``, ``_iter``,
-       ``_fallback``, ``_tbcrc``
-     - 1, 6, 8, 1, 8, 1, 24
-     - pulse: the block's data and status writes have been issued, with its
-       result and its partial transport-block CRC remainder over its payload
-       bits
+   * - ``mz_opk_cbw_valid`` / ``mz_tbm_cbw_ready``, ``_job``, ``_cb``,
+       ``_pass``, ``_iter``, ``_fallback``, ``_aborted``, ``_tbcrc``
+     - 1, 6, 8, 1, 8, 1, 1, 24
+     - the block's data and status writes have been issued, with its result
+       and its partial transport-block CRC remainder over its payload bits.
+       A handshake, because TBM takes about 28 cycles per block for the CRC
+       term. ``aborted`` marks a block the engine stopped, which counts as
+       neither passed nor failed
    * - ``mz_opk_werr_valid``, ``_job``
      - 1, 6
      - pulse: a data or status write of the job had an error
 
 TBM completes a job when every one of its C blocks has a write-back event
-and either a written or a dropped event, combines the partial remainders in
-block order, and sends the completion to JFE.
+and either a written or a dropped event, and sends the completion to JFE.
+OPK also takes the write-back and drop events, because a block's status
+record carries its HARQ error flags and is written only after its write-back
+event. Blocks finish in any order, and the number that overtake one slow
+block has no bound, so TBM does not reorder them. It XORs the term
+p_r x^(S(C-1-r)) mod g of each block into the job's remainder as the block
+arrives, where p_r is the block's partial remainder and S = K' - L, which
+gives the remainder of the whole transport block.
 
 Completion (TBM, JFE, OPK)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -251,6 +259,10 @@ Completion (TBM, JFE, OPK)
      - 1, 3, 1
      - pulse: the record got its response (after a rewrite with status 4
        when the job had a data write error); JFE then moves ``CQ_TAIL``
+
+JFE keeps at most one record in flight per queue. With a rewrite, the
+response of a following record could otherwise return first and move
+``CQ_TAIL`` past a record that is not final.
 
 Engines (DSP, OPK)
 ~~~~~~~~~~~~~~~~~~
