@@ -1,0 +1,855 @@
+// Decoder control: command setup, APP load, layer schedule with scoreboard, iteration decision and readout.
+module mz_dct #(
+    parameter integer LANES = 384,
+    parameter integer MAXP = 384 / LANES,  // derived, never overridden
+    parameter integer APP_AW = $clog2(68 * MAXP),  // derived, never overridden
+    parameter integer CM_AW = $clog2(46 * MAXP),  // derived, never overridden
+    parameter integer SH_W = $clog2(LANES + 1)  // derived, never overridden
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // command
+    input  wire        mz_eng_cmd_valid_i,
+    output wire        mz_dct_cmd_ready_o,
+    input  wire        mz_eng_cmd_bg_i,
+    input  wire [ 8:0] mz_eng_cmd_zc_i,
+    input  wire [15:0] mz_eng_cmd_kp_i,
+    input  wire [ 1:0] mz_eng_cmd_crc_sel_i,
+    input  wire [ 7:0] mz_eng_cmd_max_iter_i,
+    input  wire        mz_eng_cmd_term_en_i,
+    input  wire [ 2:0] mz_eng_cmd_offset_i,
+    input  wire [ 6:0] mz_eng_cmd_cover_cols_i,
+    input  wire        mz_eng_abort_i,
+
+    // input buffer
+    output wire       mz_dct_ib_rd_en_o,
+    output wire [8:0] mz_dct_ib_rd_addr_o,
+
+    // datapath configuration
+    output wire [SH_W-1:0] mz_dct_cfg_zp_o,
+    output wire [     1:0] mz_dct_cfg_log2p_o,
+    output wire [     2:0] mz_dct_cfg_offset_o,
+    output wire [     8:0] mz_dct_cfg_zc_o,
+    output wire [    15:0] mz_dct_cfg_kp_o,
+    output wire            mz_dct_cm_clear_o,
+
+    // phase 1 read issue
+    output wire              mz_dct_rd_en_o,
+    output wire [       1:0] mz_dct_rd_mode_o,
+    output wire [APP_AW-1:0] mz_dct_rd_addr_o,
+    output wire [  SH_W-1:0] mz_dct_rd_right_o,
+    output wire [  SH_W-1:0] mz_dct_rd_left_o,
+    output wire [       4:0] mz_dct_rd_slot_o,
+    output wire [       1:0] mz_dct_rd_bank_o,
+    output wire              mz_dct_rd_first_o,
+    output wire              mz_dct_rd_last_o,
+    output wire [ CM_AW-1:0] mz_dct_rd_cm_addr_o,
+    output wire [       1:0] mz_dct_rd_word_o,
+
+    // phase 2
+    output wire              mz_dct_q_rd_en_o,
+    output wire [       1:0] mz_dct_q_rd_bank_o,
+    output wire [       4:0] mz_dct_q_rd_slot_o,
+    output wire              mz_dct_wr_en_o,
+    output wire [APP_AW-1:0] mz_dct_wr_addr_o,
+
+    // APP load
+    output wire              mz_dct_ld_capture_o,
+    output wire              mz_dct_ld_en_o,
+    output wire [APP_AW-1:0] mz_dct_ld_addr_o,
+    output wire              mz_dct_ld_zero_o,
+
+    // readout
+    output wire mz_dct_ro_start_o,
+    input  wire mz_ddp_ro_credit_i,
+
+    // datapath status
+    input wire mz_ddp_unsat_i,
+    input wire mz_ddp_changed_i,
+
+    // hard bits at the port
+    input wire         mz_ddp_hb_valid_i,
+    input wire         mz_eng_hb_ready_i,
+    input wire [127:0] mz_ddp_hb_data_i,
+    input wire [  7:0] mz_ddp_hb_nbits_i,
+    input wire         mz_ddp_hb_last_i,
+
+    // result
+    output wire        mz_dct_res_valid_o,
+    input  wire        mz_eng_res_ready_i,
+    output wire        mz_dct_res_pass_o,
+    output wire        mz_dct_res_crc_ok_o,
+    output wire        mz_dct_res_syn_zero_o,
+    output wire        mz_dct_res_aborted_o,
+    output wire [ 7:0] mz_dct_res_iter_o,
+    output wire [23:0] mz_dct_res_crc_o,
+    output wire [31:0] mz_dct_res_app_writes_o,
+
+    // events
+    output wire mz_dct_iter_start_o,
+    output wire mz_dct_iter_done_o,
+    output wire mz_dct_busy_o
+);
+
+  // The shared definitions are included whole and only some are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mz_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // STATES
+  localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_SETUP = 3'd1;
+  localparam [2:0] S_LOAD = 3'd2;
+  localparam [2:0] S_DECODE = 3'd3;
+  localparam [2:0] S_SWEEP = 3'd4;
+  localparam [2:0] S_READOUT = 3'd5;
+  localparam [2:0] S_RESULT = 3'd6;
+
+  localparam [1:0] MODE_DECODE = 2'd0;
+  localparam [1:0] MODE_SWEEP = 2'd1;
+  localparam [1:0] MODE_READOUT = 2'd2;
+
+  localparam integer APP_DEPTH = MZ_MAX_COLS * MAXP;
+  localparam integer MAX_DEG = 19;
+  localparam integer Q_BANKS = MZ_DEC_Q_BANKS;
+  localparam integer SINFO_DEPTH = Q_BANKS * MAX_DEG;
+  localparam integer SINFO_W = APP_AW + SH_W;
+  localparam integer OPEN_W = 3;
+  localparam [5:0] BANK1_BASE = MAX_DEG[5:0];
+  localparam [5:0] BANK2_BASE = 6'd2 * MAX_DEG[5:0];
+  localparam [OPEN_W-1:0] OPEN_MAX = Q_BANKS[OPEN_W-1:0];
+  localparam [9:0] ONE_PASS_MAX = LANES[9:0];
+  localparam [9:0] TWO_PASS_MAX = 10'd2 * LANES[9:0];
+  localparam [6:0] BG1_KB = 7'd22;
+  localparam [6:0] BG2_KB = 7'd10;
+  localparam [6:0] BG1_ROWS = 7'd46;
+  localparam [6:0] BG2_ROWS = 7'd42;
+
+  // The first Q read of a sub-layer may come DEPTH - 2 cycles after its last read issue, when its
+  // minima are final; the decision of an iteration is taken DRAIN_GAP - 1 cycles after its last
+  // write issue, so the next iteration can issue DRAIN_GAP cycles after it.
+  localparam integer ELIG_DELAY = MZ_DEC_DEPTH - 2;
+  localparam integer DECIDE_DELAY = MZ_DEC_DRAIN_GAP - 1;
+
+  generate
+    if (MZ_DEC_DEPTH < 6) begin : g_depth_below_pipeline
+      mz_dec_depth_below_pipeline u_error ();
+    end
+    if (MZ_DEC_DRAIN_GAP < 2) begin : g_drain_gap_below_pipeline
+      mz_dec_drain_gap_below_pipeline u_error ();
+    end
+  endgenerate
+
+  function [5:0] sinfo_index;
+    input [1:0] bank;
+    input [4:0] slot;
+    begin
+      case (bank)
+        2'd1: sinfo_index = BANK1_BASE + {1'b0, slot};
+        2'd2: sinfo_index = BANK2_BASE + {1'b0, slot};
+        default: sinfo_index = {1'b0, slot};
+      endcase
+    end
+  endfunction
+
+  integer        i;
+
+  reg     [ 2:0] state_q;
+
+  wire           cmd_fire = mz_eng_cmd_valid_i && mz_dct_cmd_ready_o;
+
+  // COMMAND
+  reg            cmd_bg_q;
+  reg     [ 8:0] cmd_zc_q;
+  reg     [15:0] cmd_kp_q;
+  reg     [ 1:0] cmd_crc_sel_q;
+  reg     [ 7:0] cmd_max_iter_q;
+  reg            cmd_term_q;
+  reg     [ 2:0] cmd_offset_q;
+  reg     [ 6:0] cmd_cover_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_bg_q       <= 1'b0;
+      cmd_zc_q       <= 9'd0;
+      cmd_kp_q       <= 16'd0;
+      cmd_crc_sel_q  <= 2'd0;
+      cmd_max_iter_q <= 8'd0;
+      cmd_term_q     <= 1'b0;
+      cmd_offset_q   <= 3'd0;
+      cmd_cover_q    <= 7'd0;
+    end else if (cmd_fire) begin
+      cmd_bg_q       <= mz_eng_cmd_bg_i;
+      cmd_zc_q       <= mz_eng_cmd_zc_i;
+      cmd_kp_q       <= mz_eng_cmd_kp_i;
+      cmd_crc_sel_q  <= mz_eng_cmd_crc_sel_i;
+      cmd_max_iter_q <= mz_eng_cmd_max_iter_i;
+      cmd_term_q     <= mz_eng_cmd_term_en_i;
+      cmd_offset_q   <= mz_eng_cmd_offset_i;
+      cmd_cover_q    <= mz_eng_cmd_cover_cols_i;
+    end
+  end
+
+  // SETUP
+  // The lifting-size set is the odd factor a of Zc = a 2^j, and set = (a - 1) / 2.
+  reg  [ 3:0] zc_zeros;
+  wire [11:0] zc_wide = {3'd0, cmd_zc_q};
+
+  always @(*) begin
+    casez (cmd_zc_q)
+      9'b????????1: zc_zeros = 4'd0;
+      9'b???????10: zc_zeros = 4'd1;
+      9'b??????100: zc_zeros = 4'd2;
+      9'b?????1000: zc_zeros = 4'd3;
+      9'b????10000: zc_zeros = 4'd4;
+      9'b???100000: zc_zeros = 4'd5;
+      9'b??1000000: zc_zeros = 4'd6;
+      9'b?10000000: zc_zeros = 4'd7;
+      default: zc_zeros = 4'd8;
+    endcase
+  end
+
+  wire [2:0] setup_set = zc_wide[zc_zeros+4'd1+:3];
+
+  wire [1:0] setup_log2p = ({1'b0, cmd_zc_q} <= ONE_PASS_MAX) ? 2'd0 : ({1'b0, cmd_zc_q} <= TWO_PASS_MAX) ? 2'd1 : 2'd2;
+  // Zc / P is at most LANES, so the top bits are zero below 384 lanes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [8:0] setup_zp = cmd_zc_q >> setup_log2p;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [6:0] setup_kb = cmd_bg_q ? BG2_KB : BG1_KB;
+  wire [6:0] setup_ext_max = cmd_bg_q ? (BG2_ROWS - 7'd4) : (BG1_ROWS - 7'd4);
+  wire [6:0] setup_core = setup_kb + 7'd4;
+  wire [6:0] setup_ext = (cmd_cover_q > setup_core) ? cmd_cover_q - setup_core : 7'd0;
+  wire [6:0] setup_layers = 7'd4 + ((setup_ext > setup_ext_max) ? setup_ext_max : setup_ext);
+  wire [8:0] setup_load = {2'd0, setup_kb + setup_layers} << setup_log2p;
+
+  reg [SH_W-1:0] cfg_zp_q;
+  reg [1:0] cfg_log2p_q;
+  reg [2:0] cfg_set_q;
+  reg [5:0] cfg_layers_q;
+  reg [8:0] cfg_load_q;
+  reg [8:0] cfg_punct_q;  // words of the two punctured columns
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_zp_q     <= {SH_W{1'b0}};
+      cfg_log2p_q  <= 2'd0;
+      cfg_set_q    <= 3'd0;
+      cfg_layers_q <= 6'd0;
+      cfg_load_q   <= 9'd0;
+      cfg_punct_q  <= 9'd0;
+    end else if (state_q == S_SETUP) begin
+      cfg_zp_q     <= setup_zp[SH_W-1:0];
+      cfg_log2p_q  <= setup_log2p;
+      cfg_set_q    <= setup_set;
+      cfg_layers_q <= setup_layers[5:0];
+      cfg_load_q   <= setup_load;
+      cfg_punct_q  <= 9'd2 << setup_log2p;
+    end
+  end
+
+  wire              clear_decode = (state_q == S_SETUP);
+
+  // EDGE SEQUENCE
+  reg               gen_start;
+  reg  [       1:0] gen_mode;
+  reg  [       7:0] gen_iters;
+  reg               gen_flush;
+  wire              issue;
+  wire              head_valid;
+  wire [APP_AW-1:0] head_addr;
+  wire [  SH_W-1:0] head_rot;
+  wire [       4:0] head_slot;
+  wire [       4:0] head_deg;
+  wire [       1:0] head_bank;
+  wire [ CM_AW-1:0] head_cm_addr;
+  wire [       1:0] head_word;
+  wire              head_first;
+  wire              head_last;
+  wire              head_layer_first;
+  wire              head_iter_first;
+  wire              head_iter_last;
+  wire              head_ipar;
+  wire              next_valid;
+  wire [APP_AW-1:0] next_addr;
+
+  mz_dec_edgegen #(
+      .LANES(LANES)
+  ) u_edgegen (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_bg_i          (cmd_bg_q),
+      .cfg_set_i         (cfg_set_q),
+      .cfg_zc_i          (cmd_zc_q),
+      .cfg_zp_i          (cfg_zp_q),
+      .cfg_log2p_i       (cfg_log2p_q),
+      .cfg_layers_i      (cfg_layers_q),
+      .cfg_kp_i          (cmd_kp_q),
+      .start_i           (gen_start),
+      .mode_i            (gen_mode),
+      .iters_i           (gen_iters),
+      .flush_i           (gen_flush),
+      .pop_i             (issue),
+      .head_valid_o      (head_valid),
+      .head_addr_o       (head_addr),
+      .head_rot_o        (head_rot),
+      .head_slot_o       (head_slot),
+      .head_deg_o        (head_deg),
+      .head_bank_o       (head_bank),
+      .head_cm_addr_o    (head_cm_addr),
+      .head_word_o       (head_word),
+      .head_first_o      (head_first),
+      .head_last_o       (head_last),
+      .head_layer_first_o(head_layer_first),
+      .head_iter_first_o (head_iter_first),
+      .head_iter_last_o  (head_iter_last),
+      .head_ipar_o       (head_ipar),
+      .next_valid_o      (next_valid),
+      .next_addr_o       (next_addr)
+  );
+
+  // APP LOAD
+  reg [8:0] load_next_q;
+  reg [3:1] load_valid_q;
+  reg [3:1] load_zero_q;
+  reg [APP_AW-1:0] load_addr_q[1:3];
+
+  wire load_issue = (state_q == S_LOAD) && (load_next_q < cfg_load_q);
+  wire load_zero = (load_next_q < cfg_punct_q);
+  wire load_done = load_valid_q[3] && ({{(9 - APP_AW) {1'b0}}, load_addr_q[3]} == cfg_load_q - 9'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_next_q  <= 9'd0;
+      load_valid_q <= 3'd0;
+      load_zero_q  <= 3'd0;
+    end else begin
+      if (clear_decode) begin
+        load_next_q <= 9'd0;
+      end else if (load_issue) begin
+        load_next_q <= load_next_q + 9'd1;
+      end
+      load_valid_q <= {load_valid_q[2:1], load_issue};
+      load_zero_q  <= {load_zero_q[2:1], load_zero};
+    end
+  end
+
+  always @(posedge clk) begin
+    load_addr_q[1] <= load_next_q[APP_AW-1:0];
+    load_addr_q[2] <= load_addr_q[1];
+    load_addr_q[3] <= load_addr_q[2];
+  end
+
+  assign mz_dct_ib_rd_en_o = load_issue && !load_zero;
+  assign mz_dct_ib_rd_addr_o = load_next_q;
+  assign mz_dct_ld_capture_o = load_valid_q[2] && !load_zero_q[2];
+  assign mz_dct_ld_en_o = load_valid_q[3];
+  assign mz_dct_ld_addr_o = load_addr_q[3];
+  assign mz_dct_ld_zero_o = load_zero_q[3];
+
+  // SCOREBOARD AND STORED ROTATION
+  // A word is pending from its read issue to its write issue. The lookup for the queue head is made a
+  // cycle early for both candidate heads, then corrected for the read and write issued since.
+  reg  [APP_DEPTH-1:0] pend_q;
+  reg  [     SH_W-1:0] rot_store_q       [0:APP_DEPTH-1];
+  reg                  look_head_q;
+  reg                  look_next_q;
+  reg                  look_head_ok_q;
+  reg                  look_next_ok_q;
+  reg                  popped_q;
+  reg                  read_prev_q;
+  reg  [   APP_AW-1:0] read_prev_addr_q;
+  reg                  write_prev_q;
+  reg  [   APP_AW-1:0] write_prev_addr_q;
+  wire                 write_issue;
+  wire [   APP_AW-1:0] write_addr;
+  wire [     SH_W-1:0] write_rot;
+  wire                 decode_issue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= {APP_DEPTH{1'b0}};
+      for (i = 0; i < APP_DEPTH; i = i + 1) begin
+        rot_store_q[i] <= {SH_W{1'b0}};
+      end
+    end else if (clear_decode) begin
+      pend_q <= {APP_DEPTH{1'b0}};
+      for (i = 0; i < APP_DEPTH; i = i + 1) begin
+        rot_store_q[i] <= {SH_W{1'b0}};
+      end
+    end else begin
+      if (decode_issue) begin
+        pend_q[head_addr] <= 1'b1;
+      end
+      if (write_issue) begin
+        pend_q[write_addr] <= 1'b0;
+        rot_store_q[write_addr] <= write_rot;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_head_q       <= 1'b0;
+      look_next_q       <= 1'b0;
+      look_head_ok_q    <= 1'b0;
+      look_next_ok_q    <= 1'b0;
+      popped_q          <= 1'b0;
+      read_prev_q       <= 1'b0;
+      read_prev_addr_q  <= {APP_AW{1'b0}};
+      write_prev_q      <= 1'b0;
+      write_prev_addr_q <= {APP_AW{1'b0}};
+    end else begin
+      look_head_q       <= pend_q[head_addr];
+      look_next_q       <= pend_q[next_addr];
+      look_head_ok_q    <= head_valid && !gen_start;
+      look_next_ok_q    <= next_valid && !gen_start;
+      popped_q          <= issue;
+      read_prev_q       <= decode_issue;
+      read_prev_addr_q  <= head_addr;
+      write_prev_q      <= write_issue;
+      write_prev_addr_q <= write_addr;
+    end
+  end
+
+  wire look_pend = popped_q ? look_next_q : look_head_q;
+  wire look_ok = popped_q ? look_next_ok_q : look_head_ok_q;
+  wire head_pend = (look_pend && !(write_prev_q && write_prev_addr_q == head_addr)) ||
+      (read_prev_q && read_prev_addr_q == head_addr);
+
+  // ISSUE
+  reg aborting_q;
+  reg cont_q;
+  reg [OPEN_W-1:0] open_q;
+  wire abort_stop = head_layer_first && (mz_eng_abort_i || aborting_q);
+
+  assign decode_issue = (state_q == S_DECODE) && head_valid && look_ok && !head_pend &&
+      (!head_first || open_q < OPEN_MAX) && (!head_iter_first || cont_q) && !abort_stop;
+  wire sweep_issue = (state_q == S_SWEEP) && head_valid && !abort_stop;
+  wire readout_issue = (state_q == S_READOUT) && head_valid && (!head_first || mz_ddp_ro_credit_i);
+
+  assign issue = decode_issue || sweep_issue || readout_issue;
+
+  wire [SH_W-1:0] head_stored = rot_store_q[head_addr];
+  wire [  SH_W:0] right_diff = {1'b0, head_rot} - {1'b0, head_stored};
+  wire [  SH_W:0] left_diff = {1'b0, head_stored} - {1'b0, head_rot};
+  wire [SH_W-1:0] right_amount = right_diff[SH_W] ? right_diff[SH_W-1:0] + cfg_zp_q : right_diff[SH_W-1:0];
+  wire [SH_W-1:0] left_amount = left_diff[SH_W] ? left_diff[SH_W-1:0] + cfg_zp_q : left_diff[SH_W-1:0];
+  wire [     1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : (state_q == S_READOUT) ? MODE_READOUT : MODE_DECODE;
+
+  assign mz_dct_rd_en_o = issue;
+  assign mz_dct_rd_mode_o = read_mode;
+  assign mz_dct_rd_addr_o = head_addr;
+  assign mz_dct_rd_right_o = right_amount;
+  assign mz_dct_rd_left_o = left_amount;
+  assign mz_dct_rd_slot_o = head_slot;
+  assign mz_dct_rd_bank_o = head_bank;
+  assign mz_dct_rd_first_o = head_first;
+  assign mz_dct_rd_last_o = head_last;
+  assign mz_dct_rd_cm_addr_o = head_cm_addr;
+  assign mz_dct_rd_word_o = head_word;
+
+  // EDGE SLOT INFORMATION
+  reg [SINFO_W-1:0] sinfo_q[0:SINFO_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (decode_issue) begin
+      sinfo_q[sinfo_index(head_bank, head_slot)] <= {head_addr, head_rot};
+    end
+  end
+
+  // READ PIPELINE TAGS
+  reg [5:1] tag_valid_q;
+  reg [5:1] tag_last_q;
+  reg [5:1] tag_ipar_q;
+  reg [5:1] tag_iter_last_q;
+  reg [1:0] tag_mode_q[1:5];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 5'd0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[4:1], issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_last_q      <= {tag_last_q[4:1], head_last};
+    tag_ipar_q      <= {tag_ipar_q[4:1], head_ipar};
+    tag_iter_last_q <= {tag_iter_last_q[4:1], head_iter_last};
+    tag_mode_q[1]   <= read_mode;
+    for (i = 2; i <= 5; i = i + 1) begin
+      tag_mode_q[i] <= tag_mode_q[i-1];
+    end
+  end
+
+  wire eval = tag_valid_q[5] && tag_last_q[5];
+  wire eval_decode = eval && (tag_mode_q[5] == MODE_DECODE);
+  wire eval_sweep = eval && (tag_mode_q[5] == MODE_SWEEP);
+  wire read_idle = (tag_valid_q == 5'd0);
+
+  // PHASE 2 ELIGIBILITY
+  localparam integer SUB_W = 2 + 5 + 1 + 1;  // bank, degree, iteration parity, last of iteration
+
+  reg [ELIG_DELAY:1] elig_valid_q;
+  reg [SUB_W-1:0] elig_q[1:ELIG_DELAY];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elig_valid_q <= {ELIG_DELAY{1'b0}};
+    end else begin
+      elig_valid_q[1] <= decode_issue && head_last;
+      for (i = 2; i <= ELIG_DELAY; i = i + 1) begin
+        elig_valid_q[i] <= elig_valid_q[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    elig_q[1] <= {head_bank, head_deg, head_ipar, head_iter_last};
+    for (i = 2; i <= ELIG_DELAY; i = i + 1) begin
+      elig_q[i] <= elig_q[i-1];
+    end
+  end
+
+  wire             elig = elig_valid_q[ELIG_DELAY];
+  wire [SUB_W-1:0] elig_entry = elig_q[ELIG_DELAY];
+
+  // PHASE 2 SEQUENCER
+  // At most Q_BANKS sub-layers are open, so the waiting list never overflows.
+  reg  [SUB_W-1:0] wait_q                                                         [0:Q_BANKS-1];
+  reg  [      1:0] wait_count_q;
+  reg              cur_valid_q;
+  reg  [SUB_W-1:0] cur_q;
+  reg  [      4:0] cur_slot_q;
+
+  wire             from_wait = !cur_valid_q && (wait_count_q != 2'd0);
+  wire             from_elig = !cur_valid_q && (wait_count_q == 2'd0) && elig;
+  wire             sel_valid = cur_valid_q || from_wait || from_elig;
+  wire [SUB_W-1:0] sel = cur_valid_q ? cur_q : from_wait ? wait_q[0] : elig_entry;
+  wire [      4:0] sel_slot = cur_valid_q ? cur_slot_q : 5'd0;
+  wire [      1:0] sel_bank = sel[8:7];
+  wire [      4:0] sel_deg = sel[6:2];
+  wire             sel_ipar = sel[1];
+  wire             sel_iter_last = sel[0];
+  wire             sel_last = (sel_slot == sel_deg - 5'd1);
+  wire             wait_push = elig && !from_elig;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count_q <= 2'd0;
+      cur_valid_q  <= 1'b0;
+      cur_q        <= {SUB_W{1'b0}};
+      cur_slot_q   <= 5'd0;
+    end else begin
+      wait_count_q <= wait_count_q + wait_push - from_wait;
+      cur_valid_q  <= sel_valid && !sel_last;
+      if (sel_valid) begin
+        cur_q      <= sel;
+        cur_slot_q <= sel_slot + 5'd1;
+      end
+    end
+  end
+
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < Q_BANKS; entry = entry + 1) begin : g_wait
+      localparam [1:0] INDEX = entry;
+      localparam integer ABOVE = (entry + 1 < Q_BANKS) ? entry + 1 : entry;
+
+      always @(posedge clk) begin
+        if (from_wait && wait_push && wait_count_q == INDEX + 2'd1) begin
+          wait_q[entry] <= elig_entry;
+        end else if (from_wait) begin
+          wait_q[entry] <= wait_q[ABOVE];
+        end else if (wait_push && wait_count_q == INDEX) begin
+          wait_q[entry] <= elig_entry;
+        end
+      end
+    end
+  endgenerate
+
+  // Q read, then the new APP value, then the APP write two cycles after the Q read.
+  reg               p1_valid_q;
+  reg [SINFO_W-1:0] p1_info_q;
+  reg               p1_last_q;
+  reg               p1_iter_last_q;
+  reg               p1_ipar_q;
+  reg               p2_valid_q;
+  reg [SINFO_W-1:0] p2_info_q;
+  reg               p2_last_q;
+  reg               p2_iter_last_q;
+  reg               p2_ipar_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= sel_valid;
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_info_q      <= sinfo_q[sinfo_index(sel_bank, sel_slot)];
+    p1_last_q      <= sel_last;
+    p1_iter_last_q <= sel_iter_last && sel_last;
+    p1_ipar_q      <= sel_ipar;
+    p2_info_q      <= p1_info_q;
+    p2_last_q      <= p1_last_q;
+    p2_iter_last_q <= p1_iter_last_q;
+    p2_ipar_q      <= p1_ipar_q;
+  end
+
+  assign write_issue = p2_valid_q;
+  assign write_addr = p2_info_q[SINFO_W-1:SH_W];
+  assign write_rot = p2_info_q[SH_W-1:0];
+
+  assign mz_dct_q_rd_en_o = sel_valid;
+  assign mz_dct_q_rd_bank_o = sel_bank;
+  assign mz_dct_q_rd_slot_o = sel_slot;
+  assign mz_dct_wr_en_o = write_issue;
+  assign mz_dct_wr_addr_o = write_addr;
+
+  // ITERATION BOOKKEEPING
+  reg [7:0] iter_started_q;
+  reg [7:0] iter_finished_q;
+  reg [1:0] unsat_q;
+  reg [1:0] changed_q;
+  reg [31:0] app_writes_q;
+  reg [DECIDE_DELAY:1] decide_valid_q;
+  reg [DECIDE_DELAY:1] decide_ipar_q;
+
+  wire iter_begin = decode_issue && head_iter_first;
+  wire iter_end = write_issue && p2_iter_last_q;
+  wire decide = decide_valid_q[DECIDE_DELAY];
+  wire decide_ipar = decide_ipar_q[DECIDE_DELAY];
+  wire decide_passed = !unsat_q[decide_ipar] && !changed_q[decide_ipar];
+  wire [7:0] finished_next = iter_finished_q + 8'd1;
+  wire decide_final = (finished_next >= cmd_max_iter_q);
+  wire decode_end = decide && (decide_final || (cmd_term_q && decide_passed));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_valid_q <= {DECIDE_DELAY{1'b0}};
+      decide_ipar_q  <= {DECIDE_DELAY{1'b0}};
+    end else begin
+      decide_valid_q[1] <= iter_end;
+      decide_ipar_q[1]  <= p2_ipar_q;
+      for (i = 2; i <= DECIDE_DELAY; i = i + 1) begin
+        decide_valid_q[i] <= decide_valid_q[i-1];
+        decide_ipar_q[i]  <= decide_ipar_q[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iter_started_q  <= 8'd0;
+      iter_finished_q <= 8'd0;
+      unsat_q         <= 2'd0;
+      changed_q       <= 2'd0;
+      app_writes_q    <= 32'd0;
+      open_q          <= {OPEN_W{1'b0}};
+      cont_q          <= 1'b0;
+    end else if (clear_decode) begin
+      iter_started_q  <= 8'd0;
+      iter_finished_q <= 8'd0;
+      unsat_q         <= 2'd0;
+      changed_q       <= 2'd0;
+      app_writes_q    <= 32'd0;
+      open_q          <= {OPEN_W{1'b0}};
+      cont_q          <= 1'b1;
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        if (iter_begin && head_ipar == i[0]) begin
+          unsat_q[i]   <= 1'b0;
+          changed_q[i] <= 1'b0;
+        end else begin
+          if (eval_decode && tag_ipar_q[5] == i[0] && mz_ddp_unsat_i) begin
+            unsat_q[i] <= 1'b1;
+          end
+          if (write_issue && p2_ipar_q == i[0] && mz_ddp_changed_i) begin
+            changed_q[i] <= 1'b1;
+          end
+        end
+      end
+      if (iter_begin) begin
+        iter_started_q <= iter_started_q + 8'd1;
+      end
+      if (decide) begin
+        iter_finished_q <= finished_next;
+      end
+      if (write_issue) begin
+        app_writes_q <= app_writes_q + {{(32 - SH_W) {1'b0}}, cfg_zp_q};
+      end
+      open_q <= open_q + (decode_issue && head_first) - (write_issue && p2_last_q);
+      if (iter_begin) begin
+        cont_q <= !cmd_term_q;
+      end else if (decide && !decode_end) begin
+        cont_q <= 1'b1;
+      end
+    end
+  end
+
+  // CONTROL
+  reg  sweep_unsat_q;
+  reg  syn_zero_q;
+  reg  aborted_q;
+  reg  crc_first_q;
+
+  wire hb_fire = mz_ddp_hb_valid_i && mz_eng_hb_ready_i;
+  wire res_fire = (state_q == S_RESULT) && mz_eng_res_ready_i;
+  wire abort_drained = aborting_q && (open_q == {OPEN_W{1'b0}}) && read_idle;
+  wire abort_now = aborting_q || mz_eng_abort_i;
+
+  always @(*) begin
+    gen_start = 1'b0;
+    gen_mode  = MODE_DECODE;
+    gen_iters = 8'd1;
+    gen_flush = 1'b0;
+    case (state_q)
+      S_SETUP: begin
+        gen_start = 1'b1;
+        gen_iters = cmd_max_iter_q;
+      end
+      S_DECODE: begin
+        if (abort_drained || (decode_end && abort_now)) begin
+          gen_flush = 1'b1;
+        end else if (decode_end) begin
+          gen_start = 1'b1;
+          gen_mode  = decide_passed ? MODE_READOUT : MODE_SWEEP;
+        end
+      end
+      S_SWEEP: begin
+        if (abort_drained) begin
+          gen_flush = 1'b1;
+        end else if (eval_sweep && tag_iter_last_q[5]) begin
+          gen_start = 1'b1;
+          gen_mode  = MODE_READOUT;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign mz_dct_ro_start_o = gen_start && (gen_mode == MODE_READOUT);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= S_IDLE;
+      aborting_q    <= 1'b0;
+      sweep_unsat_q <= 1'b0;
+      syn_zero_q    <= 1'b0;
+      aborted_q     <= 1'b0;
+      crc_first_q   <= 1'b0;
+    end else begin
+      if ((state_q == S_DECODE || state_q == S_SWEEP) && head_valid && head_layer_first && mz_eng_abort_i) begin
+        aborting_q <= 1'b1;
+      end
+      if (hb_fire) begin
+        crc_first_q <= 1'b0;
+      end
+      case (state_q)
+        S_IDLE: begin
+          if (cmd_fire) begin
+            state_q <= S_SETUP;
+          end
+        end
+        S_SETUP: begin
+          state_q       <= S_LOAD;
+          aborting_q    <= 1'b0;
+          sweep_unsat_q <= 1'b0;
+          syn_zero_q    <= 1'b0;
+          aborted_q     <= 1'b0;
+        end
+        S_LOAD: begin
+          if (load_done) begin
+            state_q <= S_DECODE;
+          end
+        end
+        S_DECODE: begin
+          if (abort_drained || (decode_end && abort_now)) begin
+            state_q   <= S_RESULT;
+            aborted_q <= 1'b1;
+          end else if (decode_end && decide_passed) begin
+            state_q     <= S_READOUT;
+            syn_zero_q  <= 1'b1;
+            crc_first_q <= 1'b1;
+          end else if (decode_end) begin
+            state_q <= S_SWEEP;
+          end
+        end
+        S_SWEEP: begin
+          if (abort_drained) begin
+            state_q   <= S_RESULT;
+            aborted_q <= 1'b1;
+          end else if (eval_sweep && tag_iter_last_q[5]) begin
+            state_q     <= S_READOUT;
+            syn_zero_q  <= !(sweep_unsat_q || mz_ddp_unsat_i);
+            crc_first_q <= 1'b1;
+          end else if (eval_sweep && mz_ddp_unsat_i) begin
+            sweep_unsat_q <= 1'b1;
+          end
+        end
+        S_READOUT: begin
+          if (hb_fire && mz_ddp_hb_last_i) begin
+            state_q <= S_RESULT;
+          end
+        end
+        S_RESULT: begin
+          if (res_fire) begin
+            state_q <= S_IDLE;
+          end
+        end
+        default: begin
+          state_q <= S_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // CODE BLOCK CRC
+  wire [23:0] crc_value;
+
+  mz_crc u_crc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (crc_first_q),
+      .valid   (hb_fire),
+      .poly_sel(cmd_crc_sel_q),
+      .data    (mz_ddp_hb_data_i),
+      .nbits   (mz_ddp_hb_nbits_i),
+      .crc     (crc_value)
+  );
+
+  wire [23:0] crc_remainder = (cmd_crc_sel_q == MZ_CRC_16) ? {8'd0, crc_value[15:0]} : crc_value;
+  wire        crc_zero = (crc_remainder == 24'd0);
+
+  // OUTPUTS
+  // Ready is held low while reset is asserted, and is high from the first cycle after it.
+  assign mz_dct_cmd_ready_o = rst_n && (state_q == S_IDLE);
+  assign mz_dct_busy_o = (state_q != S_IDLE);
+  assign mz_dct_iter_start_o = iter_begin;
+  assign mz_dct_iter_done_o = iter_end;
+  assign mz_dct_res_valid_o = (state_q == S_RESULT);
+  assign mz_dct_res_pass_o = !aborted_q && syn_zero_q && crc_zero;
+  assign mz_dct_res_crc_ok_o = !aborted_q && crc_zero;
+  assign mz_dct_res_syn_zero_o = !aborted_q && syn_zero_q;
+  assign mz_dct_res_aborted_o = aborted_q;
+  assign mz_dct_res_iter_o = iter_started_q;
+  assign mz_dct_res_crc_o = aborted_q ? 24'd0 : crc_remainder;
+  assign mz_dct_res_app_writes_o = app_writes_q;
+
+  assign mz_dct_cfg_zp_o = cfg_zp_q;
+  assign mz_dct_cfg_log2p_o = cfg_log2p_q;
+  assign mz_dct_cfg_offset_o = cmd_offset_q;
+  assign mz_dct_cfg_zc_o = cmd_zc_q;
+  assign mz_dct_cfg_kp_o = cmd_kp_q;
+  assign mz_dct_cm_clear_o = clear_decode;
+
+endmodule

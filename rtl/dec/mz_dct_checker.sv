@@ -1,0 +1,177 @@
+// Assertions on the decoder control unit, bound into every mz_dct.
+module mz_dct_checker #(
+    parameter integer APP_DEPTH = 68,
+    parameter integer APP_AW = 7,
+    parameter integer Q_BANKS = 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // command and result
+    input wire        mz_eng_cmd_valid_i,
+    input wire        mz_dct_cmd_ready_o,
+    input wire [46:0] command,
+    input wire        mz_dct_res_valid_o,
+    input wire        mz_eng_res_ready_i,
+    input wire [67:0] result,
+
+    // hard bits at the port
+    input wire         mz_ddp_hb_valid_i,
+    input wire         mz_eng_hb_ready_i,
+    input wire [127:0] mz_ddp_hb_data_i,
+    input wire [  7:0] mz_ddp_hb_nbits_i,
+    input wire         mz_ddp_hb_last_i,
+
+    // schedule
+    input wire [APP_DEPTH-1:0] pend_q,
+    input wire                 decode_issue,
+    input wire                 issue,
+    input wire                 head_valid,
+    input wire [   APP_AW-1:0] head_addr,
+    input wire                 write_issue,
+    input wire [   APP_AW-1:0] write_addr,
+    input wire                 mz_dct_wr_en_o,
+    input wire                 mz_dct_ld_en_o,
+    input wire [          2:0] open_q,
+    input wire [          1:0] wait_count_q,
+    input wire                 wait_push,
+    input wire                 from_wait,
+    input wire                 from_elig,
+    input wire                 elig,
+    input wire                 iter_begin,
+    input wire [          7:0] iter_started_q,
+    input wire [          7:0] cmd_max_iter_q,
+    input wire [          2:0] state_q
+);
+
+  localparam [2:0] S_IDLE = 3'd0;
+
+  // HANDSHAKES
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_eng_cmd_valid_i && !mz_dct_cmd_ready_o |=> mz_eng_cmd_valid_i && $stable(
+      command
+  ))
+  else $error("dct: command withdrawn or changed before it was accepted");
+
+  a_result_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_dct_res_valid_o && !mz_eng_res_ready_i |=> mz_dct_res_valid_o && $stable(
+      result
+  ))
+  else $error("dct: result withdrawn or changed while stalled");
+
+  a_beat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_ddp_hb_valid_i && !mz_eng_hb_ready_i |=> mz_ddp_hb_valid_i &&
+      $stable(
+      {mz_ddp_hb_data_i, mz_ddp_hb_nbits_i, mz_ddp_hb_last_i}
+  ))
+  else $error("dct: hard-bit beat withdrawn or changed while stalled");
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !mz_dct_cmd_ready_o && !mz_dct_res_valid_o && !mz_ddp_hb_valid_i)
+  else $error("dct: ready or valid high in reset");
+
+  // SCOREBOARD
+  a_read_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_issue |-> !pend_q[head_addr])
+  else $error("dct: read of word %0d passes its pending write", head_addr);
+
+  a_write_was_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) write_issue |-> pend_q[write_addr])
+  else $error("dct: write of word %0d that no read made pending", write_addr);
+
+  a_no_read_of_written :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_issue && write_issue |-> head_addr != write_addr)
+  else $error("dct: read and write of word %0d in one cycle", head_addr);
+
+  // ONE READ AND ONE WRITE A CYCLE
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mz_dct_wr_en_o && mz_dct_ld_en_o))
+  else $error("dct: decode write and load write in one cycle");
+
+  a_issue_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> head_valid)
+  else $error("dct: read issued with an empty edge queue");
+
+  // PHASE 2 ORDER
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q <= Q_BANKS)
+  else $error("dct: %0d sub-layers open, more than the Q banks", open_q);
+
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_count_q < Q_BANKS || !wait_push || from_wait)
+  else $error("dct: phase 2 waiting list overflows");
+
+  a_wait_source :
+  assert property (@(posedge clk) disable iff (!rst_n) from_elig |-> elig && wait_count_q == 2'd0)
+  else $error("dct: sub-layer taken ahead of the waiting list");
+
+  // ITERATION CAP
+  a_iter_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q != S_IDLE && cmd_max_iter_q != 8'd0 |-> iter_started_q <= cmd_max_iter_q)
+  else $error("dct: %0d iterations started, cap %0d", iter_started_q, cmd_max_iter_q);
+
+  a_iter_begin_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) iter_begin |-> iter_started_q < cmd_max_iter_q)
+  else $error("dct: iteration started at the cap");
+
+endmodule
+
+bind mz_dct mz_dct_checker #(
+    .APP_DEPTH(APP_DEPTH),
+    .APP_AW   (APP_AW),
+    .Q_BANKS  (Q_BANKS)
+) u_dct_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mz_eng_cmd_valid_i(mz_eng_cmd_valid_i),
+    .mz_dct_cmd_ready_o(mz_dct_cmd_ready_o),
+    .command({
+      mz_eng_cmd_bg_i,
+      mz_eng_cmd_zc_i,
+      mz_eng_cmd_kp_i,
+      mz_eng_cmd_crc_sel_i,
+      mz_eng_cmd_max_iter_i,
+      mz_eng_cmd_term_en_i,
+      mz_eng_cmd_offset_i,
+      mz_eng_cmd_cover_cols_i
+    }),
+    .mz_dct_res_valid_o(mz_dct_res_valid_o),
+    .mz_eng_res_ready_i(mz_eng_res_ready_i),
+    .result({
+      mz_dct_res_pass_o,
+      mz_dct_res_crc_ok_o,
+      mz_dct_res_syn_zero_o,
+      mz_dct_res_aborted_o,
+      mz_dct_res_iter_o,
+      mz_dct_res_crc_o,
+      mz_dct_res_app_writes_o
+    }),
+    .mz_ddp_hb_valid_i(mz_ddp_hb_valid_i),
+    .mz_eng_hb_ready_i(mz_eng_hb_ready_i),
+    .mz_ddp_hb_data_i(mz_ddp_hb_data_i),
+    .mz_ddp_hb_nbits_i(mz_ddp_hb_nbits_i),
+    .mz_ddp_hb_last_i(mz_ddp_hb_last_i),
+    .pend_q(pend_q),
+    .decode_issue(decode_issue),
+    .issue(issue),
+    .head_valid(head_valid),
+    .head_addr(head_addr),
+    .write_issue(write_issue),
+    .write_addr(write_addr),
+    .mz_dct_wr_en_o(mz_dct_wr_en_o),
+    .mz_dct_ld_en_o(mz_dct_ld_en_o),
+    .open_q(open_q),
+    .wait_count_q(wait_count_q),
+    .wait_push(wait_push),
+    .from_wait(from_wait),
+    .from_elig(from_elig),
+    .elig(elig),
+    .iter_begin(iter_begin),
+    .iter_started_q(iter_started_q),
+    .cmd_max_iter_q(cmd_max_iter_q),
+    .state_q(state_q)
+);

@@ -1,0 +1,409 @@
+// Decoder datapath: APP, check-message and Q memories, cyclic shifter, check processors and hard-bit packer.
+module mz_ddp #(
+    parameter integer LANES = 384,
+    parameter integer HARQ_W = 8,
+    parameter integer MAXP = 384 / LANES,  // derived, never overridden
+    parameter integer APP_AW = $clog2(68 * MAXP),  // derived, never overridden
+    parameter integer CM_AW = $clog2(46 * MAXP),  // derived, never overridden
+    parameter integer SH_W = $clog2(LANES + 1)  // derived, never overridden
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // configuration, stable during a decode
+    input wire [SH_W-1:0] mz_dct_cfg_zp_i,
+    input wire [     1:0] mz_dct_cfg_log2p_i,
+    input wire [     2:0] mz_dct_cfg_offset_i,
+    input wire [     8:0] mz_dct_cfg_zc_i,
+    input wire [    15:0] mz_dct_cfg_kp_i,
+    input wire            mz_dct_cm_clear_i,
+
+    // phase 1 read issue
+    input wire              mz_dct_rd_en_i,
+    input wire [       1:0] mz_dct_rd_mode_i,
+    input wire [APP_AW-1:0] mz_dct_rd_addr_i,
+    input wire [  SH_W-1:0] mz_dct_rd_right_i,
+    input wire [  SH_W-1:0] mz_dct_rd_left_i,
+    input wire [       4:0] mz_dct_rd_slot_i,
+    input wire [       1:0] mz_dct_rd_bank_i,
+    input wire              mz_dct_rd_first_i,
+    input wire              mz_dct_rd_last_i,
+    input wire [ CM_AW-1:0] mz_dct_rd_cm_addr_i,
+    input wire [       1:0] mz_dct_rd_word_i,
+
+    // phase 2
+    input wire              mz_dct_q_rd_en_i,
+    input wire [       1:0] mz_dct_q_rd_bank_i,
+    input wire [       4:0] mz_dct_q_rd_slot_i,
+    input wire              mz_dct_wr_en_i,
+    input wire [APP_AW-1:0] mz_dct_wr_addr_i,
+
+    // APP load
+    input wire                    mz_dct_ld_capture_i,
+    input wire                    mz_dct_ld_en_i,
+    input wire [      APP_AW-1:0] mz_dct_ld_addr_i,
+    input wire                    mz_dct_ld_zero_i,
+    input wire [LANES*HARQ_W-1:0] mz_eng_ib_rd_data_i,
+
+    // readout
+    input  wire mz_dct_ro_start_i,
+    output wire mz_ddp_ro_credit_o,
+
+    // status
+    output wire mz_ddp_unsat_o,
+    output wire mz_ddp_changed_o,
+
+    // hard bits
+    output wire         mz_ddp_hb_valid_o,
+    input  wire         mz_eng_hb_ready_i,
+    output wire [127:0] mz_ddp_hb_data_o,
+    output wire [  7:0] mz_ddp_hb_nbits_o,
+    output wire         mz_ddp_hb_last_o
+);
+
+  // The shared definitions are included whole and only some are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mz_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [1:0] MODE_DECODE = 2'd0;
+  localparam [1:0] MODE_SWEEP = 2'd1;
+  localparam [1:0] MODE_READOUT = 2'd2;
+
+  localparam integer APP_W = HARQ_W + 2;
+  localparam integer MAG_W = MZ_MSG_MAG_W;
+  localparam integer SLOT_W = 5;
+  localparam integer MAX_DEG = 19;
+  localparam integer MSG_W = 2 * MAG_W + SLOT_W + MAX_DEG;
+  localparam integer QE_W = APP_W + 2;
+  localparam integer Q_BANKS = MZ_DEC_Q_BANKS;
+  localparam integer Q_DEPTH = 64;
+  localparam integer Q_AW = 6;
+  localparam [Q_AW-1:0] BANK1_BASE = MAX_DEG[Q_AW-1:0];
+  localparam [Q_AW-1:0] BANK2_BASE = 6'd2 * MAX_DEG[Q_AW-1:0];
+  localparam integer APP_DEPTH = MZ_MAX_COLS * MAXP;
+  localparam integer CM_DEPTH = MZ_MAX_ROWS * MAXP;
+
+  function [Q_AW-1:0] q_addr;
+    input [1:0] bank;
+    input [SLOT_W-1:0] slot;
+    begin
+      case (bank)
+        2'd1: q_addr = BANK1_BASE + {1'b0, slot};
+        2'd2: q_addr = BANK2_BASE + {1'b0, slot};
+        default: q_addr = {1'b0, slot};
+      endcase
+    end
+  endfunction
+
+  genvar lane;
+
+  // LANE WINDOW
+  reg [LANES-1:0] window_q;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_window
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_q[lane] <= 1'b0;
+        end else begin
+          window_q[lane] <= (lane < mz_dct_cfg_zp_i);
+        end
+      end
+    end
+  endgenerate
+
+  // READ PIPELINE CONTROL
+  reg              s1_valid_q;
+  reg              s2_valid_q;
+  reg              s3_valid_q;
+  reg              s4_valid_q;
+  reg [       1:0] s1_mode_q;
+  reg [       1:0] s2_mode_q;
+  reg [       1:0] s3_mode_q;
+  reg [       1:0] s4_mode_q;
+  reg              s1_first_q;
+  reg              s2_first_q;
+  reg              s3_first_q;
+  reg              s4_first_q;
+  reg              s1_last_q;
+  reg              s2_last_q;
+  reg              s3_last_q;
+  reg              s4_last_q;
+  reg [SLOT_W-1:0] s1_slot_q;
+  reg [SLOT_W-1:0] s2_slot_q;
+  reg [SLOT_W-1:0] s3_slot_q;
+  reg [SLOT_W-1:0] s4_slot_q;
+  reg [       1:0] s1_bank_q;
+  reg [       1:0] s2_bank_q;
+  reg [       1:0] s3_bank_q;
+  reg [       1:0] s4_bank_q;
+  reg [ CM_AW-1:0] s1_cm_q;
+  reg [ CM_AW-1:0] s2_cm_q;
+  reg [ CM_AW-1:0] s3_cm_q;
+  reg [ CM_AW-1:0] s4_cm_q;
+  reg [       1:0] s1_word_q;
+  reg [       1:0] s2_word_q;
+  reg [       1:0] s3_word_q;
+  reg [  SH_W-1:0] s1_right_q;
+  reg [  SH_W-1:0] s1_left_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= mz_dct_rd_en_i;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_mode_q  <= mz_dct_rd_mode_i;
+    s1_first_q <= mz_dct_rd_first_i;
+    s1_last_q  <= mz_dct_rd_last_i;
+    s1_slot_q  <= mz_dct_rd_slot_i;
+    s1_bank_q  <= mz_dct_rd_bank_i;
+    s1_cm_q    <= mz_dct_rd_cm_addr_i;
+    s1_word_q  <= mz_dct_rd_word_i;
+    s1_right_q <= mz_dct_rd_right_i;
+    s1_left_q  <= mz_dct_rd_left_i;
+    s2_mode_q  <= s1_mode_q;
+    s2_first_q <= s1_first_q;
+    s2_last_q  <= s1_last_q;
+    s2_slot_q  <= s1_slot_q;
+    s2_bank_q  <= s1_bank_q;
+    s2_cm_q    <= s1_cm_q;
+    s2_word_q  <= s1_word_q;
+    s3_mode_q  <= s2_mode_q;
+    s3_first_q <= s2_first_q;
+    s3_last_q  <= s2_last_q;
+    s3_slot_q  <= s2_slot_q;
+    s3_bank_q  <= s2_bank_q;
+    s3_cm_q    <= s2_cm_q;
+    s3_word_q  <= s2_word_q;
+    s4_mode_q  <= s3_mode_q;
+    s4_first_q <= s3_first_q;
+    s4_last_q  <= s3_last_q;
+    s4_slot_q  <= s3_slot_q;
+    s4_bank_q  <= s3_bank_q;
+    s4_cm_q    <= s3_cm_q;
+  end
+
+  wire s2_decode = s2_valid_q && (s2_mode_q == MODE_DECODE);
+  wire s4_decode = s4_valid_q && (s4_mode_q == MODE_DECODE);
+  wire s4_update = s4_valid_q && (s4_mode_q == MODE_DECODE || s4_mode_q == MODE_SWEEP);
+  wire s3_readout = s3_valid_q && (s3_mode_q == MODE_READOUT);
+
+  // APP LOAD DATA
+  reg [LANES*HARQ_W-1:0] ib_q;
+
+  always @(posedge clk) begin
+    if (mz_dct_ld_capture_i) begin
+      ib_q <= mz_eng_ib_rd_data_i;
+    end
+  end
+
+  // APP MEMORY
+  wire [LANES*APP_W-1:0] app_rdata;
+  wire [LANES*APP_W-1:0] app_p2;
+  wire [LANES*APP_W-1:0] app_load;
+  wire [LANES*APP_W-1:0] app_wdata;
+  wire                   app_we = mz_dct_wr_en_i || mz_dct_ld_en_i;
+  wire [     APP_AW-1:0] app_waddr = mz_dct_wr_en_i ? mz_dct_wr_addr_i : mz_dct_ld_addr_i;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_load
+      assign app_load[lane*APP_W+:APP_W] = mz_dct_ld_zero_i ? {APP_W{1'b0}} :
+          {{2{ib_q[lane*HARQ_W+HARQ_W-1]}}, ib_q[lane*HARQ_W+:HARQ_W]};
+    end
+  endgenerate
+
+  assign app_wdata = mz_dct_wr_en_i ? app_p2 : app_load;
+
+  mz_ram_1r1w #(
+      .DEPTH(APP_DEPTH),
+      .WIDTH(LANES * APP_W),
+      .LANES(LANES)
+  ) u_app (
+      .clk  (clk),
+      .re   (mz_dct_rd_en_i),
+      .raddr(mz_dct_rd_addr_i),
+      .rdata(app_rdata),
+      .we   (window_q & {LANES{app_we}}),
+      .waddr(app_waddr),
+      .wdata(app_wdata)
+  );
+
+  // SHIFTER
+  wire [LANES*APP_W-1:0] app_s3;
+
+  mz_dec_shifter #(
+      .LANES(LANES),
+      .WIDTH(APP_W)
+  ) u_shifter (
+      .clk       (clk),
+      .data_s1_i (app_rdata),
+      .window_i  (window_q),
+      .right_s1_i(s1_right_q),
+      .left_s1_i (s1_left_q),
+      .data_s3_o (app_s3)
+  );
+
+  // CHECK MESSAGE MEMORY
+  // Valid bits clear the memory logically at decode start. The write of a finished sub-layer waits a
+  // cycle when the next sub-layer reads its own word in the same cycle.
+  reg  [   CM_DEPTH-1:0] cm_valid_q;
+  reg                    cm_valid_s2_q;
+  reg                    cm_pend_q;
+  reg  [      CM_AW-1:0] cm_waddr_q;
+  reg  [            1:0] cm_wbank_q;
+  wire [LANES*MSG_W-1:0] cm_rdata;
+  wire [LANES*MSG_W-1:0] cm_wdata;
+  wire                   cm_read = s1_valid_q && s1_first_q && (s1_mode_q == MODE_DECODE);
+  wire                   cm_write = cm_pend_q && !cm_read;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_valid_q    <= {CM_DEPTH{1'b0}};
+      cm_valid_s2_q <= 1'b0;
+      cm_pend_q     <= 1'b0;
+      cm_waddr_q    <= {CM_AW{1'b0}};
+      cm_wbank_q    <= 2'd0;
+    end else begin
+      if (mz_dct_cm_clear_i) begin
+        cm_valid_q <= {CM_DEPTH{1'b0}};
+      end else if (cm_write) begin
+        cm_valid_q[cm_waddr_q] <= 1'b1;
+      end
+      cm_valid_s2_q <= cm_valid_q[s1_cm_q];
+      if (s4_decode && s4_last_q) begin
+        cm_pend_q  <= 1'b1;
+        cm_waddr_q <= s4_cm_q;
+        cm_wbank_q <= s4_bank_q;
+      end else if (cm_write) begin
+        cm_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  mz_ram_sp #(
+      .DEPTH(CM_DEPTH),
+      .WIDTH(LANES * MSG_W),
+      .LANES(LANES)
+  ) u_cm (
+      .clk  (clk),
+      .en   (cm_read || cm_write),
+      .we   ({LANES{cm_write}}),
+      .addr (cm_read ? s1_cm_q : cm_waddr_q),
+      .wdata(cm_wdata),
+      .rdata(cm_rdata)
+  );
+
+  // Q STORE
+  wire [LANES*QE_W-1:0] q_wdata;
+  wire [LANES*QE_W-1:0] q_rdata;
+  reg                   p1_valid_q;
+  reg  [           1:0] p1_bank_q;
+  reg  [    SLOT_W-1:0] p1_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= mz_dct_q_rd_en_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_bank_q <= mz_dct_q_rd_bank_i;
+    p1_slot_q <= mz_dct_q_rd_slot_i;
+  end
+
+  mz_ram_1r1w #(
+      .DEPTH(Q_DEPTH),
+      .WIDTH(LANES * QE_W),
+      .LANES(LANES)
+  ) u_q (
+      .clk  (clk),
+      .re   (mz_dct_q_rd_en_i),
+      .raddr(q_addr(mz_dct_q_rd_bank_i, mz_dct_q_rd_slot_i)),
+      .rdata(q_rdata),
+      .we   ({LANES{s4_decode}}),
+      .waddr(q_addr(s4_bank_q, s4_slot_q)),
+      .wdata(q_wdata)
+  );
+
+  // CHECK PROCESSORS
+  wire [LANES-1:0] parity;
+  wire [LANES-1:0] changed;
+  wire [LANES-1:0] hard_s3;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [MSG_W-1:0] old_msg = cm_valid_s2_q ? cm_rdata[lane*MSG_W+:MSG_W] : {MSG_W{1'b0}};
+
+      assign hard_s3[lane] = app_s3[lane*APP_W+APP_W-1];
+
+      mz_dec_cnu #(
+          .APP_W  (APP_W),
+          .Q_BANKS(Q_BANKS),
+          .MAX_DEG(MAX_DEG),
+          .MAG_W  (MAG_W),
+          .SLOT_W (SLOT_W)
+      ) u_cnu (
+          .clk          (clk),
+          .load_old_s2_i(s2_decode && s2_first_q),
+          .old_msg_s2_i (old_msg),
+          .app_s3_i     (app_s3[lane*APP_W+:APP_W]),
+          .slot_s3_i    (s3_slot_q),
+          .update_s4_i  (s4_update),
+          .first_s4_i   (s4_first_q),
+          .last_s4_i    (s4_last_q),
+          .slot_s4_i    (s4_slot_q),
+          .bank_s4_i    (s4_bank_q),
+          .q_entry_s4_o (q_wdata[lane*QE_W+:QE_W]),
+          .parity_s5_o  (parity[lane]),
+          .offset_i     (mz_dct_cfg_offset_i),
+          .cm_bank_i    (cm_wbank_q),
+          .cm_msg_o     (cm_wdata[lane*MSG_W+:MSG_W]),
+          .update_p1_i  (p1_valid_q),
+          .bank_p1_i    (p1_bank_q),
+          .slot_p1_i    (p1_slot_q),
+          .q_entry_p1_i (q_rdata[lane*QE_W+:QE_W]),
+          .app_p2_o     (app_p2[lane*APP_W+:APP_W]),
+          .changed_p2_o (changed[lane])
+      );
+    end
+  endgenerate
+
+  assign mz_ddp_unsat_o   = |(parity & window_q);
+  assign mz_ddp_changed_o = |(changed & window_q);
+
+  // HARD-BIT READOUT
+  mz_dec_hbpack #(
+      .LANES(LANES)
+  ) u_hbpack (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_i     (mz_dct_ro_start_i),
+      .zc_i        (mz_dct_cfg_zc_i),
+      .log2p_i     (mz_dct_cfg_log2p_i),
+      .kp_i        (mz_dct_cfg_kp_i),
+      .issue_i     (mz_dct_rd_en_i && mz_dct_rd_first_i && (mz_dct_rd_mode_i == MODE_READOUT)),
+      .credit_o    (mz_ddp_ro_credit_o),
+      .word_valid_i(s3_readout),
+      .word_i      (s3_word_q),
+      .word_bits_i (hard_s3),
+      .hb_valid_o  (mz_ddp_hb_valid_o),
+      .hb_ready_i  (mz_eng_hb_ready_i),
+      .hb_data_o   (mz_ddp_hb_data_o),
+      .hb_nbits_o  (mz_ddp_hb_nbits_o),
+      .hb_last_o   (mz_ddp_hb_last_o)
+  );
+
+endmodule

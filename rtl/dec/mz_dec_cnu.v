@@ -1,0 +1,189 @@
+// Offset min-sum check processor of one lane.
+module mz_dec_cnu #(
+    parameter integer APP_W = 10,
+    parameter integer Q_BANKS = 3,
+    parameter integer MAX_DEG = 19,
+    parameter integer MAG_W = 7,
+    parameter integer SLOT_W = 5,
+    parameter integer MSG_W = 2 * MAG_W + SLOT_W + MAX_DEG,  // derived, never overridden
+    parameter integer QE_W = APP_W + 2  // derived, never overridden
+) (
+    input wire clk,
+
+    // old message of the sub-layer, loaded with its first edge
+    input wire             load_old_s2_i,
+    input wire [MSG_W-1:0] old_msg_s2_i,
+
+    // phase 1 edge
+    input  wire [ APP_W-1:0] app_s3_i,
+    input  wire [SLOT_W-1:0] slot_s3_i,
+    input  wire              update_s4_i,
+    input  wire              first_s4_i,
+    input  wire              last_s4_i,
+    input  wire [SLOT_W-1:0] slot_s4_i,
+    input  wire [       1:0] bank_s4_i,
+    output wire [  QE_W-1:0] q_entry_s4_o,  // {old hard bit, decided, Q}
+    output wire              parity_s5_o,
+
+    // compressed message of a finished sub-layer
+    input  wire [      2:0] offset_i,
+    input  wire [      1:0] cm_bank_i,
+    output wire [MSG_W-1:0] cm_msg_o,
+
+    // phase 2 edge
+    input  wire              update_p1_i,
+    input  wire [       1:0] bank_p1_i,
+    input  wire [SLOT_W-1:0] slot_p1_i,
+    input  wire [  QE_W-1:0] q_entry_p1_i,
+    output wire [ APP_W-1:0] app_p2_o,
+    output wire              changed_p2_o
+);
+
+  localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
+  localparam signed [APP_W:0] APP_MAX = (1 <<< (APP_W - 1)) - 1;
+  localparam signed [APP_W:0] APP_MIN = -APP_MAX;
+
+  // MESSAGE FIELDS
+  localparam integer M_MIN1 = 0;
+  localparam integer M_MIN2 = MAG_W;
+  localparam integer M_INDEX = 2 * MAG_W;
+  localparam integer M_SIGNS = 2 * MAG_W + SLOT_W;
+
+  function [APP_W-1:0] saturate;
+    input signed [APP_W:0] value;
+    begin
+      if (value > APP_MAX) begin
+        saturate = APP_MAX[APP_W-1:0];
+      end else if (value < APP_MIN) begin
+        saturate = APP_MIN[APP_W-1:0];
+      end else begin
+        saturate = value[APP_W-1:0];
+      end
+    end
+  endfunction
+
+  function [MAG_W-1:0] less_offset;
+    input [MAG_W-1:0] magnitude;
+    input [2:0] offset;
+    begin
+      less_offset = (magnitude > {{(MAG_W - 3) {1'b0}}, offset}) ?
+          magnitude - {{(MAG_W - 3) {1'b0}}, offset} : {MAG_W{1'b0}};
+    end
+  endfunction
+
+  // OLD MESSAGE
+  reg [MSG_W-1:0] old_msg_q;
+
+  always @(posedge clk) begin
+    if (load_old_s2_i) begin
+      old_msg_q <= old_msg_s2_i;
+    end
+  end
+
+  // Q AND MAGNITUDE
+  wire [MAG_W-1:0] old_mag = (slot_s3_i == old_msg_q[M_INDEX+:SLOT_W]) ?
+      old_msg_q[M_MIN2+:MAG_W] : old_msg_q[M_MIN1+:MAG_W];
+  wire [MAX_DEG-1:0] old_signs = old_msg_q[M_SIGNS+:MAX_DEG];
+  wire old_negative = old_signs[slot_s3_i];
+  wire signed [APP_W:0] old_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, old_mag});
+  wire signed [APP_W:0] old_value = old_negative ? -old_abs : old_abs;
+  wire signed [APP_W:0] q_full = $signed({app_s3_i[APP_W-1], app_s3_i}) - old_value;
+  wire [APP_W-1:0] q_value = saturate(q_full);
+  wire q_negative = q_value[APP_W-1];
+  wire [APP_W-1:0] q_abs = q_negative ? -q_value : q_value;
+  wire [MAG_W-1:0] q_mag = (q_abs > {{(APP_W - MAG_W) {1'b0}}, MAG_MAX}) ? MAG_MAX : q_abs[MAG_W-1:0];
+
+  reg [APP_W-1:0] q_s4_q;
+  reg [MAG_W-1:0] mag_s4_q;
+  reg hard_s4_q;
+
+  always @(posedge clk) begin
+    q_s4_q    <= q_value;
+    mag_s4_q  <= q_mag;
+    hard_s4_q <= app_s3_i[APP_W-1];
+  end
+
+  assign q_entry_s4_o = {hard_s4_q, 1'b0, q_s4_q};
+
+  // RUNNING MINIMA PER BANK
+  reg  [  MAG_W-1:0] min1_q                        [0:Q_BANKS-1];
+  reg  [  MAG_W-1:0] min2_q                        [0:Q_BANKS-1];
+  reg  [ SLOT_W-1:0] index_q                       [0:Q_BANKS-1];
+  reg                negative_q                    [0:Q_BANKS-1];
+  reg                parity_q;
+  reg  [MAX_DEG-1:0] signs_q;
+  reg  [MAX_DEG-1:0] signs_done_q;
+
+  wire [  MAG_W-1:0] run_min1 = min1_q[bank_s4_i];
+  wire [  MAG_W-1:0] run_min2 = min2_q[bank_s4_i];
+  wire               s4_negative = q_s4_q[APP_W-1];
+
+  always @(posedge clk) begin
+    if (update_s4_i) begin
+      if (first_s4_i) begin
+        min1_q[bank_s4_i]     <= mag_s4_q;
+        min2_q[bank_s4_i]     <= MAG_MAX;
+        index_q[bank_s4_i]    <= slot_s4_i;
+        negative_q[bank_s4_i] <= s4_negative;
+      end else begin
+        if (mag_s4_q < run_min1) begin
+          min1_q[bank_s4_i]  <= mag_s4_q;
+          min2_q[bank_s4_i]  <= run_min1;
+          index_q[bank_s4_i] <= slot_s4_i;
+        end else if (mag_s4_q < run_min2) begin
+          min2_q[bank_s4_i] <= mag_s4_q;
+        end
+        negative_q[bank_s4_i] <= negative_q[bank_s4_i] ^ s4_negative;
+      end
+    end
+  end
+
+  // The sign vector and parity are not banked: the next sub-layer restarts them no earlier than the
+  // cycle after this one's last edge, when the check memory write has already taken a copy.
+  wire [MAX_DEG-1:0] slot_bit = {{(MAX_DEG - 1) {1'b0}}, 1'b1} << slot_s4_i;
+  wire [MAX_DEG-1:0] signs_next = (first_s4_i ? {MAX_DEG{1'b0}} : signs_q) | (s4_negative ? slot_bit : {MAX_DEG{1'b0}});
+
+  always @(posedge clk) begin
+    if (update_s4_i) begin
+      signs_q  <= signs_next;
+      parity_q <= (first_s4_i ? 1'b0 : parity_q) ^ hard_s4_q;
+      if (last_s4_i) begin
+        signs_done_q <= signs_next;
+      end
+    end
+  end
+
+  assign parity_s5_o = parity_q;
+
+  // CHECK MEMORY WORD
+  // Stored signs are the signs of the new messages, so rebuilding an old message needs no sign total.
+  assign cm_msg_o[M_MIN1+:MAG_W] = less_offset(min1_q[cm_bank_i], offset_i);
+  assign cm_msg_o[M_MIN2+:MAG_W] = less_offset(min2_q[cm_bank_i], offset_i);
+  assign cm_msg_o[M_INDEX+:SLOT_W] = index_q[cm_bank_i];
+  assign cm_msg_o[M_SIGNS+:MAX_DEG] = signs_done_q ^ {MAX_DEG{negative_q[cm_bank_i]}};
+
+  // PHASE 2
+  wire [APP_W-1:0] p1_q = q_entry_p1_i[APP_W-1:0];
+  wire p1_old_hard = q_entry_p1_i[QE_W-1];
+  wire [MAG_W-1:0] new_mag = less_offset(
+      (slot_p1_i == index_q[bank_p1_i]) ? min2_q[bank_p1_i] : min1_q[bank_p1_i], offset_i
+  );
+  wire new_negative = negative_q[bank_p1_i] ^ p1_q[APP_W-1];
+  wire signed [APP_W:0] new_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, new_mag});
+  wire signed [APP_W:0] new_value = new_negative ? -new_abs : new_abs;
+  wire signed [APP_W:0] app_full = $signed({p1_q[APP_W-1], p1_q}) + new_value;
+
+  reg [APP_W-1:0] app_p2_q;
+  reg old_hard_p2_q;
+
+  always @(posedge clk) begin
+    if (update_p1_i) begin
+      app_p2_q      <= saturate(app_full);
+      old_hard_p2_q <= p1_old_hard;
+    end
+  end
+
+  assign app_p2_o = app_p2_q;
+  assign changed_p2_o = app_p2_q[APP_W-1] ^ old_hard_p2_q;
+
+endmodule

@@ -1,0 +1,341 @@
+// Edge sequence of a decode, syndrome sweep or hard-bit readout, queued ahead of the read issue.
+module mz_dec_edgegen #(
+    parameter integer LANES = 384,
+    parameter integer MAXP = 384 / LANES,  // derived, never overridden
+    parameter integer APP_AW = $clog2(68 * MAXP),  // derived, never overridden
+    parameter integer CM_AW = $clog2(46 * MAXP),  // derived, never overridden
+    parameter integer SH_W = $clog2(LANES + 1)  // derived, never overridden
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // configuration, stable while running
+    input wire            cfg_bg_i,
+    input wire [     2:0] cfg_set_i,
+    input wire [     8:0] cfg_zc_i,
+    input wire [SH_W-1:0] cfg_zp_i,
+    input wire [     1:0] cfg_log2p_i,
+    input wire [     5:0] cfg_layers_i,
+    input wire [    15:0] cfg_kp_i,
+
+    // control
+    input wire       start_i,  // drops the queue and starts a new sequence
+    input wire [1:0] mode_i,
+    input wire [7:0] iters_i,
+    input wire       flush_i,
+    input wire       pop_i,
+
+    // queue head
+    output wire              head_valid_o,
+    output wire [APP_AW-1:0] head_addr_o,
+    output wire [  SH_W-1:0] head_rot_o,
+    output wire [       4:0] head_slot_o,
+    output wire [       4:0] head_deg_o,
+    output wire [       1:0] head_bank_o,
+    output wire [ CM_AW-1:0] head_cm_addr_o,
+    output wire [       1:0] head_word_o,
+    output wire              head_first_o,
+    output wire              head_last_o,
+    output wire              head_layer_first_o,
+    output wire              head_iter_first_o,
+    output wire              head_iter_last_o,
+    output wire              head_ipar_o,
+
+    // entry behind the head
+    output wire              next_valid_o,
+    output wire [APP_AW-1:0] next_addr_o
+);
+
+  // The shared definitions are included whole and only some are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mz_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "mz_bg_table.vh"
+
+  localparam [1:0] MODE_DECODE = 2'd0;
+  localparam [1:0] MODE_READOUT = 2'd2;
+
+  localparam integer DEPTH = 8;
+  localparam integer PTR_W = 3;
+  localparam integer COUNT_W = 4;
+  localparam integer COL_W = 7;
+  localparam integer V_W = 9;
+  localparam integer MOD_W = 17;  // Zc << 7 fits
+  localparam integer Q_BANKS = MZ_DEC_Q_BANKS;
+  localparam [COUNT_W:0] DEPTH_LIMIT = DEPTH[COUNT_W:0];
+  localparam [1:0] BANK_LAST = Q_BANKS[1:0] - 2'd1;
+
+  // ENTRY FIELDS
+  localparam integer F_IPAR = 0;
+  localparam integer F_ITER_LAST = 1;
+  localparam integer F_ITER_FIRST = 2;
+  localparam integer F_LAYER_FIRST = 3;
+  localparam integer F_LAST = 4;
+  localparam integer F_FIRST = 5;
+  localparam integer F_WORD = 6;  // 2 bits
+  localparam integer F_BANK = 8;  // 2 bits
+  localparam integer F_DEG = 10;  // 5 bits
+  localparam integer F_SLOT = 15;  // 5 bits
+  localparam integer F_CM = 20;  // CM_AW bits
+  localparam integer F_ROT = F_CM + CM_AW;  // SH_W bits
+  localparam integer F_ADDR = F_ROT + SH_W;  // APP_AW bits
+  localparam integer ENTRY_W = F_ADDR + APP_AW;
+  localparam integer TAG_W = F_ROT;  // fields carried unchanged through the pipeline
+
+  // SEQUENCE STATE
+  reg                run_q;
+  reg  [        1:0] mode_q;
+  reg  [        7:0] iters_q;
+  reg  [        7:0] iter_q;
+  reg  [        5:0] layer_q;
+  reg  [        1:0] pass_q;
+  reg  [        4:0] slot_q;
+  reg  [        4:0] deg_q;
+  reg  [        8:0] base_q;
+  reg  [        1:0] bank_q;
+  reg                ipar_q;
+  reg  [  COL_W-1:0] col_q;
+  reg  [       15:0] remain_q;
+
+  reg  [COUNT_W-1:0] count_q;
+  reg                g1_valid_q;
+  reg                g2_valid_q;
+  reg                g3_valid_q;
+
+  wire [        1:0] pass_max = (cfg_log2p_i == 2'd0) ? 2'd0 : (cfg_log2p_i == 2'd1) ? 2'd1 : 2'd3;
+  wire [  COUNT_W:0] booked = count_q + g1_valid_q + g2_valid_q + g3_valid_q;
+  wire               advance = run_q && (booked < DEPTH_LIMIT);
+  wire               readout = (mode_q == MODE_READOUT);
+
+  // LAYER TABLE
+  wire [        5:0] layer_last = cfg_layers_i - 6'd1;
+  wire [        5:0] layer_next = (start_i || layer_q == layer_last) ? 6'd0 : layer_q + 6'd1;
+  wire [        5:0] row_next = cfg_bg_i ? MZ_BG2_LAYER_ROW[layer_next*6+:6] : MZ_BG1_LAYER_ROW[layer_next*6+:6];
+  wire [        8:0] base_next = cfg_bg_i ? MZ_BG2_ROW_START[row_next*9+:9] : MZ_BG1_ROW_START[row_next*9+:9];
+  wire [        4:0] deg_next = cfg_bg_i ? MZ_BG2_ROW_DEG[row_next*5+:5] : MZ_BG1_ROW_DEG[row_next*5+:5];
+
+  // ITEM AT THE COUNTERS
+  wire               sub_last = (slot_q == deg_q - 5'd1);
+  wire               pass_end = (pass_q == pass_max);
+  wire               layer_end = (layer_q == layer_last);
+  wire               item_first = readout ? (pass_q == 2'd0) : (slot_q == 5'd0);
+  wire               item_last = readout ? pass_end : sub_last;
+  wire               item_layer_first = (slot_q == 5'd0) && (pass_q == 2'd0);
+  wire               item_iter_first = item_layer_first && (layer_q == 6'd0);
+  wire               item_iter_last = sub_last && pass_end && layer_end;
+  wire [  CM_AW-1:0] item_cm_addr = ({{(CM_AW - 6) {1'b0}}, layer_q} << cfg_log2p_i) | {{(CM_AW - 2) {1'b0}}, pass_q};
+  wire [        8:0] edge_index = base_q + {4'd0, slot_q};
+
+  wire [  TAG_W-1:0] item_tag;
+  assign item_tag[F_IPAR] = ipar_q;
+  assign item_tag[F_ITER_LAST] = item_iter_last && !readout;
+  assign item_tag[F_ITER_FIRST] = item_iter_first && !readout;
+  assign item_tag[F_LAYER_FIRST] = item_layer_first && !readout;
+  assign item_tag[F_LAST] = item_last;
+  assign item_tag[F_FIRST] = item_first;
+  assign item_tag[F_WORD+:2] = pass_q;
+  assign item_tag[F_BANK+:2] = bank_q;
+  assign item_tag[F_DEG+:5] = deg_q;
+  assign item_tag[F_SLOT+:5] = slot_q;
+  assign item_tag[F_CM+:CM_AW] = item_cm_addr;
+
+  // EDGE TABLE
+  wire [COL_W-1:0] table_col = cfg_bg_i ? MZ_BG2_EDGE_COL[edge_index*7+:7] : MZ_BG1_EDGE_COL[edge_index*7+:7];
+  wire [V_W-1:0] table_shift = cfg_bg_i ? MZ_BG2_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9] :
+      MZ_BG1_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9];
+
+  // SEQUENCE COUNTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q    <= 1'b0;
+      mode_q   <= MODE_DECODE;
+      iters_q  <= 8'd0;
+      iter_q   <= 8'd0;
+      layer_q  <= 6'd0;
+      pass_q   <= 2'd0;
+      slot_q   <= 5'd0;
+      deg_q    <= 5'd0;
+      base_q   <= 9'd0;
+      bank_q   <= 2'd0;
+      ipar_q   <= 1'b0;
+      col_q    <= {COL_W{1'b0}};
+      remain_q <= 16'd0;
+    end else if (start_i) begin
+      run_q    <= 1'b1;
+      mode_q   <= mode_i;
+      iters_q  <= iters_i;
+      iter_q   <= 8'd0;
+      layer_q  <= 6'd0;
+      pass_q   <= 2'd0;
+      slot_q   <= 5'd0;
+      deg_q    <= deg_next;
+      base_q   <= base_next;
+      bank_q   <= 2'd0;
+      ipar_q   <= 1'b0;
+      col_q    <= {COL_W{1'b0}};
+      remain_q <= cfg_kp_i;
+    end else if (flush_i) begin
+      run_q <= 1'b0;
+    end else if (advance && readout) begin
+      if (pass_end) begin
+        pass_q   <= 2'd0;
+        col_q    <= col_q + 1'b1;
+        remain_q <= remain_q - {7'd0, cfg_zc_i};
+        if (remain_q <= {7'd0, cfg_zc_i}) begin
+          run_q <= 1'b0;
+        end
+      end else begin
+        pass_q <= pass_q + 2'd1;
+      end
+    end else if (advance) begin
+      if (sub_last) begin
+        slot_q <= 5'd0;
+        bank_q <= (bank_q == BANK_LAST) ? 2'd0 : bank_q + 2'd1;
+        if (pass_end) begin
+          pass_q  <= 2'd0;
+          layer_q <= layer_next;
+          base_q  <= base_next;
+          deg_q   <= deg_next;
+          if (layer_end) begin
+            ipar_q <= ~ipar_q;
+            iter_q <= iter_q + 8'd1;
+            if (iter_q + 8'd1 >= iters_q) begin
+              run_q <= 1'b0;
+            end
+          end
+        end else begin
+          pass_q <= pass_q + 2'd1;
+        end
+      end else begin
+        slot_q <= slot_q + 5'd1;
+      end
+    end
+  end
+
+  // SHIFT REDUCTION PIPELINE
+  // V mod Zc is reduced by compare and subtract of Zc << k, k = 7 down to 0, over two stages.
+  reg     [COL_W-1:0] g1_col_q;
+  reg     [  V_W-1:0] g1_shift_q;
+  reg     [TAG_W-1:0] g1_tag_q;
+  reg     [COL_W-1:0] g2_col_q;
+  reg     [  V_W-1:0] g2_shift_q;
+  reg     [TAG_W-1:0] g2_tag_q;
+  reg     [COL_W-1:0] g3_col_q;
+  reg     [  V_W-1:0] g3_shift_q;
+  reg     [TAG_W-1:0] g3_tag_q;
+  reg     [  V_W-1:0] upper_rem;
+  reg     [  V_W-1:0] lower_rem;
+  reg     [MOD_W-1:0] step;
+  integer             k;
+
+  always @(*) begin
+    upper_rem = g1_shift_q;
+    for (k = 7; k >= 4; k = k - 1) begin
+      step = {{(MOD_W - 9) {1'b0}}, cfg_zc_i} << k;
+      if ({{(MOD_W - V_W) {1'b0}}, upper_rem} >= step) begin
+        upper_rem = upper_rem - step[V_W-1:0];
+      end
+    end
+    lower_rem = g2_shift_q;
+    for (k = 3; k >= 0; k = k - 1) begin
+      step = {{(MOD_W - 9) {1'b0}}, cfg_zc_i} << k;
+      if ({{(MOD_W - V_W) {1'b0}}, lower_rem} >= step) begin
+        lower_rem = lower_rem - step[V_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_valid_q <= 1'b0;
+      g2_valid_q <= 1'b0;
+      g3_valid_q <= 1'b0;
+    end else begin
+      g1_valid_q <= advance && !start_i && !flush_i;
+      g2_valid_q <= g1_valid_q && !start_i && !flush_i;
+      g3_valid_q <= g2_valid_q && !start_i && !flush_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    g1_col_q   <= readout ? col_q : table_col;
+    g1_shift_q <= readout ? {V_W{1'b0}} : table_shift;
+    g1_tag_q   <= item_tag;
+    g2_col_q   <= g1_col_q;
+    g2_shift_q <= upper_rem;
+    g2_tag_q   <= g1_tag_q;
+    g3_col_q   <= g2_col_q;
+    g3_shift_q <= lower_rem;
+    g3_tag_q   <= g2_tag_q;
+  end
+
+  // WORD AND ROTATION
+  wire [        8:0] pass_shift = g3_shift_q + {7'd0, g3_tag_q[F_WORD+:2]};
+  wire [        1:0] word = pass_shift[1:0] & pass_max;
+  // The rotation is below Zc/P, so its top bits are zero below 384 lanes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        8:0] rot_full = pass_shift >> cfg_log2p_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   SH_W-1:0] rot = (rot_full[SH_W-1:0] == cfg_zp_i) ? {SH_W{1'b0}} : rot_full[SH_W-1:0];
+  wire [ APP_AW-1:0] addr = ({{(APP_AW - COL_W) {1'b0}}, g3_col_q} << cfg_log2p_i) | {{(APP_AW - 2) {1'b0}}, word};
+
+  wire [ENTRY_W-1:0] entry;
+  assign entry[TAG_W-1:0] = g3_tag_q;
+  assign entry[F_ROT+:SH_W] = rot;
+  assign entry[F_ADDR+:APP_AW] = addr;
+
+  // QUEUE
+  reg [ENTRY_W-1:0] fifo_q[0:DEPTH-1];
+  reg [PTR_W-1:0] rd_q;
+  reg [PTR_W-1:0] wr_q;
+
+  wire push = g3_valid_q && !start_i && !flush_i;
+  wire pop = pop_i && (count_q != {COUNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_q    <= {PTR_W{1'b0}};
+      wr_q    <= {PTR_W{1'b0}};
+      count_q <= {COUNT_W{1'b0}};
+    end else if (start_i || flush_i) begin
+      rd_q    <= {PTR_W{1'b0}};
+      wr_q    <= {PTR_W{1'b0}};
+      count_q <= {COUNT_W{1'b0}};
+    end else begin
+      if (push) begin
+        wr_q <= wr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_q <= rd_q + 1'b1;
+      end
+      count_q <= count_q + push - pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      fifo_q[wr_q] <= entry;
+    end
+  end
+
+  wire [  PTR_W-1:0] rd_next = rd_q + 1'b1;
+  wire [ENTRY_W-1:0] head = fifo_q[rd_q];
+
+  assign head_valid_o = (count_q != {COUNT_W{1'b0}});
+  assign head_addr_o = head[F_ADDR+:APP_AW];
+  assign head_rot_o = head[F_ROT+:SH_W];
+  assign head_slot_o = head[F_SLOT+:5];
+  assign head_deg_o = head[F_DEG+:5];
+  assign head_bank_o = head[F_BANK+:2];
+  assign head_cm_addr_o = head[F_CM+:CM_AW];
+  assign head_word_o = head[F_WORD+:2];
+  assign head_first_o = head[F_FIRST];
+  assign head_last_o = head[F_LAST];
+  assign head_layer_first_o = head[F_LAYER_FIRST];
+  assign head_iter_first_o = head[F_ITER_FIRST];
+  assign head_iter_last_o = head[F_ITER_LAST];
+  assign head_ipar_o = head[F_IPAR];
+  assign next_valid_o = (count_q > {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  assign next_addr_o = fifo_q[rd_next][F_ADDR+:APP_AW];
+
+endmodule
