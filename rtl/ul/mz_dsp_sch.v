@@ -158,13 +158,28 @@ module mz_dsp_sch #(
   wire [3:0] start_pick = lowest({{(8 - BUFFERS) {1'b0}}, oldest});
   wire [2:0] start_buf = start_pick[2:0];
 
+  // Checker views: ready blocks older than the one started, and waiting queue-0 blocks.
+  wire [BUFFERS-1:0] start_older;
+  wire [BUFFERS-1:0] q0_ready;
+
+  generate
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_order
+      assign start_older[buffer] = start_want[buffer] &&
+          (buf_queue_q[buffer] == buf_queue_q[start_buf[BUF_W-1:0]]) &&
+          older_q[buffer][start_buf[BUF_W-1:0]];
+      assign q0_ready[buffer] = start_want[buffer] && (buf_queue_q[buffer] == 3'd0);
+    end
+  endgenerate
+
   // Engine choice and the queue-0 reservation
   wire [ENGINES-1:0] eng_idle;
+  wire [ENGINES-1:0] eng_busy;
 
   genvar engine;
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_eng_idle
       assign eng_idle[engine] = (eng_state_q[engine] == ENG_IDLE);
+      assign eng_busy[engine] = (eng_state_q[engine] == ENG_BUSY);
     end
   endgenerate
 
@@ -313,7 +328,7 @@ module mz_dsp_sch #(
     end
   end
 
-  wire unused = queue_pick[3] | (|eng_pick);
+  wire unused = queue_pick[3] | (|eng_pick) | (|start_older) | (|q0_ready) | (|eng_busy);
 
   assign mz_dsp_sch_idle_o = (&is_free) && (&eng_idle) && !mz_dsp_sch_drop_valid_o;
 

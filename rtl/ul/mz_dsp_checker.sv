@@ -1,0 +1,205 @@
+// Ingress, pool and engine-start assertions for mz_dsp.
+module mz_dsp_checker #(
+    parameter int NUM_ENGINES = 2,
+    parameter int CBP_W = 400
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    // PORTS
+    input logic                         tvalid,
+    input logic                         tready,
+    input logic                         tlast,
+    input logic [                  7:0] tuser,
+    input logic                         held,
+    input logic                         closed,
+    input logic                         stop,
+    input logic [                  7:0] abort,
+    input logic                         cbq_valid,
+    input logic                         cbq_ready,
+    input logic [                  5:0] cbq_job,
+    input logic [                  7:0] cbq_cb,
+    input logic                         cbp_valid,
+    input logic                         cbp_ready,
+    input logic                         rx_valid,
+    input logic                         rx_ready,
+    input logic                         cb_done_valid,
+    input logic [                  2:0] cb_done_buf,
+    input logic                         ib_wr_en,
+    input logic [                  2:0] ib_wr_buf,
+    input logic [      NUM_ENGINES-1:0] cmd_valid,
+    input logic [      NUM_ENGINES-1:0] cmd_ready,
+    input logic [NUM_ENGINES*CBP_W-1:0] eng_prm,
+    input logic [      NUM_ENGINES-1:0] res_valid,
+    input logic [      NUM_ENGINES-1:0] res_ready,
+    input logic [      NUM_ENGINES-1:0] ib_rd_en,
+    input logic [      NUM_ENGINES-1:0] eng_abort,
+    input logic                         drop_valid,
+    input logic [                  7:0] drain_valid,
+    input logic [                127:0] drain_count,
+    // INTERNALS
+    input logic [                  2:0] ing_state,
+    input logic                         claim,
+    input logic [                  2:0] claim_buf,
+    input logic [                  2:0] claim_queue,
+    input logic [  2*NUM_ENGINES-1:0]   buf_free,
+    input logic [  2*NUM_ENGINES-1:0]   buf_ready,
+    input logic [  2*NUM_ENGINES-1:0]   buf_run,
+    input logic [  2*NUM_ENGINES-1:0]   buf_low,
+    input logic [  2*NUM_ENGINES-1:0]   start_want,
+    input logic [  2*NUM_ENGINES-1:0]   start_older,
+    input logic [  2*NUM_ENGINES-1:0]   q0_ready,
+    input logic                         start,
+    input logic [                  2:0] start_queue,
+    input logic [      NUM_ENGINES-1:0] eng_busy
+);
+
+  localparam int BUFFERS = 2 * NUM_ENGINES;
+  localparam logic [2:0] ST_STREAM = 3'd4;
+  localparam logic [2:0] ST_DROP = 3'd5;
+  localparam logic [2:0] ST_DISCARD = 3'd6;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !tready && !cbq_valid && !rx_valid && cmd_valid == '0 && !drop_valid && drain_valid == 8'd0);
+
+  a_known_controls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({tready, held, closed, cbq_valid, cbp_ready, rx_valid, cmd_valid, eng_abort,
+                   drop_valid, drain_valid}));
+
+  // INGRESS
+  a_stream_source_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid && !tready |=> tvalid && $stable(tuser));
+
+  a_accept_only_matched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tready |-> ing_state inside {ST_STREAM, ST_DROP, ST_DISCARD});
+
+  a_closed_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) closed |-> !tready && !held);
+
+  a_rx_follows_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid |-> tvalid && ing_state == ST_STREAM && (tready == rx_ready));
+
+  a_cbq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbq_valid && !cbq_ready |=> cbq_valid && $stable({cbq_job, cbq_cb}));
+
+  a_cbq_of_open_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(cbq_valid) |-> !$past(abort[cbq_job[5:3]]));
+
+  // DRAIN TABLE
+  for (genvar entry = 0; entry < 8; entry++) begin : g_drain
+    a_live_entry_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_valid[entry] |-> drain_count[entry*16+:16] != 16'd0);
+  end
+
+  // POOL
+  // Queues other than 0 never hold the last buffer, so a queue-0 block always finds one.
+  a_reserved_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(buf_low) <= BUFFERS - 1);
+
+  a_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim |-> buf_free[claim_buf] && (claim_queue == 3'd0 || $countones(buf_low) < BUFFERS - 1));
+
+  a_done_of_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cb_done_valid |-> !buf_free[cb_done_buf] && !buf_ready[cb_done_buf] && !buf_run[cb_done_buf]);
+
+  a_write_to_receiving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ib_wr_en |-> !buf_free[ib_wr_buf] && !buf_ready[ib_wr_buf] && !buf_run[ib_wr_buf]);
+
+  // ENGINES
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_eng
+    a_cmd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_valid[engine] && !cmd_ready[engine] |=> cmd_valid[engine] &&
+        $stable(eng_prm[engine*CBP_W+:CBP_W]));
+
+    a_result_of_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        res_valid[engine] && res_ready[engine] |-> eng_busy[engine]);
+
+    a_reads_of_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) ib_rd_en[engine] |-> eng_busy[engine]);
+
+    a_abort_of_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) eng_abort[engine] |-> eng_busy[engine]);
+  end
+
+  // START ORDER
+  // A block starts only when no older block of its queue waits, and never ahead of a waiting
+  // queue-0 block, which keeps blocks of a queue in arrival order across the engines.
+  a_oldest_of_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> start_older == '0);
+
+  a_queue0_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && start_queue != 3'd0 |-> q0_ready == '0);
+
+  // COVER
+  c_held : cover property (@(posedge clk) disable iff (!rst_n) held);
+  c_drop : cover property (@(posedge clk) disable iff (!rst_n) drop_valid);
+  c_all_buffers : cover property (@(posedge clk) disable iff (!rst_n) buf_free == '0);
+  c_engine_abort : cover property (@(posedge clk) disable iff (!rst_n) |eng_abort);
+
+endmodule
+
+bind mz_dsp mz_dsp_checker #(
+    .NUM_ENGINES(NUM_ENGINES),
+    .CBP_W      (CBP_W)
+) u_dsp_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tvalid       (s_axis_llr_tvalid),
+    .tready       (s_axis_llr_tready),
+    .tlast        (s_axis_llr_tlast),
+    .tuser        (s_axis_llr_tuser),
+    .held         (mz_dsp_held_o),
+    .closed       (mz_dsp_closed_o),
+    .stop         (mz_dsp_stop_i),
+    .abort        (mz_dsp_abort_i),
+    .cbq_valid    (mz_dsp_cbq_valid_o),
+    .cbq_ready    (mz_dsp_cbq_ready_i),
+    .cbq_job      (mz_dsp_cbq_job_o),
+    .cbq_cb       (mz_dsp_cbq_cb_o),
+    .cbp_valid    (mz_dsp_cbp_valid_i),
+    .cbp_ready    (mz_dsp_cbp_ready_o),
+    .rx_valid     (mz_dsp_rx_valid_o),
+    .rx_ready     (mz_dsp_rx_ready_i),
+    .cb_done_valid(mz_dsp_cb_done_valid_i),
+    .cb_done_buf  (mz_dsp_cb_done_buf_i),
+    .ib_wr_en     (mz_dsp_ib_wr_en_i),
+    .ib_wr_buf    (mz_dsp_ib_wr_buf_i),
+    .cmd_valid    (mz_dsp_eng_cmd_valid_o),
+    .cmd_ready    (mz_dsp_eng_cmd_ready_i),
+    .eng_prm      (mz_dsp_eng_prm_o),
+    .res_valid    (mz_dsp_eng_res_valid_i),
+    .res_ready    (mz_dsp_eng_res_ready_i),
+    .ib_rd_en     (mz_dsp_eng_ib_rd_en_i),
+    .eng_abort    (mz_dsp_eng_abort_o),
+    .drop_valid   (mz_dsp_drop_valid_o),
+    .drain_valid  (mz_dsp_drain_valid_o),
+    .drain_count  (mz_dsp_drain_count_o),
+    .ing_state    (u_ing.state_q),
+    .claim        (claim),
+    .claim_buf    (claim_buf),
+    .claim_queue  (claim_queue),
+    .buf_free     (u_sch.is_free),
+    .buf_ready    (u_sch.is_ready),
+    .buf_run      (u_sch.mz_dsp_sch_buf_run_o),
+    .buf_low      (u_sch.is_low),
+    .start_want   (u_sch.start_want),
+    .start_older  (u_sch.start_older),
+    .q0_ready     (u_sch.q0_ready),
+    .start        (u_sch.start),
+    .start_queue  (u_sch.queue_pick[2:0]),
+    .eng_busy     (u_sch.eng_busy)
+);

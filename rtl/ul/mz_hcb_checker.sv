@@ -1,0 +1,182 @@
+// Handshake, prefetch and write-back accounting assertions for mz_hcb.
+module mz_hcb_checker (
+    input logic        clk,
+    input logic        rst_n,
+    // DMA CLIENTS
+    input logic        rdreq_valid,
+    input logic        rdreq_ready,
+    input logic [63:0] rdreq_addr,
+    input logic [15:0] rdreq_beats,
+    input logic        rdreq_first,
+    input logic        rd_valid,
+    input logic        rd_ready,
+    input logic        wrreq_valid,
+    input logic        wrreq_ready,
+    input logic [63:0] wrreq_addr,
+    input logic [15:0] wrreq_beats,
+    input logic [15:0] wrreq_tag,
+    input logic        wrreq_last,
+    input logic        wr_valid,
+    input logic        wr_ready,
+    input logic        wrrsp_valid,
+    input logic [15:0] wrrsp_tag,
+    input logic        hz_valid,
+    input logic        hz_ready,
+    input logic [63:0] hz_addr,
+    input logic [15:0] hz_bytes,
+    input logic [15:0] hz_tag,
+    // RATE RECOVERY SIDE
+    input logic        pf_valid,
+    input logic        pf_ready,
+    input logic        walk_valid,
+    input logic        walk_ready,
+    input logic        chk_valid,
+    input logic        chk_ready,
+    input logic        chk_read,
+    input logic        chk_stride,
+    input logic        dec_valid,
+    input logic        dec_ready,
+    input logic        verdict_valid,
+    input logic        wb_valid,
+    // INTERNALS
+    input logic        st_valid,
+    input logic        st_pop,
+    input logic [ 8:0] pf_inflight,
+    input logic [ 8:0] pf_count,
+    input logic [ 2:0] wb_used,
+    input logic        wb_head_done,
+    input logic [15:0] wb_head_tag,
+    input logic [ 6:0] wb_unreq,
+    input logic [ 6:0] wb_staged
+);
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !rdreq_valid && !wrreq_valid && !hz_valid && !wr_valid && !dec_valid && !wb_valid);
+
+  a_known_controls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({rdreq_valid, rd_ready, wrreq_valid, wr_valid, hz_valid, pf_ready,
+                   walk_ready, chk_ready, dec_valid, verdict_valid, wb_valid}));
+
+  // REQUEST HANDSHAKES
+  a_rdreq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable({rdreq_addr, rdreq_beats,
+                                                                 rdreq_first}));
+
+  a_wrreq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_tag,
+                                                                 wrreq_last}));
+
+  a_hz_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}));
+
+  a_wr_held :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid);
+
+  a_dec_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid);
+
+  a_read_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid |-> rdreq_beats >= 16'd1 && rdreq_beats <= 16'd32 && rdreq_addr[5:0] == 6'd0);
+
+  a_write_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrreq_valid |-> wrreq_beats >= 16'd1 && wrreq_beats <= 16'd32 && wrreq_addr[5:0] == 6'd0);
+
+  a_hazard_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hz_valid |-> hz_addr[5:0] == 6'd0 && hz_bytes[5:0] == 6'd0 && hz_bytes != 16'd0);
+
+  // PREFETCH
+  // Requests are made only into free FIFO space, so read data is never refused.
+  a_prefetch_space :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_inflight + pf_count <= 10'd256);
+
+  a_read_data_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_ready);
+
+  a_stored_when_popped :
+  assert property (@(posedge clk) disable iff (!rst_n) st_pop |-> st_valid);
+
+  a_stored_only_when_combining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_pop |-> chk_valid && chk_ready && chk_read && chk_stride);
+
+  // WRITE-BACK
+  // Write-backs share ID 8, so responses return in request order and belong to the oldest block.
+  a_response_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrrsp_valid && !wb_head_done |-> wb_used != 3'd0 && wrrsp_tag == wb_head_tag);
+
+  a_block_queue_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_used <= 3'd4);
+
+  a_unrequested_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_unreq <= 7'd64 && wb_staged <= 7'd64);
+
+  a_walk_open_needs_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hz_valid && hz_ready |-> walk_valid && walk_ready && wb_used < 3'd4);
+
+  // COVER
+  c_refill : cover property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid && rdreq_ready && !rdreq_first);
+  c_staging_full : cover property (@(posedge clk) disable iff (!rst_n) wb_staged == 7'd64);
+  c_verdict : cover property (@(posedge clk) disable iff (!rst_n) verdict_valid);
+  c_prefetch_start : cover property (@(posedge clk) disable iff (!rst_n) pf_valid && pf_ready);
+
+endmodule
+
+bind mz_hcb mz_hcb_checker u_hcb_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rdreq_valid  (mz_hcb_rdreq_valid_o),
+    .rdreq_ready  (mz_hcb_rdreq_ready_i),
+    .rdreq_addr   (mz_hcb_rdreq_addr_o),
+    .rdreq_beats  (mz_hcb_rdreq_beats_o),
+    .rdreq_first  (mz_hcb_rdreq_first_o),
+    .rd_valid     (mz_hcb_rd_valid_i),
+    .rd_ready     (mz_hcb_rd_ready_o),
+    .wrreq_valid  (mz_hcb_wrreq_valid_o),
+    .wrreq_ready  (mz_hcb_wrreq_ready_i),
+    .wrreq_addr   (mz_hcb_wrreq_addr_o),
+    .wrreq_beats  (mz_hcb_wrreq_beats_o),
+    .wrreq_tag    (mz_hcb_wrreq_tag_o),
+    .wrreq_last   (mz_hcb_wrreq_last_o),
+    .wr_valid     (mz_hcb_wr_valid_o),
+    .wr_ready     (mz_hcb_wr_ready_i),
+    .wrrsp_valid  (mz_hcb_wrrsp_valid_i),
+    .wrrsp_tag    (mz_hcb_wrrsp_tag_i),
+    .hz_valid     (mz_hcb_hz_valid_o),
+    .hz_ready     (mz_hcb_hz_ready_i),
+    .hz_addr      (mz_hcb_hz_addr_o),
+    .hz_bytes     (mz_hcb_hz_bytes_o),
+    .hz_tag       (mz_hcb_hz_tag_o),
+    .pf_valid     (mz_hcb_pf_valid_i),
+    .pf_ready     (mz_hcb_pf_ready_o),
+    .walk_valid   (mz_hcb_walk_valid_i),
+    .walk_ready   (mz_hcb_walk_ready_o),
+    .chk_valid    (mz_hcb_chk_valid_i),
+    .chk_ready    (mz_hcb_chk_ready_o),
+    .chk_read     (mz_hcb_chk_read_i),
+    .chk_stride   (mz_hcb_chk_stride_i),
+    .dec_valid    (mz_hcb_dec_valid_o),
+    .dec_ready    (mz_hcb_dec_ready_i),
+    .verdict_valid(mz_hcb_verdict_valid_o),
+    .wb_valid     (mz_hcb_wb_valid_o),
+    .st_valid     (st_valid),
+    .st_pop       (st_pop),
+    .pf_inflight  (u_pf.inflight_q),
+    .pf_count     (u_pf.fifo_count),
+    .wb_used      (u_wb.used_q),
+    .wb_head_done (u_wb.head_done),
+    .wb_head_tag  ({2'b00, u_wb.job_q[u_wb.head_ptr_q], u_wb.cb_q[u_wb.head_ptr_q]}),
+    .wb_unreq     (u_wb.unreq_q),
+    .wb_staged    (u_wb.stage_count)
+);
