@@ -1,0 +1,34 @@
++incdir+rtl/include
++incdir+rtl/common
+-f rtl/mz_dec_engine.f
+rtl/common/mz_fifo.v
+rtl/ul/mz_jfe.v
+rtl/ul/mz_jfe_regs.v
+rtl/ul/mz_jfe_check.v
+rtl/ul/mz_tbm.v
+rtl/ul/mz_tbm_cbp.v
+rtl/ul/mz_tbm_k0.v
+rtl/ul/mz_tbm_gfmul.v
+rtl/ul/mz_tbm_tbcrc.v
+rtl/ul/mz_opk.v
+rtl/ul/mz_opk_pack.v
+rtl/ul/mz_opk_wbt.v
+rtl/ul/mz_dsp.v
+rtl/ul/mz_dsp_ing.v
+rtl/ul/mz_dsp_pool.v
+rtl/ul/mz_dsp_sch.v
+rtl/ul/mz_rrc.v
+rtl/ul/mz_rrc_tps.v
+rtl/ul/mz_rrc_rot.v
+rtl/ul/mz_rrc_walk.v
+rtl/ul/mz_rrc_pack.v
+rtl/ul/mz_hcb.v
+rtl/ul/mz_hcb_pf.v
+rtl/ul/mz_hcb_wb.v
+rtl/ul/mz_dma.v
+rtl/ul/mz_dma_rd.v
+rtl/ul/mz_dma_wr.v
+rtl/ul/mz_dma_hz.v
+rtl/ul/mz_dma_split.v
+rtl/ul/mz_dma_skid.v
+rtl/top/mz_ldpc_top.v

@@ -1,0 +1,308 @@
+// Handshake and protocol assertions on the ports of mz_ldpc_top.
+module mz_ldpc_top_checker (
+    input logic         clk,
+    input logic         rst_n,
+
+    // LLR INGRESS
+    input logic         s_axis_llr_tvalid,
+    input logic         s_axis_llr_tready,
+    input logic [511:0] s_axis_llr_tdata,
+    input logic [  7:0] s_axis_llr_tuser,
+    input logic         s_axis_llr_tlast,
+
+    // AXI4 MASTER
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 63:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic [  3:0] m_axi_awcache,
+    input logic [  2:0] m_axi_awprot,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [511:0] m_axi_wdata,
+    input logic [ 63:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  3:0] m_axi_bid,
+    input logic [  1:0] m_axi_bresp,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [  3:0] m_axi_arid,
+    input logic [ 63:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
+    input logic [  3:0] m_axi_arcache,
+    input logic [  2:0] m_axi_arprot,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic [  3:0] m_axi_rid,
+    input logic [511:0] m_axi_rdata,
+    input logic [  1:0] m_axi_rresp,
+    input logic         m_axi_rlast,
+
+    // AXI4-LITE SLAVE
+    input logic         s_axil_awvalid,
+    input logic         s_axil_awready,
+    input logic [ 11:0] s_axil_awaddr,
+    input logic [  2:0] s_axil_awprot,
+    input logic         s_axil_wvalid,
+    input logic         s_axil_wready,
+    input logic [ 31:0] s_axil_wdata,
+    input logic [  3:0] s_axil_wstrb,
+    input logic         s_axil_bvalid,
+    input logic         s_axil_bready,
+    input logic [  1:0] s_axil_bresp,
+    input logic         s_axil_arvalid,
+    input logic         s_axil_arready,
+    input logic [ 11:0] s_axil_araddr,
+    input logic [  2:0] s_axil_arprot,
+    input logic         s_axil_rvalid,
+    input logic         s_axil_rready,
+    input logic [ 31:0] s_axil_rdata,
+    input logic [  1:0] s_axil_rresp,
+    input logic [  7:0] irq
+);
+
+  localparam int MAX_READS = 32;
+  localparam int MAX_WRITES = 16;
+  localparam int MAX_BEATS = 64;
+  localparam int IDS = 16;
+
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire lite_aw_fire = s_axil_awvalid && s_axil_awready;
+  wire lite_w_fire = s_axil_wvalid && s_axil_wready;
+  wire lite_b_fire = s_axil_bvalid && s_axil_bready;
+  wire lite_ar_fire = s_axil_arvalid && s_axil_arready;
+  wire lite_r_fire = s_axil_rvalid && s_axil_rready;
+  wire stream_fire = s_axis_llr_tvalid && s_axis_llr_tready;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !s_axis_llr_tready && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready &&
+                 !m_axi_arvalid && !m_axi_rready && !s_axil_awready && !s_axil_wready &&
+                 !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid && irq == 8'd0);
+
+  a_known_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({s_axis_llr_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid,
+                   m_axi_rready, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
+                   s_axil_rvalid, irq}));
+
+  // AXI4 REQUESTS
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
+      $stable({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache,
+               m_axi_arprot}));
+
+  a_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
+      $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
+               m_axi_awprot}));
+
+  a_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
+      $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+
+  a_ar_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 &&
+                        m_axi_arcache == 4'b0011 && m_axi_arprot == 3'd0 &&
+                        m_axi_araddr[5:0] == 6'd0 && m_axi_arlen < 8'(MAX_BEATS) &&
+                        {1'b0, m_axi_araddr[11:6]} + m_axi_arlen < 8'd64);
+
+  a_aw_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01 &&
+                        m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0 &&
+                        m_axi_awaddr[5:0] == 6'd0 && m_axi_awlen < 8'(MAX_BEATS) &&
+                        {1'b0, m_axi_awaddr[11:6]} + m_axi_awlen < 8'd64);
+
+  a_ar_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid <= 4'd2);
+
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid <= 4'd8);
+
+  // The write data of a burst is staged before its address goes out, so W has no bubbles.
+  a_w_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !m_axi_wlast |=> m_axi_wvalid);
+
+  // AXI4 RESPONSES FROM THE MEMORY
+  a_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
+      $stable({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}));
+
+  a_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable({m_axi_bid, m_axi_bresp}));
+
+  // OUTSTANDING BURSTS PER ID
+  int reads_open[IDS];
+  int writes_open[IDS];
+  int reads_total;
+  int writes_total;
+  int aw_lens[$];
+  int w_lens[$];
+  int w_beats;
+  logic w_len_bad;
+  logic r_unexpected;
+  logic b_unexpected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (reads_open[i]) reads_open[i] <= 0;
+      foreach (writes_open[i]) writes_open[i] <= 0;
+      reads_total  <= 0;
+      writes_total <= 0;
+      aw_lens.delete();
+      w_lens.delete();
+      w_beats      <= 0;
+      w_len_bad    <= 1'b0;
+      r_unexpected <= 1'b0;
+      b_unexpected <= 1'b0;
+    end else begin
+      r_unexpected <= r_fire && reads_open[m_axi_rid] == 0;
+      b_unexpected <= b_fire && writes_open[m_axi_bid] == 0;
+      for (int id = 0; id < IDS; id++) begin
+        reads_open[id] <= reads_open[id] + int'(ar_fire && m_axi_arid == id) -
+            int'(r_fire && m_axi_rlast && m_axi_rid == id);
+        writes_open[id] <= writes_open[id] + int'(aw_fire && m_axi_awid == id) -
+            int'(b_fire && m_axi_bid == id);
+      end
+      reads_total <= reads_total + int'(ar_fire) - int'(r_fire && m_axi_rlast);
+      writes_total <= writes_total + int'(aw_fire) - int'(b_fire);
+
+      w_len_bad <= 1'b0;
+      if (aw_fire) aw_lens.push_back(int'(m_axi_awlen) + 1);
+      if (w_fire) begin
+        if (m_axi_wlast) begin
+          w_lens.push_back(w_beats + 1);
+          w_beats <= 0;
+        end else begin
+          w_beats <= w_beats + 1;
+        end
+      end
+      if (aw_lens.size() > 0 && w_lens.size() > 0) begin
+        w_len_bad <= (aw_lens[0] != w_lens[0]);
+        void'(aw_lens.pop_front());
+        void'(w_lens.pop_front());
+      end
+    end
+  end
+
+  a_reads_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_total <= MAX_READS);
+
+  a_writes_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_total <= MAX_WRITES);
+
+  a_w_len :
+  assert property (@(posedge clk) disable iff (!rst_n) !w_len_bad);
+
+  a_w_beats_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) w_beats < MAX_BEATS);
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) !r_unexpected);
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) !b_unexpected);
+
+  // AXI4-LITE
+  a_lite_aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid &&
+      $stable({s_axil_awaddr, s_axil_awprot}));
+
+  a_lite_w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable({s_axil_wdata, s_axil_wstrb}));
+
+  a_lite_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid &&
+      $stable({s_axil_araddr, s_axil_arprot}));
+
+  a_lite_b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+
+  a_lite_r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}));
+
+  a_lite_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_axil_bvalid |-> s_axil_bresp == 2'b00) and (s_axil_rvalid |-> s_axil_rresp == 2'b00));
+
+  // The slave serves one transaction at a time, so each channel pair has at most one open.
+  int lite_aw_open;
+  int lite_w_open;
+  int lite_ar_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lite_aw_open <= 0;
+      lite_w_open  <= 0;
+      lite_ar_open <= 0;
+    end else begin
+      lite_aw_open <= lite_aw_open + int'(lite_aw_fire) - int'(lite_b_fire);
+      lite_w_open  <= lite_w_open + int'(lite_w_fire) - int'(lite_b_fire);
+      lite_ar_open <= lite_ar_open + int'(lite_ar_fire) - int'(lite_r_fire);
+    end
+  end
+
+  a_lite_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) lite_aw_open <= 1 && lite_w_open <= 1);
+
+  a_lite_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) lite_ar_open <= 1);
+
+  a_lite_b_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> lite_aw_open == 1 && lite_w_open == 1);
+
+  a_lite_r_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> lite_ar_open == 1);
+
+  // LLR INGRESS
+  a_stream_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_llr_tvalid && !s_axis_llr_tready |=> s_axis_llr_tvalid &&
+      $stable({s_axis_llr_tdata, s_axis_llr_tuser, s_axis_llr_tlast}));
+
+  // The tag is the same on every beat of a packet.
+  logic       in_packet;
+  logic [7:0] packet_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet  <= 1'b0;
+      packet_tag <= 8'd0;
+    end else if (stream_fire) begin
+      in_packet  <= !s_axis_llr_tlast;
+      packet_tag <= s_axis_llr_tuser;
+    end
+  end
+
+  a_stream_tag_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_fire && in_packet |-> s_axis_llr_tuser == packet_tag);
+
+endmodule
+
+bind mz_ldpc_top mz_ldpc_top_checker u_port_checker (.*);
