@@ -80,9 +80,8 @@ module mz_dsp_checker #(
   a_closed_takes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) closed |-> !tready && !held);
 
-  a_rx_follows_stream :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rx_valid |-> tvalid && ing_state == ST_STREAM && (tready == rx_ready));
+  a_rx_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> rx_valid);
 
   a_cbq_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -88,6 +88,7 @@ module mz_dsp_ing #(
   reg  [CBP_W-1:0] prm_q;
 
   wire beat_fire = s_axis_llr_tvalid && s_axis_llr_tready;
+  wire skid_empty;
   wire last_fire = beat_fire && s_axis_llr_tlast;
   wire in_packet = (state_q == ST_CBQ) || (state_q == ST_CBP) || (state_q == ST_STREAM);
   wire closed = (state_q == ST_CLOSED);
@@ -214,7 +215,7 @@ module mz_dsp_ing #(
         ST_IDLE: begin
           if (mz_dsp_ing_stop_i) begin
             state_q <= ST_CLOSED;
-          end else if (s_axis_llr_tvalid) begin
+          end else if (s_axis_llr_tvalid && skid_empty) begin
             state_q <= ST_MATCH;
             tag_q   <= s_axis_llr_tuser;
           end
@@ -355,13 +356,35 @@ module mz_dsp_ing #(
   end
 
   // OUTPUTS
+  // Beats pass through a two-entry FIFO whose ready is a register, so the port's ready and the
+  // transposer enables behind it are timed from flops. The next packet is matched only once the
+  // FIFO has drained, because the parameters and buffer of the packet in it stay in prm_q and buf_q.
   wire streaming = (state_q == ST_STREAM);
   wire dropping = (state_q == ST_DROP) || (state_q == ST_DISCARD);
+  wire skid_ready;
+  wire [1:0] skid_count;
+  wire [512:0] skid_word;
 
-  assign s_axis_llr_tready = dropping || (streaming && mz_dsp_ing_rx_ready_i);
-  assign mz_dsp_ing_rx_valid_o = streaming && s_axis_llr_tvalid;
-  assign mz_dsp_ing_rx_data_o = s_axis_llr_tdata;
-  assign mz_dsp_ing_rx_last_o = s_axis_llr_tlast;
+  assign skid_empty = (skid_count == 2'd0);
+
+  mz_fifo #(
+      .DEPTH(2),
+      .WIDTH(513)
+  ) u_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(streaming && s_axis_llr_tvalid),
+      .push_ready(skid_ready),
+      .push_data ({s_axis_llr_tlast, s_axis_llr_tdata}),
+      .pop_valid (mz_dsp_ing_rx_valid_o),
+      .pop_ready (mz_dsp_ing_rx_ready_i),
+      .pop_data  (skid_word),
+      .count     (skid_count)
+  );
+
+  assign s_axis_llr_tready = dropping || (streaming && skid_ready);
+  assign mz_dsp_ing_rx_data_o = skid_word[511:0];
+  assign mz_dsp_ing_rx_last_o = skid_word[512];
   assign mz_dsp_ing_rx_prm_o = prm_q;
   assign mz_dsp_ing_rx_buf_o = buf_q;
   assign mz_dsp_ing_rx_drop_o = mz_dsp_ing_abort_i[cur_queue_q];
@@ -380,6 +403,6 @@ module mz_dsp_ing #(
 
   assign mz_dsp_ing_held_tag_o = tag_q;
   assign mz_dsp_ing_closed_o = closed;
-  assign mz_dsp_ing_idle_o = (state_q == ST_IDLE) || closed;
+  assign mz_dsp_ing_idle_o = ((state_q == ST_IDLE) || closed) && skid_empty;
 
 endmodule

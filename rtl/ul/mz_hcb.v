@@ -27,13 +27,13 @@ module mz_hcb #(
     input  wire                  mz_hcb_chk_read_i,
     input  wire                  mz_hcb_chk_harq_i,
     input  wire [          12:0] mz_hcb_chk_meta_i,
-    output reg                   mz_hcb_dec_valid_o,
+    output wire                  mz_hcb_dec_valid_o,
     input  wire                  mz_hcb_dec_ready_i,
-    output reg  [64*HARQ_W-1:0]  mz_hcb_dec_data_o,
-    output reg                   mz_hcb_dec_first_o,
-    output reg                   mz_hcb_dec_last_o,
-    output reg                   mz_hcb_dec_final_o,
-    output reg  [          12:0] mz_hcb_dec_meta_o,
+    output wire [64*HARQ_W-1:0]  mz_hcb_dec_data_o,
+    output wire                  mz_hcb_dec_first_o,
+    output wire                  mz_hcb_dec_last_o,
+    output wire                  mz_hcb_dec_final_o,
+    output wire [          12:0] mz_hcb_dec_meta_o,
     output reg                   mz_hcb_verdict_valid_o,
     output reg                   mz_hcb_verdict_redo_o,
     // DMA READ CLIENT 1
@@ -127,7 +127,7 @@ module mz_hcb #(
 
   wire         need_st = mz_hcb_chk_read_i && mz_hcb_chk_stride_i;
   wire         need_wb = mz_hcb_chk_harq_i && mz_hcb_chk_stride_i;
-  wire         dec_free = !mz_hcb_dec_valid_o || mz_hcb_dec_ready_i;
+  wire         dec_free;
   wire         cmb_fire = mz_hcb_chk_valid_i && (!need_st || st_valid) && (!need_wb || wb_ready) &&
       dec_free;
   wire         redo_walk = mz_hcb_chk_first_i ? redo_next_q : in_redo_q;
@@ -195,25 +195,35 @@ module mz_hcb #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mz_hcb_dec_valid_o <= 1'b0;
-    end else if (cmb_fire) begin
-      mz_hcb_dec_valid_o <= 1'b1;
-    end else if (mz_hcb_dec_ready_i) begin
-      mz_hcb_dec_valid_o <= 1'b0;
-    end
-  end
+  // DECODER VALUES
+  // A two-entry FIFO with a registered ready keeps the placement logic of the packer out of the
+  // combine and FIFO pop paths.
+  localparam DEC_W = 64 * HARQ_W + 16;
 
-  always @(posedge clk) begin
-    if (cmb_fire) begin
-      mz_hcb_dec_data_o  <= dec_value;
-      mz_hcb_dec_first_o <= mz_hcb_chk_first_i;
-      mz_hcb_dec_last_o  <= mz_hcb_chk_last_i;
-      mz_hcb_dec_final_o <= final_walk;
-      mz_hcb_dec_meta_o  <= mz_hcb_chk_meta_i;
-    end
-  end
+  wire [DEC_W-1:0] dec_word;
+  wire [      1:0] dec_count;
+
+  mz_fifo #(
+      .DEPTH(2),
+      .WIDTH(DEC_W)
+  ) u_dec (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(cmb_fire),
+      .push_ready(dec_free),
+      .push_data ({mz_hcb_chk_meta_i, final_walk, mz_hcb_chk_last_i, mz_hcb_chk_first_i,
+                   dec_value}),
+      .pop_valid (mz_hcb_dec_valid_o),
+      .pop_ready (mz_hcb_dec_ready_i),
+      .pop_data  (dec_word),
+      .count     (dec_count)
+  );
+
+  assign mz_hcb_dec_data_o  = dec_word[64*HARQ_W-1:0];
+  assign mz_hcb_dec_first_o = dec_word[64*HARQ_W];
+  assign mz_hcb_dec_last_o  = dec_word[64*HARQ_W+1];
+  assign mz_hcb_dec_final_o = dec_word[64*HARQ_W+2];
+  assign mz_hcb_dec_meta_o  = dec_word[64*HARQ_W+3+:13];
 
   // WRITE-BACK
   wire [15:0] walk_ncb = mz_hcb_walk_prm_i[MZ_P_NCB+:16];
@@ -265,7 +275,7 @@ module mz_hcb #(
 
   assign mz_hcb_wrreq_id_o = MZ_WID_HARQ;
   assign mz_hcb_wr_strb_o = {64{1'b1}};
-  assign mz_hcb_idle_o = pf_idle && wb_idle && !mz_hcb_dec_valid_o;
+  assign mz_hcb_idle_o = pf_idle && wb_idle && (dec_count == 2'd0);
 
   wire unused = mz_hcb_rd_last_i | (|combined_top);
 
