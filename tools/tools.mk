@@ -14,5 +14,17 @@ ELAB_LINT := gatesyn lint --rules chip --no-latches
 ELAB_FILES := -f
 ELAB_TOP := --top
 
+# SYNTHESIS
+# tools/synth.tcl takes its settings as NAME=VALUE words, parameter= once for each top parameter.
+# The build uses at most four threads because the machine is shared.
+SYNTH := gatesyn tools/synth.tcl
+SYNTH_FLAGS := threads=4 effort=medium
+SYNTH_PLATFORM := platform=
+SYNTH_TOP := top=
+SYNTH_FILES := files=
+SYNTH_SDC := sdc=
+SYNTH_OUT := out=
+SYNTH_PARAM := parameter=
+
 # Commands that the targets above need on PATH
 TOOL_COMMANDS := poppy gatesyn
