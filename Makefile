@@ -24,7 +24,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet --Mdir $(BUILD)/lint/obj r
 SLANG_LINT := slang -Wextra -Werror --quiet
 OPEN_COMMANDS := verilator slang python3 timeout
 
-.PHONY: all lint test elab check-tools FORCE
+.PHONY: all lint test elab synth check-tools FORCE
 all: lint test elab
 
 check-tools:
@@ -34,7 +34,7 @@ check-tools:
 	done; \
 	if [ -n "$$missing" ]; then echo "missing tools:$$missing"; exit 1; fi
 
-$(BUILD)/sim $(BUILD)/check $(BUILD)/lint $(BUILD)/elab $(BUILD)/vectors:
+$(BUILD)/sim $(BUILD)/check $(BUILD)/lint $(BUILD)/elab $(BUILD)/vectors $(BUILD)/synth:
 	@mkdir -p $@
 
 # Run a command with its output in a log, and show the log if it fails
@@ -120,5 +120,35 @@ lint: $(foreach build,$(LINT_BUILDS),lint-verilator.$(call build_name,$(build)))
       $(foreach list,$(lint_lists),lint-slang.$(call build_name,$(list)))
 
 elab: $(foreach build,$(LINT_BUILDS),elab.$(call build_name,$(build)))
+
+# SYNTHESIS
+# make synth builds the engine at ENGINE_LANES and the default top at the slow corner with the RAM
+# macros, and fails while either misses the clock. The figures stand in $(BUILD)/synth/*/summary.txt.
+ENGINE_LANES := 384
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+synth_run = $(SYNTH) $(SYNTH_FLAGS) $(SYNTH_PLATFORM)$(PLATFORM_DIR) $(SYNTH_SDC)syn/mz.sdc \
+  $(SYNTH_TOP)$(1) $(SYNTH_FILES)$(2) $(SYNTH_OUT)$(BUILD)/synth/$(3) $(addprefix $(SYNTH_PARAM),$(4))
+
+$(BUILD)/synth/engine_%/summary.txt: FORCE check-tools rtl/mz_dec_engine.f | $(BUILD)/synth
+	@echo "synth mz_dec_engine LANES=$*"
+	@rm -f $@
+	@$(call logged,$(call synth_run,mz_dec_engine,rtl/mz_dec_engine.f,engine_$*,LANES=$*),$(BUILD)/synth/engine_$*.log,synth engine_$*)
+
+$(BUILD)/synth/top/summary.txt: FORCE check-tools rtl/mz_ldpc_top.f | $(BUILD)/synth
+	@echo "synth mz_ldpc_top"
+	@rm -f $@
+	@$(call logged,$(call synth_run,mz_ldpc_top,rtl/mz_ldpc_top.f,top),$(BUILD)/synth/top.log,synth top)
+
+synth: $(BUILD)/synth/engine_$(ENGINE_LANES)/summary.txt $(BUILD)/synth/top/summary.txt
+	@missed=0; \
+	for summary in $^; do \
+	  awk '{ value[$$1] = $$2 } END { \
+	    if (!("netlist_wns_ps" in value) || !("estimate_wns_ps" in value)) { print "no slack in " FILENAME; exit 1 } \
+	    printf "%-28s cells %8d  macros %5d  area %9.0f um2  slack %7.1f ps  estimate %7.1f ps\n", FILENAME, \
+	      value["cells"], value["macros"], value["cell_area_um2"] + value["macro_area_um2"], \
+	      value["netlist_wns_ps"], value["estimate_wns_ps"]; \
+	    exit (value["netlist_wns_ps"] < 0 || value["estimate_wns_ps"] < 0) }' $$summary || missed=1; \
+	done; \
+	if [ $$missed = 1 ]; then echo "FAIL synth: the clock of 2,604 ps is missed"; exit 1; fi
 
 FORCE:
