@@ -13,3 +13,5 @@ rtl/dec/mz_ddp.v
 rtl/dec/mz_dct.v
 rtl/dec/mz_dec_engine.v
 rtl/dec/mz_dec_edgegen.v
+rtl/dec/mz_dct_checker.sv
+rtl/dec/mz_ddp_checker.sv

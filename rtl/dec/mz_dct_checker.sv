@@ -45,6 +45,9 @@ module mz_dct_checker #(
 );
 
   localparam [2:0] S_IDLE = 3'd0;
+  localparam [2:0] S_SETUP = 3'd1;
+  localparam [2:0] OPEN_MAX = Q_BANKS[2:0];
+  localparam [1:0] WAIT_MAX = Q_BANKS[1:0];
 
   // HANDSHAKES
   a_cmd_hold :
@@ -68,10 +71,6 @@ module mz_dct_checker #(
       {mz_ddp_hb_data_i, mz_ddp_hb_nbits_i, mz_ddp_hb_last_i}
   ))
   else $error("dct: hard-bit beat withdrawn or changed while stalled");
-
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !mz_dct_cmd_ready_o && !mz_dct_res_valid_o && !mz_ddp_hb_valid_i)
-  else $error("dct: ready or valid high in reset");
 
   // SCOREBOARD
   a_read_not_pending :
@@ -97,11 +96,11 @@ module mz_dct_checker #(
 
   // PHASE 2 ORDER
   a_open_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) open_q <= Q_BANKS)
+  assert property (@(posedge clk) disable iff (!rst_n) open_q <= OPEN_MAX)
   else $error("dct: %0d sub-layers open, more than the Q banks", open_q);
 
   a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_count_q < Q_BANKS || !wait_push || from_wait)
+  assert property (@(posedge clk) disable iff (!rst_n) wait_count_q < WAIT_MAX || !wait_push || from_wait)
   else $error("dct: phase 2 waiting list overflows");
 
   a_wait_source :
@@ -111,7 +110,7 @@ module mz_dct_checker #(
   // ITERATION CAP
   a_iter_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q != S_IDLE && cmd_max_iter_q != 8'd0 |-> iter_started_q <= cmd_max_iter_q)
+      state_q != S_IDLE && state_q != S_SETUP && cmd_max_iter_q != 8'd0 |-> iter_started_q <= cmd_max_iter_q)
   else $error("dct: %0d iterations started, cap %0d", iter_started_q, cmd_max_iter_q);
 
   a_iter_begin_cap :

@@ -71,7 +71,7 @@ module mz_ddp #(
   localparam [1:0] MODE_READOUT = 2'd2;
 
   localparam integer APP_W = HARQ_W + 2;
-  localparam integer MAG_W = MZ_MSG_MAG_W;
+  localparam integer MAG_W = HARQ_W - 1;  // check message magnitude
   localparam integer SLOT_W = 5;
   localparam integer MAX_DEG = 19;
   localparam integer MSG_W = 2 * MAG_W + SLOT_W + MAX_DEG;

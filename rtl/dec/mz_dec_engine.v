@@ -4,7 +4,10 @@ module mz_dec_engine #(
     parameter integer HARQ_W = 8
 ) (
     input wire clk,
+    // The bound checkers sample reset in their disable conditions, which lint sees as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
     input wire rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // command
     input  wire        mz_eng_cmd_valid_i,
@@ -91,6 +94,11 @@ module mz_dec_engine #(
   wire [APP_AW-1:0] mz_dct_ld_addr;
   wire              mz_dct_ld_zero;
   wire              mz_dct_ro_start;
+  wire              mz_dct_ib_rd_en;
+  wire              mz_dct_res_valid;
+  wire              mz_dct_iter_start;
+  wire              mz_dct_iter_done;
+  wire              mz_dct_busy;
 
   // DATAPATH TO CONTROL
   wire              mz_ddp_ro_credit;
@@ -117,7 +125,7 @@ module mz_dec_engine #(
       .mz_eng_cmd_offset_i    (mz_eng_cmd_offset_i),
       .mz_eng_cmd_cover_cols_i(mz_eng_cmd_cover_cols_i),
       .mz_eng_abort_i         (mz_eng_abort_i),
-      .mz_dct_ib_rd_en_o      (mz_eng_ib_rd_en_o),
+      .mz_dct_ib_rd_en_o      (mz_dct_ib_rd_en),
       .mz_dct_ib_rd_addr_o    (mz_eng_ib_rd_addr_o),
       .mz_dct_cfg_zp_o        (mz_dct_cfg_zp),
       .mz_dct_cfg_log2p_o     (mz_dct_cfg_log2p),
@@ -154,7 +162,7 @@ module mz_dec_engine #(
       .mz_ddp_hb_data_i       (mz_ddp_hb_data),
       .mz_ddp_hb_nbits_i      (mz_ddp_hb_nbits),
       .mz_ddp_hb_last_i       (mz_ddp_hb_last),
-      .mz_dct_res_valid_o     (mz_eng_res_valid_o),
+      .mz_dct_res_valid_o     (mz_dct_res_valid),
       .mz_eng_res_ready_i     (mz_eng_res_ready_i),
       .mz_dct_res_pass_o      (mz_eng_res_pass_o),
       .mz_dct_res_crc_ok_o    (mz_eng_res_crc_ok_o),
@@ -163,9 +171,9 @@ module mz_dec_engine #(
       .mz_dct_res_iter_o      (mz_eng_res_iter_o),
       .mz_dct_res_crc_o       (mz_eng_res_crc_o),
       .mz_dct_res_app_writes_o(mz_eng_res_app_writes_o),
-      .mz_dct_iter_start_o    (mz_eng_iter_start_o),
-      .mz_dct_iter_done_o     (mz_eng_iter_done_o),
-      .mz_dct_busy_o          (mz_eng_busy_o)
+      .mz_dct_iter_start_o    (mz_dct_iter_start),
+      .mz_dct_iter_done_o     (mz_dct_iter_done),
+      .mz_dct_busy_o          (mz_dct_busy)
   );
 
   mz_ddp #(
@@ -212,7 +220,13 @@ module mz_dec_engine #(
       .mz_ddp_hb_last_o   (mz_ddp_hb_last)
   );
 
-  assign mz_eng_hb_valid_o = mz_ddp_hb_valid;
+  // Valid outputs and pulses are held low while reset is asserted, also before its first clock edge.
+  assign mz_eng_hb_valid_o = rst_n && mz_ddp_hb_valid;
+  assign mz_eng_res_valid_o = rst_n && mz_dct_res_valid;
+  assign mz_eng_ib_rd_en_o = rst_n && mz_dct_ib_rd_en;
+  assign mz_eng_iter_start_o = rst_n && mz_dct_iter_start;
+  assign mz_eng_iter_done_o = rst_n && mz_dct_iter_done;
+  assign mz_eng_busy_o = rst_n && mz_dct_busy;
   assign mz_eng_hb_data_o = mz_ddp_hb_data;
   assign mz_eng_hb_nbits_o = mz_ddp_hb_nbits;
   assign mz_eng_hb_last_o = mz_ddp_hb_last;
