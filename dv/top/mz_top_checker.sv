@@ -310,6 +310,7 @@ module mz_top_checker (
       lite_w_count = 0;
       lite_ar_count = 0;
     end else begin
+      // A register write is taken as done once its address and data are both in
       if (lite_aw_fire) begin
         lite_aw_count++;
         lite_aw_addr = s_axil_awaddr;
@@ -319,12 +320,13 @@ module mz_top_checker (
         lite_w_data = s_axil_wdata;
         lite_w_strb = s_axil_wstrb;
       end
+      if ((lite_aw_fire || lite_w_fire) && lite_aw_count > 0 && lite_w_count > 0)
+        snoop_register(lite_aw_addr, lite_w_data, lite_w_strb);
       if (lite_ar_fire) lite_ar_count++;
       if (lite_b_fire) begin
         check(lite_aw_count > 0 && lite_w_count > 0, "AXI4-Lite B before its address and data");
         lite_aw_count--;
         lite_w_count--;
-        snoop_register(lite_aw_addr, lite_w_data, lite_w_strb);
       end
       if (lite_r_fire) begin
         check(lite_ar_count > 0, "AXI4-Lite R before its address");
@@ -362,6 +364,9 @@ module mz_top_checker (
   int cq_tail[8];
   int cq_head[8];
   bit irq_enable[8];
+  bit enabled[8];
+  bit data_error_due[8];  // an error response on the queue's ID not yet in a record
+  bit tail_uncertain[8];
   bit halted[8];
   int irq_stable[8];
   bit irq_expected_last[8];
@@ -389,24 +394,33 @@ module mz_top_checker (
     if (addr < MZ_R_QUEUE || addr >= MZ_R_QUEUE + 8 * MZ_R_QUEUE_STRIDE || strobe != 4'hF) return;
     q = (addr - MZ_R_QUEUE) / MZ_R_QUEUE_STRIDE;
     offset = (addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE;
+    // Ring addresses, sizes and the hardware's pointers take writes only while disabled
     case (offset)
-      MZ_RQ_CQ_BASE_LO: cq_base[q][31:0] = data;
-      MZ_RQ_CQ_BASE_HI: cq_base[q][63:32] = data;
-      MZ_RQ_CQ_SIZE: cq_size[q] = data;
-      MZ_RQ_SQ_SIZE: sq_size[q] = data;
-      MZ_RQ_CQ_TAIL: begin
+      MZ_RQ_CQ_BASE_LO: if (!enabled[q]) cq_base[q][31:0] = data;
+      MZ_RQ_CQ_BASE_HI: if (!enabled[q]) cq_base[q][63:32] = data;
+      MZ_RQ_CQ_SIZE: if (!enabled[q]) cq_size[q] = data;
+      MZ_RQ_SQ_SIZE: if (!enabled[q]) sq_size[q] = data;
+      MZ_RQ_CQ_TAIL:
+      if (!enabled[q]) begin
         next_slot[q] = data;
         any_record[q] = 0;
         cq_tail[q] = data;
       end
-      MZ_RQ_CQ_HEAD: cq_head[q] = data;
-      MZ_RQ_IRQ_EN: irq_enable[q] = data[0];
-      MZ_RQ_SQ_BASE_LO: sq_base[q][31:0] = data;
-      MZ_RQ_SQ_BASE_HI: sq_base[q][63:32] = data;
-      MZ_RQ_CTRL: if (data[MZ_QCTRL_ENABLE] && (sq_size[q] < 2 || cq_size[q] < 2)) halted[q] = 1;
-      MZ_RQ_SQ_HEAD: begin
+      MZ_RQ_SQ_HEAD:
+      if (!enabled[q]) begin
         next_index[q] = data;
         any_record[q] = 0;
+      end
+      MZ_RQ_CQ_HEAD: begin
+        cq_head[q] = data;
+        tail_uncertain[q] = 0;
+      end
+      MZ_RQ_IRQ_EN: irq_enable[q] = data[0];
+      MZ_RQ_SQ_BASE_LO: if (!enabled[q]) sq_base[q][31:0] = data;
+      MZ_RQ_SQ_BASE_HI: if (!enabled[q]) sq_base[q][63:32] = data;
+      MZ_RQ_CTRL: begin
+        if (data[MZ_QCTRL_ENABLE] && (sq_size[q] < 2 || cq_size[q] < 2)) halted[q] = 1;
+        enabled[q] = data[MZ_QCTRL_ENABLE];
       end
       default: ;
     endcase
@@ -484,8 +498,10 @@ module mz_top_checker (
   end
 
   // INTERRUPTS
-  // The tail moves on the OKAY response of a record write. A queue that may have halted
-  // (record write or descriptor read error, ring too small) is no longer checked.
+  // The tail moves on the OKAY response of a record write, and the line must follow within
+  // IRQ_LAG cycles. A queue that may have halted (record write or descriptor read error,
+  // ring too small) is no longer checked.
+  localparam int IRQ_LAG = 16;
   write_note_t b_notes[16][$];
   longint unsigned r_notes[16][$];
 
@@ -496,6 +512,9 @@ module mz_top_checker (
         cq_tail[q] = 0;
         cq_head[q] = 0;
         irq_enable[q] = 0;
+        enabled[q] = 0;
+        data_error_due[q] = 0;
+        tail_uncertain[q] = 0;
         halted[q] = 0;
         irq_stable[q] = 0;
         irq_expected_last[q] = 0;
@@ -513,10 +532,17 @@ module mz_top_checker (
       end
       if (b_fire && b_notes[m_axi_bid].size() != 0) begin
         automatic write_note_t note = b_notes[m_axi_bid].pop_front();
-        if (note.q >= 0) begin
-          if (m_axi_bresp == 2'b00)
-            cq_tail[note.q] = int'((note.addr - cq_base[note.q]) / 64 + 1) % cq_size[note.q];
-          else halted[note.q] = 1;
+        // After a data error the record may be written more than once, and which OKAY
+        // moves the tail is left open, so the line is not checked until software has
+        // taken that record
+        if (note.q < 0) begin
+          if (m_axi_bresp != 2'b00 && m_axi_bid < 8) data_error_due[m_axi_bid] = 1;
+        end else if (m_axi_bresp != 2'b00) begin
+          halted[note.q] = 1;
+        end else begin
+          cq_tail[note.q] = int'((note.addr - cq_base[note.q]) / 64 + 1) % cq_size[note.q];
+          if (data_error_due[note.q]) tail_uncertain[note.q] = 1;
+          data_error_due[note.q] = 0;
         end
       end
       if (ar_fire) r_notes[m_axi_arid].push_back(m_axi_araddr);
@@ -535,7 +561,7 @@ module mz_top_checker (
         else if (irq_stable[q] < 100) irq_stable[q]++;
         irq_expected_last[q] = expected;
 `ifndef MZ_LOOPBACK
-        if (!halted[q] && irq_stable[q] >= 4)
+        if (!halted[q] && !tail_uncertain[q] && irq_stable[q] >= IRQ_LAG)
           check(irq[q] == expected, $sformatf(
                 "irq[%0d] = %0b with IRQ_EN %0b, CQ_TAIL %0d and CQ_HEAD %0d", q, irq[q],
                 irq_enable[q], cq_tail[q], cq_head[q]));

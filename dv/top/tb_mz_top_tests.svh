@@ -195,7 +195,7 @@ task automatic test_model_vectors();
                       "top_qm1", "top_qm2", "top_qm4", "top_qm6", "top_qm8", "top_rv_chain",
                       "top_lbrm_rv3", "top_lbrm_odd", "top_zc2_bg1", "top_zc2_bg2", "top_repeat",
                       "top_harq_retx", "top_crc16", "top_crc16_c1_bg1", "top_crc24a",
-                      "top_crc24a_c2", "top_full_rv2", "top_abort", "top_abort_c2", "top_latency",
+                      "top_crc24a_c2", "top_unaligned_c2", "top_full_rv2", "top_abort", "top_abort_c2", "top_latency",
                       "top_tput"};
   int passed = 0;
   check_idle_at_end = 0;
@@ -308,6 +308,16 @@ task automatic test_multi_cb();
   job.set_field(MZ_D_TERM_EN, 1, 0);
   run_job(job);
   wait_all();
+endtask
+
+// K' - L not a multiple of 8 (TBS 8432, C = 2): code block 1 starts inside a byte
+task automatic test_unaligned_cb();
+  mz_job job;
+  setup_queue(0);
+  job = load("top_unaligned_c2", 0);
+  place(job, 0);
+  run_job(job);
+  wait_done(job);
 endtask
 
 task automatic test_qm_all();
@@ -977,6 +987,7 @@ task automatic run_test(string name);
     "single_cb": test_single_cb();
     "multi_cb": test_multi_cb();
     "qm_all": test_qm_all();
+    "unaligned_cb": test_unaligned_cb();
     "rv_all": test_rv_all();
     "lbrm_rv3": test_lbrm_rv3();
     "zc2_filler": test_zc2_filler();

@@ -22,7 +22,7 @@ top_model_vectors_ARGS = $(TOP_ARGS) +TEST=model_vectors
 TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM_ENGINES=4 \
   multi_cb multi_cb:e1:-GNUM_ENGINES=1 multi_cb:l96:-GLANES=96 multi_cb:l192:-GLANES=192 \
   multi_cb:w6:-GLLR_W=6,-GHARQ_W=6 rv_all:w7:-GLLR_W=7,-GHARQ_W=7 mixed_queues:j2:-GJOBS_PER_QUEUE=2 \
-  random_mix random_mix:s2:+ROUNDS=24 qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
+  random_mix random_mix:s2:+ROUNDS=24 unaligned_cb qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
   reset_mid bad_desc_drain unknown_tag dup_tag slverr_data slverr_cbs slverr_cpl slverr_harq_wr \
   slverr_harq_rd stop_idle drain_reuse abort_ingress abort_walk abort_decode perf_latency \
   perf_throughput
