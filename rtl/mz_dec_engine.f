@@ -10,8 +10,10 @@ rtl/dec/mz_dec_shifter.v
 rtl/dec/mz_dec_cnu.v
 rtl/dec/mz_dec_hbpack.v
 rtl/dec/mz_ddp.v
+rtl/dec/mz_dec_wrseq.v
 rtl/dec/mz_dct.v
 rtl/dec/mz_dec_engine.v
 rtl/dec/mz_dec_edgegen.v
 rtl/dec/mz_dct_checker.sv
 rtl/dec/mz_ddp_checker.sv
+rtl/dec/mz_dec_wrseq_checker.sv

@@ -113,11 +113,7 @@ module mz_dct #(
   localparam integer APP_DEPTH = MZ_MAX_COLS * MAXP;
   localparam integer MAX_DEG = 19;
   localparam integer Q_BANKS = MZ_DEC_Q_BANKS;
-  localparam integer SINFO_DEPTH = Q_BANKS * MAX_DEG;
-  localparam integer SINFO_W = APP_AW + SH_W;
   localparam integer OPEN_W = 3;
-  localparam [5:0] BANK1_BASE = MAX_DEG[5:0];
-  localparam [5:0] BANK2_BASE = 6'd2 * MAX_DEG[5:0];
   localparam [OPEN_W-1:0] OPEN_MAX = Q_BANKS[OPEN_W-1:0];
   localparam [9:0] ONE_PASS_MAX = LANES[9:0];
   localparam [9:0] TWO_PASS_MAX = 10'd2 * LANES[9:0];
@@ -140,18 +136,6 @@ module mz_dct #(
       mz_dec_drain_gap_below_pipeline u_error ();
     end
   endgenerate
-
-  function [5:0] sinfo_index;
-    input [1:0] bank;
-    input [4:0] slot;
-    begin
-      case (bank)
-        2'd1: sinfo_index = BANK1_BASE + {1'b0, slot};
-        2'd2: sinfo_index = BANK2_BASE + {1'b0, slot};
-        default: sinfo_index = {1'b0, slot};
-      endcase
-    end
-  endfunction
 
   integer        i;
 
@@ -349,11 +333,15 @@ module mz_dct #(
   assign mz_dct_ld_zero_o = load_zero_q[3];
 
   // SCOREBOARD AND STORED ROTATION
-  // A word is pending from its read issue to its write issue. The lookup for the queue head is made a
-  // cycle early for both candidate heads, then corrected for the read and write issued since.
+  // A word is pending from its read issue to its write issue. The pending bit and stored rotation of the
+  // queue head are looked up a cycle early for both candidate heads, then corrected for the read and
+  // write issued since.
   reg  [APP_DEPTH-1:0] pend_q;
   reg  [     SH_W-1:0] rot_store_q       [0:APP_DEPTH-1];
   reg                  look_head_q;
+  reg  [     SH_W-1:0] look_head_rot_q;
+  reg  [     SH_W-1:0] look_next_rot_q;
+  reg  [     SH_W-1:0] write_prev_rot_q;
   reg                  look_next_q;
   reg                  look_head_ok_q;
   reg                  look_next_ok_q;
@@ -392,6 +380,9 @@ module mz_dct #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_head_q       <= 1'b0;
+      look_head_rot_q   <= {SH_W{1'b0}};
+      look_next_rot_q   <= {SH_W{1'b0}};
+      write_prev_rot_q  <= {SH_W{1'b0}};
       look_next_q       <= 1'b0;
       look_head_ok_q    <= 1'b0;
       look_next_ok_q    <= 1'b0;
@@ -402,6 +393,9 @@ module mz_dct #(
       write_prev_addr_q <= {APP_AW{1'b0}};
     end else begin
       look_head_q       <= pend_q[head_addr];
+      look_head_rot_q   <= rot_store_q[head_addr];
+      look_next_rot_q   <= rot_store_q[next_addr];
+      write_prev_rot_q  <= write_rot;
       look_next_q       <= pend_q[next_addr];
       look_head_ok_q    <= head_valid && !gen_start;
       look_next_ok_q    <= next_valid && !gen_start;
@@ -426,12 +420,13 @@ module mz_dct #(
 
   assign decode_issue = (state_q == S_DECODE) && head_valid && look_ok && !head_pend &&
       (!head_first || open_q < OPEN_MAX) && (!head_iter_first || cont_q) && !abort_stop;
-  wire sweep_issue = (state_q == S_SWEEP) && head_valid && !abort_stop;
-  wire readout_issue = (state_q == S_READOUT) && head_valid && (!head_first || mz_ddp_ro_credit_i);
+  wire sweep_issue = (state_q == S_SWEEP) && head_valid && look_ok && !abort_stop;
+  wire readout_issue = (state_q == S_READOUT) && head_valid && look_ok && (!head_first || mz_ddp_ro_credit_i);
 
   assign issue = decode_issue || sweep_issue || readout_issue;
 
-  wire [SH_W-1:0] head_stored = rot_store_q[head_addr];
+  wire [SH_W-1:0] look_rot = popped_q ? look_next_rot_q : look_head_rot_q;
+  wire [SH_W-1:0] head_stored = (write_prev_q && write_prev_addr_q == head_addr) ? write_prev_rot_q : look_rot;
   wire [  SH_W:0] right_diff = {1'b0, head_rot} - {1'b0, head_stored};
   wire [  SH_W:0] left_diff = {1'b0, head_stored} - {1'b0, head_rot};
   wire [SH_W-1:0] right_amount = right_diff[SH_W] ? right_diff[SH_W-1:0] + cfg_zp_q : right_diff[SH_W-1:0];
@@ -449,15 +444,6 @@ module mz_dct #(
   assign mz_dct_rd_last_o = head_last;
   assign mz_dct_rd_cm_addr_o = head_cm_addr;
   assign mz_dct_rd_word_o = head_word;
-
-  // EDGE SLOT INFORMATION
-  reg [SINFO_W-1:0] sinfo_q[0:SINFO_DEPTH-1];
-
-  always @(posedge clk) begin
-    if (decode_issue) begin
-      sinfo_q[sinfo_index(head_bank, head_slot)] <= {head_addr, head_rot};
-    end
-  end
 
   // READ PIPELINE TAGS
   reg [5:1] tag_valid_q;
@@ -489,129 +475,41 @@ module mz_dct #(
   wire eval_sweep = eval && (tag_mode_q[5] == MODE_SWEEP);
   wire read_idle = (tag_valid_q == 5'd0);
 
-  // PHASE 2 ELIGIBILITY
-  localparam integer SUB_W = 2 + 5 + 1 + 1;  // bank, degree, iteration parity, last of iteration
+  // PHASE 2
+  wire write_last;
+  wire write_iter_last;
+  wire write_ipar;
 
-  reg [ELIG_DELAY:1] elig_valid_q;
-  reg [SUB_W-1:0] elig_q[1:ELIG_DELAY];
+  mz_dec_wrseq #(
+      .APP_AW    (APP_AW),
+      .SH_W      (SH_W),
+      .Q_BANKS   (Q_BANKS),
+      .MAX_DEG   (MAX_DEG),
+      .ELIG_DELAY(ELIG_DELAY)
+  ) u_wrseq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue_i          (decode_issue),
+      .issue_addr_i     (head_addr),
+      .issue_rot_i      (head_rot),
+      .issue_slot_i     (head_slot),
+      .issue_deg_i      (head_deg),
+      .issue_bank_i     (head_bank),
+      .issue_last_i     (head_last),
+      .issue_ipar_i     (head_ipar),
+      .issue_iter_last_i(head_iter_last),
+      .q_rd_en_o        (mz_dct_q_rd_en_o),
+      .q_rd_bank_o      (mz_dct_q_rd_bank_o),
+      .q_rd_slot_o      (mz_dct_q_rd_slot_o),
+      .wr_en_o          (write_issue),
+      .wr_addr_o        (write_addr),
+      .wr_rot_o         (write_rot),
+      .wr_last_o        (write_last),
+      .wr_iter_last_o   (write_iter_last),
+      .wr_ipar_o        (write_ipar)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      elig_valid_q <= {ELIG_DELAY{1'b0}};
-    end else begin
-      elig_valid_q[1] <= decode_issue && head_last;
-      for (i = 2; i <= ELIG_DELAY; i = i + 1) begin
-        elig_valid_q[i] <= elig_valid_q[i-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    elig_q[1] <= {head_bank, head_deg, head_ipar, head_iter_last};
-    for (i = 2; i <= ELIG_DELAY; i = i + 1) begin
-      elig_q[i] <= elig_q[i-1];
-    end
-  end
-
-  wire             elig = elig_valid_q[ELIG_DELAY];
-  wire [SUB_W-1:0] elig_entry = elig_q[ELIG_DELAY];
-
-  // PHASE 2 SEQUENCER
-  // At most Q_BANKS sub-layers are open, so the waiting list never overflows.
-  reg  [SUB_W-1:0] wait_q                                                         [0:Q_BANKS-1];
-  reg  [      1:0] wait_count_q;
-  reg              cur_valid_q;
-  reg  [SUB_W-1:0] cur_q;
-  reg  [      4:0] cur_slot_q;
-
-  wire             from_wait = !cur_valid_q && (wait_count_q != 2'd0);
-  wire             from_elig = !cur_valid_q && (wait_count_q == 2'd0) && elig;
-  wire             sel_valid = cur_valid_q || from_wait || from_elig;
-  wire [SUB_W-1:0] sel = cur_valid_q ? cur_q : from_wait ? wait_q[0] : elig_entry;
-  wire [      4:0] sel_slot = cur_valid_q ? cur_slot_q : 5'd0;
-  wire [      1:0] sel_bank = sel[8:7];
-  wire [      4:0] sel_deg = sel[6:2];
-  wire             sel_ipar = sel[1];
-  wire             sel_iter_last = sel[0];
-  wire             sel_last = (sel_slot == sel_deg - 5'd1);
-  wire             wait_push = elig && !from_elig;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_count_q <= 2'd0;
-      cur_valid_q  <= 1'b0;
-      cur_q        <= {SUB_W{1'b0}};
-      cur_slot_q   <= 5'd0;
-    end else begin
-      wait_count_q <= wait_count_q + wait_push - from_wait;
-      cur_valid_q  <= sel_valid && !sel_last;
-      if (sel_valid) begin
-        cur_q      <= sel;
-        cur_slot_q <= sel_slot + 5'd1;
-      end
-    end
-  end
-
-  genvar entry;
-
-  generate
-    for (entry = 0; entry < Q_BANKS; entry = entry + 1) begin : g_wait
-      localparam [1:0] INDEX = entry;
-      localparam integer ABOVE = (entry + 1 < Q_BANKS) ? entry + 1 : entry;
-
-      always @(posedge clk) begin
-        if (from_wait && wait_push && wait_count_q == INDEX + 2'd1) begin
-          wait_q[entry] <= elig_entry;
-        end else if (from_wait) begin
-          wait_q[entry] <= wait_q[ABOVE];
-        end else if (wait_push && wait_count_q == INDEX) begin
-          wait_q[entry] <= elig_entry;
-        end
-      end
-    end
-  endgenerate
-
-  // Q read, then the new APP value, then the APP write two cycles after the Q read.
-  reg               p1_valid_q;
-  reg [SINFO_W-1:0] p1_info_q;
-  reg               p1_last_q;
-  reg               p1_iter_last_q;
-  reg               p1_ipar_q;
-  reg               p2_valid_q;
-  reg [SINFO_W-1:0] p2_info_q;
-  reg               p2_last_q;
-  reg               p2_iter_last_q;
-  reg               p2_ipar_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-    end else begin
-      p1_valid_q <= sel_valid;
-      p2_valid_q <= p1_valid_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    p1_info_q      <= sinfo_q[sinfo_index(sel_bank, sel_slot)];
-    p1_last_q      <= sel_last;
-    p1_iter_last_q <= sel_iter_last && sel_last;
-    p1_ipar_q      <= sel_ipar;
-    p2_info_q      <= p1_info_q;
-    p2_last_q      <= p1_last_q;
-    p2_iter_last_q <= p1_iter_last_q;
-    p2_ipar_q      <= p1_ipar_q;
-  end
-
-  assign write_issue = p2_valid_q;
-  assign write_addr = p2_info_q[SINFO_W-1:SH_W];
-  assign write_rot = p2_info_q[SH_W-1:0];
-
-  assign mz_dct_q_rd_en_o = sel_valid;
-  assign mz_dct_q_rd_bank_o = sel_bank;
-  assign mz_dct_q_rd_slot_o = sel_slot;
-  assign mz_dct_wr_en_o = write_issue;
+  assign mz_dct_wr_en_o   = write_issue;
   assign mz_dct_wr_addr_o = write_addr;
 
   // ITERATION BOOKKEEPING
@@ -624,7 +522,7 @@ module mz_dct #(
   reg [DECIDE_DELAY:1] decide_ipar_q;
 
   wire iter_begin = decode_issue && head_iter_first;
-  wire iter_end = write_issue && p2_iter_last_q;
+  wire iter_end = write_issue && write_iter_last;
   wire decide = decide_valid_q[DECIDE_DELAY];
   wire decide_ipar = decide_ipar_q[DECIDE_DELAY];
   wire decide_passed = !unsat_q[decide_ipar] && !changed_q[decide_ipar];
@@ -638,7 +536,7 @@ module mz_dct #(
       decide_ipar_q  <= {DECIDE_DELAY{1'b0}};
     end else begin
       decide_valid_q[1] <= iter_end;
-      decide_ipar_q[1]  <= p2_ipar_q;
+      decide_ipar_q[1]  <= write_ipar;
       for (i = 2; i <= DECIDE_DELAY; i = i + 1) begin
         decide_valid_q[i] <= decide_valid_q[i-1];
         decide_ipar_q[i]  <= decide_ipar_q[i-1];
@@ -672,7 +570,7 @@ module mz_dct #(
           if (eval_decode && tag_ipar_q[5] == i[0] && mz_ddp_unsat_i) begin
             unsat_q[i] <= 1'b1;
           end
-          if (write_issue && p2_ipar_q == i[0] && mz_ddp_changed_i) begin
+          if (write_issue && write_ipar == i[0] && mz_ddp_changed_i) begin
             changed_q[i] <= 1'b1;
           end
         end
@@ -686,7 +584,7 @@ module mz_dct #(
       if (write_issue) begin
         app_writes_q <= app_writes_q + {{(32 - SH_W) {1'b0}}, cfg_zp_q};
       end
-      open_q <= open_q + (decode_issue && head_first) - (write_issue && p2_last_q);
+      open_q <= open_q + (decode_issue && head_first) - (write_issue && write_last);
       if (iter_begin) begin
         cont_q <= !cmd_term_q;
       end else if (decide && !decode_end) begin

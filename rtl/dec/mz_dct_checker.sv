@@ -33,11 +33,6 @@ module mz_dct_checker #(
     input wire                 mz_dct_wr_en_o,
     input wire                 mz_dct_ld_en_o,
     input wire [          2:0] open_q,
-    input wire [          1:0] wait_count_q,
-    input wire                 wait_push,
-    input wire                 from_wait,
-    input wire                 from_elig,
-    input wire                 elig,
     input wire                 iter_begin,
     input wire [          7:0] iter_started_q,
     input wire [          7:0] cmd_max_iter_q,
@@ -47,7 +42,6 @@ module mz_dct_checker #(
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_SETUP = 3'd1;
   localparam [2:0] OPEN_MAX = Q_BANKS[2:0];
-  localparam [1:0] WAIT_MAX = Q_BANKS[1:0];
 
   // HANDSHAKES
   a_cmd_hold :
@@ -98,14 +92,6 @@ module mz_dct_checker #(
   a_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n) open_q <= OPEN_MAX)
   else $error("dct: %0d sub-layers open, more than the Q banks", open_q);
-
-  a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_count_q < WAIT_MAX || !wait_push || from_wait)
-  else $error("dct: phase 2 waiting list overflows");
-
-  a_wait_source :
-  assert property (@(posedge clk) disable iff (!rst_n) from_elig |-> elig && wait_count_q == 2'd0)
-  else $error("dct: sub-layer taken ahead of the waiting list");
 
   // ITERATION CAP
   a_iter_cap :
@@ -164,11 +150,6 @@ bind mz_dct mz_dct_checker #(
     .mz_dct_wr_en_o(mz_dct_wr_en_o),
     .mz_dct_ld_en_o(mz_dct_ld_en_o),
     .open_q(open_q),
-    .wait_count_q(wait_count_q),
-    .wait_push(wait_push),
-    .from_wait(from_wait),
-    .from_elig(from_elig),
-    .elig(elig),
     .iter_begin(iter_begin),
     .iter_started_q(iter_started_q),
     .cmd_max_iter_q(cmd_max_iter_q),

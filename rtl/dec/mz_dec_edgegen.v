@@ -101,9 +101,10 @@ module mz_dec_edgegen #(
   reg                g1_valid_q;
   reg                g2_valid_q;
   reg                g3_valid_q;
+  reg                g4_valid_q;
 
   wire [        1:0] pass_max = (cfg_log2p_i == 2'd0) ? 2'd0 : (cfg_log2p_i == 2'd1) ? 2'd1 : 2'd3;
-  wire [  COUNT_W:0] booked = count_q + g1_valid_q + g2_valid_q + g3_valid_q;
+  wire [  COUNT_W:0] booked = count_q + g1_valid_q + g2_valid_q + g3_valid_q + g4_valid_q;
   wire               advance = run_q && (booked < DEPTH_LIMIT);
   wire               readout = (mode_q == MODE_READOUT);
 
@@ -213,47 +214,51 @@ module mz_dec_edgegen #(
   end
 
   // SHIFT REDUCTION PIPELINE
-  // V mod Zc is reduced by compare and subtract of Zc << k, k = 7 down to 0, over two stages.
-  reg     [COL_W-1:0] g1_col_q;
-  reg     [  V_W-1:0] g1_shift_q;
-  reg     [TAG_W-1:0] g1_tag_q;
-  reg     [COL_W-1:0] g2_col_q;
-  reg     [  V_W-1:0] g2_shift_q;
-  reg     [TAG_W-1:0] g2_tag_q;
-  reg     [COL_W-1:0] g3_col_q;
-  reg     [  V_W-1:0] g3_shift_q;
-  reg     [TAG_W-1:0] g3_tag_q;
-  reg     [  V_W-1:0] upper_rem;
-  reg     [  V_W-1:0] lower_rem;
-  reg     [MOD_W-1:0] step;
-  integer             k;
+  // V mod Zc is reduced by a conditional subtract of Zc << k for k = 7 down to 0, three steps a stage.
+  function [V_W-1:0] reduce;
+    input [V_W-1:0] value;
+    input [8:0] zc;
+    input integer high;
+    input integer low;
+    reg [MOD_W-1:0] step;
+    reg [V_W:0] diff;
+    integer k;
+    begin
+      reduce = value;
+      for (k = high; k >= low; k = k - 1) begin
+        step = {{(MOD_W - 9) {1'b0}}, zc} << k;
+        diff = {1'b0, reduce} - {1'b0, step[V_W-1:0]};
+        if (step[MOD_W-1:V_W] == {(MOD_W - V_W) {1'b0}} && !diff[V_W]) begin
+          reduce = diff[V_W-1:0];
+        end
+      end
+    end
+  endfunction
 
-  always @(*) begin
-    upper_rem = g1_shift_q;
-    for (k = 7; k >= 4; k = k - 1) begin
-      step = {{(MOD_W - 9) {1'b0}}, cfg_zc_i} << k;
-      if ({{(MOD_W - V_W) {1'b0}}, upper_rem} >= step) begin
-        upper_rem = upper_rem - step[V_W-1:0];
-      end
-    end
-    lower_rem = g2_shift_q;
-    for (k = 3; k >= 0; k = k - 1) begin
-      step = {{(MOD_W - 9) {1'b0}}, cfg_zc_i} << k;
-      if ({{(MOD_W - V_W) {1'b0}}, lower_rem} >= step) begin
-        lower_rem = lower_rem - step[V_W-1:0];
-      end
-    end
-  end
+  reg [COL_W-1:0] g1_col_q;
+  reg [  V_W-1:0] g1_shift_q;
+  reg [TAG_W-1:0] g1_tag_q;
+  reg [COL_W-1:0] g2_col_q;
+  reg [  V_W-1:0] g2_shift_q;
+  reg [TAG_W-1:0] g2_tag_q;
+  reg [COL_W-1:0] g3_col_q;
+  reg [  V_W-1:0] g3_shift_q;
+  reg [TAG_W-1:0] g3_tag_q;
+  reg [COL_W-1:0] g4_col_q;
+  reg [  V_W-1:0] g4_shift_q;
+  reg [TAG_W-1:0] g4_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       g1_valid_q <= 1'b0;
       g2_valid_q <= 1'b0;
       g3_valid_q <= 1'b0;
+      g4_valid_q <= 1'b0;
     end else begin
       g1_valid_q <= advance && !start_i && !flush_i;
       g2_valid_q <= g1_valid_q && !start_i && !flush_i;
       g3_valid_q <= g2_valid_q && !start_i && !flush_i;
+      g4_valid_q <= g3_valid_q && !start_i && !flush_i;
     end
   end
 
@@ -262,25 +267,28 @@ module mz_dec_edgegen #(
     g1_shift_q <= readout ? {V_W{1'b0}} : table_shift;
     g1_tag_q   <= item_tag;
     g2_col_q   <= g1_col_q;
-    g2_shift_q <= upper_rem;
+    g2_shift_q <= reduce(g1_shift_q, cfg_zc_i, 7, 5);
     g2_tag_q   <= g1_tag_q;
     g3_col_q   <= g2_col_q;
-    g3_shift_q <= lower_rem;
+    g3_shift_q <= reduce(g2_shift_q, cfg_zc_i, 4, 2);
     g3_tag_q   <= g2_tag_q;
+    g4_col_q   <= g3_col_q;
+    g4_shift_q <= reduce(g3_shift_q, cfg_zc_i, 1, 0);
+    g4_tag_q   <= g3_tag_q;
   end
 
   // WORD AND ROTATION
-  wire [        8:0] pass_shift = g3_shift_q + {7'd0, g3_tag_q[F_WORD+:2]};
+  wire [        8:0] pass_shift = g4_shift_q + {7'd0, g4_tag_q[F_WORD+:2]};
   wire [        1:0] word = pass_shift[1:0] & pass_max;
   // The rotation is below Zc/P, so its top bits are zero below 384 lanes.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        8:0] rot_full = pass_shift >> cfg_log2p_i;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [   SH_W-1:0] rot = (rot_full[SH_W-1:0] == cfg_zp_i) ? {SH_W{1'b0}} : rot_full[SH_W-1:0];
-  wire [ APP_AW-1:0] addr = ({{(APP_AW - COL_W) {1'b0}}, g3_col_q} << cfg_log2p_i) | {{(APP_AW - 2) {1'b0}}, word};
+  wire [ APP_AW-1:0] addr = ({{(APP_AW - COL_W) {1'b0}}, g4_col_q} << cfg_log2p_i) | {{(APP_AW - 2) {1'b0}}, word};
 
   wire [ENTRY_W-1:0] entry;
-  assign entry[TAG_W-1:0] = g3_tag_q;
+  assign entry[TAG_W-1:0] = g4_tag_q;
   assign entry[F_ROT+:SH_W] = rot;
   assign entry[F_ADDR+:APP_AW] = addr;
 
@@ -289,7 +297,7 @@ module mz_dec_edgegen #(
   reg [PTR_W-1:0] rd_q;
   reg [PTR_W-1:0] wr_q;
 
-  wire push = g3_valid_q && !start_i && !flush_i;
+  wire push = g4_valid_q && !start_i && !flush_i;
   wire pop = pop_i && (count_q != {COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin

@@ -111,19 +111,23 @@ module mz_dec_hbpack #(
   end
 
   // PACKER
+  // Beats leave through a two-entry output queue, so the packer never waits on the ready input.
   reg [ACC_W-1:0] acc_q;
   reg [FILL_W-1:0] fill_q;
   reg [15:0] emit_remain_q;
-  reg out_valid_q;
-  reg [BEAT-1:0] out_data_q;
-  reg [7:0] out_nbits_q;
-  reg out_last_q;
+  reg [1:0] out_count_q;
+  reg [BEAT-1:0] out_data_q[0:1];
+  reg [7:0] out_nbits_q[0:1];
+  reg out_last_q[0:1];
 
-  wire out_free = !out_valid_q || hb_ready_i;
+  wire out_pop = (out_count_q != 2'd0) && hb_ready_i;
+  wire out_room = (out_count_q != 2'd2);
   wire fill_full = (fill_q >= BEAT_FILL);
   wire can_emit = (fill_q != {FILL_W{1'b0}}) && (fill_full || {{(16 - FILL_W) {1'b0}}, fill_q} == emit_remain_q);
-  wire emit = out_free && can_emit;
+  wire emit = out_room && can_emit;
   wire [7:0] emit_bits = fill_full ? BEAT[7:0] : fill_q[7:0];
+  wire emit_last = (emit_remain_q == {8'd0, emit_bits});
+  wire [1:0] emit_slot = out_count_q - {1'b0, out_pop};
   wire column_avail = (colq_count_q != {CQ_COUNT_W{1'b0}});
   wire append = column_avail && (emit ? (fill_full && fill_q < TWO_BEATS_FILL) : !fill_full);
   wire [8:0] append_bits = colq_bits_q[colq_rd_q];
@@ -141,9 +145,7 @@ module mz_dec_hbpack #(
       credit_q      <= COLQ[CQ_COUNT_W-1:0];
       fill_q        <= {FILL_W{1'b0}};
       emit_remain_q <= 16'd0;
-      out_valid_q   <= 1'b0;
-      out_nbits_q   <= 8'd0;
-      out_last_q    <= 1'b0;
+      out_count_q   <= 2'd0;
     end else if (start_i) begin
       push_remain_q <= kp_i;
       colq_rd_q     <= {CQ_PTR_W{1'b0}};
@@ -152,9 +154,7 @@ module mz_dec_hbpack #(
       credit_q      <= COLQ[CQ_COUNT_W-1:0];
       fill_q        <= {FILL_W{1'b0}};
       emit_remain_q <= kp_i;
-      out_valid_q   <= 1'b0;
-      out_nbits_q   <= 8'd0;
-      out_last_q    <= 1'b0;
+      out_count_q   <= 2'd0;
     end else begin
       if (column_ready_q) begin
         colq_wr_q     <= colq_wr_q + 1'b1;
@@ -168,13 +168,9 @@ module mz_dec_hbpack #(
       fill_q <= fill_q - (emit ? {{(FILL_W - 8) {1'b0}}, emit_bits} : {FILL_W{1'b0}}) +
           (append ? {{(FILL_W - 9) {1'b0}}, append_bits} : {FILL_W{1'b0}});
       if (emit) begin
-        out_valid_q   <= 1'b1;
-        out_nbits_q   <= emit_bits;
-        out_last_q    <= (emit_remain_q == {8'd0, emit_bits});
         emit_remain_q <= emit_remain_q - {8'd0, emit_bits};
-      end else if (hb_ready_i) begin
-        out_valid_q <= 1'b0;
       end
+      out_count_q <= out_count_q + emit - out_pop;
     end
   end
 
@@ -184,15 +180,30 @@ module mz_dec_hbpack #(
     end else if (emit || append) begin
       acc_q <= acc_kept | (append ? column_placed : {ACC_W{1'b0}});
     end
-    if (emit) begin
-      out_data_q <= acc_q[BEAT-1:0];
+  end
+
+  // OUTPUT QUEUE
+  always @(posedge clk) begin
+    if (emit && emit_slot == 2'd0) begin
+      out_data_q[0]  <= acc_q[BEAT-1:0];
+      out_nbits_q[0] <= emit_bits;
+      out_last_q[0]  <= emit_last;
+    end else if (out_pop) begin
+      out_data_q[0]  <= out_data_q[1];
+      out_nbits_q[0] <= out_nbits_q[1];
+      out_last_q[0]  <= out_last_q[1];
+    end
+    if (emit && emit_slot == 2'd1) begin
+      out_data_q[1]  <= acc_q[BEAT-1:0];
+      out_nbits_q[1] <= emit_bits;
+      out_last_q[1]  <= emit_last;
     end
   end
 
   assign credit_o   = (credit_q != {CQ_COUNT_W{1'b0}});
-  assign hb_valid_o = out_valid_q;
-  assign hb_data_o  = out_data_q;
-  assign hb_nbits_o = out_nbits_q;
-  assign hb_last_o  = out_last_q;
+  assign hb_valid_o = (out_count_q != 2'd0);
+  assign hb_data_o  = out_data_q[0];
+  assign hb_nbits_o = out_nbits_q[0];
+  assign hb_last_o  = out_last_q[0];
 
 endmodule
