@@ -20,6 +20,8 @@ module tb_mz_dec_engine #(
   localparam integer ACT_ABORT = 1;
   localparam integer ACT_ABORT_EARLY = 2;
   localparam integer ACT_RESET = 3;
+  localparam integer ACT_RESET_LOAD = 4;
+  localparam integer ACT_RESET_STREAM = 5;
 
   // MODEL
   import "DPI-C" function int mz_dpi_dec_reset();
@@ -745,9 +747,19 @@ module tb_mz_dec_engine #(
         abort = 1'b1;
         abort_cycle = cycle;
       end
-      if (!hung && action == ACT_RESET) begin
-        wait_into_decode(bound);
-        $display("[engine] %s: reset at cycle %0d, %0d iterations started", name, cycle, n_starts);
+      if (!hung && (action == ACT_RESET || action == ACT_RESET_LOAD || action == ACT_RESET_STREAM)) begin
+        if (action == ACT_RESET) wait_into_decode(bound);
+        if (action == ACT_RESET_LOAD) wait_cycles(2);
+        if (action == ACT_RESET_STREAM) begin
+          waited = 0;
+          while (n_beats == 0 && !res_seen && waited < bound) begin
+            @(negedge clk);
+            waited = waited + 1;
+          end
+          if (n_beats == 0) case_error("no hard-bit beat before the reset");
+        end
+        $display("[engine] %s: reset at cycle %0d after %0d iteration starts and %0d beats", name, cycle, n_starts,
+                 n_beats);
         hold_reset;
         from_reset = 1'b1;
         close_case;

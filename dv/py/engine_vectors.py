@@ -22,7 +22,9 @@ Case fields (key=value, defaults in DEFAULTS):
   cover      COVER_COLS (auto: the columns the transmission reaches, rand, N)
   iter, term, offset     iteration cap, early termination, min-sum offset
   hbbp, resbp            percent of cycles with hard-bit or result ready low
-  action     none, abort, abort_early, reset
+  action     none, abort (mid-iterations), abort_early (from the first cycle),
+             reset (mid-iterations), reset_load (in the APP load),
+             reset_stream (after the first hard-bit beat)
   gap        idle cycles between the previous result and this command
   conv       last: the testbench sets the cap one below the iteration in
              which the block passes with termination (final syndrome sweep)
@@ -42,7 +44,7 @@ SET_BASES = (2, 3, 5, 7, 9, 11, 13, 15)
 GRAPH = {1: {"kb": 22, "rows": 46, "cols": 68}, 2: {"kb": 10, "rows": 42, "cols": 52}}
 CRC_SEL = {"24a": 0, "24b": 1, "16": 2}
 CRC_NAME = {0: "24A", 1: "24B", 2: "16"}
-ACTIONS = {"none": 0, "abort": 1, "abort_early": 2, "reset": 3}
+ACTIONS = {"none": 0, "abort": 1, "abort_early": 2, "reset": 3, "reset_load": 4, "reset_stream": 5}
 DEFAULTS = {
     "bg": "1", "zc": "384", "kp": "full", "crc": "auto", "crcok": "1", "llr": "clean:24", "tx": "all",
     "cover": "auto", "iter": "2", "term": "0", "offset": "1", "hbbp": "20", "resbp": "20",
