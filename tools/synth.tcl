@@ -88,9 +88,33 @@ report_cell_usage -flat > $out/cells.txt
 report_memories > $out/memories.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 20 > $out/paths.txt
-report_checks -path_count 1000 -format end > $out/endpoints.txt
+report_checks -path_count 5000 -format end > $out/endpoints.txt
 report_check_types > $out/design_rules.txt
 write_netlist $out/netlist.v
+
+# FAILING PATHS
+# One full path for each group of failing endpoints whose names differ only in their indices
+set failing_endpoints 0
+set groups {}
+close [open $out/failing_paths.txt w]
+set channel [open $out/endpoints.txt]
+foreach line [split [read $channel] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$} $line -> end slack start] ||
+      $slack >= 0} {
+    continue
+  }
+  incr failing_endpoints
+  set group [regsub -all {\[[0-9]+\]} "$start $end" {[*]}]
+  if {[lsearch -exact $groups $group] < 0} {
+    lappend groups $group
+    set target [get_ports -quiet $end]
+    if {$target eq ""} {
+      set target [get_pins $end]
+    }
+    report_checks -to $target >> $out/failing_paths.txt
+  }
+}
+close $channel
 
 # SUMMARY
 # The section of the top times the whole design under the estimate of the layout. Sections of
@@ -140,4 +164,6 @@ puts $channel [format "%-22s %.1f" macro_area_um2 $macro_area]
 puts $channel [format "%-22s %.1f" netlist_wns_ps $netlist_slack]
 puts $channel [format "%-22s %.1f" netlist_tns_ps [total_negative_slack -max]]
 puts $channel [format "%-22s %.1f" estimate_wns_ps $estimate_slack]
+puts $channel [format "%-22s %d" failing_endpoints $failing_endpoints]
+puts $channel [format "%-22s %d" failing_groups [llength $groups]]
 close $channel
