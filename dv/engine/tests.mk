@@ -1,4 +1,4 @@
-# Engine suites: name, LANES, HARQ_W, extra simulator arguments
+# Engine suites as name:LANES:HARQ_W, with :random for a random start state of the engine
 ENGINE_SUITES := eng_sizes:384:8 eng_lanes96:96:8 eng_lanes192:192:8 eng_noisy:384:8 eng_harq6:384:6 eng_harq7:384:7 \
   eng_corner:384:8:random
 
