@@ -82,6 +82,7 @@ package mz_top_pkg;
   class mz_ddr;
     virtual mz_axi_if vif;
     logic [511:0] lines[longint unsigned];
+    bit refused_lines[longint unsigned];
     region_t write_regions[$];
     region_t read_regions[$];
     injection_t injections[$];
@@ -182,8 +183,10 @@ package mz_top_pkg;
       return -1;
     endfunction
 
-    // True when a write to addr may have been refused by an injection
+    // True when a write to addr may have been refused by an injection: the line was
+    // in a refused burst, or the address is in an injected range
     function bit write_injected(longint unsigned addr);
+      if (refused_lines.exists(addr >> 6)) return 1;
       foreach (injections[i])
       if (injections[i].write && addr >= injections[i].lo && addr < injections[i].hi) return 1;
       return 0;
@@ -339,7 +342,8 @@ package mz_top_pkg;
           break;
         end
       end
-      if (!item.error) begin
+      if (item.error) refused_lines[line] = 1;
+      else begin
         data = lines.exists(line) ? lines[line] : '0;
         for (int b = 0; b < 64; b++) if (strobe[b]) data[8*b+:8] = wdata[8*b+:8];
         lines[line] = data;
