@@ -11,12 +11,12 @@ module mz_dec_cnu #(
     input wire clk,
 
     // old message of the sub-layer, loaded with its first edge
-    input wire             load_old_s2_i,
-    input wire [MSG_W-1:0] old_msg_s2_i,
+    input wire              load_old_s2_i,
+    input wire [ MSG_W-1:0] old_msg_s2_i,
+    input wire [SLOT_W-1:0] slot_s2_i,
 
     // phase 1 edge
     input  wire [ APP_W-1:0] app_s3_i,
-    input  wire [SLOT_W-1:0] slot_s3_i,
     input  wire              update_s4_i,
     input  wire              first_s4_i,
     input  wire              last_s4_i,
@@ -72,21 +72,24 @@ module mz_dec_cnu #(
   endfunction
 
   // OLD MESSAGE
-  reg [MSG_W-1:0] old_msg_q;
+  // The old message of the edge is rebuilt a stage early, from the check memory word itself for the
+  // first edge of a sub-layer.
+  reg  [  MSG_W-1:0] old_msg_q;
+  reg  [  MAG_W-1:0] old_mag_s3_q;
+  reg                old_negative_s3_q;
+
+  wire [  MSG_W-1:0] old_msg = load_old_s2_i ? old_msg_s2_i : old_msg_q;
+  wire [MAX_DEG-1:0] old_signs = old_msg[M_SIGNS+:MAX_DEG];
 
   always @(posedge clk) begin
-    if (load_old_s2_i) begin
-      old_msg_q <= old_msg_s2_i;
-    end
+    old_msg_q         <= old_msg;
+    old_mag_s3_q      <= (slot_s2_i == old_msg[M_INDEX+:SLOT_W]) ? old_msg[M_MIN2+:MAG_W] : old_msg[M_MIN1+:MAG_W];
+    old_negative_s3_q <= old_signs[slot_s2_i];
   end
 
   // Q AND MAGNITUDE
-  wire [MAG_W-1:0] old_mag = (slot_s3_i == old_msg_q[M_INDEX+:SLOT_W]) ?
-      old_msg_q[M_MIN2+:MAG_W] : old_msg_q[M_MIN1+:MAG_W];
-  wire [MAX_DEG-1:0] old_signs = old_msg_q[M_SIGNS+:MAX_DEG];
-  wire old_negative = old_signs[slot_s3_i];
-  wire signed [APP_W:0] old_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, old_mag});
-  wire signed [APP_W:0] old_value = old_negative ? -old_abs : old_abs;
+  wire signed [APP_W:0] old_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, old_mag_s3_q});
+  wire signed [APP_W:0] old_value = old_negative_s3_q ? -old_abs : old_abs;
   wire signed [APP_W:0] q_full = $signed({app_s3_i[APP_W-1], app_s3_i}) - old_value;
   wire [APP_W-1:0] q_value = saturate(q_full);
   wire q_negative = q_value[APP_W-1];

@@ -34,34 +34,33 @@ module mz_dec_wrseq #(
     output wire              wr_ipar_o
 );
 
-  localparam integer SINFO_DEPTH = Q_BANKS * MAX_DEG;
   localparam integer SINFO_W = APP_AW + SH_W;
   localparam integer SUB_W = 2 + 5 + 1 + 1;  // bank, degree, iteration parity, last of iteration
-  localparam [5:0] BANK1_BASE = MAX_DEG[5:0];
-  localparam [5:0] BANK2_BASE = 6'd2 * MAX_DEG[5:0];
-
-  function [5:0] sinfo_index;
-    input [1:0] bank;
-    input [4:0] slot;
-    begin
-      case (bank)
-        2'd1: sinfo_index = BANK1_BASE + {1'b0, slot};
-        2'd2: sinfo_index = BANK2_BASE + {1'b0, slot};
-        default: sinfo_index = {1'b0, slot};
-      endcase
-    end
-  endfunction
-
-  integer i;
+  integer               i;
 
   // EDGE SLOT INFORMATION
-  reg [SINFO_W-1:0] sinfo_q[0:SINFO_DEPTH-1];
+  // One array per Q bank, so the read needs no address arithmetic.
+  wire    [SINFO_W-1:0] sinfo_read[0:Q_BANKS-1];
+  wire    [        1:0] sel_bank;
+  wire    [        4:0] sel_slot;
 
-  always @(posedge clk) begin
-    if (issue_i) begin
-      sinfo_q[sinfo_index(issue_bank_i, issue_slot_i)] <= {issue_addr_i, issue_rot_i};
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < Q_BANKS; bank = bank + 1) begin : g_sinfo
+      localparam [1:0] BANK = bank;
+
+      reg [SINFO_W-1:0] sinfo_q[0:MAX_DEG-1];
+
+      always @(posedge clk) begin
+        if (issue_i && issue_bank_i == BANK) begin
+          sinfo_q[issue_slot_i] <= {issue_addr_i, issue_rot_i};
+        end
+      end
+
+      assign sinfo_read[bank] = sinfo_q[sel_slot];
     end
-  end
+  endgenerate
 
   // ELIGIBILITY
   reg [ELIG_DELAY:1] elig_valid_q;
@@ -100,13 +99,13 @@ module mz_dec_wrseq #(
   wire             from_elig = !cur_valid_q && (wait_count_q == 2'd0) && elig;
   wire             sel_valid = cur_valid_q || from_wait || from_elig;
   wire [SUB_W-1:0] sel = cur_valid_q ? cur_q : from_wait ? wait_q[0] : elig_entry;
-  wire [      4:0] sel_slot = cur_valid_q ? cur_slot_q : 5'd0;
-  wire [      1:0] sel_bank = sel[8:7];
-  wire [      4:0] sel_deg = sel[6:2];
-  wire             sel_ipar = sel[1];
-  wire             sel_iter_last = sel[0];
-  wire             sel_last = (sel_slot == sel_deg - 5'd1);
-  wire             wait_push = elig && !from_elig;
+  assign sel_slot = cur_valid_q ? cur_slot_q : 5'd0;
+  assign sel_bank = sel[8:7];
+  wire [4:0] sel_deg = sel[6:2];
+  wire       sel_ipar = sel[1];
+  wire       sel_iter_last = sel[0];
+  wire       sel_last = (sel_slot == sel_deg - 5'd1);
+  wire       wait_push = elig && !from_elig;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,7 +165,7 @@ module mz_dec_wrseq #(
   end
 
   always @(posedge clk) begin
-    p1_info_q      <= sinfo_q[sinfo_index(sel_bank, sel_slot)];
+    p1_info_q      <= sinfo_read[sel_bank];
     p1_last_q      <= sel_last;
     p1_iter_last_q <= sel_iter_last && sel_last;
     p1_ipar_q      <= sel_ipar;
