@@ -22,7 +22,7 @@ set_load 4 [all_outputs]
 
 # EXCEPTIONS
 # Reset recovery is left untimed before placement because the reset net has no buffers until then.
-# Layout removes this exception once the reset tree is built.
+# Layout must drop this exception once the reset tree is built.
 if {[info exists ::env(MZ_BEFORE_PLACEMENT)]} {
   set_false_path -from [get_ports rst_n]
 }
