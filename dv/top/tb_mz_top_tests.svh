@@ -923,6 +923,10 @@ task automatic test_perf_latency();
            latency, latency <= 6000 ? "met" : "MISSED");
   $display("PERF latency: %0d cycles from the first to the last LLR beat", job.last_beat_cycle -
                                                                            job.first_beat_cycle);
+  $display("PERF latency: HARQ prefetch from %0d, write-back from %0d to its last response at %0d cycles after the first LLR beat",
+           ddr.first_ar_cycle[MZ_RID_HARQ] - job.first_beat_cycle,
+           ddr.first_aw_cycle[MZ_WID_HARQ] - job.first_beat_cycle,
+           ddr.last_b_cycle[MZ_WID_HARQ] - job.first_beat_cycle);
   check(latency <= 6000, $sformatf("latency %0d cycles above the 6000-cycle target", latency));
 endtask
 
