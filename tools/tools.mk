@@ -13,6 +13,7 @@ SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 ELAB_LINT := gatesyn lint --rules chip --no-latches
 ELAB_FILES := -f
 ELAB_TOP := --top
+ELAB_PARAM := -G
 
 # SYNTHESIS
 # tools/synth.tcl takes its settings as NAME=VALUE words, parameter= once for each top parameter.
