@@ -15,7 +15,8 @@ CHECKS :=
 KNOWN_FAILS :=
 
 # Shipped builds as FILE_LIST:TOP. Each is linted and elaborated with that top.
-LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc
+LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc \
+  rtl/mz_dec_engine.f:mz_dec_engine rtl/mz_ldpc_top.f:mz_ldpc_top rtl/mz_ldpc_top.f:mz_ldpc_top:NUM_ENGINES=1
 
 include tools/tools.mk
 -include $(sort $(wildcard dv/*/tests.mk))
@@ -91,33 +92,31 @@ test: check-tools $(addprefix $(BUILD)/sim/,$(addsuffix .rc,$(test_names))) \
 	test $$failed = 0 -a $$passed -gt 0
 
 # LINT AND ELABORATION
-build_name = $(subst /,.,$(subst :,.,$(1)))
-build_list = $(firstword $(subst :, ,$(1)))
-build_top = $(lastword $(subst :, ,$(1)))
-lint_lists := $(sort $(foreach build,$(LINT_BUILDS),$(call build_list,$(build))))
-lint_tops = $(foreach build,$(filter $(1):%,$(LINT_BUILDS)),$(call build_top,$(build)))
+# A build is FILE_LIST:TOP, or FILE_LIST:TOP:NAME=VALUE,... with parameters of the top.
+comma := ,
+build_name = $(subst =,,$(subst $(comma),.,$(subst /,.,$(subst :,.,$(1)))))
+build_word = $(word $(2),$(subst :, ,$(1)))
+build_list = $(call build_word,$(1),1)
+build_top = $(call build_word,$(1),2)
+build_params = $(subst $(comma), ,$(call build_word,$(1),3))
 
 define BUILD_RULES
 lint-verilator.$(call build_name,$(1)): check-tools | $(BUILD)/lint
-	@$(call logged,$(VERILATOR_LINT) -f $(call build_list,$(1)) --top-module $(call build_top,$(1)),$(BUILD)/lint/verilator.$(call build_name,$(1)).log,verilator $(1))
+	@$(call logged,$(VERILATOR_LINT) -f $(call build_list,$(1)) --top-module $(call build_top,$(1)) $(addprefix -G,$(call build_params,$(1))),$(BUILD)/lint/verilator.$(call build_name,$(1)).log,verilator $(1))
 	@echo "lint  verilator $(1)"
 
+lint-slang.$(call build_name,$(1)): check-tools | $(BUILD)/lint
+	@$(call logged,$(SLANG_LINT) -f $(call build_list,$(1)) --top $(call build_top,$(1)) $(addprefix -G,$(call build_params,$(1))),$(BUILD)/lint/slang.$(call build_name,$(1)).log,slang $(1))
+	@echo "lint  slang $(1)"
+
 elab.$(call build_name,$(1)): check-tools | $(BUILD)/elab
-	@$(call logged,$(ELAB_LINT) $(ELAB_TOP) $(call build_top,$(1)) $(ELAB_FILES) $(call build_list,$(1)),$(BUILD)/elab/$(call build_name,$(1)).log,elab $(1))
+	@$(call logged,$(ELAB_LINT) $(ELAB_TOP) $(call build_top,$(1)) $(addprefix $(ELAB_PARAM),$(call build_params,$(1))) $(ELAB_FILES) $(call build_list,$(1)),$(BUILD)/elab/$(call build_name,$(1)).log,elab $(1))
 	@echo "elab  $(1)"
 endef
 
-define LIST_RULES
-lint-slang.$(call build_name,$(1)): check-tools | $(BUILD)/lint
-	@$(call logged,$(SLANG_LINT) -f $(1) $(addprefix --top ,$(call lint_tops,$(1))),$(BUILD)/lint/slang.$(call build_name,$(1)).log,slang $(1))
-	@echo "lint  slang $(1)"
-endef
-
 $(foreach build,$(LINT_BUILDS),$(eval $(call BUILD_RULES,$(build))))
-$(foreach list,$(lint_lists),$(eval $(call LIST_RULES,$(list))))
 
-lint: $(foreach build,$(LINT_BUILDS),lint-verilator.$(call build_name,$(build))) \
-      $(foreach list,$(lint_lists),lint-slang.$(call build_name,$(list)))
+lint: $(foreach build,$(LINT_BUILDS),lint-verilator.$(call build_name,$(build)) lint-slang.$(call build_name,$(build)))
 
 elab: $(foreach build,$(LINT_BUILDS),elab.$(call build_name,$(build)))
 

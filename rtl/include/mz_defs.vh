@@ -1,5 +1,8 @@
 // Shared widths, record fields and status codes of the LDPC block.
 
+// Every unit includes the whole file and uses only part of it.
+// verilator lint_off UNUSEDPARAM
+
 // SIZES
 localparam integer MZ_AXI_DATA_W = 512;
 localparam integer MZ_AXI_STRB_W = 64;
@@ -213,3 +216,4 @@ localparam integer MZ_P_SEG_BITS = 248;  // 16 bits, K' - L, covered by the TB C
 localparam integer MZ_P_OUT_ADDR = 264;  // 64 bits, byte address of the first TB byte of this block
 localparam integer MZ_P_CBS_ADDR = 328;  // 64 bits, address of this block's status record
 localparam integer MZ_P_LAST_CB = 392;
+// verilator lint_on UNUSEDPARAM

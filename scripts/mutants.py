@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants.tsv, or run them against their tests.
+
+draw: picks lines with shuf, half in control logic, and one operator from a fixed list for each.
+run:  applies each row to a copy of the tree and runs the row's make target there.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+MUTANT_BUILD = "rtl.mz_ldpc_top.f.mz_ldpc_top"  # lint build name of the whole design
+
+# UNITS: name, kind, file pattern, make target that must catch the fault
+UNITS = [
+    ("dct", "control", r"rtl/dec/mz_dct.*\.v$", "mut-engine"),
+    ("ddp", "data", r"rtl/dec/mz_(ddp|shift|cnp|hbp|app).*\.v$", "mut-engine"),
+    ("fifo", "control", r"rtl/common/mz_fifo\.v$", "sim-common/mz_fifo"),
+    ("crc", "data", r"rtl/common/mz_crc\.v$", "sim-common/mz_crc"),
+    ("jfe", "control", r"rtl/ul/mz_jfe.*\.v$", "mut-top"),
+    ("dsp", "control", r"rtl/ul/mz_dsp.*\.v$", "mut-top"),
+    ("tbm", "control", r"rtl/ul/mz_tbm.*\.v$", "mut-top"),
+    ("dma", "control", r"rtl/ul/mz_dma.*\.v$", "mut-top"),
+    ("rrc", "data", r"rtl/ul/mz_rrc.*\.v$", "mut-top"),
+    ("hcb", "data", r"rtl/ul/mz_hcb.*\.v$", "mut-top"),
+    ("opk", "data", r"rtl/ul/mz_opk.*\.v$", "mut-top"),
+]
+
+# OPERATORS: a fixed list of (pattern, replacement)
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])\s<\s", " <= "),
+    (r"(?<![<>=!-])\s>\s", " >= "),
+    (r"\+ 1'b1", "+ 1'b0"),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<=[\w)\]])\s&\s(?=[\w(~!{])", " | "),
+    (r"(?<=[\w)\]])\s\|\s(?=[\w(~!{])", " & "),
+    (r"(?<=[\w)\]])\s\^\s(?=[\w(~!{])", " | "),
+    (r"~(?=[\w(])", ""),
+    (r"!(?=[\w(])", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire|reg|integer|genvar|module|endmodule|\*|/\*)")
+
+
+def candidates(pattern):
+    rows = []
+    for folder, _, files in os.walk(os.path.join(ROOT, "rtl")):
+        for name in sorted(files):
+            path = os.path.relpath(os.path.join(folder, name), ROOT)
+            if not re.search(pattern, path):
+                continue
+            with open(os.path.join(ROOT, path)) as handle:
+                for number, text in enumerate(handle, 1):
+                    code = text.split("//")[0]
+                    if SKIP.match(text) or not code.strip():
+                        continue
+                    if any(re.search(op, code) for op, _ in OPERATORS):
+                        rows.append(f"{path}:{number}")
+    return rows
+
+
+def shuf(lines, count):
+    result = subprocess.run(["shuf", "-n", str(count)], input="\n".join(lines) + "\n",
+                            capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    choices = [(op, new) for op, new in OPERATORS if re.search(op, code)]
+    op, new = random.choice(choices)
+    matches = list(re.finditer(op, code))
+    match = random.choice(matches)
+    return text[:match.start()] + new + text[match.end():]
+
+
+def draw(args):
+    existing = read_table()
+    taken = {(row["file"], row["line"]) for row in existing}
+    rows = list(existing)
+    per_kind = {"control": args.count // 2, "data": args.count - args.count // 2}
+    for kind, count in per_kind.items():
+        pool = []
+        owner = {}
+        for unit, unit_kind, pattern, test in UNITS:
+            if unit_kind != kind:
+                continue
+            for entry in candidates(pattern):
+                if tuple(entry.rsplit(":", 1)) not in taken:
+                    pool.append(entry)
+                    owner[entry] = (unit, test)
+        for entry in shuf(pool, count):
+            path, number = entry.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as handle:
+                old = handle.read().splitlines()[int(number) - 1]
+            unit, test = owner[entry]
+            rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+                         "line": number, "old": old.strip(), "new": mutate(old).strip(), "test": test})
+    write_table(rows)
+    print(f"{len(rows) - len(existing)} rows drawn, {len(rows)} in the table")
+    return 0
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy of the tree\n")
+        handle.write("# by scripts/mutants.py run, never in the product. The test named must fail on it.\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_one(row, work):
+    copy = os.path.join(work, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "line gone"
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    log = os.path.join(work, row["id"] + ".log")
+    with open(log, "w") as handle:
+        # The elaboration check first, so that a mutant that does not build is never counted as killed
+        built = subprocess.run(["make", "-C", copy, "lint-verilator." + MUTANT_BUILD], stdout=handle,
+                               stderr=subprocess.STDOUT).returncode == 0
+        status = subprocess.run(["make", "-C", copy, row["test"]], stdout=handle,
+                                stderr=subprocess.STDOUT).returncode if built else None
+    shutil.rmtree(copy, ignore_errors=True)
+    if status is None:
+        return "build error"
+    return "survived" if status == 0 else "killed"
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    if not rows:
+        print("no mutant rows selected")
+        return 1
+    work = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, work), rows))
+    for row, verdict in zip(rows, verdicts):
+        print(f"{row['id']} {row['unit']:5} {row['file']}:{row['line']} {verdict}")
+    killed = sum(verdict == "killed" for verdict in verdicts)
+    print(f"{killed} of {len(rows)} killed")
+    return 0 if killed == len(rows) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--units", nargs="*", default=[])
+    p_run.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
