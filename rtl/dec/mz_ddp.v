@@ -96,6 +96,13 @@ module mz_ddp #(
     end
   endfunction
 
+  // The Q store holds three banks of 19 edge slots in 64 entries.
+  generate
+    if (Q_BANKS != 3) begin : g_q_banks_not_three
+      mz_dec_q_banks_not_three u_error ();
+    end
+  endgenerate
+
   genvar lane;
 
   // LANE WINDOW

@@ -109,10 +109,12 @@ module mz_dec_cnu #(
   assign q_entry_s4_o = {hard_s4_q, 1'b0, q_s4_q};
 
   // RUNNING MINIMA PER BANK
-  reg  [  MAG_W-1:0] min1_q                        [0:Q_BANKS-1];
-  reg  [  MAG_W-1:0] min2_q                        [0:Q_BANKS-1];
-  reg  [ SLOT_W-1:0] index_q                       [0:Q_BANKS-1];
-  reg                negative_q                    [0:Q_BANKS-1];
+  // The minima are kept after the offset. The offset is monotonic, so the messages come out the same as
+  // from raw minima, including where the offset makes two magnitudes equal.
+  reg  [  MAG_W-1:0] min1_q                                   [0:Q_BANKS-1];
+  reg  [  MAG_W-1:0] min2_q                                   [0:Q_BANKS-1];
+  reg  [ SLOT_W-1:0] index_q                                  [0:Q_BANKS-1];
+  reg                negative_q                               [0:Q_BANKS-1];
   reg                parity_q;
   reg  [MAX_DEG-1:0] signs_q;
   reg  [MAX_DEG-1:0] signs_done_q;
@@ -120,21 +122,22 @@ module mz_dec_cnu #(
   wire [  MAG_W-1:0] run_min1 = min1_q[bank_s4_i];
   wire [  MAG_W-1:0] run_min2 = min2_q[bank_s4_i];
   wire               s4_negative = q_s4_q[APP_W-1];
+  wire [  MAG_W-1:0] s4_mag = less_offset(mag_s4_q, offset_i);
 
   always @(posedge clk) begin
     if (update_s4_i) begin
       if (first_s4_i) begin
-        min1_q[bank_s4_i]     <= mag_s4_q;
+        min1_q[bank_s4_i]     <= s4_mag;
         min2_q[bank_s4_i]     <= MAG_MAX;
         index_q[bank_s4_i]    <= slot_s4_i;
         negative_q[bank_s4_i] <= s4_negative;
       end else begin
-        if (mag_s4_q < run_min1) begin
-          min1_q[bank_s4_i]  <= mag_s4_q;
+        if (s4_mag < run_min1) begin
+          min1_q[bank_s4_i]  <= s4_mag;
           min2_q[bank_s4_i]  <= run_min1;
           index_q[bank_s4_i] <= slot_s4_i;
-        end else if (mag_s4_q < run_min2) begin
-          min2_q[bank_s4_i] <= mag_s4_q;
+        end else if (s4_mag < run_min2) begin
+          min2_q[bank_s4_i] <= s4_mag;
         end
         negative_q[bank_s4_i] <= negative_q[bank_s4_i] ^ s4_negative;
       end
@@ -160,17 +163,15 @@ module mz_dec_cnu #(
 
   // CHECK MEMORY WORD
   // Stored signs are the signs of the new messages, so rebuilding an old message needs no sign total.
-  assign cm_msg_o[M_MIN1+:MAG_W] = less_offset(min1_q[cm_bank_i], offset_i);
-  assign cm_msg_o[M_MIN2+:MAG_W] = less_offset(min2_q[cm_bank_i], offset_i);
+  assign cm_msg_o[M_MIN1+:MAG_W] = min1_q[cm_bank_i];
+  assign cm_msg_o[M_MIN2+:MAG_W] = min2_q[cm_bank_i];
   assign cm_msg_o[M_INDEX+:SLOT_W] = index_q[cm_bank_i];
   assign cm_msg_o[M_SIGNS+:MAX_DEG] = signs_done_q ^ {MAX_DEG{negative_q[cm_bank_i]}};
 
   // PHASE 2
   wire [APP_W-1:0] p1_q = q_entry_p1_i[APP_W-1:0];
   wire p1_old_hard = q_entry_p1_i[QE_W-1];
-  wire [MAG_W-1:0] new_mag = less_offset(
-      (slot_p1_i == index_q[bank_p1_i]) ? min2_q[bank_p1_i] : min1_q[bank_p1_i], offset_i
-  );
+  wire [MAG_W-1:0] new_mag = (slot_p1_i == index_q[bank_p1_i]) ? min2_q[bank_p1_i] : min1_q[bank_p1_i];
   wire new_negative = negative_q[bank_p1_i] ^ p1_q[APP_W-1];
   wire signed [APP_W:0] new_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, new_mag});
   wire signed [APP_W:0] new_value = new_negative ? -new_abs : new_abs;
