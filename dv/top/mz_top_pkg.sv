@@ -83,6 +83,7 @@ package mz_top_pkg;
     virtual mz_axi_if vif;
     logic [511:0] lines[longint unsigned];
     bit refused_lines[longint unsigned];
+    longint unsigned granule_written[longint unsigned];  // first write cycle of each 16 bytes
     region_t write_regions[$];
     region_t read_regions[$];
     injection_t injections[$];
@@ -346,6 +347,9 @@ package mz_top_pkg;
           break;
         end
       end
+      for (int g = 0; g < 4; g++)
+      if (strobe[16*g+:16] != 0 && !granule_written.exists(4 * line + g))
+        granule_written[4*line+g] = cycle;
       if (item.error) refused_lines[line] = 1;
       else begin
         data = lines.exists(line) ? lines[line] : '0;

@@ -308,7 +308,24 @@ task automatic test_multi_cb();
   job.set_field(MZ_D_TERM_EN, 1, 0);
   run_job(job);
   wait_all();
+  check(status_writes_out_of_order() > 0, "every CB status was written in submission order");
 endtask
+
+// Pairs of code blocks whose status records were written in the other order than the
+// blocks were submitted
+function automatic int status_writes_out_of_order();
+  longint unsigned written[$];
+  int pairs = 0;
+  foreach (host.jobs[j]) begin
+    for (int r = 0; r < host.jobs[j].exp_num_cbs; r++) begin
+      longint unsigned granule = (host.jobs[j].cbs_addr() + 16 * r) >> 4;
+      written.push_back(ddr.granule_written.exists(granule) ? ddr.granule_written[granule] : 0);
+    end
+  end
+  foreach (written[a]) for (int b = a + 1; b < written.size(); b++) if (written[b] < written[a]) pairs++;
+  note($sformatf("%0d pairs of code blocks had their status written out of order", pairs));
+  return pairs;
+endfunction
 
 // K' - L not a multiple of 8 (TBS 8432, C = 2): code block 1 starts inside a byte
 task automatic test_unaligned_cb();
