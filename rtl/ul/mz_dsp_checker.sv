@@ -87,9 +87,10 @@ module mz_dsp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cbq_valid && !cbq_ready |=> cbq_valid && $stable({cbq_job, cbq_cb}));
 
+  // The match takes the abort level registered, two cycles before the request.
   a_cbq_of_open_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(cbq_valid) |-> !$past(abort[cbq_job[5:3]]));
+      $rose(cbq_valid) |-> !$past(abort[cbq_job[5:3]], 2));
 
   // DRAIN TABLE
   for (genvar entry = 0; entry < 8; entry++) begin : g_drain

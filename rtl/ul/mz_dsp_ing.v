@@ -87,6 +87,36 @@ module mz_dsp_ing #(
   reg  [2:0] buf_q;
   reg  [CBP_W-1:0] prm_q;
 
+  // REGISTERED CONTROLS
+  // Job events and aborts come from the front end's registers and are taken a cycle late.
+  reg  [7:0] abort_q;
+  reg        job_valid_q;
+  reg  [5:0] job_id_q;
+  reg  [7:0] job_err_q;
+  reg  [1:0] job_op_q;
+  reg  [7:0] job_tag_q;
+  reg  [7:0] job_c_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q     <= 8'd0;
+      job_valid_q <= 1'b0;
+      job_id_q    <= 6'd0;
+      job_err_q   <= 8'd0;
+      job_op_q    <= 2'd0;
+      job_tag_q   <= 8'd0;
+      job_c_q     <= 8'd0;
+    end else begin
+      abort_q     <= mz_dsp_ing_abort_i;
+      job_valid_q <= mz_dsp_ing_job_valid_i;
+      job_id_q    <= mz_dsp_ing_job_id_i;
+      job_err_q   <= mz_dsp_ing_job_err_i;
+      job_op_q    <= mz_dsp_ing_job_op_i;
+      job_tag_q   <= mz_dsp_ing_job_tag_i;
+      job_c_q     <= mz_dsp_ing_job_c_i;
+    end
+  end
+
   wire beat_fire = s_axis_llr_tvalid && s_axis_llr_tready;
   wire skid_empty;
   wire last_fire = beat_fire && s_axis_llr_tlast;
@@ -118,7 +148,7 @@ module mz_dsp_ing #(
       assign head_tag[queue*8+:8] = jtag_q[head_index];
       assign head_c[queue*8+:8] = jc_q[head_index];
       assign head_slot[queue*3+:3] = slot_q[head_index];
-      assign live_hit[queue] = head_valid[queue] && !mz_dsp_ing_abort_i[queue] &&
+      assign live_hit[queue] = head_valid[queue] && !abort_q[queue] &&
           (head_tag[queue*8+:8] == tag_q);
     end
   endgenerate
@@ -164,17 +194,37 @@ module mz_dsp_ing #(
   wire       to_drop = matching && !live_pick[3] && drain_pick[3];
   wire       unmatched = matching && !live_pick[3] && !drain_pick[3];
   wire [7:0] commit_cb = received_q[live_queue];
-  wire       commit_pop = commit && (commit_cb + 8'd1 >= head_c[live_queue*8+:8]);
+  wire       commit_last = (commit_cb + 8'd1 >= head_c[live_queue*8+:8]);
+
+  // The list update of a commit lands a cycle later, while the packet is already in progress,
+  // so no match or cancellation can see the old head in between.
+  reg        commit_q;
+  reg        commit_pop_q;
+  reg  [2:0] commit_queue_q;
+  reg  [7:0] commit_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_q       <= 1'b0;
+      commit_pop_q   <= 1'b0;
+      commit_queue_q <= 3'd0;
+      commit_next_q  <= 8'd0;
+    end else begin
+      commit_q       <= commit;
+      commit_pop_q   <= commit && commit_last;
+      commit_queue_q <= live_queue;
+      commit_next_q  <= commit_cb + 8'd1;
+    end
+  end
 
   // CANCELLATION
   // Jobs of an aborted queue, and every job once the ingress is closed, leave the lists with a
   // drain entry for the packets still due, one job per cycle.
-  wire       job_decode = mz_dsp_ing_job_valid_i && (mz_dsp_ing_job_op_i == MZ_OP_DECODE);
-  wire       job_live = job_decode && (mz_dsp_ing_job_err_i == MZ_DE_NONE);
-  wire       job_bad = job_decode && (mz_dsp_ing_job_err_i != MZ_DE_NONE) &&
-      (mz_dsp_ing_job_err_i != MZ_JOB_ERR_FETCH);
-  wire [2:0] job_queue = mz_dsp_ing_job_id_i[5:3];
-  wire       job_ended = job_live && (mz_dsp_ing_abort_i[job_queue] || closed);
+  wire       job_decode = job_valid_q && (job_op_q == MZ_OP_DECODE);
+  wire       job_live = job_decode && (job_err_q == MZ_DE_NONE);
+  wire       job_bad = job_decode && (job_err_q != MZ_DE_NONE) && (job_err_q != MZ_JOB_ERR_FETCH);
+  wire [2:0] job_queue = job_id_q[5:3];
+  wire       job_ended = job_live && (abort_q[job_queue] || closed);
   wire       job_push = job_live && !job_ended;
   wire       job_drain = job_bad || job_ended;
 
@@ -182,23 +232,43 @@ module mz_dsp_ing #(
 
   generate
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_cancel
-      assign cancel_want[queue] = head_valid[queue] && (closed || (mz_dsp_ing_abort_i[queue] &&
+      assign cancel_want[queue] = head_valid[queue] && (closed || (abort_q[queue] &&
           !(in_packet && (cur_queue_q == queue))));
     end
   endgenerate
 
+  // A cancelled job leaves its list at once and reaches the drain table a cycle later, where a
+  // job event with a descriptor error goes first.
+  reg        cancelled_q;
+  reg [ 7:0] cancelled_tag_q;
+  reg [15:0] cancelled_count_q;
+
   wire [3:0] cancel_pick = lowest(cancel_want);
   wire [2:0] cancel_queue = cancel_pick[2:0];
-  wire       cancel = cancel_pick[3] && !job_drain;
+  wire       cancel_alloc = cancelled_q && !job_drain;
+  wire       cancel = cancel_pick[3] && (!cancelled_q || cancel_alloc);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancelled_q       <= 1'b0;
+      cancelled_tag_q   <= 8'd0;
+      cancelled_count_q <= 16'd0;
+    end else if (cancel) begin
+      cancelled_q       <= 1'b1;
+      cancelled_tag_q   <= head_tag[cancel_queue*8+:8];
+      cancelled_count_q <= {8'd0, head_c[cancel_queue*8+:8] - received_q[cancel_queue]};
+    end else if (cancel_alloc) begin
+      cancelled_q <= 1'b0;
+    end
+  end
 
   // Drain entry allocation
   wire [3:0] free_pick = lowest(~drain_valid_q);
-  wire       alloc = job_drain || cancel;
-  wire [7:0] alloc_tag = job_drain ? mz_dsp_ing_job_tag_i : head_tag[cancel_queue*8+:8];
+  wire       alloc = job_drain || cancel_alloc;
+  wire [7:0] alloc_tag = job_drain ? job_tag_q : cancelled_tag_q;
   wire [15:0] alloc_count = job_drain ?
-      ((job_bad && ((mz_dsp_ing_job_err_i == MZ_DE_TBS) || (mz_dsp_ing_job_c_i == 8'd0))) ?
-      COUNT_FOREVER : {8'd0, mz_dsp_ing_job_c_i}) :
-      {8'd0, head_c[cancel_queue*8+:8] - received_q[cancel_queue]};
+      ((job_bad && ((job_err_q == MZ_DE_TBS) || (job_c_q == 8'd0))) ? COUNT_FOREVER :
+      {8'd0, job_c_q}) : cancelled_count_q;
 
   // STATE
   always @(posedge clk or negedge rst_n) begin
@@ -275,9 +345,9 @@ module mz_dsp_ing #(
   end
 
   // LIST UPDATE
-  wire [QUEUES-1:0] pop_hot = (commit_pop ? (8'd1 << live_queue) : 8'd0) |
+  wire [QUEUES-1:0] pop_hot = (commit_pop_q ? (8'd1 << commit_queue_q) : 8'd0) |
       (cancel ? (8'd1 << cancel_queue) : 8'd0);
-  wire [QUEUES-1:0] commit_hot = commit ? (8'd1 << live_queue) : 8'd0;
+  wire [QUEUES-1:0] commit_hot = commit_q ? (8'd1 << commit_queue_q) : 8'd0;
   wire [QUEUES-1:0] push_hot = job_push ? (8'd1 << job_queue) : 8'd0;
   wire [PTR_W+2:0] push_index = {job_queue, tail_q[job_queue]};
   integer index;
@@ -302,7 +372,7 @@ module mz_dsp_ing #(
               head_q[index] + {{(PTR_W - 1) {1'b0}}, 1'b1};
           received_q[index] <= 8'd0;
         end else if (commit_hot[index]) begin
-          received_q[index] <= commit_cb + 8'd1;
+          received_q[index] <= commit_next_q;
         end
         if (push_hot[index]) begin
           tail_q[index] <= (tail_q[index] == PTR_LAST) ? {PTR_W{1'b0}} :
@@ -311,9 +381,9 @@ module mz_dsp_ing #(
         count_q[index] <= count_q[index] + {3'd0, push_hot[index]} - {3'd0, pop_hot[index]};
       end
       if (job_push) begin
-        slot_q[push_index] <= mz_dsp_ing_job_id_i[2:0];
-        jtag_q[push_index] <= mz_dsp_ing_job_tag_i;
-        jc_q[push_index]   <= mz_dsp_ing_job_c_i;
+        slot_q[push_index] <= job_id_q[2:0];
+        jtag_q[push_index] <= job_tag_q;
+        jc_q[push_index]   <= job_c_q;
       end
     end
   end
@@ -387,7 +457,7 @@ module mz_dsp_ing #(
   assign mz_dsp_ing_rx_last_o = skid_word[512];
   assign mz_dsp_ing_rx_prm_o = prm_q;
   assign mz_dsp_ing_rx_buf_o = buf_q;
-  assign mz_dsp_ing_rx_drop_o = mz_dsp_ing_abort_i[cur_queue_q];
+  assign mz_dsp_ing_rx_drop_o = abort_q[cur_queue_q];
 
   assign mz_dsp_ing_cbq_valid_o = (state_q == ST_CBQ);
   assign mz_dsp_ing_cbq_job_o = cur_job_q;

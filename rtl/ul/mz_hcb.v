@@ -244,7 +244,7 @@ module mz_hcb #(
                                 dec_free),
       .mz_hcb_wb_beat_ready_o  (wb_ready),
       .mz_hcb_wb_beat_data_i   (wb_value),
-      .mz_hcb_wb_beat_index_i  (mz_hcb_chk_index_i),
+      .mz_hcb_wb_beat_first_i  (mz_hcb_chk_first_i),
       .mz_hcb_wb_beat_close_i  (mz_hcb_chk_stride_last_i),
       .mz_hcb_wb_beat_final_i  (final_walk),
       .mz_hcb_wb_beat_rd_err_i (err_now),
@@ -277,6 +277,6 @@ module mz_hcb #(
   assign mz_hcb_wr_strb_o = {64{1'b1}};
   assign mz_hcb_idle_o = pf_idle && wb_idle && (dec_count == 2'd0);
 
-  wire unused = mz_hcb_rd_last_i | (|combined_top);
+  wire unused = mz_hcb_rd_last_i | (|combined_top) | (|mz_hcb_chk_index_i);
 
 endmodule

@@ -14,7 +14,7 @@ module mz_hcb_wb (
     input  wire         mz_hcb_wb_beat_valid_i,
     output wire         mz_hcb_wb_beat_ready_o,
     input  wire [511:0] mz_hcb_wb_beat_data_i,
-    input  wire [  9:0] mz_hcb_wb_beat_index_i,
+    input  wire         mz_hcb_wb_beat_first_i,   // first beat of a walk
     input  wire         mz_hcb_wb_beat_close_i,   // last beat of a walk
     input  wire         mz_hcb_wb_beat_final_i,   // with close: no further walk of the block
     input  wire         mz_hcb_wb_beat_rd_err_i,  // with close
@@ -55,6 +55,7 @@ module mz_hcb_wb (
   reg  [ 5:0] job_q      [0:BLOCKS-1];
   reg  [ 7:0] cb_q       [0:BLOCKS-1];
   reg  [63:0] addr_q     [0:BLOCKS-1];
+  reg  [47:0] addr_next_q[0:BLOCKS-1];  // addr_q[63:16] + 1
   reg  [ 5:0] reqs_q     [0:BLOCKS-1];
   reg  [ 5:0] rsps_q     [0:BLOCKS-1];
   reg         issued_q   [0:BLOCKS-1];  // the last request is built
@@ -87,7 +88,9 @@ module mz_hcb_wb (
   wire       stage_valid;
   wire [6:0] stage_count;
   reg  [6:0] unreq_q;  // staged beats not yet in a request
-  reg [63:0] unreq_addr_q;
+  reg [15:0] unreq_offset_q;  // area offset of the first unrequested beat
+  reg [63:0] req_addr_q;
+  reg        settle_q;  // req_addr_q is a cycle behind a walk's first beat
   reg        closed_q;  // the unrequested beats end a walk
   reg        final_q;
 
@@ -115,15 +118,19 @@ module mz_hcb_wb (
   // REQUESTS
   wire [6:0] ask = (unreq_q < BURST) ? unreq_q : BURST;
   wire ask_all = (ask == unreq_q);
-  wire issue = (!mz_hcb_wb_wrreq_valid_o || mz_hcb_wb_wrreq_ready_i) &&
+  // As on the read side, a request issues only while none is pending.
+  wire issue = !mz_hcb_wb_wrreq_valid_o && !settle_q &&
       ((unreq_q >= BURST) || (closed_q && (unreq_q != 7'd0)));
   wire issue_last = issue && closed_q && ask_all;
-  wire [63:0] beat_addr = addr_q[req_ptr_q] + {48'd0, mz_hcb_wb_beat_index_i, 6'd0};
+  wire [63:0] req_base = addr_q[req_ptr_q];
+  wire [16:0] low_sum = {1'b0, req_base[15:0]} + {1'b0, unreq_offset_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unreq_q                 <= 7'd0;
-      unreq_addr_q            <= 64'd0;
+      unreq_offset_q          <= 16'd0;
+      req_addr_q              <= 64'd0;
+      settle_q                <= 1'b0;
       closed_q                <= 1'b0;
       final_q                 <= 1'b0;
       mz_hcb_wb_wrreq_valid_o <= 1'b0;
@@ -133,10 +140,15 @@ module mz_hcb_wb (
       mz_hcb_wb_wrreq_last_o  <= 1'b0;
     end else begin
       unreq_q <= unreq_q + {6'd0, beat_fire} - (issue ? ask : 7'd0);
-      if (beat_fire && (unreq_q == 7'd0)) begin
-        unreq_addr_q <= beat_addr;
+      // Beats of a walk are consecutive from its area base, so only the first sets the offset.
+      // It is staged only after the previous walk is fully requested, and a request never issues
+      // in two cycles running, so the registered address sum is always current at an issue.
+      req_addr_q <= {low_sum[16] ? addr_next_q[req_ptr_q] : req_base[63:16], low_sum[15:0]};
+      settle_q   <= beat_fire && mz_hcb_wb_beat_first_i;
+      if (beat_fire && mz_hcb_wb_beat_first_i) begin
+        unreq_offset_q <= 16'd0;
       end else if (issue) begin
-        unreq_addr_q <= unreq_addr_q + {51'd0, ask, 6'd0};
+        unreq_offset_q <= unreq_offset_q + {3'd0, ask, 6'd0};
       end
       if (beat_fire && mz_hcb_wb_beat_close_i) begin
         closed_q <= 1'b1;
@@ -147,7 +159,7 @@ module mz_hcb_wb (
 
       if (issue) begin
         mz_hcb_wb_wrreq_valid_o <= 1'b1;
-        mz_hcb_wb_wrreq_addr_o  <= unreq_addr_q;
+        mz_hcb_wb_wrreq_addr_o  <= req_addr_q;
         mz_hcb_wb_wrreq_beats_o <= {9'd0, ask};
         mz_hcb_wb_wrreq_tag_o   <= {2'b00, job_q[req_ptr_q], cb_q[req_ptr_q]};
         mz_hcb_wb_wrreq_last_o  <= issue_last && final_q;
@@ -209,6 +221,21 @@ module mz_hcb_wb (
         head_ptr_q <= head_ptr_q + 2'd1;
       end
       used_q <= used_q + {2'd0, open_entry} - {2'd0, head_done};
+    end
+  end
+
+  // AREA CARRY
+  // The first beat of a block reaches staging several cycles after its walk opens, so the carry
+  // value of each entry can follow its address a cycle late.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < BLOCKS; entry = entry + 1) begin
+        addr_next_q[entry] <= 48'd0;
+      end
+    end else begin
+      for (entry = 0; entry < BLOCKS; entry = entry + 1) begin
+        addr_next_q[entry] <= addr_q[entry][63:16] + 48'd1;
+      end
     end
   end
 

@@ -43,13 +43,16 @@ module mz_rrc_walk #(
   localparam signed [9:0] HARQ_MAX = (1 << (HARQ_W - 1)) - 1;
   localparam CREDIT_W = $clog2(CREDITS + 1);
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_SETUP1 = 2'd1;
-  localparam [1:0] ST_SETUP2 = 2'd2;
-  localparam [1:0] ST_RUN = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SETUP1 = 3'd1;
+  localparam [2:0] ST_SETUP2 = 3'd2;
+  localparam [2:0] ST_SETUP3 = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
 
   // BLOCK CONSTANTS
-  reg [1:0] state_q;
+  reg [2:0] state_q;
+  reg gen_active_q;
+  integer slot;
   reg [15:0] e_q;
   reg [15:0] k0_q;
   reg [15:0] ncb_q;
@@ -64,11 +67,11 @@ module mz_rrc_walk #(
   reg [15:0] nonfill_q;  // Ncb minus filler
   reg [15:0] span_q;  // N, codeword bits after the punctured columns
   reg [15:0] base_q;  // non-filler positions below k0
-  reg [15:0] walk_end_q;
   reg [9:0] stride_chunks_q;
+  reg [9:0] last_chunk_q;
+  reg [15:0] bound_q[0:3];  // k0, filler edges and Ncb in increasing order
   reg signed [17:0] e_minus_nf_q;
 
-  wire gen_done;
   wire [9:0] two_zc = {zc_q, 1'b0};
   wire [15:0] zc_word = {7'd0, zc_q};
 
@@ -79,8 +82,9 @@ module mz_rrc_walk #(
       case (state_q)
         ST_IDLE:   state_q <= mz_rrc_walk_start_i ? ST_SETUP1 : ST_IDLE;
         ST_SETUP1: state_q <= ST_SETUP2;
-        ST_SETUP2: state_q <= ST_RUN;
-        default:   state_q <= gen_done ? ST_IDLE : ST_RUN;
+        ST_SETUP2: state_q <= ST_SETUP3;
+        ST_SETUP3: state_q <= ST_RUN;
+        default:   state_q <= gen_active_q ? ST_RUN : ST_IDLE;
       endcase
     end
   end
@@ -106,38 +110,76 @@ module mz_rrc_walk #(
     end
     if (state_q == ST_SETUP2) begin
       base_q <= (k0_q <= fstart_q) ? k0_q : (k0_q >= fend_q) ? k0_q - filler_q : fstart_q;
-      walk_end_q <= (span_q + 16'd63) & 16'hFFC0;
+      last_chunk_q <= span_q[15:6] + {9'd0, |span_q[5:0]} - 10'd1;
       stride_chunks_q <= ncb_q[15:6] + {9'd0, |ncb_q[5:0]};
       e_minus_nf_q <= $signed({2'b00, e_q}) - $signed({2'b00, nonfill_q});
     end
   end
 
+  // BOUNDARY ORDER
+  // Each boundary's place is the count of boundaries below it, ties going to the lower index.
+  wire [15:0] bound_raw[0:3];
+  wire [15:0] sorted[0:3];
+  wire [ 1:0] place[0:3];
+
+  assign bound_raw[0] = k0_q;
+  assign bound_raw[1] = fstart_q;
+  assign bound_raw[2] = fend_q;
+  assign bound_raw[3] = ncb_q;
+
+  genvar item;
+  genvar other;
+  generate
+    for (item = 0; item < 4; item = item + 1) begin : g_place
+      wire [3:0] below;
+      for (other = 0; other < 4; other = other + 1) begin : g_other
+        if (other < item) begin : g_lower
+          assign below[other] = (bound_raw[other] <= bound_raw[item]);
+        end else if (other > item) begin : g_upper
+          assign below[other] = (bound_raw[other] < bound_raw[item]);
+        end else begin : g_self
+          assign below[other] = 1'b0;
+        end
+      end
+      assign place[item] = {1'b0, below[0]} + {1'b0, below[1]} + {1'b0, below[2]} +
+          {1'b0, below[3]};
+    end
+    for (item = 0; item < 4; item = item + 1) begin : g_sorted
+      assign sorted[item] = ({16{place[0] == item}} & bound_raw[0]) |
+          ({16{place[1] == item}} & bound_raw[1]) | ({16{place[2] == item}} & bound_raw[2]) |
+          ({16{place[3] == item}} & bound_raw[3]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (state_q == ST_SETUP3) begin
+      for (slot = 0; slot < 4; slot = slot + 1) begin
+        bound_q[slot] <= sorted[slot];
+      end
+    end
+  end
+
   // SEGMENT GENERATOR
   // A segment is a run of positions inside one chunk with one kind and consecutive ranks. It ends
-  // at the chunk end or at the next of k0, the filler edges and Ncb.
-  reg         gen_active_q;
+  // at the chunk end or at the next of k0, the filler edges and Ncb, the first sorted boundary
+  // above the current position.
   reg  [15:0] gen_pos_q;
   wire [15:0] chunk_end = {gen_pos_q[15:6] + 10'd1, 6'd0};
+  wire [ 3:0] above;
 
-  function [15:0] cut;
-    input [15:0] bound;
-    input [15:0] pos;
-    input [15:0] limit;
-    begin
-      cut = ((bound > pos) && (bound < limit)) ? bound : limit;
+  generate
+    for (item = 0; item < 4; item = item + 1) begin : g_above
+      assign above[item] = (bound_q[item] > gen_pos_q);
     end
-  endfunction
+  endgenerate
 
-  wire [15:0] cut_k0 = cut(k0_q, gen_pos_q, chunk_end);
-  wire [15:0] cut_fstart = cut(fstart_q, gen_pos_q, chunk_end);
-  wire [15:0] cut_fend = cut(fend_q, gen_pos_q, chunk_end);
-  wire [15:0] cut_ncb = cut(ncb_q, gen_pos_q, chunk_end);
-  wire [15:0] cut_a = (cut_k0 < cut_fstart) ? cut_k0 : cut_fstart;
-  wire [15:0] cut_b = (cut_fend < cut_ncb) ? cut_fend : cut_ncb;
-  wire [15:0] seg_end = (cut_a < cut_b) ? cut_a : cut_b;
+  wire [15:0] next_bound = above[0] ? bound_q[0] : above[1] ? bound_q[1] :
+      above[2] ? bound_q[2] : bound_q[3];
+  wire        bound_first = (|above) && (next_bound < chunk_end);
+  wire [15:0] seg_end = bound_first ? next_bound : chunk_end;
   wire [1:0] gen_kind = (gen_pos_q >= ncb_q) ? KIND_ZERO :
       ((gen_pos_q >= fstart_q) && (gen_pos_q < fend_q)) ? KIND_FILL : KIND_DATA;
-  wire gen_last = (seg_end == walk_end_q);
+  wire gen_last = (gen_pos_q[15:6] == last_chunk_q) && !bound_first;
 
   reg         seg_valid_q;
   reg  [15:0] seg_pos_q;
@@ -146,7 +188,6 @@ module mz_rrc_walk #(
   reg         seg_last_q;
   wire        rank_load;
   wire        seg_load = gen_active_q && (!seg_valid_q || rank_load);
-  assign gen_done = gen_active_q && seg_load && gen_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +195,7 @@ module mz_rrc_walk #(
       gen_pos_q    <= 16'd0;
       seg_valid_q  <= 1'b0;
     end else begin
-      if (state_q == ST_SETUP2) begin
+      if (state_q == ST_SETUP3) begin
         gen_active_q <= 1'b1;
         gen_pos_q    <= 16'd0;
       end else if (seg_load) begin
@@ -236,8 +277,6 @@ module mz_rrc_walk #(
   wire [        16:0] left_in_e = {1'b0, e_q} - {1'b0, t_now};
   wire [         6:0] cover_len = (t_now >= e_q) ? 7'd0 :
       (left_in_e >= 17'd64) ? 7'd64 : left_in_e[6:0];
-  wire [         7:0] cover_end = {2'b00, rank_lo_q} + {1'b0, cover_len};
-  wire [         7:0] data_hi = (cover_end < {1'b0, rank_hi_q}) ? cover_end : {1'b0, rank_hi_q};
 
   assign rank_take = lap_fire && !more_laps;
 
@@ -256,17 +295,6 @@ module mz_rrc_walk #(
     end
   end
 
-  // Lane masks of the op
-  wire [63:0] seg_mask;
-  wire [63:0] data_mask;
-
-  wire [63:0] below_lo = ~({64{1'b1}} << rank_lo_q);
-  wire [63:0] below_hi = ~({64{1'b1}} << rank_hi_q);
-  wire [63:0] below_data = ~({64{1'b1}} << data_hi);
-
-  assign seg_mask  = below_hi & ~below_lo;
-  assign data_mask = is_data ? (below_data & ~below_lo) : 64'd0;
-
   genvar lane;
 
   // OP STAGE, READ ISSUE
@@ -274,9 +302,10 @@ module mz_rrc_walk #(
   reg         op_read_q;
   reg  [14:0] op_t_q;
   reg  [ 5:0] op_shift_q;
-  reg  [63:0] op_sel_q;
-  reg  [63:0] op_fill_q;
-  reg  [63:0] op_zero_q;
+  reg  [ 5:0] op_lo_q;
+  reg  [ 6:0] op_hi_q;
+  reg  [ 6:0] op_cover_q;  // lanes from lo on that this lap covers
+  reg  [ 1:0] op_kind_q;
   reg         op_open_q;
   reg         op_close_q;
   reg         op_last_q;
@@ -296,9 +325,10 @@ module mz_rrc_walk #(
     if (lap_fire) begin
       op_t_q     <= t_now[14:0];
       op_shift_q <= t_now[5:0] - rank_lo_q;
-      op_sel_q   <= data_mask;
-      op_fill_q  <= (rank_kind_q == KIND_FILL) ? seg_mask : 64'd0;
-      op_zero_q  <= (rank_kind_q == KIND_ZERO) ? seg_mask : 64'd0;
+      op_lo_q    <= rank_lo_q;
+      op_hi_q    <= rank_hi_q;
+      op_cover_q <= cover_len;
+      op_kind_q  <= rank_kind_q;
       op_open_q  <= chunk_open;
       op_close_q <= chunk_close;
       op_last_q  <= rank_last_q && !more_laps;
@@ -309,6 +339,17 @@ module mz_rrc_walk #(
   assign mz_rrc_walk_rd_en_o = op_read_q;
   assign mz_rrc_walk_rd_start_o = op_t_q;
   assign mz_rrc_walk_done_o = lap_fire && rank_last_q && !more_laps;
+
+  // Lane masks of the op
+  wire [ 7:0] cover_end = {2'b00, op_lo_q} + {1'b0, op_cover_q};
+  wire [ 7:0] data_hi = (cover_end < {1'b0, op_hi_q}) ? cover_end : {1'b0, op_hi_q};
+  wire [63:0] below_lo = ~({64{1'b1}} << op_lo_q);
+  wire [63:0] below_hi = ~({64{1'b1}} << op_hi_q);
+  wire [63:0] below_data = ~({64{1'b1}} << data_hi);
+  wire [63:0] seg_mask = below_hi & ~below_lo;
+  wire [63:0] op_sel = (op_kind_q == KIND_DATA) ? (below_data & ~below_lo) : 64'd0;
+  wire [63:0] op_fill = (op_kind_q == KIND_FILL) ? seg_mask : 64'd0;
+  wire [63:0] op_zero = (op_kind_q == KIND_ZERO) ? seg_mask : 64'd0;
 
   // READ DATA, ROTATION TO K LANES
   // Lane y of the read holds t + ((y - t) mod 64), which belongs at k lane y - (t - lo).
@@ -333,9 +374,9 @@ module mz_rrc_walk #(
   always @(posedge clk) begin
     if (op_valid_q) begin
       m1_shift_q <= op_shift_q;
-      m1_sel_q   <= op_sel_q;
-      m1_fill_q  <= op_fill_q;
-      m1_zero_q  <= op_zero_q;
+      m1_sel_q   <= op_sel;
+      m1_fill_q  <= op_fill;
+      m1_zero_q  <= op_zero;
       m1_open_q  <= op_open_q;
       m1_close_q <= op_close_q;
       m1_last_q  <= op_last_q;
