@@ -708,6 +708,7 @@ package mz_top_pkg;
 
     int cbs_decoded;
     int cbs_failed;
+    int bytes_compared[string];
 
     function new(virtual mz_axil_if vif, mz_ddr ddr, mz_demapper source, int llr_w, int harq_w,
                  int lanes);
@@ -982,13 +983,15 @@ package mz_top_pkg;
     endtask
 
     // COMPLETIONS
-    function void compare_bytes(string what, longint unsigned addr, ref byte expected_bytes[$]);
+    function void compare_bytes(string what, longint unsigned addr, ref byte expected_bytes[$],
+                                input string kind = "other");
       int mismatches = 0;
       foreach (expected_bytes[i]) begin
         byte seen;
         if (ddr.write_injected(addr + i)) continue;
         seen = ddr.read_byte(addr + i);
         check_count++;
+        bytes_compared[kind]++;
         if (seen !== expected_bytes[i]) begin
           if (mismatches < 8)
             fail($sformatf("%s byte %0d at %h: %h, expected %h", what, i, addr + i, seen,
@@ -1044,10 +1047,10 @@ package mz_top_pkg;
       if (!as_model || job.exp_desc_err != 0 || job.op() != 0) return;
 
       // Data of a job with the model's record
-      compare_bytes({job.name, " transport block"}, job.out_addr(), job.exp_tb);
-      compare_bytes({job.name, " CB status"}, job.cbs_addr(), job.exp_cbs);
+      compare_bytes({job.name, " transport block"}, job.out_addr(), job.exp_tb, "transport block");
+      compare_bytes({job.name, " CB status"}, job.cbs_addr(), job.exp_cbs, "CB status");
       if (job.exp_harq.size() != 0 && harq_writer[job.harq_addr()] == job)
-        compare_bytes({job.name, " HARQ write-back"}, job.harq_addr(), job.exp_harq);
+        compare_bytes({job.name, " HARQ write-back"}, job.harq_addr(), job.exp_harq, "HARQ");
       for (int r = 0; r < job.exp_num_cbs; r++) begin
         cbs_decoded++;
         if (!job.exp_cbs[16*r][MZ_S_PASS]) cbs_failed++;

@@ -333,6 +333,8 @@ module tb_mz_ldpc_top;
     int outstanding = host.outstanding_jobs();
     $display("test %s: %0d jobs, %0d records, %0d checks, %0d errors", test_name, host.jobs.size(),
              host.records_seen, check_count, error_count);
+    foreach (host.bytes_compared[kind])
+      $display("compared: %0d %s bytes against the model", host.bytes_compared[kind], kind);
     $display("memory: %0d read and %0d write bursts, %0d and %0d failed, at most %0d and %0d outstanding",
              ddr.rd_bursts, ddr.wr_bursts, ddr.rd_error_bursts, ddr.wr_error_bursts,
              ddr.max_reads_out, ddr.max_writes_out);
