@@ -151,3 +151,16 @@ synth: $(BUILD)/synth/engine_$(ENGINE_LANES)/summary.txt $(BUILD)/synth/top/summ
 	if [ $$missed = 1 ]; then echo "FAIL synth: the clock of 2,604 ps is missed"; exit 1; fi
 
 FORCE:
+
+# PERFORMANCE AND MUTANTS
+.PHONY: latency throughput mutants
+latency: sim-top_perf_latency
+	@grep '^PERF' $(BUILD)/sim/top_perf_latency.log
+
+throughput: sim-top_perf_throughput
+	@grep '^PERF' $(BUILD)/sim/top_perf_throughput.log
+
+# Each row of dv/mutants.tsv whose unit is in MUTANT_UNITS is planted in a copy and must fail its test.
+MUTANT_UNITS :=
+mutants:
+	python3 scripts/mutants.py run --jobs 4 --units $(MUTANT_UNITS)
