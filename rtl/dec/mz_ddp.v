@@ -269,10 +269,21 @@ module mz_ddp #(
   reg                    cm_pend_q;
   reg  [      CM_AW-1:0] cm_waddr_q;
   reg  [            1:0] cm_wbank_q;
+  reg                    cm_read_q;
+  reg                    cm_write_q;
+  reg                    cm_en_q;
+  reg  [      CM_AW-1:0] cm_addr_q;
   wire [LANES*MSG_W-1:0] cm_rdata;
   wire [LANES*MSG_W-1:0] cm_wdata;
-  wire                   cm_read = s1_valid_q && s1_first_q && (s1_mode_q == MODE_DECODE);
-  wire                   cm_write = cm_pend_q && !cm_read;
+
+  // The memory controls come straight from flops, because at 384 lanes they drive about 60 macros.
+  wire                   cm_read = cm_read_q;
+  wire                   cm_write = cm_write_q;
+  wire                   cm_finish = s4_decode && s4_last_q;
+  wire                   cm_read_next = mz_dct_rd_en_i && mz_dct_rd_first_i && (mz_dct_rd_mode_i == MODE_DECODE);
+  wire                   cm_pend_next = cm_finish || (cm_pend_q && !cm_write);
+  wire                   cm_write_next = cm_pend_next && !cm_read_next;
+  wire [      CM_AW-1:0] cm_waddr_next = cm_finish ? s4_cm_q : cm_waddr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,6 +292,10 @@ module mz_ddp #(
       cm_pend_q     <= 1'b0;
       cm_waddr_q    <= {CM_AW{1'b0}};
       cm_wbank_q    <= 2'd0;
+      cm_read_q     <= 1'b0;
+      cm_write_q    <= 1'b0;
+      cm_en_q       <= 1'b0;
+      cm_addr_q     <= {CM_AW{1'b0}};
     end else begin
       if (mz_dct_cm_clear_i) begin
         cm_valid_q <= {CM_DEPTH{1'b0}};
@@ -288,13 +303,15 @@ module mz_ddp #(
         cm_valid_q[cm_waddr_q] <= 1'b1;
       end
       cm_valid_s2_q <= cm_valid_q[s1_cm_q];
-      if (s4_decode && s4_last_q) begin
-        cm_pend_q  <= 1'b1;
-        cm_waddr_q <= s4_cm_q;
+      cm_pend_q     <= cm_pend_next;
+      cm_waddr_q    <= cm_waddr_next;
+      if (cm_finish) begin
         cm_wbank_q <= s4_bank_q;
-      end else if (cm_write) begin
-        cm_pend_q <= 1'b0;
       end
+      cm_read_q  <= cm_read_next;
+      cm_write_q <= cm_write_next;
+      cm_en_q    <= cm_read_next || cm_write_next;
+      cm_addr_q  <= cm_read_next ? mz_dct_rd_cm_addr_i : cm_waddr_next;
     end
   end
 
@@ -304,9 +321,9 @@ module mz_ddp #(
       .LANES(LANES)
   ) u_cm (
       .clk  (clk),
-      .en   (cm_read || cm_write),
-      .we   ({LANES{cm_write}}),
-      .addr (cm_read ? s1_cm_q : cm_waddr_q),
+      .en   (cm_en_q),
+      .we   ({LANES{cm_write_q}}),
+      .addr (cm_addr_q),
       .wdata(cm_wdata),
       .rdata(cm_rdata)
   );
@@ -315,8 +332,6 @@ module mz_ddp #(
   wire [LANES*QE_W-1:0] q_wdata;
   wire [LANES*QE_W-1:0] q_rdata;
   reg                   p1_valid_q;
-  reg  [           1:0] p1_bank_q;
-  reg  [    SLOT_W-1:0] p1_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,11 +339,6 @@ module mz_ddp #(
     end else begin
       p1_valid_q <= mz_dct_q_rd_en_i;
     end
-  end
-
-  always @(posedge clk) begin
-    p1_bank_q <= mz_dct_q_rd_bank_i;
-    p1_slot_q <= mz_dct_q_rd_slot_i;
   end
 
   mz_ram_1r1w #(
@@ -378,9 +388,9 @@ module mz_ddp #(
           .offset_i     (mz_dct_cfg_offset_i),
           .cm_bank_i    (cm_wbank_q),
           .cm_msg_o     (cm_wdata[lane*MSG_W+:MSG_W]),
+          .bank_t_i     (mz_dct_q_rd_bank_i),
+          .slot_t_i     (mz_dct_q_rd_slot_i),
           .update_p1_i  (p1_valid_q),
-          .bank_p1_i    (p1_bank_q),
-          .slot_p1_i    (p1_slot_q),
           .q_entry_p1_i (q_rdata[lane*QE_W+:QE_W]),
           .app_p2_o     (app_p2[lane*APP_W+:APP_W]),
           .changed_p2_o (changed[lane])

@@ -31,9 +31,9 @@ module mz_dec_cnu #(
     output wire [MSG_W-1:0] cm_msg_o,
 
     // phase 2 edge
+    input  wire [       1:0] bank_t_i,      // with the Q read
+    input  wire [SLOT_W-1:0] slot_t_i,
     input  wire              update_p1_i,
-    input  wire [       1:0] bank_p1_i,
-    input  wire [SLOT_W-1:0] slot_p1_i,
     input  wire [  QE_W-1:0] q_entry_p1_i,
     output wire [ APP_W-1:0] app_p2_o,
     output wire              changed_p2_o
@@ -169,10 +169,19 @@ module mz_dec_cnu #(
   assign cm_msg_o[M_SIGNS+:MAX_DEG] = signs_done_q ^ {MAX_DEG{negative_q[cm_bank_i]}};
 
   // PHASE 2
+  // Each lane keeps its own copy of the bank and slot, so the wide selection below starts at a local flop.
+  reg [       1:0] bank_p1_q;
+  reg [SLOT_W-1:0] slot_p1_q;
+
+  always @(posedge clk) begin
+    bank_p1_q <= bank_t_i;
+    slot_p1_q <= slot_t_i;
+  end
+
   wire [APP_W-1:0] p1_q = q_entry_p1_i[APP_W-1:0];
   wire p1_old_hard = q_entry_p1_i[QE_W-1];
-  wire [MAG_W-1:0] new_mag = (slot_p1_i == index_q[bank_p1_i]) ? min2_q[bank_p1_i] : min1_q[bank_p1_i];
-  wire new_negative = negative_q[bank_p1_i] ^ p1_q[APP_W-1];
+  wire [MAG_W-1:0] new_mag = (slot_p1_q == index_q[bank_p1_q]) ? min2_q[bank_p1_q] : min1_q[bank_p1_q];
+  wire new_negative = negative_q[bank_p1_q] ^ p1_q[APP_W-1];
   wire signed [APP_W:0] new_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, new_mag});
   wire signed [APP_W:0] new_value = new_negative ? -new_abs : new_abs;
   wire signed [APP_W:0] app_full = $signed({p1_q[APP_W-1], p1_q}) + new_value;
