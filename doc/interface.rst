@@ -422,8 +422,8 @@ otherwise.
    * - 4
      - ``KP`` <= ``K`` and ``F`` = ``K`` - ``KP``
    * - 5
-     - ``C`` >= 1, ``TBS`` > 0 and a multiple of 8, and
-       ``C`` (``KP`` - L) = ``TBS`` + L_TB
+     - ``C`` >= 1, ``TBS`` > 0 and a multiple of 8, ``KP`` - L a multiple
+       of 8, and ``C`` (``KP`` - L) = ``TBS`` + L_TB
    * - 6
      - ``EA`` and ``EB`` are at least ``QM``, at most 32,768 and multiples
        of ``QM``, and ``EA_COUNT`` <= ``C``

@@ -690,7 +690,7 @@ int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use)
         return 3;
     if (d->kp > d->k || d->f != d->k - d->kp)
         return 4;
-    if (d->c < 1 || d->tbs <= 0 || d->tbs % 8 ||
+    if (d->c < 1 || d->tbs <= 0 || d->tbs % 8 || (d->kp - crc_cb) % 8 ||
         (long long)d->c * (d->kp - crc_cb) != (long long)d->tbs + crc_tb)
         return 5;
     if (!e_ok(d->ea, d->qm) || !e_ok(d->eb, d->qm) || d->ea_count > d->c)

@@ -327,7 +327,7 @@ function automatic int status_writes_out_of_order();
   return pairs;
 endfunction
 
-// K' - L not a multiple of 8 (TBS 8432, C = 2): code block 1 starts inside a byte
+// K' - L not a multiple of 8 (TBS 8432, C = 2) is refused by check 5, and its packets drain
 task automatic test_unaligned_cb();
   mz_job job;
   setup_queue(0);

@@ -28,7 +28,7 @@ TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM
   perf_throughput
 
 # Tests of the block that fail today (see the known-issues list); they still run
-TOP_KNOWN_FAILS := top_unaligned_cb
+TOP_KNOWN_FAILS :=
 
 comma := ,
 top_test_word = $(subst :, ,$(1))

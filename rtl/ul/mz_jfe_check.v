@@ -179,7 +179,7 @@ module mz_jfe_check #(
   assign mz_jfe_check_fail_o[3] = (k_q != k_expected);
   assign mz_jfe_check_fail_o[4] = (kp_q > k_q) || (f_q != k_q - kp_q);
   assign mz_jfe_check_fail_o[5] = (c_q == 8'd0) || (tbs_q == 24'd0) || (tbs_q[2:0] != 3'd0) ||
-      segment[16] || (product_q != tbs_total);
+      segment[16] || (segment[2:0] != 3'd0) || (product_q != tbs_total);
   assign mz_jfe_check_fail_o[6] = e_bad(ea_q, ea_rem_q, qm_q) || e_bad(eb_q, eb_rem_q, qm_q) ||
       (ea_count_q > c_q);
   assign mz_jfe_check_fail_o[7] = qm_bad;
