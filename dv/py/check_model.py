@@ -532,7 +532,7 @@ def check_first_transmission(model, report):
 
 def check_descriptors(model, report):
     """Each check of the descriptor list broken alone gives its code."""
-    case = {"name": "desc", "bg": 1, "tbs": 10000, "qm": 4, "g": 12000, "rv": [0], "snr": None}
+    case = {"name": "desc", "bg": 1, "tbs": 10008, "qm": 4, "g": 12000, "rv": [0], "snr": None}
     job = vec.transmissions(case, 2)
     good = dict(job["tx"][0]["fields"])
     broken = [
