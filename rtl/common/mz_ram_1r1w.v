@@ -17,8 +17,8 @@ module mz_ram_1r1w #(
   localparam LANE_WIDTH = WIDTH / LANES;
 
 `ifdef MZ_ASAP7_MACROS
-  localparam FLOP_MAX_BITS = 4096;
-  localparam USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
+  localparam MACRO_MIN_BITS = 4096;  // from 4,096 bits up
+  localparam USE_MACROS = (DEPTH * WIDTH >= MACRO_MIN_BITS);
 `else
   localparam USE_MACROS = 0;
 `endif
