@@ -285,6 +285,21 @@ engine e. DSP frees the engine and its buffer when OPK accepts the result.
      - ``MZ_CBP_W`` x E
      - its parameters (OPK needs K', r, C and the output address)
 
+Stop and abort
+~~~~~~~~~~~~~~
+
+DSP sends no cancel event. When ``STOP`` closes the ingress, or a queue is
+aborted, TBM ends the affected jobs itself from ``mz_dsp_closed`` and
+``mz_jfe_abort``, using its own count of code-block requests, and DSP removes
+them from its lists and leaves their drain entries. TBM waits until the level
+has held for 7 cycles, because DSP raises ``mz_dsp_cbq_valid`` within 6 cycles
+of accepting a first beat, so a block whose packet has started is always
+counted. ``mz_dsp_drop_*`` marks a block released without entering an engine.
+A block stopped inside an engine returns through OPK with ``aborted`` set.
+
+A fetch error leaves no drain entry, because the descriptor and its tag are
+unknown.
+
 Receive path (DSP, RRC, HCB, pool)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -311,10 +326,17 @@ Receive path (DSP, RRC, HCB, pool)
    * - ``mz_rrc_cb_done_valid``, ``_buf``
      - 1, 3
      - pulse: the buffer holds the whole decoder input
-   * - ``mz_hcb_*``
+   * - ``mz_rrc_pf_*``, ``mz_rrc_walk_*``, ``mz_rrc_chk_*``,
+       ``mz_hcb_dec_*``
      - 
-     - the stored-value and write-back streams between RRC and HCB are
-       internal to the pair
+     - the pair's own streams: block start at the first beat (prefetch),
+       walk start (hazard entry), the walk's chunks of 64 positions to HCB,
+       and the combined values back to RRC for packing
+
+A HARQ read error can arrive after the walk has already combined earlier
+beats. RRC then walks the block a second time with stored values of zero and
+rewrites the pool buffer and the HARQ area, and the write-back event follows
+all responses of both passes.
 
 DMA clients
 ~~~~~~~~~~~
