@@ -27,6 +27,7 @@ module mz_dma_hz #(
 
   localparam TAG_W = 16;
   localparam AREA_W = 11;  // area length in beats, up to 1024
+  localparam HALF_W = BEAT_W / 2;  // area end is added in two halves
 
   reg  [ENTRIES-1:0] open_q;
   wire [ENTRIES-1:0] close_hit;
@@ -50,14 +51,15 @@ module mz_dma_hz #(
   end
 
   // ENTRIES
-  // The end of an area is formed a cycle after the entry opens. A read takes its snapshot of the
-  // open entries at least a cycle before it compares ranges, so it never sees a stale end.
+  // The end of an area is formed in two cycles after the entry opens. A read compares ranges three
+  // cycles after it takes its snapshot of the open entries, so it never sees a stale end.
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       reg [ TAG_W-1:0] tag_q;
       reg [BEAT_W-1:0] base_q;
       reg [AREA_W-1:0] beats_q;
+      reg [  HALF_W:0] end_low_q;
       reg [BEAT_W-1:0] end_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -65,6 +67,7 @@ module mz_dma_hz #(
           tag_q   <= {TAG_W{1'b0}};
           base_q  <= {BEAT_W{1'b0}};
           beats_q <= {AREA_W{1'b0}};
+          end_low_q <= {(HALF_W + 1) {1'b0}};
           end_q   <= {BEAT_W{1'b0}};
         end else begin
           if (alloc[entry]) begin
@@ -72,7 +75,11 @@ module mz_dma_hz #(
             base_q  <= mz_dma_hz_addr_i[63:64-BEAT_W];
             beats_q <= area_beats;
           end
-          end_q <= base_q + {{(BEAT_W - AREA_W) {1'b0}}, beats_q};
+          end_low_q <= {1'b0, base_q[HALF_W-1:0]} + {{(HALF_W + 1 - AREA_W) {1'b0}}, beats_q};
+          end_q <= {
+            base_q[BEAT_W-1:HALF_W] + {{(BEAT_W - HALF_W - 1) {1'b0}}, end_low_q[HALF_W]},
+            end_low_q[HALF_W-1:0]
+          };
         end
       end
 

@@ -37,9 +37,11 @@ module mz_dma_split #(
   localparam PAGE_BEATS = 64;  // 4 KB
   localparam PAGE_W = 6;
   localparam [LEN_W-1:0] PAGE_LEN = PAGE_BEATS[LEN_W-1:0];
+  localparam HALF_W = BEAT_W / 2;  // range end is added in two halves
   localparam [1:0] STEP_NONE = 2'd0;
   localparam [1:0] STEP_COMPARE = 2'd1;
-  localparam [1:0] STEP_END = 2'd2;
+  localparam [1:0] STEP_END_HIGH = 2'd2;
+  localparam [1:0] STEP_END_LOW = 2'd3;
 
   // PENDING REQUEST
   reg                 pend_valid_q;
@@ -54,19 +56,25 @@ module mz_dma_split #(
   reg  [ BEATS_W-1:0] act_left_q;
   reg  [  SIDE_W-1:0] act_side_q;
   reg  [    HZ_N-1:0] act_mask_q;
+  reg  [   LEN_W-1:0] act_beats_q;  // length of the next burst
+  reg                 act_last_q;  // the next burst ends the request
 
   wire                req_fire = mz_dma_req_valid_i && !pend_valid_q;
   wire                snapshot = (HZ_EN != 0) && mz_dma_req_first_i;
 
   // BURST SIZE
   // A burst runs to the end of the request or of the 4 KB page, whichever is first. A request that
-  // goes on after a burst therefore always continues at the next page.
-  wire [   LEN_W-1:0] page_left = PAGE_LEN - {1'b0, act_addr_q[PAGE_W-1:0]};
-  wire                burst_last = (act_left_q <= {{(BEATS_W - LEN_W) {1'b0}}, page_left});
-  wire [   LEN_W-1:0] burst_beats = burst_last ? act_left_q[LEN_W-1:0] : page_left;
+  // goes on after a burst therefore always continues at the next page. The size of the next burst
+  // is registered so that the page arithmetic stays off the arbitration path.
+  wire [   LEN_W-1:0] load_page_left = PAGE_LEN - {1'b0, pend_addr_q[PAGE_W-1:0]};
+  wire                load_last = (pend_beats_q <= {{(BEATS_W - LEN_W) {1'b0}}, load_page_left});
+  wire [   LEN_W-1:0] load_beats = load_last ? pend_beats_q[LEN_W-1:0] : load_page_left;
+  wire [ BEATS_W-1:0] left_after = act_left_q - {{(BEATS_W - LEN_W) {1'b0}}, act_beats_q};
+  wire                next_last = (left_after <= {{(BEATS_W - LEN_W) {1'b0}}, PAGE_LEN});
+  wire [   LEN_W-1:0] next_beats = next_last ? left_after[LEN_W-1:0] : PAGE_LEN;
   wire                held = |act_mask_q;
   wire                burst_fire = mz_dma_burst_take_i && act_valid_q && !held;
-  wire                act_free = !act_valid_q || (burst_fire && burst_last);
+  wire                act_free = !act_valid_q || (burst_fire && act_last_q);
   wire                act_load = pend_valid_q && (pend_step_q == STEP_NONE) && act_free;
 
   // HAZARD SNAPSHOT
@@ -75,6 +83,7 @@ module mz_dma_split #(
   generate
     if (HZ_EN != 0) begin : g_hz
       reg  [HZ_N-1:0] pend_open_q;  // entries open when the request was taken
+      reg  [HALF_W:0] pend_end_low_q;
       reg  [BEAT_W-1:0] pend_end_q;
       genvar entry;
 
@@ -86,16 +95,24 @@ module mz_dma_split #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pend_open_q <= {HZ_N{1'b0}};
-          pend_end_q  <= {BEAT_W{1'b0}};
+          pend_open_q    <= {HZ_N{1'b0}};
+          pend_end_low_q <= {(HALF_W + 1) {1'b0}};
+          pend_end_q     <= {BEAT_W{1'b0}};
         end else begin
           if (req_fire) begin
             pend_open_q <= snapshot ? (mz_dma_hz_open_i & ~mz_dma_hz_close_i) : {HZ_N{1'b0}};
           end else begin
             pend_open_q <= pend_open_q & ~mz_dma_hz_close_i;
           end
-          if (pend_step_q == STEP_END) begin
-            pend_end_q <= pend_addr_q + {{(BEAT_W - BEATS_W) {1'b0}}, pend_beats_q};
+          if (pend_step_q == STEP_END_LOW) begin
+            pend_end_low_q <= {1'b0, pend_addr_q[HALF_W-1:0]} +
+                {{(HALF_W + 1 - BEATS_W) {1'b0}}, pend_beats_q};
+          end
+          if (pend_step_q == STEP_END_HIGH) begin
+            pend_end_q <= {
+              pend_addr_q[BEAT_W-1:HALF_W] + {{(BEAT_W - HALF_W - 1) {1'b0}}, pend_end_low_q[HALF_W]},
+              pend_end_low_q[HALF_W-1:0]
+            };
           end
         end
       end
@@ -120,7 +137,7 @@ module mz_dma_split #(
         pend_addr_q  <= mz_dma_req_addr_i[63:64-BEAT_W];
         pend_beats_q <= mz_dma_req_beats_i;
         pend_side_q  <= mz_dma_req_side_i;
-        pend_step_q  <= snapshot ? STEP_END : STEP_NONE;
+        pend_step_q  <= snapshot ? STEP_END_LOW : STEP_NONE;
         pend_mask_q  <= {HZ_N{1'b0}};
       end else begin
         if (act_load) begin
@@ -147,19 +164,25 @@ module mz_dma_split #(
       act_left_q  <= {BEATS_W{1'b0}};
       act_side_q  <= {SIDE_W{1'b0}};
       act_mask_q  <= {HZ_N{1'b0}};
+      act_beats_q <= {LEN_W{1'b0}};
+      act_last_q  <= 1'b0;
     end else if (act_load) begin
       act_valid_q <= (pend_beats_q != {BEATS_W{1'b0}});
       act_addr_q  <= pend_addr_q;
       act_left_q  <= pend_beats_q;
       act_side_q  <= pend_side_q;
       act_mask_q  <= pend_mask_q & ~mz_dma_hz_close_i;
+      act_beats_q <= load_beats;
+      act_last_q  <= load_last;
     end else begin
       act_mask_q <= act_mask_q & ~mz_dma_hz_close_i;
       if (act_free) begin
         act_valid_q <= 1'b0;
       end else if (burst_fire) begin
-        act_addr_q <= {act_addr_q[BEAT_W-1:PAGE_W] + 1'b1, {PAGE_W{1'b0}}};
-        act_left_q <= act_left_q - {{(BEATS_W - LEN_W) {1'b0}}, page_left};
+        act_addr_q  <= {act_addr_q[BEAT_W-1:PAGE_W] + 1'b1, {PAGE_W{1'b0}}};
+        act_left_q  <= left_after;
+        act_beats_q <= next_beats;
+        act_last_q  <= next_last;
       end
     end
   end
@@ -167,8 +190,8 @@ module mz_dma_split #(
   assign mz_dma_req_ready_o   = !pend_valid_q;
   assign mz_dma_burst_valid_o = act_valid_q && !held;
   assign mz_dma_burst_addr_o  = {act_addr_q, 6'd0};
-  assign mz_dma_burst_beats_o = burst_beats;
-  assign mz_dma_burst_last_o  = burst_last;
+  assign mz_dma_burst_beats_o = act_beats_q;
+  assign mz_dma_burst_last_o  = act_last_q;
   assign mz_dma_burst_side_o  = act_side_q;
   assign mz_dma_split_idle_o  = !pend_valid_q && !act_valid_q;
 
