@@ -919,6 +919,214 @@ task automatic test_abort(string when);
   check_counters_at_end = 0;
 endtask
 
+// Queue-q CB status records first written in cycles from to to, both included
+function automatic int status_writes_between(int q, longint unsigned from, longint unsigned to);
+  int count = 0;
+  foreach (host.jobs[j]) begin
+    if (host.jobs[j].queue != q || host.jobs[j].packet_only) continue;
+    for (int r = 0; r < host.jobs[j].cbs(); r++) begin
+      longint unsigned granule = (host.jobs[j].cbs_addr() + 16 * r) >> 4;
+      if (ddr.granule_written.exists(granule) && ddr.granule_written[granule] >= from &&
+          ddr.granule_written[granule] <= to)
+        count++;
+    end
+  end
+  return count;
+endfunction
+
+// Queue 1 fills both engines and the pool until the ingress holds its next packet, then one
+// queue-0 block arrives behind it and must take the next engine that frees
+task automatic test_q0_preempt();
+  mz_job loaded[2];
+  mz_job urgent;
+  mz_job held_job;
+  int held_packet;
+  int taken;
+  longint unsigned held_from;
+  longint unsigned first_beat;
+  longint unsigned last_beat;
+  longint unsigned record_cycle;
+  longint unsigned freed_cycle;
+  longint unsigned next_status;
+  int during;
+  int after_last;
+  int waited;
+
+  source.gap_pct = 0;
+  source.packet_gap_max = 0;
+  setup_queue(0);
+  setup_queue(1);
+
+  // Long queue-1 decodes, a short queue-0 decode
+  foreach (loaded[n]) begin
+    loaded[n] = load("top_tput", 0);
+    place(loaded[n], 1);
+    loaded[n].set_field(MZ_D_MAX_ITER, 8, 20);
+    host.submit(loaded[n]);
+  end
+  urgent = load("top_abort", 0);
+  place(urgent, 0);
+  urgent.set_field(MZ_D_MAX_ITER, 8, 2);
+  host.submit(urgent);
+
+  // Queue-1 packets one at a time until one is held
+  taken = 0;
+  held_job = null;
+  for (int p = 0; p < 8 && held_job == null; p++) begin
+    mz_job job = loaded[p / 4];
+    int r = p % 4;
+    int beats_before = job.beats_sent;
+    source.send(job, r, 1);
+    held_from = cycle;
+    waited = 0;
+    while (job.packets_sent <= r && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (job.packets_sent <= r) begin
+      held_job = job;
+      held_packet = r;
+      check(job.beats_sent == beats_before, $sformatf(
+            "%0d beats of the held queue-1 packet taken before a buffer was free for it",
+            job.beats_sent - beats_before));
+    end else begin
+      taken++;
+    end
+
+    // The second engine starts about 1000 cycles after the first, so that their
+    // blocks end far apart and the engine kept for queue 0 is known
+    if (p == 0) wait_cycles(1000);
+  end
+  if (held_job == null) begin
+    fail("the ingress took eight full-size queue-1 blocks without holding one");
+    return;
+  end
+  note($sformatf("queue-1 packet %0d of %s held after %0d blocks were taken", held_packet,
+                 held_job.name, taken));
+
+  // Queue-0 block behind the held packet, paused after its first beat
+  source.pause_job = urgent.index;
+  source.pause_packet = 0;
+  source.pause_beat = 1;
+  source.send(urgent, 0, 1);
+  for (int p = 4 * (held_job == loaded[1]) + held_packet + 1; p < 8; p++)
+    source.send(loaded[p / 4], p % 4, 1);
+  while (!source.paused) @(posedge clk);
+  first_beat = urgent.first_beat_cycle;
+  note($sformatf("queue-0 first beat %0d cycles after the held queue-1 packet was presented",
+                 first_beat - held_from));
+
+  // An engine frees during the queue-0 packet, and a ready queue-1 block could take it
+  waited = 0;
+  while (status_writes_between(1, first_beat, cycle) == 0 && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(status_writes_between(1, first_beat, cycle) != 0,
+        "no queue-1 block completed while the queue-0 packet was paused");
+  freed_cycle = cycle;
+  wait_cycles(1000);
+  source.release_pause();
+  wait_done(urgent);
+
+  // Order seen at the memory port
+  last_beat = urgent.last_beat_cycle;
+  record_cycle = ddr.granule_written[(host.cq_base[0] + 64 * urgent.sq_index) >> 4];
+  during = status_writes_between(1, first_beat, record_cycle);
+  after_last = status_writes_between(1, last_beat, record_cycle);
+  wait_all();
+  next_status = 0;
+  foreach (loaded[n]) begin
+    for (int r = 0; r < 4; r++) begin
+      longint unsigned written = ddr.granule_written[(loaded[n].cbs_addr() + 16 * r) >> 4];
+      if (written > record_cycle && (next_status == 0 || written < next_status))
+        next_status = written;
+    end
+  end
+  $display("PREEMPT: queue-0 record %0d cycles after its last beat, %0d after its first",
+           record_cycle - last_beat, record_cycle - first_beat);
+  $display("PREEMPT: %0d queue-1 blocks completed between the queue-0 first beat and its record, %0d after its last beat (engine freed %0d cycles after the first beat)",
+           during, after_last, freed_cycle - first_beat);
+  $display("PREEMPT: next queue-1 block completed %0d cycles after the queue-0 record",
+           next_status - record_cycle);
+  check(during <= NUM_ENGINES, $sformatf(
+        "%0d queue-1 blocks completed between the queue-0 first beat and its record, at most %0d were decoding",
+        during, NUM_ENGINES));
+
+  // The engine freed during the packet must still be idle at its last beat, so no queue-1 block
+  // ends before the record. This holds only because the block on the other engine runs 20
+  // iterations against 2; the margin is the last PREEMPT figure.
+  check(after_last == 0, $sformatf(
+        "%0d queue-1 blocks completed between the queue-0 last beat and its record: the engine freed during the packet was not kept",
+        after_last));
+endtask
+
+// STOP in the middle of the second packet of a C = 4 job, with a job of another queue fetched
+// and no packet sent: both complete as aborted with drain entries, IDLE follows, then reset
+task automatic test_stop_pending();
+  mz_job partial;
+  mz_job unstarted;
+  mz_job job;
+  bit [31:0] data;
+  int index;
+
+  setup_queue(1);
+  setup_queue(2);
+  partial = load("top_tput", 0);
+  place(partial, 1);
+  partial.outcome = OUTCOME_ABORT;
+  source.pause_job = partial.index;
+  source.pause_packet = 1;
+  source.pause_beat = 130;
+  host.submit(partial);
+  source.send(partial, 0, 2);
+  unstarted = load("top_c3_bg1", 0);
+  place(unstarted, 2);
+  unstarted.outcome = OUTCOME_ABORT;
+  host.submit(unstarted);
+  poll(host.qreg(2, MZ_RQ_STATUS), 32'h4, 32'h4, 5000, data);
+  while (!source.paused) @(posedge clk);
+
+  // Stop mid-packet
+  host.write32(MZ_R_CTRL, 1 << MZ_CTRL_STOP);
+  wait_cycles(50);
+  expect_reg(MZ_R_STATUS, 32'h5, 0, "CLOSED or IDLE in the middle of a packet");
+  check(partial.packets_sent == 1, "second packet ended before the pause was released");
+  source.release_pause();
+  poll(MZ_R_STATUS, 32'h4, 32'h4, 5000, data);
+  check(partial.packets_sent == 2, "ingress closed before the TLAST of the packet in progress");
+  wait_done(unstarted);
+  wait_done(partial);
+  poll(MZ_R_STATUS, 32'h1, 32'h1, 20000, data);
+  check(ddr.outstanding() == 0, $sformatf("IDLE with %0d bursts outstanding", ddr.outstanding()));
+  expect_reg(MZ_R_STATUS, 32'h7, 32'h5, "STATUS at IDLE after STOP");
+  find_drain(partial.tag(), 2, index);
+  check(index >= 0, $sformatf("no drain entry for tag %0d with 2 packets due", partial.tag()));
+  find_drain(unstarted.tag(), unstarted.cbs(), index);
+  check(index >= 0, $sformatf("no drain entry for tag %0d with %0d packets due", unstarted.tag(),
+                              unstarted.cbs()));
+
+  // Reset with a packet waiting, posted after reset
+  @(posedge clk);
+  rst_n <= 1'b0;
+  host.reset();
+  wait_cycles(5);
+  queues_used.delete();
+  job = load("top_small", 0);
+  place(job, 0);
+  source.send(job, 0, job.packet_len.size());
+  @(posedge clk);
+  rst_n <= 1'b1;
+  setup_queue(0);
+  check(job.beats_sent == 0, "a beat was taken with no job posted");
+  expect_reg(MZ_R_STATUS, 32'hFF06, {16'h0, 8'(job.tag()), 8'h02},
+             "STATUS after reset with a packet of no job waiting");
+  expect_reg(MZ_R_CTRL, 32'h1, 0, "CTRL.STOP after reset");
+  expect_reg(MZ_R_DRAIN, 32'hFF, 0, "drain entries after reset");
+  host.submit(job);
+  wait_done(job);
+endtask
+
 // PERFORMANCE
 
 // BG1 Zc 384, every column sent, combining onto a stored buffer, 8 iterations,
@@ -1032,6 +1240,8 @@ task automatic run_test(string name);
     "abort_ingress": test_abort("ingress");
     "abort_walk": test_abort("walk");
     "abort_decode": test_abort("decode");
+    "q0_preempt": test_q0_preempt();
+    "stop_pending": test_stop_pending();
     "perf_latency": test_perf_latency();
     "perf_throughput": test_perf_throughput();
     default: $fatal(1, "unknown test %s", name);
