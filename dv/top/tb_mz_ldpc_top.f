@@ -1,4 +1,5 @@
 -f rtl/mz_ldpc_top.f
+-f rtl/checkers.f
 +incdir+rtl/include
 +incdir+dv/top
 dv/top/mz_top_ifs.sv

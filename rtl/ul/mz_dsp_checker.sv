@@ -87,10 +87,17 @@ module mz_dsp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cbq_valid && !cbq_ready |=> cbq_valid && $stable({cbq_job, cbq_cb}));
 
-  // The match takes the abort level registered, two cycles before the request.
+  // The match takes the abort level registered, two cycles before the request. The delayed
+  // levels are indexed by the current job, because $past of an indexed level delays the index too.
+  logic [7:0] abort_d1, abort_d2;
+  always_ff @(posedge clk) begin
+    abort_d1 <= abort;
+    abort_d2 <= abort_d1;
+  end
+
   a_cbq_of_open_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(cbq_valid) |-> !$past(abort[cbq_job[5:3]], 2));
+      $rose(cbq_valid) |-> !abort_d2[cbq_job[5:3]]);
 
   // DRAIN TABLE
   for (genvar entry = 0; entry < 8; entry++) begin : g_drain

@@ -1,0 +1,9 @@
+-f dv/common/checkers.f
+rtl/ul/mz_jfe_checker.sv
+rtl/ul/mz_tbm_checker.sv
+rtl/ul/mz_opk_checker.sv
+rtl/ul/mz_dsp_checker.sv
+rtl/ul/mz_rrc_checker.sv
+rtl/ul/mz_hcb_checker.sv
+rtl/ul/mz_dma_checker.sv
+rtl/top/mz_ldpc_top_checker.sv
