@@ -278,7 +278,8 @@ module mz_ddp #(
 
   // The memory controls come straight from flops, because at 384 lanes they drive about 60 macros.
   wire                   cm_read = cm_read_q;
-  wire                   cm_write = cm_write_q;
+  // The same as cm_write_q, built apart from it so that the macro-facing flop drives only the macros.
+  wire                   cm_write = cm_pend_q && !cm_read_q;
   wire                   cm_finish = s4_decode && s4_last_q;
   wire                   cm_read_next = mz_dct_rd_en_i && mz_dct_rd_first_i && (mz_dct_rd_mode_i == MODE_DECODE);
   wire                   cm_pend_next = cm_finish || (cm_pend_q && !cm_write);
