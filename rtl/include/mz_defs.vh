@@ -27,7 +27,6 @@ localparam integer MZ_MAX_ZC = 384;
 localparam integer MZ_MAX_COLS = 68;
 localparam integer MZ_MAX_ROWS = 46;
 localparam integer MZ_MAX_E = 32768;
-localparam integer MZ_MSG_MAG_W = 7;  // widest message magnitude; a build uses HARQ_W - 1 bits
 localparam integer MZ_DEC_DEPTH = 6;  // last read to first write of a sub-layer
 localparam integer MZ_DEC_DRAIN_GAP = 2;  // last write to next read at a checked iteration boundary
 localparam integer MZ_DEC_Q_BANKS = 3;  // sub-layer u reuses the Q bank of sub-layer u - 3
