@@ -4,6 +4,7 @@ SIM_FLAGS := --threads 1
 SIM_FILES := -f
 SIM_TOP := --top
 SIM_SEED := --seed
+SIM_COMPILE_ONLY := --lint-only
 
 # Random start state for the registers of one module: $(call SIM_RANDOM_STATE,SEED,MODULE)
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
