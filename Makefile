@@ -153,7 +153,7 @@ synth: $(BUILD)/synth/engine_$(ENGINE_LANES)/summary.txt $(BUILD)/synth/top/summ
 FORCE:
 
 # PERFORMANCE AND MUTANTS
-.PHONY: latency throughput mutants
+.PHONY: latency throughput mutants compile-check mut-engine mut-top
 latency: sim-top_perf_latency
 	@grep '^PERF' $(BUILD)/sim/top_perf_latency.log
 
@@ -161,6 +161,14 @@ throughput: sim-top_perf_throughput
 	@grep '^PERF' $(BUILD)/sim/top_perf_throughput.log
 
 # Each row of dv/mutants.tsv whose unit is in MUTANT_UNITS is planted in a copy and must fail its test.
-MUTANT_UNITS :=
+# A copy that does not compile is a build error, never a kill.
+MUTANT_UNITS := dct ddp fifo crc jfe dsp tbm dma rrc hcb opk
 mutants:
 	python3 scripts/mutants.py run --jobs 4 --units $(MUTANT_UNITS)
+
+compile-check:
+	$(SIM) $(SIM_COMPILE_ONLY) $(SIM_FILES) rtl/mz_ldpc_top.f $(SIM_TOP) mz_ldpc_top
+
+# Short test sets that the mutants of the engine and of the uplink units must fail
+mut-engine: sim-eng_noisy sim-eng_corner
+mut-top: sim-top_multi_cb sim-top_mixed_queues sim-top_bad_desc_drain sim-top_slverr_cpl sim-top_abort_decode

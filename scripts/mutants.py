@@ -17,14 +17,13 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
-MUTANT_BUILD = "rtl.mz_ldpc_top.f.mz_ldpc_top"  # lint build name of the whole design
 
 # UNITS: name, kind, file pattern, make target that must catch the fault
 UNITS = [
-    ("dct", "control", r"rtl/dec/mz_dct.*\.v$", "mut-engine"),
-    ("ddp", "data", r"rtl/dec/mz_(ddp|shift|cnp|hbp|app).*\.v$", "mut-engine"),
-    ("fifo", "control", r"rtl/common/mz_fifo\.v$", "sim-common/mz_fifo"),
-    ("crc", "data", r"rtl/common/mz_crc\.v$", "sim-common/mz_crc"),
+    ("dct", "control", r"rtl/dec/mz_(dct|dec_edgegen|dec_wrseq|dec_engine)\.v$", "mut-engine"),
+    ("ddp", "data", r"rtl/dec/mz_(ddp|dec_shifter|dec_cnu|dec_hbpack)\.v$", "mut-engine"),
+    ("fifo", "control", r"rtl/common/mz_fifo\.v$", "sim-mz_fifo"),
+    ("crc", "data", r"rtl/common/mz_crc\.v$", "sim-mz_crc"),
     ("jfe", "control", r"rtl/ul/mz_jfe.*\.v$", "mut-top"),
     ("dsp", "control", r"rtl/ul/mz_dsp.*\.v$", "mut-top"),
     ("tbm", "control", r"rtl/ul/mz_tbm.*\.v$", "mut-top"),
@@ -151,7 +150,7 @@ def run_one(row, work):
     log = os.path.join(work, row["id"] + ".log")
     with open(log, "w") as handle:
         # The elaboration check first, so that a mutant that does not build is never counted as killed
-        built = subprocess.run(["make", "-C", copy, "lint-verilator." + MUTANT_BUILD], stdout=handle,
+        built = subprocess.run(["make", "-C", copy, "compile-check"], stdout=handle,
                                stderr=subprocess.STDOUT).returncode == 0
         status = subprocess.run(["make", "-C", copy, row["test"]], stdout=handle,
                                 stderr=subprocess.STDOUT).returncode if built else None
