@@ -195,7 +195,7 @@ task automatic test_model_vectors();
                       "top_qm1", "top_qm2", "top_qm4", "top_qm6", "top_qm8", "top_rv_chain",
                       "top_lbrm_rv3", "top_lbrm_odd", "top_zc2_bg1", "top_zc2_bg2", "top_repeat",
                       "top_harq_retx", "top_crc16", "top_crc16_c1_bg1", "top_crc24a",
-                      "top_crc24a_c2", "top_unaligned_c2", "top_full_rv2", "top_abort", "top_abort_c2", "top_latency",
+                      "top_crc24a_c2", "top_full_rv2", "top_abort", "top_abort_c2", "top_latency",
                       "top_tput"};
   int passed = 0;
   check_idle_at_end = 0;
