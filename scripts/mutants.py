@@ -135,7 +135,10 @@ def write_table(rows):
 def run_one(row, work):
     copy = os.path.join(work, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    os.makedirs(copy)
+    # The copy is the committed tree, so that work in progress never decides a verdict
+    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", copy], input=archive, check=True)
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
