@@ -215,7 +215,8 @@ Global registers
    * - 0x02C
      - ``CNT_AXI_ERR``
      - RW
-     - error responses on the AXI4 master
+     - error responses on the AXI4 master, one per R beat and one per B
+       response with SLVERR or DECERR
    * - 0x040 + 4i
      - ``DRAIN_TAG[i]``
      - RO
@@ -617,7 +618,9 @@ matches an entry is accepted and dropped, and the count decrements at its
 ``TLAST``. An entry frees when its count reaches zero, or when software
 writes ``CMD.DRAIN_CLEAR`` with its index after the demapper has stopped
 sending that tag. A descriptor with the tag of a drain entry is a descriptor
-error (code 9). With all eight entries in use a further job leaves no entry,
+error (code 9). A descriptor refused with code 9 also leaves an entry, so its
+tag can stand in the table and in a live job at once. A packet that matches
+both goes to the live job. With all eight entries in use a further job leaves no entry,
 and its packets are held until software discards them. No completion waits
 on a drain.
 
@@ -765,6 +768,8 @@ Ordering where requests meet
      - order free, the content is undefined
    * - a register read and write in the same cycle
      - the write is served first
+   * - a record's OKAY response and ``CQ_TAIL``
+     - ``CQ_TAIL`` and ``irq`` move within 16 cycles of the response
    * - software writes ``SQ_TAIL`` or ``CQ_HEAD`` while the block fetches or
        writes a record
      - the new value is used from the next cycle, and a record is issued only
