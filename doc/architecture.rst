@@ -119,6 +119,23 @@ sub-layer two back. A third bank brings the optimized orders to 353 cycles
 (natural order 461). The Q store therefore holds three banks of 19 edge slots
 (64 entries), 295 kbit at 384 lanes instead of 221 kbit.
 
+Datapath notes
+~~~~~~~~~~~~~~
+
+* Hard decisions are the sign bits of the APP memory, read back through the
+  same shifter. There is no separate hard-decision shadow. The readout
+  therefore runs at Zc bits per cycle for Zc below 128, and at 96 bits per
+  cycle with P = 4.
+* The check-message magnitude has ``HARQ_W`` - 1 bits, so the compressed row
+  word is 2 (``HARQ_W`` - 1) + 5 + 19 bits per lane.
+* Shifts V mod Zc are formed by conditional subtraction over three pipeline
+  stages of the edge generator, with no divider.
+* Abort stops issue at the next layer boundary during the load, the
+  iterations or the sweep. Once the hard-bit stream has started, the decode
+  completes normally and the result is not marked aborted.
+* The decided flag and the old hard bit travel in the Q entry, ready for early
+  decision, which is not built yet.
+
 Unit interfaces
 ---------------
 
@@ -378,6 +395,13 @@ bursts of at most 64 beats that never cross 4 KB.
        walk start; it closes when the write request with the same tag and
        ``wrreq_last`` set has all its responses
 
+A client raises ``rd_ready`` only for data it can take at once, because the
+read data path is shared by every client and a stalled client would hold the
+R channel for all. A write request carries ``wrreq_last`` to close a hazard
+entry (OPK ties it low). The hazard snapshot compares the range of the read
+request that carries ``rdreq_first``, which is the block's whole HARQ area for
+every legal retransmission.
+
 Read clients are 0 descriptor fetch (JFE, ID 0), 1 HARQ prefetch (HCB, ID 1)
 and 2 encoder input (ID 2). Write clients are 0 HARQ write-back (HCB, ID 8)
 and 1 OPK (IDs 0 to 7). A read request of client 1 with ``first`` set is
@@ -397,7 +421,7 @@ Memories
      - Ports
    * - receive buffer
      - RRC
-     - 64 x (512 x 8) byte lanes
+     - 64 x (512 x 8) byte lanes, one fakeram each
      - 1RW each
    * - prefetch FIFO
      - HCB
