@@ -64,6 +64,11 @@ def improve(bg, rows, orders):
     return orders
 
 
+def table_orders(bg, rows):
+    """Read and write orders of the table: the hazard orders, then pair swaps."""
+    return improve(bg, rows, hazard_orders(rows))
+
+
 # FIGURES
 
 
@@ -160,7 +165,7 @@ def main():
     for bg in (1, 2):
         rows = mz_schedule.base_graph(bg)
         nat = mz_schedule.natural_orders(rows)
-        opt = improve(bg, rows, hazard_orders(rows))
+        opt = table_orders(bg, rows)
         lines += graph_text(bg, rows, nat, opt)
     lines.append("// verilator lint_on UNUSEDPARAM")
 

@@ -20,6 +20,8 @@ static int table_loaded;
 static int row_degree[2][MZ_MAX_ROWS];
 static int edge_col[2][MZ_MAX_ROWS][MAX_DEGREE];
 static int edge_v[2][MZ_MAX_ROWS][MAX_DEGREE][MZ_SETS];
+static int edge_order[2][2][MZ_MAX_ROWS][MAX_DEGREE]; /* [read, write][bg][row][position] */
+static int order_given[2][2][MZ_MAX_ROWS];
 
 int mz_lifting_set(int zc)
 {
@@ -42,13 +44,41 @@ int mz_bg_edge_shift(int bg, int row, int edge, int zc)
     return edge_v[bg - 1][row][edge][mz_lifting_set(zc)] % zc;
 }
 
+int mz_bg_read_order(int bg, int row, int k) { return edge_order[0][bg - 1][row][k]; }
+int mz_bg_write_order(int bg, int row, int k) { return edge_order[1][bg - 1][row][k]; }
+
 static int table_fail(FILE *file, const char *path, int line, const char *why)
 {
     fprintf(stderr, "mz_model: base-graph table %s line %d: %s\n", path, line, why);
     if (file)
         fclose(file);
     memset(row_degree, 0, sizeof row_degree);
+    memset(order_given, 0, sizeof order_given);
     return MZ_ERR_TABLE;
+}
+
+/* "rd bg row e0 .. e(d-1)" or "wr ...": the in-row edge at each read or write position */
+static int parse_order(const char *text, int *kind, int *bg, int *row, int *edges)
+{
+    int used, count = 0;
+
+    if (!strncmp(text, "rd ", 3))
+        *kind = 0;
+    else if (!strncmp(text, "wr ", 3))
+        *kind = 1;
+    else
+        return -1;
+    text += 3;
+    if (sscanf(text, "%d %d%n", bg, row, &used) != 2)
+        return -1;
+    text += used;
+    while (count < MAX_DEGREE && sscanf(text, "%d%n", &edges[count], &used) == 1) {
+        text += used;
+        count++;
+    }
+    while (*text == ' ' || *text == '\t' || *text == '\r' || *text == '\n')
+        text++;
+    return *text ? -1 : count;
 }
 
 int mz_bg_load(const char *path)
@@ -68,14 +98,32 @@ int mz_bg_load(const char *path)
         return table_fail(NULL, path, 0, "cannot open (write it with mz_vectors.py tables)");
 
     memset(row_degree, 0, sizeof row_degree);
+    memset(order_given, 0, sizeof order_given);
     for (int g = 0; g < 2; g++)
         for (int r = 0; r < MZ_MAX_ROWS; r++)
             last_col[g][r] = -1;
     while (fgets(text, sizeof text, file)) {
-        int bg, row, col, v[MZ_SETS], n;
+        int bg, row, col, v[MZ_SETS], n, kind;
         line++;
         if (text[0] == '#' || text[0] == '\n')
             continue;
+        if (text[0] == 'r' || text[0] == 'w') {
+            int edges[MAX_DEGREE];
+            n = parse_order(text, &kind, &bg, &row, edges);
+            if (n < 0)
+                return table_fail(file, path, line, "expected rd or wr, bg, row and the edges");
+            if (bg < 1 || bg > 2 || row < 0 || row >= graph_rows[bg - 1])
+                return table_fail(file, path, line, "position out of range");
+            if (order_given[kind][bg - 1][row])
+                return table_fail(file, path, line, "order given twice");
+            for (int k = 0; k < n; k++) {
+                if (edges[k] < 0 || edges[k] >= n)
+                    return table_fail(file, path, line, "edge index out of range");
+                edge_order[kind][bg - 1][row][k] = edges[k];
+            }
+            order_given[kind][bg - 1][row] = n;
+            continue;
+        }
         n = sscanf(text, "%d %d %d %d %d %d %d %d %d %d %d", &bg, &row, &col, &v[0], &v[1], &v[2],
                    &v[3], &v[4], &v[5], &v[6], &v[7]);
         if (n != 11)
@@ -95,11 +143,21 @@ int mz_bg_load(const char *path)
     }
     fclose(file);
 
-    /* every row must hold its parity structure: at least two edges */
+    /* every row must hold its parity structure (at least two edges) and both orders, each a
+     * permutation of its edges */
     for (int g = 0; g < 2; g++)
-        for (int r = 0; r < graph_rows[g]; r++)
+        for (int r = 0; r < graph_rows[g]; r++) {
             if (row_degree[g][r] < 2)
                 return table_fail(NULL, path, line, "a row has fewer than two edges");
+            for (int kind = 0; kind < 2; kind++) {
+                int seen[MAX_DEGREE] = {0};
+                if (order_given[kind][g][r] != row_degree[g][r])
+                    return table_fail(NULL, path, line, "an order is missing or has the wrong length");
+                for (int k = 0; k < row_degree[g][r]; k++)
+                    if (seen[edge_order[kind][g][r][k]]++)
+                        return table_fail(NULL, path, line, "an order repeats an edge");
+            }
+        }
     table_loaded = 1;
     return 0;
 }
@@ -482,6 +540,8 @@ int mz_schedule(int bg, int zc, int lanes, int layers, int n, int gated, int *st
     int write_end[MZ_Q_BANKS] = {0}; /* last write issue of sub-layers u - 1, u - 2, ... */
     int first_start = 0;
 
+    if (!table_loaded && mz_bg_load(NULL))
+        return MZ_ERR_TABLE;
     if (passes < 0 || layers < 4 || layers > graph_rows[bg - 1])
         return MZ_ERR_ARG;
     memset(ready, 0, sizeof ready);
@@ -504,9 +564,11 @@ int mz_schedule(int bg, int zc, int lanes, int layers, int n, int gated, int *st
                 for (int e = 0; e < degree; e++) {
                     int shift = mz_bg_edge_shift(bg, r, e, zc);
                     word[e] = edge_col[bg - 1][r][e] * passes + (p + shift) % passes;
-                    if (e > 0)
+                }
+                for (int k = 0; k < degree; k++) {
+                    if (k > 0)
                         cycle = last_read + 1;
-                    cycle = imax(cycle, ready[word[e]]);
+                    cycle = imax(cycle, ready[word[edge_order[0][bg - 1][r][k]]]);
                     if (begin < 0)
                         begin = cycle;
                     last_read = cycle;
@@ -516,8 +578,8 @@ int mz_schedule(int bg, int zc, int lanes, int layers, int n, int gated, int *st
                 write_first = last_read + MZ_DEPTH;
                 if (units >= 1)
                     write_first = imax(write_first, write_end[0] + 1);
-                for (int e = 0; e < degree; e++)
-                    ready[word[e]] = write_first + e + 1;
+                for (int k = 0; k < degree; k++)
+                    ready[word[edge_order[1][bg - 1][r][k]]] = write_first + k + 1;
                 memmove(write_end + 1, write_end, sizeof(int) * (MZ_Q_BANKS - 1));
                 write_end[0] = write_first + degree - 1;
                 units++;

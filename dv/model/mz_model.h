@@ -40,9 +40,13 @@ extern "C" {
 
 /* BASE GRAPH
  * The table is a text file written by dv/py/mz_vectors.py (command "tables").
- * Each line is "bg row column V0 ... V7", bg 1 or 2, lines starting with '#'
- * are ignored. mz_bg_load(NULL) takes the path from the environment variable
- * MZ_BG_TABLES, then build/model/mz_bg_tables.txt. Loading is done once. */
+ * An edge line is "bg row column V0 ... V7", bg 1 or 2, in increasing column
+ * order within a row, so edge e of a row is its e-th entry. An order line is
+ * "rd bg row e0 ... e(d-1)" or "wr bg row ...", the edge read or written at
+ * each position of the row's sub-layers, and every row has both. Lines
+ * starting with '#' are ignored. mz_bg_load(NULL) takes the path from the
+ * environment variable MZ_BG_TABLES, then build/model/mz_bg_tables.txt.
+ * Loading is done once. */
 int mz_bg_load(const char *path);
 int mz_bg_loaded(void);
 int mz_lifting_set(int zc);              /* set index of Zc, -1 if not a lifting size */
@@ -52,6 +56,8 @@ int mz_bg_kb(int bg);                    /* 22 or 10 */
 int mz_bg_degree(int bg, int row);
 int mz_bg_edge_col(int bg, int row, int edge);
 int mz_bg_edge_shift(int bg, int row, int edge, int zc); /* V(set of Zc) mod Zc */
+int mz_bg_read_order(int bg, int row, int k);  /* edge read at position k */
+int mz_bg_write_order(int bg, int row, int k); /* edge written at position k */
 
 /* CRC
  * Bit-serial register starting at zero over bits[0..n-1] (one bit per byte).
@@ -135,7 +141,8 @@ int mz_dec_check_cfg(const mz_dec_cfg *cfg);
 int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res);
 
 /* Cycle figures of one pass of n iterations (gated: termination or early
- * decision on). Arrays take n entries. Returns 0 or an error. */
+ * decision on), with the read and write orders of the table. Arrays take n
+ * entries. Returns 0 or an error. */
 int mz_schedule(int bg, int zc, int lanes, int layers, int n, int gated,
                 int *start, int *cycles, int *last_write, int *reads);
 

@@ -366,6 +366,11 @@ def check_schedule(model, report):
     count = 0
     for bg in (1, 2):
         rows = mz_schedule.base_graph(bg)
+        read, write = mz_schedule.include_orders(bg)
+        for r in range(len(rows)):
+            ours = ([model.lib.mz_bg_read_order(bg, r, k) for k in range(len(rows[r]))],
+                    [model.lib.mz_bg_write_order(bg, r, k) for k in range(len(rows[r]))])
+            expect(ours == (read[r], write[r]), f"BG{bg} row {r}: table file orders {ours} differ from the include's")
         for zc in (2, 36, 104, 208, 352, 384):
             for lanes in (96, 192, 384):
                 if zc > 4 * lanes:
@@ -374,7 +379,7 @@ def check_schedule(model, report):
                     for gated in (0, 1):
                         arrays = [(ctypes.c_int * 4)() for _ in range(4)]
                         status = model.lib.mz_schedule(bg, zc, lanes, layers, 4, gated, *arrays)
-                        reference = mz_schedule.schedule(bg, zc, lanes, layers, 4, bool(gated), "nat", rows)
+                        reference = mz_schedule.schedule(bg, zc, lanes, layers, 4, bool(gated), "opt", rows)
                         origin = reference[0]["start"]
                         ours = [tuple(a[i] for a in arrays) for i in range(4)]
                         theirs = [(it["start"] - origin, it["cycles"], it["end"] - origin, it["reads"])
@@ -383,7 +388,8 @@ def check_schedule(model, report):
                                f"schedule BG{bg} Zc {zc} lanes {lanes} layers {layers} gated {gated}: "
                                f"{ours} against {theirs}")
                         count += 1
-    report.append(f"schedule: {count} configurations match dv/py/mz_schedule.py over 4 iterations")
+    report.append(f"schedule: the table file's row orders equal the include's, and {count} configurations match "
+                  f"dv/py/mz_schedule.py with them over 4 iterations")
 
 
 def engine_cases():

@@ -8,6 +8,10 @@ from py3gpp import nrCRCEncode, nrLDPCEncode, nrRateMatchLDPC
 from py3gpp.nrDLSCHInfo import getCBSInfo
 from py3gpp.nrLDPCEncode import _encode_thangaraj, _load_basegraph
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "scripts"))
+import gen_bg_table  # noqa: E402
+import mz_schedule  # noqa: E402
+
 ROWS = {1: 46, 2: 42}
 COLS = {1: 68, 2: 52}
 KB = {1: 22, 2: 10}
@@ -18,7 +22,9 @@ MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "model_cases.txt")
 
 FORMATS = """Files (every one goes into the folder given by --out, never into the repository):
-  tables   the base-graph table read by the C model (MZ_BG_TABLES), one entry a line
+  tables   the base-graph table read by the C model (MZ_BG_TABLES): one entry a line
+           (bg row column V0..V7), then the read and write order of every row
+           (rd|wr bg row, then the in-row edge index at each position)
   job      for each transmission t, DIR/tx<t>/ holds desc.hex (the 512-bit descriptor on
            one line, byte 0 rightmost), llr.hex (one 512-bit ingress beat a line, each
            code block padded to whole beats), tb.hex (the sent transport block, one
@@ -46,8 +52,13 @@ def base_graph(bg, lifting_set):
 
 
 def write_tables(path):
-    """Text table read by the C model: one line per entry, bg row column V0..V7."""
+    """Text table read by the C model: one line per entry, bg row column V0..V7, then the orders.
+
+    The orders are computed by the order function of the table generator, not
+    read back from the include.
+    """
     lines = ["# bg row column V(set 0) .. V(set 7), from py3gpp's base-graph loader"]
+    entries = 0
     for bg in (1, 2):
         sets = np.array([base_graph(bg, i) for i in range(8)])
         if sets.shape[1:] != (ROWS[bg], COLS[bg]):
@@ -59,10 +70,19 @@ def write_tables(path):
                     raise ValueError(f"BG{bg} ({r}, {c}) is empty in some sets only")
                 if present.all():
                     lines.append(f"{bg} {r} {c} " + " ".join(str(v) for v in sets[:, r, c]))
+                    entries += 1
+    lines.append("# rd|wr bg row, then the in-row edge read or written at each position (scripts/gen_bg_table.py)")
+    for bg in (1, 2):
+        rows = mz_schedule.base_graph(bg)
+        for kind, orders in zip(("rd", "wr"), gen_bg_table.table_orders(bg, rows)):
+            for r, order in enumerate(orders):
+                if sorted(order) != list(range(len(rows[r]))):
+                    raise ValueError(f"BG{bg} row {r}: {kind} order is not a permutation of its edges")
+                lines.append(f"{kind} {bg} {r} " + " ".join(str(e) for e in order))
     os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    return len(lines) - 1
+    return entries
 
 
 def syndrome(bg, zc, codeword, rows=None):
@@ -428,7 +448,7 @@ def main(argv=None):
 
     if args.command == "tables":
         count = write_tables(args.out)
-        print(f"{count} base-graph entries written to {args.out}")
+        print(f"{count} base-graph entries and the row orders written to {args.out}")
     elif args.command == "job":
         case = read_cases(args.cases)[args.case]
         result = write_job(args.out, case, args.seed)

@@ -51,6 +51,7 @@ module mz_dct #(
     output wire              mz_dct_q_rd_en_o,
     output wire [       1:0] mz_dct_q_rd_bank_o,
     output wire [       4:0] mz_dct_q_rd_slot_o,
+    output wire              mz_dct_q_bypass_o,
     output wire              mz_dct_wr_en_o,
     output wire [APP_AW-1:0] mz_dct_wr_addr_o,
 
@@ -245,6 +246,8 @@ module mz_dct #(
   wire [APP_AW-1:0] head_addr;
   wire [  SH_W-1:0] head_rot;
   wire [       4:0] head_slot;
+  wire [       4:0] head_pos;
+  wire [       4:0] head_wslot;
   wire [       4:0] head_deg;
   wire [       1:0] head_bank;
   wire [ CM_AW-1:0] head_cm_addr;
@@ -279,6 +282,8 @@ module mz_dct #(
       .head_addr_o       (head_addr),
       .head_rot_o        (head_rot),
       .head_slot_o       (head_slot),
+      .head_pos_o        (head_pos),
+      .head_wslot_o      (head_wslot),
       .head_deg_o        (head_deg),
       .head_bank_o       (head_bank),
       .head_cm_addr_o    (head_cm_addr),
@@ -493,6 +498,8 @@ module mz_dct #(
       .issue_addr_i     (head_addr),
       .issue_rot_i      (head_rot),
       .issue_slot_i     (head_slot),
+      .issue_pos_i      (head_pos),
+      .issue_wslot_i    (head_wslot),
       .issue_deg_i      (head_deg),
       .issue_bank_i     (head_bank),
       .issue_last_i     (head_last),
@@ -501,6 +508,7 @@ module mz_dct #(
       .q_rd_en_o        (mz_dct_q_rd_en_o),
       .q_rd_bank_o      (mz_dct_q_rd_bank_o),
       .q_rd_slot_o      (mz_dct_q_rd_slot_o),
+      .q_bypass_o       (mz_dct_q_bypass_o),
       .wr_en_o          (write_issue),
       .wr_addr_o        (write_addr),
       .wr_rot_o         (write_rot),

@@ -35,6 +35,7 @@ module mz_ddp #(
     input wire              mz_dct_q_rd_en_i,
     input wire [       1:0] mz_dct_q_rd_bank_i,
     input wire [       4:0] mz_dct_q_rd_slot_i,
+    input wire              mz_dct_q_bypass_i,
     input wire              mz_dct_wr_en_i,
     input wire [APP_AW-1:0] mz_dct_wr_addr_i,
 
@@ -330,8 +331,11 @@ module mz_ddp #(
   );
 
   // Q STORE
+  // A bypassed read takes the word that phase 1 writes in the same cycle from the check processors,
+  // so the store itself never reads a slot while it is written.
   wire [LANES*QE_W-1:0] q_wdata;
   wire [LANES*QE_W-1:0] q_rdata;
+  wire                  q_read = mz_dct_q_rd_en_i && !mz_dct_q_bypass_i;
   reg                   p1_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -348,7 +352,7 @@ module mz_ddp #(
       .LANES(LANES)
   ) u_q (
       .clk  (clk),
-      .re   (mz_dct_q_rd_en_i),
+      .re   (q_read),
       .raddr(q_addr(mz_dct_q_rd_bank_i, mz_dct_q_rd_slot_i)),
       .rdata(q_rdata),
       .we   ({LANES{s4_decode}}),
@@ -391,6 +395,7 @@ module mz_ddp #(
           .cm_msg_o     (cm_wdata[lane*MSG_W+:MSG_W]),
           .bank_t_i     (mz_dct_q_rd_bank_i),
           .slot_t_i     (mz_dct_q_rd_slot_i),
+          .bypass_t_i   (mz_dct_q_bypass_i),
           .update_p1_i  (p1_valid_q),
           .q_entry_p1_i (q_rdata[lane*QE_W+:QE_W]),
           .app_p2_o     (app_p2[lane*APP_W+:APP_W]),

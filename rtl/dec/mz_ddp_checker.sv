@@ -12,6 +12,8 @@ module mz_ddp_checker #(
     input wire            s4_decode,
     input wire            s4_last_q,
     input wire            mz_dct_q_rd_en_i,
+    input wire            mz_dct_q_bypass_i,
+    input wire            q_read,
     input wire [Q_AW-1:0] q_read_addr,
     input wire [Q_AW-1:0] q_write_addr,
     input wire            mz_dct_wr_en_i,
@@ -38,10 +40,16 @@ module mz_ddp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(mz_dct_wr_en_i && mz_dct_ld_en_i))
   else $error("ddp: two APP writes in one cycle");
 
-  // The Q store returns the old word on a read of the address written in the same cycle.
+  // The Q store returns the old word on a read of the address written in the same cycle. The bypass
+  // flag comes from the sub-layer order, so these two check it against the addresses.
   a_q_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) mz_dct_q_rd_en_i && s4_decode |-> q_read_addr != q_write_addr)
+  assert property (@(posedge clk) disable iff (!rst_n) q_read && s4_decode |-> q_read_addr != q_write_addr)
   else $error("ddp: Q store read of slot %0d while it is written", q_read_addr);
+
+  a_q_bypass_same_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_dct_q_bypass_i |-> mz_dct_q_rd_en_i && s4_decode && q_read_addr == q_write_addr)
+  else $error("ddp: Q bypass of slot %0d without its phase 1 write", q_read_addr);
 
   // HARD BITS
   a_credit :
@@ -67,6 +75,8 @@ bind mz_ddp mz_ddp_checker #(
     .s4_decode        (s4_decode),
     .s4_last_q        (s4_last_q),
     .mz_dct_q_rd_en_i (mz_dct_q_rd_en_i),
+    .mz_dct_q_bypass_i(mz_dct_q_bypass_i),
+    .q_read           (q_read),
     .q_read_addr      (q_addr(mz_dct_q_rd_bank_i, mz_dct_q_rd_slot_i)),
     .q_write_addr     (q_addr(s4_bank_q, s4_slot_q)),
     .mz_dct_wr_en_i   (mz_dct_wr_en_i),

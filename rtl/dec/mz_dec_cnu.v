@@ -33,6 +33,7 @@ module mz_dec_cnu #(
     // phase 2 edge
     input  wire [       1:0] bank_t_i,      // with the Q read
     input  wire [SLOT_W-1:0] slot_t_i,
+    input  wire              bypass_t_i,    // take the Q entry written in this cycle
     input  wire              update_p1_i,
     input  wire [  QE_W-1:0] q_entry_p1_i,
     output wire [ APP_W-1:0] app_p2_o,
@@ -172,14 +173,21 @@ module mz_dec_cnu #(
   // Each lane keeps its own copy of the bank and slot, so the wide selection below starts at a local flop.
   reg [       1:0] bank_p1_q;
   reg [SLOT_W-1:0] slot_p1_q;
+  reg              bypass_p1_q;
+  reg [  QE_W-1:0] bypass_entry_q;
 
   always @(posedge clk) begin
-    bank_p1_q <= bank_t_i;
-    slot_p1_q <= slot_t_i;
+    bank_p1_q   <= bank_t_i;
+    slot_p1_q   <= slot_t_i;
+    bypass_p1_q <= bypass_t_i;
+    if (bypass_t_i) begin
+      bypass_entry_q <= q_entry_s4_o;
+    end
   end
 
-  wire [APP_W-1:0] p1_q = q_entry_p1_i[APP_W-1:0];
-  wire p1_old_hard = q_entry_p1_i[QE_W-1];
+  wire [QE_W-1:0] p1_entry = bypass_p1_q ? bypass_entry_q : q_entry_p1_i;
+  wire [APP_W-1:0] p1_q = p1_entry[APP_W-1:0];
+  wire p1_old_hard = p1_entry[QE_W-1];
   wire [MAG_W-1:0] new_mag = (slot_p1_q == index_q[bank_p1_q]) ? min2_q[bank_p1_q] : min1_q[bank_p1_q];
   wire new_negative = negative_q[bank_p1_q] ^ p1_q[APP_W-1];
   wire signed [APP_W:0] new_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, new_mag});

@@ -29,7 +29,9 @@ module mz_dec_edgegen #(
     output wire              head_valid_o,
     output wire [APP_AW-1:0] head_addr_o,
     output wire [  SH_W-1:0] head_rot_o,
-    output wire [       4:0] head_slot_o,
+    output wire [       4:0] head_slot_o,         // in-row edge read
+    output wire [       4:0] head_pos_o,          // read position in the sub-layer
+    output wire [       4:0] head_wslot_o,        // in-row edge written at that position
     output wire [       4:0] head_deg_o,
     output wire [       1:0] head_bank_o,
     output wire [ CM_AW-1:0] head_cm_addr_o,
@@ -76,7 +78,9 @@ module mz_dec_edgegen #(
   localparam integer F_BANK = 8;  // 2 bits
   localparam integer F_DEG = 10;  // 5 bits
   localparam integer F_SLOT = 15;  // 5 bits
-  localparam integer F_CM = 20;  // CM_AW bits
+  localparam integer F_POS = 20;  // 5 bits
+  localparam integer F_WSLOT = 25;  // 5 bits
+  localparam integer F_CM = 30;  // CM_AW bits
   localparam integer F_ROT = F_CM + CM_AW;  // SH_W bits
   localparam integer F_ADDR = F_ROT + SH_W;  // APP_AW bits
   localparam integer ENTRY_W = F_ADDR + APP_AW;
@@ -89,7 +93,7 @@ module mz_dec_edgegen #(
   reg  [        7:0] iter_q;
   reg  [        5:0] layer_q;
   reg  [        1:0] pass_q;
-  reg  [        4:0] slot_q;
+  reg  [        4:0] pos_q;
   reg  [        4:0] deg_q;
   reg  [        8:0] base_q;
   reg  [        1:0] bank_q;
@@ -102,9 +106,10 @@ module mz_dec_edgegen #(
   reg                g2_valid_q;
   reg                g3_valid_q;
   reg                g4_valid_q;
+  reg                g5_valid_q;
 
   wire [        1:0] pass_max = (cfg_log2p_i == 2'd0) ? 2'd0 : (cfg_log2p_i == 2'd1) ? 2'd1 : 2'd3;
-  wire [  COUNT_W:0] booked = count_q + g1_valid_q + g2_valid_q + g3_valid_q + g4_valid_q;
+  wire [  COUNT_W:0] booked = count_q + g1_valid_q + g2_valid_q + g3_valid_q + g4_valid_q + g5_valid_q;
   wire               advance = run_q && (booked < DEPTH_LIMIT);
   wire               readout = (mode_q == MODE_READOUT);
 
@@ -116,16 +121,20 @@ module mz_dec_edgegen #(
   wire [        4:0] deg_next = cfg_bg_i ? MZ_BG2_ROW_DEG[row_next*5+:5] : MZ_BG1_ROW_DEG[row_next*5+:5];
 
   // ITEM AT THE COUNTERS
-  wire               sub_last = (slot_q == deg_q - 5'd1);
+  wire               sub_last = (pos_q == deg_q - 5'd1);
   wire               pass_end = (pass_q == pass_max);
   wire               layer_end = (layer_q == layer_last);
-  wire               item_first = readout ? (pass_q == 2'd0) : (slot_q == 5'd0);
+  wire               item_first = readout ? (pass_q == 2'd0) : (pos_q == 5'd0);
   wire               item_last = readout ? pass_end : sub_last;
-  wire               item_layer_first = (slot_q == 5'd0) && (pass_q == 2'd0);
+  wire               item_layer_first = (pos_q == 5'd0) && (pass_q == 2'd0);
   wire               item_iter_first = item_layer_first && (layer_q == 6'd0);
   wire               item_iter_last = sub_last && pass_end && layer_end;
   wire [  CM_AW-1:0] item_cm_addr = ({{(CM_AW - 6) {1'b0}}, layer_q} << cfg_log2p_i) | {{(CM_AW - 2) {1'b0}}, pass_q};
-  wire [        8:0] edge_index = base_q + {4'd0, slot_q};
+  wire [        8:0] order_index = base_q + {4'd0, pos_q};
+
+  // ORDER TABLE
+  wire [        4:0] order_read = cfg_bg_i ? MZ_BG2_RD_ORDER[order_index*5+:5] : MZ_BG1_RD_ORDER[order_index*5+:5];
+  wire [        4:0] order_write = cfg_bg_i ? MZ_BG2_WR_ORDER[order_index*5+:5] : MZ_BG1_WR_ORDER[order_index*5+:5];
 
   wire [  TAG_W-1:0] item_tag;
   assign item_tag[F_IPAR] = ipar_q;
@@ -137,13 +146,10 @@ module mz_dec_edgegen #(
   assign item_tag[F_WORD+:2] = pass_q;
   assign item_tag[F_BANK+:2] = bank_q;
   assign item_tag[F_DEG+:5] = deg_q;
-  assign item_tag[F_SLOT+:5] = slot_q;
+  assign item_tag[F_SLOT+:5] = order_read;
+  assign item_tag[F_POS+:5] = pos_q;
+  assign item_tag[F_WSLOT+:5] = order_write;
   assign item_tag[F_CM+:CM_AW] = item_cm_addr;
-
-  // EDGE TABLE
-  wire [COL_W-1:0] table_col = cfg_bg_i ? MZ_BG2_EDGE_COL[edge_index*7+:7] : MZ_BG1_EDGE_COL[edge_index*7+:7];
-  wire [V_W-1:0] table_shift = cfg_bg_i ? MZ_BG2_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9] :
-      MZ_BG1_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9];
 
   // SEQUENCE COUNTERS
   always @(posedge clk or negedge rst_n) begin
@@ -154,7 +160,7 @@ module mz_dec_edgegen #(
       iter_q   <= 8'd0;
       layer_q  <= 6'd0;
       pass_q   <= 2'd0;
-      slot_q   <= 5'd0;
+      pos_q    <= 5'd0;
       deg_q    <= 5'd0;
       base_q   <= 9'd0;
       bank_q   <= 2'd0;
@@ -168,7 +174,7 @@ module mz_dec_edgegen #(
       iter_q   <= 8'd0;
       layer_q  <= 6'd0;
       pass_q   <= 2'd0;
-      slot_q   <= 5'd0;
+      pos_q    <= 5'd0;
       deg_q    <= deg_next;
       base_q   <= base_next;
       bank_q   <= 2'd0;
@@ -190,7 +196,7 @@ module mz_dec_edgegen #(
       end
     end else if (advance) begin
       if (sub_last) begin
-        slot_q <= 5'd0;
+        pos_q  <= 5'd0;
         bank_q <= (bank_q == BANK_LAST) ? 2'd0 : bank_q + 2'd1;
         if (pass_end) begin
           pass_q  <= 2'd0;
@@ -208,12 +214,12 @@ module mz_dec_edgegen #(
           pass_q <= pass_q + 2'd1;
         end
       end else begin
-        slot_q <= slot_q + 5'd1;
+        pos_q <= pos_q + 5'd1;
       end
     end
   end
 
-  // SHIFT REDUCTION PIPELINE
+  // LOOKUP AND SHIFT REDUCTION PIPELINE
   // V mod Zc is reduced by a conditional subtract of Zc << k for k = 7 down to 0, three steps a stage.
   function [V_W-1:0] reduce;
     input [V_W-1:0] value;
@@ -235,8 +241,10 @@ module mz_dec_edgegen #(
     end
   endfunction
 
+  // The edge read at a position comes from the order table into g1, so the edge table lookup of g2
+  // starts at a flop.
   reg [COL_W-1:0] g1_col_q;
-  reg [  V_W-1:0] g1_shift_q;
+  reg [      8:0] g1_base_q;
   reg [TAG_W-1:0] g1_tag_q;
   reg [COL_W-1:0] g2_col_q;
   reg [  V_W-1:0] g2_shift_q;
@@ -247,6 +255,9 @@ module mz_dec_edgegen #(
   reg [COL_W-1:0] g4_col_q;
   reg [  V_W-1:0] g4_shift_q;
   reg [TAG_W-1:0] g4_tag_q;
+  reg [COL_W-1:0] g5_col_q;
+  reg [  V_W-1:0] g5_shift_q;
+  reg [TAG_W-1:0] g5_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,41 +265,52 @@ module mz_dec_edgegen #(
       g2_valid_q <= 1'b0;
       g3_valid_q <= 1'b0;
       g4_valid_q <= 1'b0;
+      g5_valid_q <= 1'b0;
     end else begin
       g1_valid_q <= advance && !start_i && !flush_i;
       g2_valid_q <= g1_valid_q && !start_i && !flush_i;
       g3_valid_q <= g2_valid_q && !start_i && !flush_i;
       g4_valid_q <= g3_valid_q && !start_i && !flush_i;
+      g5_valid_q <= g4_valid_q && !start_i && !flush_i;
     end
   end
 
+  // EDGE TABLE
+  wire [8:0] edge_index = g1_base_q + {4'd0, g1_tag_q[F_SLOT+:5]};
+  wire [COL_W-1:0] table_col = cfg_bg_i ? MZ_BG2_EDGE_COL[edge_index*7+:7] : MZ_BG1_EDGE_COL[edge_index*7+:7];
+  wire [  V_W-1:0] table_shift = cfg_bg_i ? MZ_BG2_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9] :
+      MZ_BG1_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9];
+
   always @(posedge clk) begin
-    g1_col_q   <= readout ? col_q : table_col;
-    g1_shift_q <= readout ? {V_W{1'b0}} : table_shift;
+    g1_col_q   <= col_q;
+    g1_base_q  <= base_q;
     g1_tag_q   <= item_tag;
-    g2_col_q   <= g1_col_q;
-    g2_shift_q <= reduce(g1_shift_q, cfg_zc_i, 7, 5);
+    g2_col_q   <= readout ? g1_col_q : table_col;
+    g2_shift_q <= readout ? {V_W{1'b0}} : table_shift;
     g2_tag_q   <= g1_tag_q;
     g3_col_q   <= g2_col_q;
-    g3_shift_q <= reduce(g2_shift_q, cfg_zc_i, 4, 2);
+    g3_shift_q <= reduce(g2_shift_q, cfg_zc_i, 7, 5);
     g3_tag_q   <= g2_tag_q;
     g4_col_q   <= g3_col_q;
-    g4_shift_q <= reduce(g3_shift_q, cfg_zc_i, 1, 0);
+    g4_shift_q <= reduce(g3_shift_q, cfg_zc_i, 4, 2);
     g4_tag_q   <= g3_tag_q;
+    g5_col_q   <= g4_col_q;
+    g5_shift_q <= reduce(g4_shift_q, cfg_zc_i, 1, 0);
+    g5_tag_q   <= g4_tag_q;
   end
 
   // WORD AND ROTATION
-  wire [        8:0] pass_shift = g4_shift_q + {7'd0, g4_tag_q[F_WORD+:2]};
+  wire [        8:0] pass_shift = g5_shift_q + {7'd0, g5_tag_q[F_WORD+:2]};
   wire [        1:0] word = pass_shift[1:0] & pass_max;
   // The rotation is below Zc/P, so its top bits are zero below 384 lanes.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        8:0] rot_full = pass_shift >> cfg_log2p_i;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [   SH_W-1:0] rot = (rot_full[SH_W-1:0] == cfg_zp_i) ? {SH_W{1'b0}} : rot_full[SH_W-1:0];
-  wire [ APP_AW-1:0] addr = ({{(APP_AW - COL_W) {1'b0}}, g4_col_q} << cfg_log2p_i) | {{(APP_AW - 2) {1'b0}}, word};
+  wire [ APP_AW-1:0] addr = ({{(APP_AW - COL_W) {1'b0}}, g5_col_q} << cfg_log2p_i) | {{(APP_AW - 2) {1'b0}}, word};
 
   wire [ENTRY_W-1:0] entry;
-  assign entry[TAG_W-1:0] = g4_tag_q;
+  assign entry[TAG_W-1:0] = g5_tag_q;
   assign entry[F_ROT+:SH_W] = rot;
   assign entry[F_ADDR+:APP_AW] = addr;
 
@@ -297,7 +319,7 @@ module mz_dec_edgegen #(
   reg [PTR_W-1:0] rd_q;
   reg [PTR_W-1:0] wr_q;
 
-  wire push = g4_valid_q && !start_i && !flush_i;
+  wire push = g5_valid_q && !start_i && !flush_i;
   wire pop = pop_i && (count_q != {COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
@@ -333,6 +355,8 @@ module mz_dec_edgegen #(
   assign head_addr_o = head[F_ADDR+:APP_AW];
   assign head_rot_o = head[F_ROT+:SH_W];
   assign head_slot_o = head[F_SLOT+:5];
+  assign head_pos_o = head[F_POS+:5];
+  assign head_wslot_o = head[F_WSLOT+:5];
   assign head_deg_o = head[F_DEG+:5];
   assign head_bank_o = head[F_BANK+:2];
   assign head_cm_addr_o = head[F_CM+:CM_AW];

@@ -87,6 +87,7 @@ module mz_dec_engine #(
   wire              mz_dct_q_rd_en;
   wire [       1:0] mz_dct_q_rd_bank;
   wire [       4:0] mz_dct_q_rd_slot;
+  wire              mz_dct_q_bypass;
   wire              mz_dct_wr_en;
   wire [APP_AW-1:0] mz_dct_wr_addr;
   wire              mz_dct_ld_capture;
@@ -147,6 +148,7 @@ module mz_dec_engine #(
       .mz_dct_q_rd_en_o       (mz_dct_q_rd_en),
       .mz_dct_q_rd_bank_o     (mz_dct_q_rd_bank),
       .mz_dct_q_rd_slot_o     (mz_dct_q_rd_slot),
+      .mz_dct_q_bypass_o      (mz_dct_q_bypass),
       .mz_dct_wr_en_o         (mz_dct_wr_en),
       .mz_dct_wr_addr_o       (mz_dct_wr_addr),
       .mz_dct_ld_capture_o    (mz_dct_ld_capture),
@@ -202,6 +204,7 @@ module mz_dec_engine #(
       .mz_dct_q_rd_en_i   (mz_dct_q_rd_en),
       .mz_dct_q_rd_bank_i (mz_dct_q_rd_bank),
       .mz_dct_q_rd_slot_i (mz_dct_q_rd_slot),
+      .mz_dct_q_bypass_i  (mz_dct_q_bypass),
       .mz_dct_wr_en_i     (mz_dct_wr_en),
       .mz_dct_wr_addr_i   (mz_dct_wr_addr),
       .mz_dct_ld_capture_i(mz_dct_ld_capture),

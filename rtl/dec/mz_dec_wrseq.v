@@ -4,7 +4,8 @@ module mz_dec_wrseq #(
     parameter integer SH_W = 9,
     parameter integer Q_BANKS = 3,
     parameter integer MAX_DEG = 19,
-    parameter integer ELIG_DELAY = 4  // read issue of the last edge to the first Q read
+    parameter integer ELIG_DELAY = 4,  // read issue of the last edge to the first Q read
+    parameter integer Q_WRITE_DELAY = 4  // read issue of an edge to its Q store write
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,7 +14,9 @@ module mz_dec_wrseq #(
     input wire              issue_i,
     input wire [APP_AW-1:0] issue_addr_i,
     input wire [  SH_W-1:0] issue_rot_i,
-    input wire [       4:0] issue_slot_i,
+    input wire [       4:0] issue_slot_i,      // in-row edge read
+    input wire [       4:0] issue_pos_i,       // read position in the sub-layer
+    input wire [       4:0] issue_wslot_i,     // in-row edge written at that position
     input wire [       4:0] issue_deg_i,
     input wire [       1:0] issue_bank_i,
     input wire              issue_last_i,
@@ -24,6 +27,7 @@ module mz_dec_wrseq #(
     output wire       q_rd_en_o,
     output wire [1:0] q_rd_bank_o,
     output wire [4:0] q_rd_slot_o,
+    output wire       q_bypass_o,   // the slot is written by phase 1 in this cycle
 
     // APP write, two cycles after its Q read
     output wire              wr_en_o,
@@ -35,14 +39,27 @@ module mz_dec_wrseq #(
 );
 
   localparam integer SINFO_W = APP_AW + SH_W;
-  localparam integer SUB_W = 2 + 5 + 1 + 1;  // bank, degree, iteration parity, last of iteration
+
+  // SUB-LAYER FIELDS
+  localparam integer B_ITER_LAST = 0;
+  localparam integer B_IPAR = 1;
+  localparam integer B_SAME = 2;  // the first edge written is the last edge read
+  localparam integer B_FIRST = 3;  // 5 bits, first edge written
+  localparam integer B_DEG = 8;  // 5 bits
+  localparam integer B_BANK = 13;  // 2 bits
+  localparam integer SUB_W = 15;
+
   integer               i;
 
-  // EDGE SLOT INFORMATION
-  // One array per Q bank, so the read needs no address arithmetic.
-  wire    [SINFO_W-1:0] sinfo_read[0:Q_BANKS-1];
+  // EDGE SLOT INFORMATION AND WRITE ORDER
+  // One array per Q bank, so the read needs no address arithmetic. The write order is kept by
+  // position, and the edge of the next position is looked up a cycle ahead.
+  wire    [SINFO_W-1:0] sinfo_read [0:Q_BANKS-1];
+  wire    [        4:0] order_first[0:Q_BANKS-1];
+  wire    [        4:0] order_next [0:Q_BANKS-1];
   wire    [        1:0] sel_bank;
   wire    [        4:0] sel_slot;
+  wire    [        4:0] sel_pos;
 
   genvar bank;
 
@@ -51,14 +68,18 @@ module mz_dec_wrseq #(
       localparam [1:0] BANK = bank;
 
       reg [SINFO_W-1:0] sinfo_q[0:MAX_DEG-1];
+      reg [        4:0] order_q[0:MAX_DEG-1];
 
       always @(posedge clk) begin
         if (issue_i && issue_bank_i == BANK) begin
           sinfo_q[issue_slot_i] <= {issue_addr_i, issue_rot_i};
+          order_q[issue_pos_i]  <= issue_wslot_i;
         end
       end
 
-      assign sinfo_read[bank] = sinfo_q[sel_slot];
+      assign sinfo_read[bank]  = sinfo_q[sel_slot];
+      assign order_first[bank] = order_q[0];
+      assign order_next[bank]  = order_q[sel_pos+5'd1];
     end
   endgenerate
 
@@ -77,8 +98,12 @@ module mz_dec_wrseq #(
     end
   end
 
+  // Every row has at least two edges, so position 0 of the order is in place by the last read.
+  wire [4:0] issue_first = order_first[issue_bank_i];
+  wire       issue_same = (issue_slot_i == issue_first);
+
   always @(posedge clk) begin
-    elig_q[1] <= {issue_bank_i, issue_deg_i, issue_ipar_i, issue_iter_last_i};
+    elig_q[1] <= {issue_bank_i, issue_deg_i, issue_first, issue_same, issue_ipar_i, issue_iter_last_i};
     for (i = 2; i <= ELIG_DELAY; i = i + 1) begin
       elig_q[i] <= elig_q[i-1];
     end
@@ -93,32 +118,48 @@ module mz_dec_wrseq #(
   reg  [      1:0] wait_count_q;
   reg              cur_valid_q;
   reg  [SUB_W-1:0] cur_q;
+  reg  [      4:0] cur_pos_q;
   reg  [      4:0] cur_slot_q;
 
   wire             from_wait = !cur_valid_q && (wait_count_q != 2'd0);
   wire             from_elig = !cur_valid_q && (wait_count_q == 2'd0) && elig;
   wire             sel_valid = cur_valid_q || from_wait || from_elig;
   wire [SUB_W-1:0] sel = cur_valid_q ? cur_q : from_wait ? wait_q[0] : elig_entry;
-  assign sel_slot = cur_valid_q ? cur_slot_q : 5'd0;
-  assign sel_bank = sel[8:7];
-  wire [4:0] sel_deg = sel[6:2];
-  wire       sel_ipar = sel[1];
-  wire       sel_iter_last = sel[0];
-  wire       sel_last = (sel_slot == sel_deg - 5'd1);
-  wire       wait_push = elig && !from_elig;
+  assign sel_pos  = cur_valid_q ? cur_pos_q : 5'd0;
+  assign sel_slot = cur_valid_q ? cur_slot_q : sel[B_FIRST+:5];
+  assign sel_bank = sel[B_BANK+:2];
+  wire [4:0] sel_deg = sel[B_DEG+:5];
+  wire sel_ipar = sel[B_IPAR];
+  wire sel_iter_last = sel[B_ITER_LAST];
+  wire sel_last = (sel_pos == sel_deg - 5'd1);
+  wire wait_push = elig && !from_elig;
+
+  // Q STORE BYPASS
+  // A sub-layer taken as soon as it is eligible reads its first Q slot while phase 1 writes its last
+  // read edge, which is the same slot when the orders share that edge. The flag is formed a cycle
+  // early from the selection of the next cycle, so it leaves a flop.
+  wire [1:0] wait_count_next = wait_count_q + wait_push - from_wait;
+  wire cur_valid_next = sel_valid && !sel_last;
+  wire       bypass_next = (ELIG_DELAY == Q_WRITE_DELAY) && elig_valid_q[ELIG_DELAY-1] &&
+      elig_q[ELIG_DELAY-1][B_SAME] && !cur_valid_next && (wait_count_next == 2'd0);
+  reg bypass_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_count_q <= 2'd0;
       cur_valid_q  <= 1'b0;
       cur_q        <= {SUB_W{1'b0}};
+      cur_pos_q    <= 5'd0;
       cur_slot_q   <= 5'd0;
+      bypass_q     <= 1'b0;
     end else begin
-      wait_count_q <= wait_count_q + wait_push - from_wait;
-      cur_valid_q  <= sel_valid && !sel_last;
+      wait_count_q <= wait_count_next;
+      cur_valid_q  <= cur_valid_next;
+      bypass_q     <= bypass_next;
       if (sel_valid) begin
         cur_q      <= sel;
-        cur_slot_q <= sel_slot + 5'd1;
+        cur_pos_q  <= sel_pos + 5'd1;
+        cur_slot_q <= order_next[sel_bank];
       end
     end
   end
@@ -178,6 +219,7 @@ module mz_dec_wrseq #(
   assign q_rd_en_o = sel_valid;
   assign q_rd_bank_o = sel_bank;
   assign q_rd_slot_o = sel_slot;
+  assign q_bypass_o = bypass_q;
   assign wr_en_o = p2_valid_q;
   assign wr_addr_o = p2_info_q[SINFO_W-1:SH_W];
   assign wr_rot_o = p2_info_q[SH_W-1:0];

@@ -10,7 +10,11 @@ module mz_dec_wrseq_checker #(
     input wire       from_elig,
     input wire       elig,
     input wire       cur_valid_q,
+    input wire       elig_same,
+    input wire [4:0] sel_slot,
+    input wire [4:0] sel_deg,
     input wire       q_rd_en_o,
+    input wire       q_bypass_o,
     input wire       wr_en_o,
     input wire       p1_valid_q
 );
@@ -29,6 +33,14 @@ module mz_dec_wrseq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cur_valid_q |-> q_rd_en_o)
   else $error("wrseq: gap inside the writes of a sub-layer");
 
+  a_slot_in_row :
+  assert property (@(posedge clk) disable iff (!rst_n) q_rd_en_o |-> sel_slot < sel_deg)
+  else $error("wrseq: Q read of slot %0d in a row of %0d edges", sel_slot, sel_deg);
+
+  a_bypass_at_eligibility :
+  assert property (@(posedge clk) disable iff (!rst_n) q_bypass_o == (from_elig && elig_same))
+  else $error("wrseq: Q bypass flag differs from the sub-layer taken");
+
   a_write_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en_o == $past(p1_valid_q))
   else $error("wrseq: APP write without its Q read two cycles before");
@@ -46,7 +58,11 @@ bind mz_dec_wrseq mz_dec_wrseq_checker #(
     .from_elig   (from_elig),
     .elig        (elig),
     .cur_valid_q (cur_valid_q),
+    .elig_same   (elig_entry[B_SAME]),
+    .sel_slot    (sel_slot),
+    .sel_deg     (sel_deg),
     .q_rd_en_o   (q_rd_en_o),
+    .q_bypass_o  (q_bypass_o),
     .wr_en_o     (wr_en_o),
     .p1_valid_q  (p1_valid_q)
 );
