@@ -1208,6 +1208,308 @@ task automatic test_perf_throughput();
   perf_throughput_phase("rv 2 onto rv 0", 1, 4);
 endtask
 
+// DESCRIPTOR CHECKS
+
+function automatic mz_job edit(mz_job job, int position, int width, longint unsigned value);
+  job.set_field(position, width, value);
+  return job;
+endfunction
+
+// A legal descriptor whose E no longer fits the vector's packets gets random LLRs of the
+// new lengths, which the model decodes like any others
+function automatic void fit_packets(mz_job job);
+  int c = job.cbs();
+  int ea_count = int'(job.field(MZ_D_EA_COUNT, 8));
+  int ea = int'(job.field(MZ_D_EA, 16));
+  int eb = int'(job.field(MZ_D_EB, 16));
+  bit fits = job.packet_len.size() == c;
+  for (int r = 0; r < c && fits; r++) fits = job.packet_len[r] == (r < ea_count ? ea : eb);
+  if (fits) return;
+  job.llr.delete();
+  job.packet_len.delete();
+  job.packet_start.delete();
+  for (int r = 0; r < c; r++) begin
+    int e = r < ea_count ? ea : eb;
+    job.add_packet(e);
+    for (int i = 0; i < e; i++) job.llr.push_back(8'($urandom()));
+  end
+endfunction
+
+// Every buffer owns at least the 4 KB from its start, so any write seen there is the job's
+function automatic void check_untouched(mz_job job);
+  longint unsigned areas[3] = '{job.out_addr(), job.cbs_addr(), job.harq_addr()};
+  foreach (areas[a]) begin
+    for (longint unsigned g = areas[a] >> 4; g < (areas[a] + 4096) >> 4; g++) begin
+      if (ddr.granule_written.exists(g)) begin
+        fail($sformatf("%s: refused, yet byte %h was written", job.describe(), g << 4));
+        break;
+      end
+    end
+  end
+endfunction
+
+// A packet the block holds is discarded by command after the failure, so that later cases
+// still run
+task automatic wait_source(string what);
+  bit [31:0] data;
+  int waited = 0;
+  while (source.busy() && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!source.busy()) return;
+  host.read32(MZ_R_STATUS, data);
+  fail($sformatf("%s: packets not taken after %0d cycles, STATUS %h", what, waited, data));
+  if (data[1]) host.write32(MZ_R_CMD, 1 << MZ_CMD_DISCARD);
+  waited = 0;
+  while (source.busy() && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (source.busy()) $fatal(1, "%s: packets still not taken after DISCARD", what);
+endtask
+
+// Posts a placed job and checks it against the code the specification gives it. A refused
+// job's drain entry is emptied by its packets ("packets"), by DRAIN_CLEAR ("command"), kept
+// ("keep"), or cleared without being checked ("unchecked").
+task automatic desc_case(mz_job job, int code, string what, string drain = "packets");
+  mz_job stray;
+  int index;
+  int count;
+  job.name = {job.name, " (", what, ")"};
+  if (code == 0) begin
+    fit_packets(job);
+    run_job(job);
+  end else begin
+    host.submit(job);
+  end
+  check(job.exp_desc_err == code, $sformatf("%s: the model gives code %0d, the specification %0d",
+                                            job.describe(), job.exp_desc_err, code));
+  wait_done(job);
+  if (!job.done) return;
+  check(job.seen_cpl[MZ_C_DESC_ERR+:8] == code, $sformatf(
+        "%s: DESC_ERR %0d, expected %0d", job.describe(), job.seen_cpl[MZ_C_DESC_ERR+:8], code));
+  if (code == 0) return;
+  check(job.seen_cpl[MZ_C_STATUS+:8] == MZ_ST_DESC_ERR, $sformatf(
+        "%s: status %0d, expected 2", job.describe(), job.seen_cpl[MZ_C_STATUS+:8]));
+  check_untouched(job);
+
+  // Drain entry and the packets that empty it
+  if (drain == "unchecked") begin
+    clear_drain_tag(job.tag());
+    return;
+  end
+  count = code <= 5 ? 'hFFFF : job.cbs();
+  find_drain(job.tag(), count, index);
+  if (index < 0) begin
+    int valid_count;
+    bit [7:0] valid;
+    bit [31:0] entries[8];
+    string listing = "";
+    read_drain(valid_count, valid, entries);
+    for (int i = 0; i < 8; i++) if (valid[i]) listing = {listing, $sformatf(" %0d:%h", i, entries[i])};
+    fail($sformatf("%s: no drain entry with count %0h, entries%s", job.describe(), count,
+                   valid_count == 0 ? " none" : listing));
+  end
+  if (drain == "keep") return;
+  if (drain == "command") begin
+    clear_drain_tag(job.tag());
+  end else if (count == 'hFFFF) begin
+    stray = copy(job, " packet");
+    stray.packet_only = 1;
+    stray.packet_tag = job.tag();
+    source.send(stray, 0, 1);
+    wait_source(stray.name);
+    check(stray.packets_sent == 1, $sformatf("%s: packet not dropped", job.describe()));
+    find_drain(job.tag(), count, index);
+    check(index >= 0, $sformatf("%s: drain entry of count 0xFFFF gone after a packet",
+                                job.describe()));
+    clear_drain_tag(job.tag());
+  end else begin
+    source.send(job, 0, job.cbs());
+    wait_source(job.name);
+    check(job.packets_sent == job.cbs(), $sformatf("%s: %0d of %0d packets dropped",
+                                                   job.describe(), job.packets_sent, job.cbs()));
+  end
+  wait_cycles(20);
+  expect_reg(MZ_R_DRAIN, 32'hFF, 0, {job.name, ": drain entries left"});
+endtask
+
+task automatic post(mz_job job, int code, string what, string drain = "packets");
+  place(job, 0);
+  desc_case(job, code, what, drain);
+endtask
+
+// Each check of the descriptor table just inside and just outside its limit
+task automatic test_desc_checks();
+  mz_job job;
+  mz_job live;
+  mz_job bad;
+  bit [31:0] data;
+  setup_queue(0);
+  setup_queue(1);
+  setup_queue(2);
+
+  // OP (code 1)
+  post(load("top_small", 0), 0, "OP 0");
+  post(edit(load("top_small", 0), MZ_D_OP, 2, 2), 1, "OP 2");
+  post(edit(load("top_small", 0), MZ_D_OP, 2, 3), 1, "OP 3");
+  host.read32(MZ_R_CAPS, data);
+  // An encode job leaves no drain entry by the error table, but the drain table lists code 1
+  // among those that do, so its entry is not checked.
+  if (!data[20]) post(edit(load("top_small", 0), MZ_D_OP, 2, 1), 1, "OP 1, no encoder", "unchecked");
+  else note("encoder present: OP 1 not posted, because the model does not encode");
+
+  // ZC (code 2)
+  post(edit(load("top_small", 0), MZ_D_ZC, 9, 39), 2, "ZC 39");
+  post(edit(load("top_small", 0), MZ_D_ZC, 9, 41), 2, "ZC 41");
+  post(edit(load("top_small", 0), MZ_D_ZC, 9, 1), 2, "ZC 1");
+  post(edit(load("top_small", 0), MZ_D_ZC, 9, 385), 2, "ZC 385");
+  post(load("top_zc2_bg1", 0), 0, "ZC 2, BG1");
+  post(load("top_crc16", 0), 0, "ZC 384, BG2");
+
+  // K (code 3)
+  post(edit(load("top_small", 0), MZ_D_K, 16, 440), 3, "K 11 ZC, BG2");
+  post(edit(load("top_small", 0), MZ_D_K, 16, 360), 3, "K 9 ZC, BG2");
+  post(edit(load("top_small", 0), MZ_D_BG, 1, 0), 3, "K 10 ZC, BG1");
+  post(edit(load("top_zc2_bg1", 0), MZ_D_K, 16, 46), 3, "K 23 ZC, BG1");
+  post(edit(load("top_zc2_bg1", 0), MZ_D_K, 16, 42), 3, "K 21 ZC, BG1");
+
+  // KP AND F (code 4)
+  post(edit(load("top_small", 0), MZ_D_F, 16, 95), 4, "F 95");
+  post(edit(load("top_small", 0), MZ_D_F, 16, 97), 4, "F 97");
+  job = edit(edit(load("top_small", 0), MZ_D_KP, 16, 401), MZ_D_F, 16, 0);
+  post(job, 4, "KP K + 1");
+  job = edit(edit(load("top_small", 0), MZ_D_KP, 16, 400), MZ_D_F, 16, 0);
+  post(edit(job, MZ_D_TBS, 24, 384), 0, "KP K, F 0");
+
+  // C, KP AND TBS (code 5)
+  post(edit(load("top_small", 0), MZ_D_TBS, 24, 296), 5, "TBS 8 above");
+  post(edit(load("top_small", 0), MZ_D_TBS, 24, 280), 5, "TBS 8 below");
+  job = edit(edit(load("top_small", 0), MZ_D_KP, 16, 305), MZ_D_F, 16, 95);
+  post(edit(job, MZ_D_TBS, 24, 289), 5, "TBS 289, KP 305");
+  job = edit(edit(load("top_small", 0), MZ_D_KP, 16, 16), MZ_D_F, 16, 384);
+  post(edit(job, MZ_D_TBS, 24, 0), 5, "TBS 0");
+  job = edit(edit(load("top_small", 0), MZ_D_KP, 16, 24), MZ_D_F, 16, 376);
+  post(edit(job, MZ_D_TBS, 24, 8), 0, "TBS 8");
+  post(edit(load("top_small", 0), MZ_D_C, 8, 0), 5, "C 0");
+  job = edit(edit(load("top_c2_bg2", 0), MZ_D_KP, 16, 2540), MZ_D_F, 16, 20);
+  post(edit(job, MZ_D_TBS, 24, 5008), 5, "KP - 24 = 2516");
+  job = edit(edit(load("top_c2_bg2", 0), MZ_D_KP, 16, 2544), MZ_D_F, 16, 16);
+  post(edit(job, MZ_D_TBS, 24, 5016), 0, "KP - 24 = 2520");
+  job = edit(edit(load("top_crc16_c1_bg1", 0), MZ_D_KP, 16, 3856), MZ_D_F, 16, 16);
+  post(edit(job, MZ_D_TBS, 24, 3832), 0, "TBS 3832 with CRC24");
+  job = edit(edit(load("top_crc16_c1_bg1", 0), MZ_D_KP, 16, 3848), MZ_D_F, 16, 24);
+  post(edit(job, MZ_D_TBS, 24, 3832), 5, "TBS 3832 with CRC16");
+
+  // EA, EB AND EA_COUNT (code 6)
+  post(edit(load("top_small", 0), MZ_D_EA, 16, 6), 0, "EA QM");
+  post(edit(load("top_small", 0), MZ_D_EA, 16, 0), 6, "EA 0");
+  post(edit(load("top_small", 0), MZ_D_EA, 16, 331), 6, "EA 331");
+  job = edit(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 6);
+  post(job, 0, "EB QM, EA_COUNT 0");
+  job = edit(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 0);
+  post(job, 6, "EB 0, EA_COUNT 0");
+  post(edit(load("top_small", 0), MZ_D_EB, 16, 335), 6, "EB 335");
+  post(edit(load("top_qm8", 0), MZ_D_EA, 16, 32768), 0, "EA 32768");
+  post(edit(load("top_qm8", 0), MZ_D_EA, 16, 32776), 6, "EA 32768 + QM");
+  job = edit(edit(load("top_qm8", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 32768);
+  post(job, 0, "EB 32768, EA_COUNT 0");
+  post(edit(load("top_qm8", 0), MZ_D_EB, 16, 32776), 6, "EB 32768 + QM");
+  post(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 2), 6, "EA_COUNT C + 1, C 1");
+  post(load("top_c2_bg2", 0), 0, "EA_COUNT C, C 2");
+  post(edit(load("top_c2_bg2", 0), MZ_D_EA_COUNT, 8, 3), 6, "EA_COUNT C + 1, C 2");
+
+  // QM (code 7)
+  post(load("top_qm1", 0), 0, "QM 1");
+  post(load("top_qm2", 0), 0, "QM 2");
+  post(load("top_qm4", 0), 0, "QM 4");
+  post(load("top_qm6", 0), 0, "QM 6");
+  post(load("top_qm8", 0), 0, "QM 8");
+  post(edit(load("top_qm4", 0), MZ_D_QM, 4, 3), 7, "QM 3");
+  post(edit(load("top_qm4", 0), MZ_D_QM, 4, 5), 7, "QM 5");
+  post(edit(load("top_qm4", 0), MZ_D_QM, 4, 12), 7, "QM 12");
+  post(edit(load("top_qm4", 0), MZ_D_QM, 4, 7), 6, "QM 7, E not a multiple");
+
+  // ADDRESSES (code 8)
+  job = load("top_small", 0);
+  place(job, 0);
+  desc_case(edit(job, MZ_D_HARQ_ADDR, 64, job.harq_addr() + 1), 8, "HARQ_ADDR + 1");
+  job = load("top_small", 0);
+  place(job, 0);
+  desc_case(edit(job, MZ_D_IN_ADDR, 64, 32), 8, "IN_ADDR 32");
+  job = load("top_small", 0);
+  place(job, 0);
+  desc_case(edit(job, MZ_D_OUT_ADDR, 64, job.out_addr() + 8), 8, "OUT_ADDR + 8");
+  job = load("top_small", 0);
+  place(job, 0);
+  desc_case(edit(job, MZ_D_CBS_ADDR, 64, job.cbs_addr() + 48), 8, "CBS_ADDR + 48");
+  job = load("top_small", 0);
+  place(job, 0);
+  desc_case(edit(job, MZ_D_IN_ADDR, 64, 64), 0, "IN_ADDR 64");
+  job = load("top_small", 0);
+  place(job, 0);
+  desc_case(edit(job, MZ_D_OUT_ADDR, 64, job.out_addr() + 64), 0, "OUT_ADDR + 64");
+
+  // TAG OF A LIVE JOB (code 9)
+  live = load("top_c2_bg2", 0);
+  place(live, 1);
+  host.submit(live);
+  poll(host.qreg(1, MZ_RQ_STATUS), 32'h4, 32'h4, 5000, data);
+  job = load("top_small", 0);
+  place(job, 2);
+  job.set_field(MZ_D_TAG, 8, live.tag());
+  job.tag_in_use = 1;
+  // A packet of this tag would go to the live job, so the entry is cleared by command
+  desc_case(job, 9, "tag of a live job", "command");
+  job = load("top_small", 0);
+  place(job, 2);
+  desc_case(edit(job, MZ_D_TAG, 8, live.tag() + 1), 0, "tag next to a live job's");
+  source.send(live, 0, live.cbs());
+  wait_done(live);
+  job = load("top_small", 0);
+  place(job, 2);
+  desc_case(edit(job, MZ_D_TAG, 8, live.tag()), 0, "tag of a completed job");
+
+  // TAG OF A DRAIN ENTRY (code 9)
+  bad = load("top_small", 0);
+  post(edit(bad, MZ_D_TBS, 24, 296), 5, "TBS 8 above, entry kept", "keep");
+  job = load("top_small", 0);
+  place(job, 0);
+  job.set_field(MZ_D_TAG, 8, bad.tag());
+  job.tag_in_use = 1;
+  desc_case(job, 9, "tag of a drain entry", "command");
+  job = load("top_small", 0);
+  place(job, 0);
+  desc_case(edit(job, MZ_D_TAG, 8, bad.tag()), 0, "tag after DRAIN_CLEAR");
+
+  // NCB (code 10), N = 50 ZC and K - 2 ZC = 320 for BG2, 66 ZC and 3520 for BG1
+  post(edit(load("top_small", 0), MZ_D_NCB, 16, 2000), 0, "NCB N, BG2");
+  post(edit(load("top_small", 0), MZ_D_NCB, 16, 2001), 10, "NCB N + 1, BG2");
+  post(edit(load("top_small", 0), MZ_D_NCB, 16, 320), 0, "NCB K - 2 ZC, BG2");
+  post(edit(load("top_small", 0), MZ_D_NCB, 16, 319), 10, "NCB K - 2 ZC - 1, BG2");
+  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 11616), 0, "NCB N, BG1");
+  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 11617), 10, "NCB N + 1, BG1");
+  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 3520), 0, "NCB K - 2 ZC, BG1");
+  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 3519), 10, "NCB K - 2 ZC - 1, BG1");
+
+  // MAX_ITER AND ED_LIMIT (code 11)
+  post(edit(load("top_small", 0), MZ_D_MAX_ITER, 8, 0), 11, "MAX_ITER 0");
+  post(edit(load("top_small", 0), MZ_D_MAX_ITER, 8, 1), 0, "MAX_ITER 1");
+  post(edit(load("top_small", 0), MZ_D_MAX_ITER, 8, 255), 0, "MAX_ITER 255");
+  job = edit(edit(load("top_small", 0), MZ_D_ED_EN, 1, 1), MZ_D_ED_LIMIT, 8, 0);
+  post(job, 11, "ED_EN, ED_LIMIT 0");
+  job = edit(edit(load("top_small", 0), MZ_D_ED_EN, 1, 1), MZ_D_ED_LIMIT, 8, 1);
+  post(job, 0, "ED_EN, ED_LIMIT 1");
+  post(edit(load("top_small", 0), MZ_D_ED_LIMIT, 8, 0), 0, "ED_LIMIT 0 without ED_EN");
+
+  // FIRST FAILING CHECK
+  post(edit(edit(load("top_small", 0), MZ_D_ZC, 9, 41), MZ_D_QM, 4, 3), 2, "ZC 41 and QM 3");
+  post(edit(edit(load("top_small", 0), MZ_D_QM, 4, 3), MZ_D_MAX_ITER, 8, 0), 7, "QM 3 and MAX_ITER 0");
+  post(edit(edit(load("top_small", 0), MZ_D_NCB, 16, 2001), MZ_D_MAX_ITER, 8, 0), 10,
+       "NCB N + 1 and MAX_ITER 0");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "loopback": test_loopback();
@@ -1237,6 +1539,7 @@ task automatic run_test(string name);
     "slverr_harq_rd": slverr_write("harq_rd");
     "stop_idle": test_stop_idle();
     "drain_reuse": test_drain_reuse();
+    "desc_checks": test_desc_checks();
     "abort_ingress": test_abort("ingress");
     "abort_walk": test_abort("walk");
     "abort_decode": test_abort("decode");
