@@ -612,8 +612,10 @@ Drain table
 An uplink job that completes before all its packets have arrived (descriptor
 error, abort, stop) leaves a drain entry with its tag and the
 count of packets still due. A job whose ``C`` was not checked or failed its
-check (descriptor error codes 1 to 5) leaves the count
-0xFFFF, which never decrements. A packet whose tag
+check (descriptor error codes 2 to 5) leaves the count
+0xFFFF, which never decrements. A descriptor refused with code 1 is not a
+decode job and leaves no entry, so packets sent with its tag are held until
+software discards them. A packet whose tag
 matches an entry is accepted and dropped, and the count decrements at its
 ``TLAST``. An entry frees when its count reaches zero, or when software
 writes ``CMD.DRAIN_CLEAR`` with its index after the demapper has stopped

@@ -1299,6 +1299,10 @@ task automatic desc_case(mz_job job, int code, string what, string drain = "pack
     clear_drain_tag(job.tag());
     return;
   end
+  if (code == 1) begin
+    check_held_without_entry(job);
+    return;
+  end
   count = code <= 5 ? 'hFFFF : job.cbs();
   find_drain(job.tag(), count, index);
   if (index < 0) begin
@@ -1335,6 +1339,31 @@ task automatic desc_case(mz_job job, int code, string what, string drain = "pack
   expect_reg(MZ_R_DRAIN, 32'hFF, 0, {job.name, ": drain entries left"});
 endtask
 
+// A job refused with code 1 is no decode job, so it leaves no drain entry and a packet with its
+// tag is held until DISCARD
+task automatic check_held_without_entry(mz_job job);
+  mz_job stray;
+  int valid_count;
+  bit [7:0] valid;
+  bit [31:0] entries[8];
+  bit [31:0] data;
+  read_drain(valid_count, valid, entries);
+  for (int i = 0; i < 8; i++)
+    check(!(valid[i] && entries[i][7:0] == job.tag()), $sformatf(
+          "%s: drain entry %0d left by a code-1 job", job.describe(), i));
+  stray = copy(job, " packet");
+  stray.packet_only = 1;
+  stray.packet_tag = job.tag();
+  source.send(stray, 0, 1);
+  wait_cycles(200);
+  host.read32(MZ_R_STATUS, data);
+  check(data[1] && data[15:8] == job.tag(), $sformatf(
+        "%s: packet not held, STATUS %h", job.describe(), data));
+  host.write32(MZ_R_CMD, 1 << MZ_CMD_DISCARD);
+  wait_source(stray.name);
+  check(stray.packets_sent == 1, $sformatf("%s: held packet not taken by DISCARD", job.describe()));
+endtask
+
 task automatic post(mz_job job, int code, string what, string drain = "packets");
   place(job, 0);
   desc_case(job, code, what, drain);
@@ -1355,9 +1384,7 @@ task automatic test_desc_checks();
   post(edit(load("top_small", 0), MZ_D_OP, 2, 2), 1, "OP 2");
   post(edit(load("top_small", 0), MZ_D_OP, 2, 3), 1, "OP 3");
   host.read32(MZ_R_CAPS, data);
-  // An encode job leaves no drain entry by the error table, but the drain table lists code 1
-  // among those that do, so its entry is not checked.
-  if (!data[20]) post(edit(load("top_small", 0), MZ_D_OP, 2, 1), 1, "OP 1, no encoder", "unchecked");
+  if (!data[20]) post(edit(load("top_small", 0), MZ_D_OP, 2, 1), 1, "OP 1, no encoder");
   else note("encoder present: OP 1 not posted, because the model does not encode");
 
   // ZC (code 2)
@@ -1390,8 +1417,6 @@ task automatic test_desc_checks();
   post(edit(job, MZ_D_TBS, 24, 289), 5, "TBS 289, KP 305");
   job = edit(edit(load("top_small", 0), MZ_D_KP, 16, 16), MZ_D_F, 16, 384);
   post(edit(job, MZ_D_TBS, 24, 0), 5, "TBS 0");
-  job = edit(edit(load("top_small", 0), MZ_D_KP, 16, 24), MZ_D_F, 16, 376);
-  post(edit(job, MZ_D_TBS, 24, 8), 0, "TBS 8");
   post(edit(load("top_small", 0), MZ_D_C, 8, 0), 5, "C 0");
   job = edit(edit(load("top_c2_bg2", 0), MZ_D_KP, 16, 2540), MZ_D_F, 16, 20);
   post(edit(job, MZ_D_TBS, 24, 5008), 5, "KP - 24 = 2516");
@@ -1499,8 +1524,6 @@ task automatic test_desc_checks();
   post(edit(load("top_small", 0), MZ_D_MAX_ITER, 8, 255), 0, "MAX_ITER 255");
   job = edit(edit(load("top_small", 0), MZ_D_ED_EN, 1, 1), MZ_D_ED_LIMIT, 8, 0);
   post(job, 11, "ED_EN, ED_LIMIT 0");
-  job = edit(edit(load("top_small", 0), MZ_D_ED_EN, 1, 1), MZ_D_ED_LIMIT, 8, 1);
-  post(job, 0, "ED_EN, ED_LIMIT 1");
   post(edit(load("top_small", 0), MZ_D_ED_LIMIT, 8, 0), 0, "ED_LIMIT 0 without ED_EN");
 
   // FIRST FAILING CHECK
@@ -1508,6 +1531,22 @@ task automatic test_desc_checks();
   post(edit(edit(load("top_small", 0), MZ_D_QM, 4, 3), MZ_D_MAX_ITER, 8, 0), 7, "QM 3 and MAX_ITER 0");
   post(edit(edit(load("top_small", 0), MZ_D_NCB, 16, 2001), MZ_D_MAX_ITER, 8, 0), 10,
        "NCB N + 1 and MAX_ITER 0");
+endtask
+
+// The smallest legal transport block, TBS 8 with K' = 24, run end to end
+task automatic test_desc_tiny_tbs();
+  mz_job job;
+  setup_queue(0);
+  job = edit(edit(load("top_small", 0), MZ_D_KP, 16, 24), MZ_D_F, 16, 376);
+  post(edit(job, MZ_D_TBS, 24, 8), 0, "TBS 8");
+endtask
+
+// The smallest legal early-decision limit, run end to end
+task automatic test_desc_ed_limit();
+  mz_job job;
+  setup_queue(0);
+  job = edit(edit(load("top_small", 0), MZ_D_ED_EN, 1, 1), MZ_D_ED_LIMIT, 8, 1);
+  post(job, 0, "ED_EN, ED_LIMIT 1");
 endtask
 
 task automatic run_test(string name);
@@ -1540,6 +1579,8 @@ task automatic run_test(string name);
     "stop_idle": test_stop_idle();
     "drain_reuse": test_drain_reuse();
     "desc_checks": test_desc_checks();
+    "desc_tiny_tbs": test_desc_tiny_tbs();
+    "desc_ed_limit": test_desc_ed_limit();
     "abort_ingress": test_abort("ingress");
     "abort_walk": test_abort("walk");
     "abort_decode": test_abort("decode");

@@ -266,9 +266,10 @@ module mz_dsp_ing #(
   wire [3:0] free_pick = lowest(~drain_valid_q);
   wire       alloc = job_drain || cancel_alloc;
   wire [7:0] alloc_tag = job_drain ? job_tag_q : cancelled_tag_q;
+  // C is checked by check 5, so a job refused by that check or an earlier one drains until cleared
   wire [15:0] alloc_count = job_drain ?
-      ((job_bad && ((job_err_q == MZ_DE_TBS) || (job_c_q == 8'd0))) ? COUNT_FOREVER :
-      {8'd0, job_c_q}) : cancelled_count_q;
+      ((job_bad && (job_err_q <= MZ_DE_TBS)) ? COUNT_FOREVER : {8'd0, job_c_q}) :
+      cancelled_count_q;
 
   // STATE
   always @(posedge clk or negedge rst_n) begin
