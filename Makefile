@@ -171,4 +171,4 @@ compile-check:
 
 # Short test sets that the mutants of the engine and of the uplink units must fail
 mut-engine: sim-eng_noisy sim-eng_corner
-mut-top: sim-top_multi_cb sim-top_rv_all sim-top_bad_desc_drain sim-top_slverr_cpl
+mut-top: sim-top_multi_cb sim-top_rv_all sim-top_bad_desc_drain sim-top_slverr_cpl sim-top_desc_checks sim-top_reset_mid

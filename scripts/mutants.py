@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into dv/mutants.tsv, or run them against their tests.
+"""Draw one-line RTL faults into dv/mutants.tsv, run them against their tests, or prove them equivalent.
 
-draw: picks lines with shuf, half in control logic, and one operator from a fixed list for each.
-run:  applies each row to a copy of the tree and runs the row's make target there.
+draw:  picks lines with shuf, half in control logic, and one operator from a fixed list for each.
+run:   applies each row to a copy of the tree and runs the row's make target there.
+equiv: proves a row's module equal to the unmutated one (single-file modules only).
 """
 import argparse
 import concurrent.futures
@@ -179,6 +180,55 @@ def run(args):
     return 0 if killed == len(rows) else 1
 
 
+EQY_CONFIG = """[gold]
+read_verilog -I {include} {gold}
+prep -top {top}
+
+[gate]
+read_verilog -I {include} {gate}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 1
+"""
+
+
+def equiv(args):
+    """Prove rows equal to the unmutated module by combinational equivalence of its outputs and state."""
+    rows = [row for row in read_table() if row["id"] in args.ids]
+    work = os.path.join(ROOT, "build", "mutants", "equiv")
+    failures = 0
+    for row in rows:
+        folder = os.path.join(work, row["id"])
+        shutil.rmtree(folder, ignore_errors=True)
+        for side in ("gold", "gate"):
+            os.makedirs(os.path.join(folder, side))
+        archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD", "rtl"], capture_output=True,
+                                 check=True).stdout
+        for side in ("gold", "gate"):
+            subprocess.run(["tar", "-x", "-C", os.path.join(folder, side)], input=archive, check=True)
+        path = os.path.join(folder, "gate", row["file"])
+        lines = open(path).read().split("\n")
+        number = int(row["line"]) - 1
+        if lines[number].strip() != row["old"]:
+            print(f"{row['id']} line gone")
+            failures += 1
+            continue
+        lines[number] = lines[number].replace(row["old"], row["new"])
+        open(path, "w").write("\n".join(lines))
+        top = os.path.splitext(os.path.basename(row["file"]))[0]
+        with open(os.path.join(folder, "check.eqy"), "w") as handle:
+            handle.write(EQY_CONFIG.format(include=os.path.join(folder, "gold", "rtl", "include"), top=top,
+                                           gold=os.path.join(folder, "gold", row["file"]),
+                                           gate=os.path.join(folder, "gate", row["file"])))
+        status = subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=subprocess.DEVNULL,
+                                stderr=subprocess.DEVNULL).returncode
+        print(f"{row['id']} {row['file']}:{row['line']} {'proved equivalent' if status == 0 else 'not proved'}")
+        failures += status != 0
+    return 1 if failures or not rows else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -187,8 +237,10 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="*", default=[])
     p_run.add_argument("--jobs", type=int, default=4)
+    p_equiv = sub.add_parser("equiv")
+    p_equiv.add_argument("ids", nargs="+")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "equiv": equiv}[args.command](args)
 
 
 if __name__ == "__main__":
