@@ -75,6 +75,11 @@ module mz_rrc_walk #(
   wire [9:0] two_zc = {zc_q, 1'b0};
   wire [15:0] zc_word = {7'd0, zc_q};
 
+  // Filler below 2Zc lies in the punctured columns, outside the circular buffer, so the range
+  // starts at 0 when K' < 2Zc.
+  wire [15:0] fill_start = (kp_q > {6'd0, two_zc}) ? kp_q - {6'd0, two_zc} : 16'd0;
+  wire [15:0] fill_end = k_q - {6'd0, two_zc};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
@@ -101,10 +106,10 @@ module mz_rrc_walk #(
       meta_q <= mz_rrc_walk_meta_i;
     end
     if (state_q == ST_SETUP1) begin
-      fstart_q  <= kp_q - {6'd0, two_zc};
-      fend_q    <= k_q - {6'd0, two_zc};
-      filler_q  <= k_q - kp_q;
-      nonfill_q <= ncb_q - (k_q - kp_q);
+      fstart_q  <= fill_start;
+      fend_q    <= fill_end;
+      filler_q  <= fill_end - fill_start;
+      nonfill_q <= ncb_q - (fill_end - fill_start);
       span_q    <= bg_q ? ((zc_word << 5) + (zc_word << 4) + (zc_word << 1)) :
           ((zc_word << 6) + (zc_word << 1));
     end
