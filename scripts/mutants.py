@@ -3,7 +3,7 @@
 
 draw:  picks lines with shuf, half in control logic, and one operator from a fixed list for each.
 run:   applies each row to a copy of the tree and runs the row's make target there.
-equiv: proves a row's module equal to the unmutated one (single-file modules only).
+equiv: proves a row's module equal to the unmutated one.
 """
 import argparse
 import concurrent.futures
@@ -165,7 +165,8 @@ def run_one(row, work):
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    rows = [row for row in read_table() if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
     if not rows:
         print("no mutant rows selected")
         return 1
@@ -218,10 +219,15 @@ def equiv(args):
         lines[number] = lines[number].replace(row["old"], row["new"])
         open(path, "w").write("\n".join(lines))
         top = os.path.splitext(os.path.basename(row["file"]))[0]
+        # Every RTL file of the unit's tree is read, so that a module keeps its submodules
+        def sources(side):
+            return " ".join(sorted(os.path.join(folder, side, "rtl", part, name)
+                                   for part in ("common", "dec", "ul")
+                                   for name in os.listdir(os.path.join(folder, side, "rtl", part))
+                                   if name.endswith(".v") and "asap7" not in name))
         with open(os.path.join(folder, "check.eqy"), "w") as handle:
             handle.write(EQY_CONFIG.format(include=os.path.join(folder, "gold", "rtl", "include"), top=top,
-                                           gold=os.path.join(folder, "gold", row["file"]),
-                                           gate=os.path.join(folder, "gate", row["file"])))
+                                           gold=sources("gold"), gate=sources("gate")))
         status = subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=subprocess.DEVNULL,
                                 stderr=subprocess.DEVNULL).returncode
         print(f"{row['id']} {row['file']}:{row['line']} {'proved equivalent' if status == 0 else 'not proved'}")
@@ -237,6 +243,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="*", default=[])
     p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--ids", nargs="*", default=[])
     p_equiv = sub.add_parser("equiv")
     p_equiv.add_argument("ids", nargs="+")
     args = parser.parse_args()
