@@ -635,7 +635,8 @@ For code block r of a decode job, E is ``EA`` when r < ``EA_COUNT`` and
 * k0 = 0 for rv 0, and floor(a ``NCB`` / N) Zc for rv 1, 2, 3, with
   a = 17, 33, 56 for BG1 and a = 13, 25, 43 for BG2;
 * the filler range is positions ``KP`` - 2Zc to ``K`` - 2Zc - 1 of the
-  circular buffer.
+  circular buffer. When ``KP`` < 2Zc the range starts at position 0, and the
+  filler bits below 2Zc lie in the punctured columns.
 
 The received LLRs f_0 to f_(E-1), each saturated to ``LLR_W``, are
 de-interleaved by e_(i E/Qm + j) = f_(i + j Qm) for i < Qm and j < E/Qm.
