@@ -112,12 +112,21 @@ share. The testbench checks every iteration's cycle count against it.
 The constants are ``MZ_DEC_DEPTH``, ``MZ_DEC_DRAIN_GAP`` and
 ``MZ_DEC_Q_BANKS`` in ``mz_defs.vh``.
 
+The engine, the reference model and the testbench use the read and write
+orders of the base-graph table (``MZ_BGn_RD_ORDER`` and ``MZ_BGn_WR_ORDER``,
+made by the table generator), which read the columns shared with the previous
+layer late and write those shared with the next layer early. When a
+sub-layer's first write is the edge it read last and its writes start at the
+read-to-write depth, the Q entry is taken from a bypass register, because the
+Q store is written and read at that slot in the same cycle.
+
 We depart from the plan here. With two Q banks the generator found 447 cycles
 per BG1 iteration at Zc = 384 with the best read and write orders, against the
 380-cycle budget, because a sub-layer waits for the last write of the
-sub-layer two back. A third bank brings the optimized orders to 353 cycles
-(natural order 461). The Q store therefore holds three banks of 19 edge slots
-(64 entries), 295 kbit at 384 lanes instead of 221 kbit.
+sub-layer two back. A third bank brings the table's orders to 353 cycles
+(natural order 461), which the engine measures (``make sim-eng_sizes``). The Q
+store therefore holds three banks of 19 edge slots (64 entries), 295 kbit at
+384 lanes instead of 221 kbit.
 
 Datapath notes
 ~~~~~~~~~~~~~~
