@@ -133,6 +133,15 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def locate(lines, row):
+    """Index of the row's line, following it when edits above have moved it; None when it is gone."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return min(matches, key=lambda index: abs(index - number)) if matches else None
+
+
 def run_one(row, work):
     copy = os.path.join(work, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -143,8 +152,8 @@ def run_one(row, work):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = locate(lines, row)
+    if number is None:
         shutil.rmtree(copy, ignore_errors=True)
         return "line gone"
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
@@ -211,8 +220,8 @@ def equiv(args):
             subprocess.run(["tar", "-x", "-C", os.path.join(folder, side)], input=archive, check=True)
         path = os.path.join(folder, "gate", row["file"])
         lines = open(path).read().split("\n")
-        number = int(row["line"]) - 1
-        if lines[number].strip() != row["old"]:
+        number = locate(lines, row)
+        if number is None:
             print(f"{row['id']} line gone")
             failures += 1
             continue
