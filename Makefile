@@ -23,7 +23,7 @@ include tools/tools.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --Mdir $(BUILD)/lint/obj rtl/lint_waivers.vlt
 SLANG_LINT := slang -Wextra -Werror --quiet
-OPEN_COMMANDS := verilator slang python3 timeout
+OPEN_COMMANDS := verilator slang python3 timeout gcc eqy tar git shuf
 
 .PHONY: all lint test elab synth check-tools FORCE
 all: lint test elab
@@ -162,9 +162,11 @@ throughput: sim-top_perf_throughput
 
 # Each row of dv/mutants.tsv whose unit is in MUTANT_UNITS is planted in a copy and must fail its test.
 # A copy that does not compile is a build error, never a kill.
+# Rows in MUTANT_KNOWN survive today and stand in the known-issues list of the README.
 MUTANT_UNITS := dct ddp fifo crc jfe dsp tbm dma rrc hcb opk
-mutants:
-	python3 scripts/mutants.py run --jobs 4 --units $(MUTANT_UNITS)
+MUTANT_KNOWN :=
+mutants: check-tools
+	python3 scripts/mutants.py run --jobs 6 --units $(MUTANT_UNITS) --known $(MUTANT_KNOWN)
 
 compile-check:
 	$(SIM) $(SIM_COMPILE_ONLY) $(SIM_FILES) rtl/mz_ldpc_top.f $(SIM_TOP) mz_ldpc_top

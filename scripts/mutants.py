@@ -2,7 +2,8 @@
 """Draw one-line RTL faults into dv/mutants.tsv, run them against their tests, or prove them equivalent.
 
 draw:  picks lines with shuf, half in control logic, and one operator from a fixed list for each.
-run:   applies each row to a copy of the tree and runs the row's make target there.
+run:   applies each row to a copy of the tree and runs the row's make target there; a row whose test is
+       eqy is proved equivalent instead, and a waived row (at most two) is only counted.
 equiv: proves a row's module equal to the unmutated one.
 """
 import argparse
@@ -17,7 +18,8 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "note"]
+MAX_WAIVED = 2
 
 # UNITS: name, kind, file pattern, make target that must catch the fault
 UNITS = [
@@ -128,7 +130,7 @@ def write_table(rows):
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy of the tree\n")
         handle.write("# by scripts/mutants.py run, never in the product. The test named must fail on it.\n")
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n", restval="")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -174,6 +176,7 @@ def run_one(row, work):
 
 
 def run(args):
+    """Simulate each selected row against its test, prove the rows marked eqy, and count the waived ones."""
     rows = [row for row in read_table() if (not args.units or row["unit"] in args.units)
             and (not args.ids or row["id"] in args.ids)]
     if not rows:
@@ -181,13 +184,29 @@ def run(args):
         return 1
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
+    simulated = [row for row in rows if row["test"] not in ("eqy", "waived")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, work), rows))
-    for row, verdict in zip(rows, verdicts):
-        print(f"{row['id']} {row['unit']:5} {row['file']}:{row['line']} {verdict}")
-    killed = sum(verdict == "killed" for verdict in verdicts)
-    print(f"{killed} of {len(rows)} killed")
-    return 0 if killed == len(rows) else 1
+        verdicts = dict(zip((row["id"] for row in simulated), pool.map(lambda row: run_one(row, work), simulated)))
+        proofs = list(pool.map(lambda row: (row["id"], prove(row)), [row for row in rows if row["test"] == "eqy"]))
+    verdicts.update({ident: "proved equivalent" if proved else "not proved" for ident, proved in proofs})
+    verdicts.update({row["id"]: "waived" for row in rows if row["test"] == "waived"})
+    bad = 0
+    for row in rows:
+        verdict = verdicts[row["id"]]
+        good = verdict in ("killed", "proved equivalent", "waived")
+        known = not good and row["id"] in args.known
+        bad += not good and not known
+        flag = "" if good else (" (known)" if known else " FAIL")
+        print(f"{row['id']} {row['unit']:5} {row['file']}:{row['line']} {verdict}{flag}")
+    waived = sum(verdict == "waived" for verdict in verdicts.values())
+    killed = sum(verdict == "killed" for verdict in verdicts.values())
+    proved = sum(verdict == "proved equivalent" for verdict in verdicts.values())
+    print(f"{len(rows)} rows: {killed} killed, {proved} proved equivalent, {waived} waived, "
+          f"{len(rows) - killed - proved - waived} survived")
+    if waived > MAX_WAIVED:
+        print(f"more than {MAX_WAIVED} rows waived")
+        bad += 1
+    return 1 if bad else 0
 
 
 EQY_CONFIG = """[gold]
@@ -204,44 +223,43 @@ depth 1
 """
 
 
+def prove(row):
+    """Prove a row's module equal to the unmutated one; True when eqy proves it."""
+    folder = os.path.join(ROOT, "build", "mutants", "equiv", row["id"])
+    shutil.rmtree(folder, ignore_errors=True)
+    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD", "rtl"], capture_output=True,
+                             check=True).stdout
+    for side in ("gold", "gate"):
+        os.makedirs(os.path.join(folder, side))
+        subprocess.run(["tar", "-x", "-C", os.path.join(folder, side)], input=archive, check=True)
+    path = os.path.join(folder, "gate", row["file"])
+    lines = open(path).read().split("\n")
+    number = locate(lines, row)
+    if number is None:
+        return False
+    lines[number] = lines[number].replace(row["old"], row["new"])
+    open(path, "w").write("\n".join(lines))
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+
+    # Every RTL file is read, so that a module keeps its submodules
+    def sources(side):
+        return " ".join(sorted(os.path.join(folder, side, "rtl", part, name)
+                               for part in ("common", "dec", "ul")
+                               for name in os.listdir(os.path.join(folder, side, "rtl", part))
+                               if name.endswith(".v") and "asap7" not in name))
+    with open(os.path.join(folder, "check.eqy"), "w") as handle:
+        handle.write(EQY_CONFIG.format(include=os.path.join(folder, "gold", "rtl", "include"), top=top,
+                                       gold=sources("gold"), gate=sources("gate")))
+    return subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=subprocess.DEVNULL,
+                          stderr=subprocess.DEVNULL).returncode == 0
+
+
 def equiv(args):
-    """Prove rows equal to the unmutated module by combinational equivalence of its outputs and state."""
     rows = [row for row in read_table() if row["id"] in args.ids]
-    work = os.path.join(ROOT, "build", "mutants", "equiv")
-    failures = 0
-    for row in rows:
-        folder = os.path.join(work, row["id"])
-        shutil.rmtree(folder, ignore_errors=True)
-        for side in ("gold", "gate"):
-            os.makedirs(os.path.join(folder, side))
-        archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD", "rtl"], capture_output=True,
-                                 check=True).stdout
-        for side in ("gold", "gate"):
-            subprocess.run(["tar", "-x", "-C", os.path.join(folder, side)], input=archive, check=True)
-        path = os.path.join(folder, "gate", row["file"])
-        lines = open(path).read().split("\n")
-        number = locate(lines, row)
-        if number is None:
-            print(f"{row['id']} line gone")
-            failures += 1
-            continue
-        lines[number] = lines[number].replace(row["old"], row["new"])
-        open(path, "w").write("\n".join(lines))
-        top = os.path.splitext(os.path.basename(row["file"]))[0]
-        # Every RTL file of the unit's tree is read, so that a module keeps its submodules
-        def sources(side):
-            return " ".join(sorted(os.path.join(folder, side, "rtl", part, name)
-                                   for part in ("common", "dec", "ul")
-                                   for name in os.listdir(os.path.join(folder, side, "rtl", part))
-                                   if name.endswith(".v") and "asap7" not in name))
-        with open(os.path.join(folder, "check.eqy"), "w") as handle:
-            handle.write(EQY_CONFIG.format(include=os.path.join(folder, "gold", "rtl", "include"), top=top,
-                                           gold=sources("gold"), gate=sources("gate")))
-        status = subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=subprocess.DEVNULL,
-                                stderr=subprocess.DEVNULL).returncode
-        print(f"{row['id']} {row['file']}:{row['line']} {'proved equivalent' if status == 0 else 'not proved'}")
-        failures += status != 0
-    return 1 if failures or not rows else 0
+    results = [(row, prove(row)) for row in rows]
+    for row, proved in results:
+        print(f"{row['id']} {row['file']}:{row['line']} {'proved equivalent' if proved else 'not proved'}")
+    return 0 if rows and all(proved for _, proved in results) else 1
 
 
 def main():
@@ -253,6 +271,7 @@ def main():
     p_run.add_argument("--units", nargs="*", default=[])
     p_run.add_argument("--jobs", type=int, default=4)
     p_run.add_argument("--ids", nargs="*", default=[])
+    p_run.add_argument("--known", nargs="*", default=[], help="rows that survive today, in the known-issues list")
     p_equiv = sub.add_parser("equiv")
     p_equiv.add_argument("ids", nargs="+")
     args = parser.parse_args()
