@@ -1549,6 +1549,199 @@ task automatic test_desc_ed_limit();
   post(job, 0, "ED_EN, ED_LIMIT 1");
 endtask
 
+// READ CHANNEL AT ITS LIMIT
+
+// Long read latency with full-size HARQ prefetches on queues 1 and 2, while bursts of
+// descriptors are posted on the other six queues within a few cycles of each other
+task automatic test_read_stall();
+  string names[4] = '{"top_small", "top_qm2", "top_qm4", "top_c2_bg2"};
+  int burst_queues[6] = '{0, 3, 4, 5, 6, 7};
+  int harq_queues[2] = '{1, 2};
+  int rounds = 2;
+  int per_burst = 4;
+  bit watching;
+  int reads_out;
+  int max_seen;
+  longint unsigned full_cycles;
+  longint unsigned full_with_fetch_due;
+  longint unsigned longest_full;
+  longint unsigned full_run;
+  longint unsigned desc_ar_stalls;
+  longint unsigned any_ar_stalls;
+  int desc_bursts;
+  int desc_beats;
+  int fetches_waited;
+  longint unsigned wait_sum;
+  longint unsigned wait_max;
+  int desc_in_flight[8];
+  longint unsigned desc_done_at[8];
+  longint unsigned due_at[8][16];
+  int posted[8];
+  int fetched[8];
+  int r_queue[$];  // queue of each ID-0 burst still due its last beat
+  int id_out[16];
+  int id_max[16];
+
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  ddr.rd_lat_min = 800;
+  ddr.rd_lat_max = 2000;
+  void'($value$plusargs("RD_LAT_MIN=%d", ddr.rd_lat_min));
+  void'($value$plusargs("RD_LAT_MAX=%d", ddr.rd_lat_max));
+  foreach (id_out[i]) begin
+    id_out[i] = 0;
+    id_max[i] = 0;
+  end
+  foreach (desc_in_flight[q]) begin
+    desc_in_flight[q] = 0;
+    desc_done_at[q] = 0;
+    posted[q] = 0;
+    fetched[q] = 0;
+  end
+  for (int q = 0; q < 8; q++) setup_queue(q, 16, 16);
+
+  // Port monitor
+  watching = 1;
+  reads_out = 0;
+  max_seen = 0;
+  full_cycles = 0;
+  full_with_fetch_due = 0;
+  longest_full = 0;
+  full_run = 0;
+  desc_ar_stalls = 0;
+  any_ar_stalls = 0;
+  desc_bursts = 0;
+  desc_beats = 0;
+  fetches_waited = 0;
+  wait_sum = 0;
+  wait_max = 0;
+  fork
+    while (watching) begin
+      bit fetch_due = 0;
+      @(posedge clk);
+      if (axi.arvalid === 1'b1 && axi.arready !== 1'b1) begin
+        any_ar_stalls++;
+        if (axi.arid == MZ_RID_DESC) desc_ar_stalls++;
+      end
+      if (axi.arvalid === 1'b1 && axi.arready === 1'b1) begin
+        reads_out++;
+        id_out[axi.arid]++;
+        if (id_out[axi.arid] > id_max[axi.arid]) id_max[axi.arid] = id_out[axi.arid];
+        if (axi.arid == MZ_RID_DESC) begin
+          int q = -1;
+          for (int i = 0; i < 8; i++)
+          if (host.sq_size[i] != 0 && axi.araddr >= host.sq_base[i] &&
+              axi.araddr < host.sq_base[i] + 64 * host.sq_size[i])
+            q = i;
+          check(q >= 0, $sformatf("descriptor fetch at %h outside every ring", axi.araddr));
+          if (q >= 0) begin
+            int entry = int'((axi.araddr - host.sq_base[q]) / 64);
+            bit behind = 0;
+            longint unsigned waited = cycle - due_at[q][entry];
+            check(entry == fetched[q], $sformatf("queue %0d: entry %0d fetched, %0d expected", q,
+                                                 entry, fetched[q]));
+            for (int other = 0; other < 8; other++)
+            if (other != q && (desc_in_flight[other] != 0 || desc_done_at[other] > due_at[q][entry]))
+              behind = 1;
+            if (behind) fetches_waited++;
+            wait_sum += waited;
+            if (waited > wait_max) wait_max = waited;
+            fetched[q] = (entry + axi.arlen + 1) % host.sq_size[q];
+            desc_in_flight[q]++;
+            desc_bursts++;
+            desc_beats += axi.arlen + 1;
+            r_queue.push_back(q);
+          end
+        end
+      end
+      if (axi.rvalid === 1'b1 && axi.rready === 1'b1 && axi.rlast === 1'b1) begin
+        reads_out--;
+        id_out[axi.rid]--;
+        if (axi.rid == MZ_RID_DESC && r_queue.size() != 0) begin
+          int q = r_queue.pop_front();
+          desc_in_flight[q]--;
+          desc_done_at[q] = cycle;
+        end
+      end
+      if (reads_out > max_seen) max_seen = reads_out;
+      foreach (posted[q]) if (posted[q] != fetched[q]) fetch_due = 1;
+      if (reads_out == MZ_MAX_RD_OUTSTANDING) begin
+        full_cycles++;
+        full_run++;
+        if (full_run > longest_full) longest_full = full_run;
+        if (fetch_due) full_with_fetch_due++;
+      end else begin
+        full_run = 0;
+      end
+    end
+  join_none
+
+  for (int round = 0; round < rounds; round++) begin
+    mz_job retx[$];
+    mz_job burst[6][$];
+    int waited;
+
+    // Full-size stored buffers: four blocks of Ncb 25344 and one of the same size
+    foreach (harq_queues[h]) begin
+      int q = harq_queues[h];
+      for (int n = 0; n < 2; n++) begin
+        mz_job job;
+        retransmission(h == 0 ? "top_tput" : "top_latency", q, 1, job);
+        host.submit(job, 0);
+        retx.push_back(job);
+      end
+    end
+    foreach (retx[n]) due_at[retx[n].queue][retx[n].sq_index] = cycle;
+    foreach (harq_queues[h]) begin
+      posted[harq_queues[h]] = host.sq_tail[harq_queues[h]];
+      host.doorbell(harq_queues[h]);
+    end
+    foreach (retx[n]) source.send(retx[n], 0, retx[n].packet_len.size());
+
+    // Descriptors go up while the prefetch holds the read channel
+    waited = 0;
+    while (id_out[MZ_RID_HARQ] < 4 && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    note($sformatf("round %0d: %0d reads outstanding when the descriptors are posted", round,
+                   reads_out));
+    foreach (burst_queues[b]) begin
+      for (int n = 0; n < per_burst; n++) begin
+        mz_job job = load(names[$urandom_range(3, 0)], 0);
+        place(job, burst_queues[b]);
+        host.submit(job, 0);
+        burst[b].push_back(job);
+      end
+    end
+    foreach (burst_queues[b]) begin
+      int q = burst_queues[b];
+      for (int n = 0; n < burst[b].size(); n++) due_at[q][burst[b][n].sq_index] = cycle;
+      posted[q] = host.sq_tail[q];
+      host.doorbell(q);
+    end
+    for (int n = 0; n < per_burst; n++)
+    for (int b = 0; b < 6; b++) source.send(burst[b][n], 0, burst[b][n].packet_len.size());
+    wait_all();
+  end
+  watching = 0;
+
+  $display("READ STALL: %0d cycles at %0d outstanding read bursts, longest run %0d, %0d of them with a descriptor due",
+           full_cycles, MZ_MAX_RD_OUTSTANDING, longest_full, full_with_fetch_due);
+  $display("READ STALL: %0d descriptor bursts of %0d beats, %0d fetched after another queue's fetch was pending, wait from doorbell mean %0d and max %0d cycles",
+           desc_bursts, desc_beats, fetches_waited, desc_bursts == 0 ? 0 : wait_sum / desc_bursts,
+           wait_max);
+  $display("READ STALL: at most %0d reads outstanding, %0d of descriptor fetches, %0d of HARQ prefetch",
+           max_seen, id_max[MZ_RID_DESC], id_max[MZ_RID_HARQ]);
+  $display("READ STALL: ARVALID held against ARREADY low for %0d cycles, %0d of them on descriptor fetches",
+           any_ar_stalls, desc_ar_stalls);
+  check(max_seen == ddr.max_reads_out, $sformatf(
+        "%0d reads outstanding at most at the ports, %0d in the memory model", max_seen,
+        ddr.max_reads_out));
+  check(full_cycles > 0, $sformatf("read channel never at %0d outstanding bursts (at most %0d)",
+                                   MZ_MAX_RD_OUTSTANDING, max_seen));
+  check(fetches_waited > 0, "no descriptor fetch waited behind another queue's");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "loopback": test_loopback();
@@ -1588,6 +1781,7 @@ task automatic run_test(string name);
     "stop_pending": test_stop_pending();
     "perf_latency": test_perf_latency();
     "perf_throughput": test_perf_throughput();
+    "read_stall": test_read_stall();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
