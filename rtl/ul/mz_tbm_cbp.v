@@ -50,9 +50,11 @@ module mz_tbm_cbp #(
   reg                  a_valid_q;
   reg                  b_valid_q;
   reg                  c_valid_q;
+  reg                  d_valid_q;
   wire [  COUNT_W-1:0] out_count;
   wire [  COUNT_W-1:0] pending = out_count + {{(COUNT_W - 1) {1'b0}}, a_valid_q} +
-      {{(COUNT_W - 1) {1'b0}}, b_valid_q} + {{(COUNT_W - 1) {1'b0}}, c_valid_q};
+      {{(COUNT_W - 1) {1'b0}}, b_valid_q} + {{(COUNT_W - 1) {1'b0}}, c_valid_q} +
+      {{(COUNT_W - 1) {1'b0}}, d_valid_q};
   wire [  INDEX_W-1:0] req_index = slot_index(mz_tbm_cbp_req_job_i);
   wire                 k0_ready = mz_tbm_cbp_k0_valid_i[req_index];
   wire                 req_fire;
@@ -214,8 +216,9 @@ module mz_tbm_cbp #(
     end
   end
 
-  // STAGE C: OFFSETS, ADDRESSES AND PACKING
-  // The RAM output is registered in stage B so that the offset products start from flops.
+  // STAGE C: OFFSETS AND PACKING
+  // The RAM output is registered in stage B so that the offset products start from flops. The address
+  // fields carry their bases here and get the offsets added in stage D.
   wire [        24:0] harq_offset = b_cb_q * b_stride_q;
   wire [        20:0] out_offset = b_cb_q * b_segment_bytes_q;
   reg  [MZ_CBP_W-1:0] prm;
@@ -232,7 +235,7 @@ module mz_tbm_cbp #(
     prm[MZ_P_HARQ_EN]                  = b_harq_en_q;
     prm[MZ_P_KP+:16]                   = b_kp_q;
     prm[MZ_P_K+:16]                    = b_k_q;
-    prm[MZ_P_HARQ_ADDR+:64]            = b_harq_base_q + {39'd0, harq_offset};
+    prm[MZ_P_HARQ_ADDR+:64]            = b_harq_base_q;
     prm[MZ_P_MAX_ITER+:8]              = b_max_iter_q;
     prm[MZ_P_TERM_EN]                  = b_term_en_q;
     prm[MZ_P_ED_EN]                    = b_ed_en_q;
@@ -248,21 +251,51 @@ module mz_tbm_cbp #(
     prm[MZ_P_TB_CRC_SEL+:2]            = b_tb_sel_q;
     prm[MZ_P_PAYLOAD_BITS+:16]         = b_payload_q;
     prm[MZ_P_SEG_BITS+:16]             = b_segment_q;
-    prm[MZ_P_OUT_ADDR+:64]             = b_out_base_q + {43'd0, out_offset};
-    prm[MZ_P_CBS_ADDR+:64]             = b_cbs_base_q + {52'd0, b_cb_q, 4'd0};
+    prm[MZ_P_OUT_ADDR+:64]             = b_out_base_q;
+    prm[MZ_P_CBS_ADDR+:64]             = b_cbs_base_q;
     prm[MZ_P_LAST_CB]                  = b_last_q;
   end
 
   reg [MZ_CBP_W-1:0] c_prm_q;
+  reg [        24:0] c_harq_offset_q;
+  reg [        20:0] c_out_offset_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c_valid_q <= 1'b0;
-      c_prm_q   <= {MZ_CBP_W{1'b0}};
+      c_valid_q       <= 1'b0;
+      c_prm_q         <= {MZ_CBP_W{1'b0}};
+      c_harq_offset_q <= 25'd0;
+      c_out_offset_q  <= 21'd0;
     end else begin
       c_valid_q <= b_valid_q;
       if (b_valid_q) begin
-        c_prm_q <= prm;
+        c_prm_q         <= prm;
+        c_harq_offset_q <= harq_offset;
+        c_out_offset_q  <= out_offset;
+      end
+    end
+  end
+
+  // STAGE D: ADDRESSES
+  reg [MZ_CBP_W-1:0] addressed;
+
+  always @(*) begin
+    addressed                     = c_prm_q;
+    addressed[MZ_P_HARQ_ADDR+:64] = c_prm_q[MZ_P_HARQ_ADDR+:64] + {39'd0, c_harq_offset_q};
+    addressed[MZ_P_OUT_ADDR+:64]  = c_prm_q[MZ_P_OUT_ADDR+:64] + {43'd0, c_out_offset_q};
+    addressed[MZ_P_CBS_ADDR+:64]  = c_prm_q[MZ_P_CBS_ADDR+:64] + {52'd0, c_prm_q[MZ_P_CB+:8], 4'd0};
+  end
+
+  reg [MZ_CBP_W-1:0] d_prm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+      d_prm_q   <= {MZ_CBP_W{1'b0}};
+    end else begin
+      d_valid_q <= c_valid_q;
+      if (c_valid_q) begin
+        d_prm_q <= addressed;
       end
     end
   end
@@ -276,15 +309,16 @@ module mz_tbm_cbp #(
   ) u_answer (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(c_valid_q),
+      .push_valid(d_valid_q),
       .push_ready(out_ready_unused),
-      .push_data (c_prm_q),
+      .push_data (d_prm_q),
       .pop_valid (mz_tbm_cbp_valid_o),
       .pop_ready (mz_tbm_cbp_ready_i),
       .pop_data  (mz_tbm_cbp_prm_o),
       .count     (out_count)
   );
 
-  assign mz_tbm_cbp_idle_o = !a_valid_q && !b_valid_q && !c_valid_q && (out_count == {COUNT_W{1'b0}});
+  assign mz_tbm_cbp_idle_o = !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q &&
+      (out_count == {COUNT_W{1'b0}});
 
 endmodule
