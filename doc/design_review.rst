@@ -1,0 +1,222 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who worked concrete
+cases through it. A second reading of the plan and the requirements found
+five more cases (R1 to R5), and the schedule generator found one (S1) when it
+first ran. Each row gives the failing case, its severity, the fix, and the
+test or run that covers it. The status column says whether that test exists
+and passes in this tree, as run by ``make test`` unless it names another
+target.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 20 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR1
+     - BG1 K = 8,448, E = 16,896, rv 2 onto rv 0 covers every column, so all
+       46 layers are decoded. At 6.6 stall cycles per layer two engines give
+       1.68 Gb/s against 2 Gb/s, and the limit used K instead of the 8,424
+       information bits.
+     - high
+     - Iteration budget of 380 cycles (316 edges, at most 64 stalls) at 46
+       layers, confirmed by the generator. Information bits used.
+     - ``make throughput`` (rv 0 alone and rv 2 onto rv 0, two engines)
+     - passes: 3.35 Gb/s for rv 0 and 2.68 Gb/s for rv 2 onto rv 0 (``top_perf_throughput``)
+   * - DR2
+     - Phase 2 read Q from a FIFO, so the write order equalled the read order.
+       Rows 0 to 9 of BG1 all hold column 0, which costs at least 46 stall
+       cycles per iteration in that order alone.
+     - high
+     - Q store is a RAM addressed by edge slot. The table carries read and
+       write orders with generated stall counts.
+     - engine testbench, every iteration's cycle count against the schedule
+       model, BG1 and BG2
+     - passes in ``eng_sizes``, ``eng_lanes96``, ``eng_lanes192`` and the other engine suites, with the table's orders: 353 cycles per BG1 iteration at 384 lanes
+   * - DR3
+     - A job completed with a descriptor error, a fetch failure or an abort
+       still has packets coming, no job matches their tag and the ingress
+       hangs. Duplicate tags let one job take another's LLRs.
+     - high
+     - Drain table, discard command for a held packet, duplicate live tag
+       is a descriptor error, no completion waits on a drain.
+     - top tests: bad descriptor then its packets then a queue-0 job,
+       unknown tag discarded, duplicate tag
+     - passes: ``top_bad_desc_drain``, ``top_unknown_tag``, ``top_dup_tag``
+   * - DR4
+     - Reset of the block alone in mid-burst leaves the slave waiting for W
+       beats and lets old read data return onto reused IDs.
+     - high
+     - Reset is specified together with the AXI interface and the stream
+       source. Stop bit and idle status give a clean quiesce first.
+     - top tests: reset in mid-traffic with the models reset too, an access
+       in the first cycle after reset; stop, idle, reset in mid-job
+     - passes: ``top_reset_mid``, ``top_stop_idle``, ``top_stop_pending``
+   * - DR5
+     - The completion record was issued without waiting on responses, so a
+       data-write error could arrive after the host read a passed record.
+     - high
+     - CQ tail and interrupt move only on the record's OKAY response, which
+       follows the job's data responses on the same ID. On an error the
+       record is rewritten first.
+     - top tests: SLVERR on a data write, a CB status write and a completion
+       write
+     - passes: ``top_slverr_data``, ``top_slverr_cbs``, ``top_slverr_cpl``
+   * - DR6
+     - Aborting a queue mid-packet left prefetched beats in the FIFO for the
+       next block, and dropped mid-walk the hazard entry never cleared.
+     - high
+     - The receive path acts on abort only at packet boundaries. A started
+       block is received, walked and written back, then released.
+     - top tests: abort at ingress beat 100 of 264, mid-walk and mid-decode,
+       each followed by a queue-0 job
+     - passes: ``top_abort_ingress``, ``top_abort_walk``, ``top_abort_decode``. The mid-walk and mid-decode points are timed from the last beat, not seen inside the block
+   * - DR7
+     - A HARQ write-back error was reported nowhere.
+     - medium
+     - A job completes only after its HARQ entries clear, and the CB status
+       has a HARQ write error flag.
+     - top test: SLVERR on a HARQ write-back
+     - passes: ``top_slverr_harq_wr``
+   * - DR8
+     - A queue-0 block waits for a buffer while lower-priority blocks fill
+       the pool, and loses the first code-block boundary.
+     - medium
+     - One pool buffer reserved for queue 0, and the next free engine kept
+       for a queue-0 block.
+     - top test: loaded two-engine run with a queue-0 block behind full
+       buffers
+     - passes: ``top_q0_preempt``
+   * - DR9
+     - Full-beat write-back of Ncb = 13,728 bytes overwrote 32 bytes of the
+       next block's area.
+     - medium
+     - 64-byte aligned HARQ base, stride of Ncb rounded up to 64 bytes, tail
+       written as zeros, hazard ranges stride-rounded.
+     - top tests: multi-CB retransmissions with Zc = 208, Zc = 2 and a
+       limited-buffer Ncb not a multiple of 64
+     - passes: ``top_lbrm_rv3`` (Zc = 208 with C = 2, Ncb = 5,000), ``top_zc2_filler``
+   * - DR10
+     - A 128-beat prefetch FIFO is smaller than the 150-cycle read latency,
+       and nothing held write-back beats while another client owned W.
+     - medium
+     - 256-beat prefetch FIFO with 16- to 32-beat refills, two-burst write
+       staging.
+     - ``make latency`` at 150-cycle read latency
+     - passes: 3,660 cycles (``top_perf_latency``). The walk itself is not visible at the ports, so the test reports the HARQ read and write-back span instead
+   * - DR11
+     - In early-decision mode a zero syndrome with a CRC mismatch stopped the
+       block as failed with iterations left.
+     - medium
+     - The early-decision pass checks every iteration, and a CRC mismatch or
+       the limit triggers the fallback while the cap allows.
+     - early-decision engine test with a forced wrong decision, termination
+       off
+     - not written, because early decision is not built in the RTL. The model's fallback on a CRC mismatch is checked by ``model_check``
+   * - DR12
+     - A block that converged in its last iteration was reported failed,
+       because the rule needs an iteration without changes.
+     - low
+     - Syndrome sweep over the hard decisions when the last iteration has
+       not passed by the rule.
+     - engine tests: cap of 1, convergence in the last iteration
+     - passes in ``eng_noisy`` (cap of 1, last-iteration convergence)
+   * - DR13
+     - The encoder read two or three bytes past the TB for the last block
+       and misplaced the TB CRC.
+     - low
+     - The last block reads (K' - L - L_TB)/8 bytes and gets the TB CRC.
+     - encode tests against nrCRCEncode and nrLDPCEncode
+     - not written, because the encoder is not built
+   * - DR14
+     - A per-column scoreboard stalled sub-layers that touch disjoint words,
+       about 970 cycles per iteration at 96 lanes.
+     - low
+     - Scoreboard per column word (68P bits).
+     - engine tests at 96 lanes with Zc = 384 and 208, cycle counts checked
+     - passes in ``eng_lanes96`` (Zc = 384 and 208, every iteration's cycle count)
+   * - DR15
+     - Phase 1 and phase 2 needed two reads per cycle of the decided-flag
+       array.
+     - low
+     - Decided flag and old hard bit carried in the Q entry.
+     - engine test with early decision and termination at full edge rate
+     - not written, because early decision is not built. The Q entry already carries the decided flag and old hard bit
+
+Second reading and schedule generator
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 20 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - R1
+     - A first transmission of BG2 with K' = 304, Zc = 40 and E = 330 covers
+       column 12 only in part, so row 3 was dropped, and rows 0 to 2 leave
+       fewer equations than unknowns. The block could never decode, even
+       without noise.
+     - high
+     - The four core rows are always decoded. Coverage selects only the
+       extension rows, in the engine, the sweep and the model.
+     - engine test of that case, noiseless; model check of the same case
+     - passes: ``eng_corner`` case of BG2 K' = 304, Zc = 40, and ``model_check``
+   * - R2
+     - A drain entry with count "until another tag" swallowed the packets of
+       a corrected descriptor posted again with the same tag, and the job
+       hung.
+     - high
+     - A tag with a drain entry is refused with descriptor error 9. The
+       entries are shown in registers and cleared by software.
+     - top test: reused tag refused, then accepted after the clear
+     - passes: ``top_drain_reuse``
+   * - R3
+     - A decided bit re-enabled by an unsatisfied check was written from its
+       forced value of +-A, so the same write decided it again and the
+       re-enable had no effect.
+     - medium
+     - The re-enabled bit is written as s T0 + R_new, without a decision
+       test on that write. Specified for the model too.
+     - early-decision engine test against the model
+     - not written for the RTL, because early decision is not built. The model follows the rule and ``model_check`` compares it with a NumPy transcription
+   * - R4
+     - A lower-priority block waiting in the single receive buffer for a
+       pool buffer kept a queue-0 packet out of the reserved buffer and the
+       next engine.
+     - medium
+     - Lower-priority packets are accepted only when a non-reserved buffer
+       is free for them. The next free engine is kept for queue 0 from its
+       packet's first beat.
+     - top test: queue-0 packet behind a full pool of queue-1 blocks
+     - passes: ``top_q0_preempt``
+   * - R5
+     - Stop closed the ingress while fetched jobs still needed packets, so
+       idle was never reached.
+     - medium
+     - When stop closes the ingress, every fetched decode job that still
+       needs packets completes as aborted.
+     - top test: stop with a job half received and one not started
+     - passes: ``top_stop_pending``
+   * - S1
+     - With two Q banks a sub-layer waits for the last write of the
+       sub-layer two back, and the generator's best orders gave 447 cycles
+       per BG1 iteration against the 380-cycle budget.
+     - high
+     - Three Q banks. The optimized orders then give 353 cycles.
+     - ``bg_table_check`` (figures against the schedule model), engine
+       cycle checks
+     - passes: ``bg_table_check``, and every engine suite checks the three-bank schedule (353 cycles at 384 lanes)
