@@ -348,8 +348,32 @@ module mz_dec_edgegen #(
     end
   end
 
+  // HEAD REGISTERS
+  // The head is kept in two registers, the entry at the old read pointer and the one behind it, and
+  // the pop of the cycle picks one a cycle later. The late pop then loads a single flop, and the issue
+  // logic and the shifter amounts start at a 2:1 mux rather than at the read pointer's mux.
+  reg  [ENTRY_W-1:0] head_stay_q;
+  reg  [ENTRY_W-1:0] head_step_q;
+  reg                popped_q;
+  wire [ENTRY_W-1:0] head = popped_q ? head_step_q : head_stay_q;
   wire [  PTR_W-1:0] rd_next = rd_q + 1'b1;
-  wire [ENTRY_W-1:0] head = fifo_q[rd_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_q <= 1'b0;
+    end else begin
+      popped_q <= pop && !start_i && !flush_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_i || flush_i) begin
+      head_stay_q <= fifo_q[0];
+    end else begin
+      head_stay_q <= (push && wr_q == rd_q) ? entry : head;
+    end
+    head_step_q <= (push && wr_q == rd_next) ? entry : fifo_q[rd_next];
+  end
 
   assign head_valid_o = (count_q != {COUNT_W{1'b0}});
   assign head_addr_o = head[F_ADDR+:APP_AW];
