@@ -139,14 +139,17 @@ module mz_jfe #(
   endfunction
 
   // REGISTERS
-  wire [    NQ*64-1:0] sq_base;
+  wire [    NQ*64-1:0] sq_base_unused;
   wire [    NQ*16-1:0] sq_size_unused;
   wire [    NQ*16-1:0] sq_head;
   wire [    NQ*16-1:0] sq_tail;
-  wire [    NQ*64-1:0] cq_base;
-  wire [    NQ*16-1:0] cq_size;
-  wire [    NQ*16-1:0] cq_head;
-  wire [    NQ*16-1:0] cq_tail;
+  wire [    NQ*64-1:0] cq_base_unused;
+  wire [    NQ*16-1:0] cq_size_unused;
+  wire [    NQ*16-1:0] cq_head_unused;
+  wire [    NQ*16-1:0] cq_tail_unused;
+  wire [    NQ*64-1:0] sq_addr;
+  wire [    NQ*64-1:0] cq_addr;
+  wire [       NQ-1:0] cq_room;
   wire [       NQ-1:0] enable;
   wire [       NQ-1:0] abort;
   wire [       NQ-1:0] halted;
@@ -189,14 +192,17 @@ module mz_jfe #(
       .s_axil_rdata              (s_axil_rdata),
       .s_axil_rresp              (s_axil_rresp),
       .irq                       (irq),
-      .mz_jfe_regs_sq_base_o     (sq_base),
+      .mz_jfe_regs_sq_base_o     (sq_base_unused),
       .mz_jfe_regs_sq_size_o     (sq_size_unused),
       .mz_jfe_regs_sq_head_o     (sq_head),
       .mz_jfe_regs_sq_tail_o     (sq_tail),
-      .mz_jfe_regs_cq_base_o     (cq_base),
-      .mz_jfe_regs_cq_size_o     (cq_size),
-      .mz_jfe_regs_cq_head_o     (cq_head),
-      .mz_jfe_regs_cq_tail_o     (cq_tail),
+      .mz_jfe_regs_cq_base_o     (cq_base_unused),
+      .mz_jfe_regs_cq_size_o     (cq_size_unused),
+      .mz_jfe_regs_cq_head_o     (cq_head_unused),
+      .mz_jfe_regs_cq_tail_o     (cq_tail_unused),
+      .mz_jfe_regs_sq_addr_o     (sq_addr),
+      .mz_jfe_regs_cq_addr_o     (cq_addr),
+      .mz_jfe_regs_cq_room_o     (cq_room),
       .mz_jfe_regs_enable_o      (enable),
       .mz_jfe_regs_abort_o       (abort),
       .mz_jfe_regs_halted_o      (halted),
@@ -295,7 +301,7 @@ module mz_jfe #(
       mz_jfe_rdreq_addr_o  <= 64'd0;
     end else if (fetch_load) begin
       mz_jfe_rdreq_valid_o <= 1'b1;
-      mz_jfe_rdreq_addr_o  <= sq_base[fetch_queue*64+:64] + {42'd0, sq_head[fetch_queue*16+:16], 6'd0};
+      mz_jfe_rdreq_addr_o  <= sq_addr[fetch_queue*64+:64];
     end else if (mz_jfe_rdreq_ready_i) begin
       mz_jfe_rdreq_valid_o <= 1'b0;
     end
@@ -458,11 +464,9 @@ module mz_jfe #(
   generate
     for (queue = 0; queue < NQ; queue = queue + 1) begin : g_cpl
       wire [INDEX_W-1:0] head_index = {queue[2:0], retire_slot_q[queue]};
-      wire [15:0] tail = cq_tail[queue*16+:16];
-      wire [15:0] tail_next = (tail + 16'd1 == cq_size[queue*16+:16]) ? 16'd0 : tail + 16'd1;
 
       assign cpl_ready[queue] = slot_occ[head_index] && slot_done[head_index] &&
-          !cpl_busy_q[queue] && !cpl_halt[queue] && (tail_next != cq_head[queue*16+:16]);
+          !cpl_busy_q[queue] && !cpl_halt[queue] && cq_room[queue];
     end
   endgenerate
 
@@ -527,8 +531,7 @@ module mz_jfe #(
       end else if (select_valid_q) begin
         select_valid_q     <= 1'b0;
         mz_jfe_cpl_valid_o <= 1'b1;
-        mz_jfe_cpl_addr_o  <= cq_base[select_queue_q*64+:64] +
-            {42'd0, cq_tail[select_queue_q*16+:16], 6'd0};
+        mz_jfe_cpl_addr_o  <= cq_addr[select_queue_q*64+:64];
         mz_jfe_cpl_queue_o <= select_queue_q;
         mz_jfe_cpl_job_o   <= job_id(select_queue_q, retire_slot_q[select_queue_q]);
         cpl_record_q       <= record;

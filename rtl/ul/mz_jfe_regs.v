@@ -45,6 +45,9 @@ module mz_jfe_regs #(
     output wire [ 127:0] mz_jfe_regs_cq_size_o,
     output wire [ 127:0] mz_jfe_regs_cq_head_o,
     output wire [ 127:0] mz_jfe_regs_cq_tail_o,
+    output wire [ 511:0] mz_jfe_regs_sq_addr_o,   // SQ_BASE + 64 x SQ_HEAD
+    output wire [ 511:0] mz_jfe_regs_cq_addr_o,   // CQ_BASE + 64 x CQ_TAIL
+    output wire [   7:0] mz_jfe_regs_cq_room_o,   // the entry after CQ_TAIL is not CQ_HEAD
     output wire [   7:0] mz_jfe_regs_enable_o,
     output wire [   7:0] mz_jfe_regs_abort_o,
     output wire [   7:0] mz_jfe_regs_halted_o,
@@ -163,6 +166,19 @@ module mz_jfe_regs #(
     end
   endfunction
 
+  // The upper bits of base + 64 x index are taken from base_up = base[63:22] + 1 on a carry, so that the
+  // sum needs only a 16-bit adder.
+  function [63:0] ring_addr;
+    input [63:0] base;
+    input [41:0] base_up;
+    input [15:0] index;
+    reg [16:0] low;
+    begin
+      low       = {1'b0, base[21:6]} + {1'b0, index};
+      ring_addr = {low[16] ? base_up : base[63:22], low[15:0], base[5:0]};
+    end
+  endfunction
+
   function [15:0] merge16;
     input [15:0] old_value;
     begin
@@ -266,6 +282,10 @@ module mz_jfe_regs #(
       reg  [15:0] cq_size_q;
       reg  [15:0] cq_head_q;
       reg  [15:0] cq_tail_q;
+      reg  [41:0] sq_base_up_q;
+      reg  [41:0] cq_base_up_q;
+      reg  [63:0] sq_addr_q;
+      reg         cq_room_q;
       reg         enable_q;
       reg         abort_q;
       reg         halted_q;
@@ -351,6 +371,53 @@ module mz_jfe_regs #(
         end
       end
 
+      // RING ADDRESSES
+      // The base_up registers are loaded from the bases' next values, so that they hold in every cycle.
+      wire [31:22] sq_base_lo_d = (hit && ring_open && write_offset == MZ_RQ_SQ_BASE_LO[5:0]) ?
+          (sq_base_q[31:22] & ~strb_mask[31:22]) | (w_data_q[31:22] & strb_mask[31:22]) : sq_base_q[31:22];
+      wire [31:0]  sq_base_hi_d = (hit && ring_open && write_offset == MZ_RQ_SQ_BASE_HI[5:0]) ?
+          merge(sq_base_q[63:32], w_data_q, strb_mask) : sq_base_q[63:32];
+      wire [31:22] cq_base_lo_d = (hit && ring_open && write_offset == MZ_RQ_CQ_BASE_LO[5:0]) ?
+          (cq_base_q[31:22] & ~strb_mask[31:22]) | (w_data_q[31:22] & strb_mask[31:22]) : cq_base_q[31:22];
+      wire [31:0]  cq_base_hi_d = (hit && ring_open && write_offset == MZ_RQ_CQ_BASE_HI[5:0]) ?
+          merge(cq_base_q[63:32], w_data_q, strb_mask) : cq_base_q[63:32];
+
+      // sq_addr_q follows a software write of SQ_BASE or SQ_HEAD one cycle late. Both are written only
+      // while the queue is disabled, and enabling takes another write, so no fetch sees the stale value.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sq_base_up_q <= 42'd1;
+          cq_base_up_q <= 42'd1;
+          sq_addr_q    <= 64'd0;
+        end else begin
+          sq_base_up_q <= {sq_base_hi_d, sq_base_lo_d} + 42'd1;
+          cq_base_up_q <= {cq_base_hi_d, cq_base_lo_d} + 42'd1;
+          if (mz_jfe_regs_sq_advance_i[queue]) begin
+            sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_head_next);
+          end else begin
+            sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_head_q);
+          end
+        end
+      end
+
+      // CQ ROOM
+      // The room flag is computed from the pointers' next values, so that it holds in every cycle.
+      wire        cq_write = hit && ring_open;
+      wire [15:0] cq_size_d = (cq_write && write_offset == MZ_RQ_CQ_SIZE[5:0]) ? merge16(cq_size_q) :
+          cq_size_q;
+      wire [15:0] cq_head_d = (hit && write_offset == MZ_RQ_CQ_HEAD[5:0]) ? merge16(cq_head_q) : cq_head_q;
+      wire [15:0] cq_tail_d = mz_jfe_regs_cq_advance_i[queue] ? cq_tail_next :
+          (cq_write && write_offset == MZ_RQ_CQ_TAIL[5:0]) ? merge16(cq_tail_q) : cq_tail_q;
+      wire [15:0] cq_tail_step = cq_tail_d + 16'd1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cq_room_q <= 1'b1;
+        end else begin
+          cq_room_q <= (((cq_tail_step == cq_size_d) ? 16'd0 : cq_tail_step) != cq_head_d);
+        end
+      end
+
       assign mz_jfe_regs_sq_base_o[queue*64+:64] = sq_base_q;
       assign mz_jfe_regs_sq_size_o[queue*16+:16] = sq_size_q;
       assign mz_jfe_regs_sq_head_o[queue*16+:16] = sq_head_q;
@@ -359,6 +426,9 @@ module mz_jfe_regs #(
       assign mz_jfe_regs_cq_size_o[queue*16+:16] = cq_size_q;
       assign mz_jfe_regs_cq_head_o[queue*16+:16] = cq_head_q;
       assign mz_jfe_regs_cq_tail_o[queue*16+:16] = cq_tail_q;
+      assign mz_jfe_regs_sq_addr_o[queue*64+:64] = sq_addr_q;
+      assign mz_jfe_regs_cq_addr_o[queue*64+:64] = ring_addr(cq_base_q, cq_base_up_q, cq_tail_q);
+      assign mz_jfe_regs_cq_room_o[queue] = cq_room_q;
       assign mz_jfe_regs_enable_o[queue] = enable_q;
       assign mz_jfe_regs_abort_o[queue] = abort_q;
       assign mz_jfe_regs_halted_o[queue] = halted_q;
