@@ -170,9 +170,15 @@ def run_one(row, work):
                                stderr=subprocess.STDOUT).returncode == 0
         status = subprocess.run(["make", "-C", copy, row["test"]], stdout=handle,
                                 stderr=subprocess.STDOUT).returncode if built else None
+    # A run stopped by the wall-clock limit is no kill; only the testbench's own checks count
+    codes = [open(os.path.join(folder, name)).read().strip()
+             for folder in [os.path.join(copy, "build", "sim")] if os.path.isdir(folder)
+             for name in os.listdir(folder) if name.endswith(".rc")]
     shutil.rmtree(copy, ignore_errors=True)
     if status is None:
         return "build error"
+    if status and "124" in codes:
+        return "timed out"
     return "survived" if status == 0 else "killed"
 
 
