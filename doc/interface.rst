@@ -714,9 +714,10 @@ Counters
 Early decision
 ~~~~~~~~~~~~~~
 
-Early decision follows the dynamic-threshold scheme of "Early decision LDPC
-decoding with dynamic thresholds" (section on the decision rule), with the
-fallback and counters below. It is selected by ``ED_EN``.
+Early decision follows the dynamic threshold t = t0 + td i of "An Early
+Decision Decoding Algorithm for LDPC Codes Using Dynamic Thresholds"
+(section "Early decision decoder"), with the fallback and counters below. It
+is selected by ``ED_EN``.
 
 * In iteration i (counted from 0) an APP value written with magnitude above
   ``T0`` + ``TD`` i decides its bit. Its APP value becomes +-A with its hard
