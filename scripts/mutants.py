@@ -145,24 +145,37 @@ def locate(lines, row):
     return min(matches, key=lambda index: abs(index - number)) if matches else None
 
 
-def run_one(row, work):
-    copy = os.path.join(work, row["id"])
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(copy)
-    # The copy is the committed tree, so that work in progress never decides a verdict
-    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], capture_output=True, check=True).stdout
-    subprocess.run(["tar", "-x", "-C", copy], input=archive, check=True)
-    path = os.path.join(copy, row["file"])
+def extract(folder, *paths):
+    """Write the committed tree, or the given parts of it, into folder."""
+    os.makedirs(folder)
+    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD", *paths], capture_output=True,
+                             check=True).stdout
+    subprocess.run(["tar", "-x", "-C", folder], input=archive, check=True)
+
+
+def plant(row, folder):
+    """Apply the row's fault to its file below folder; False when its line is gone."""
+    path = os.path.join(folder, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = locate(lines, row)
     if number is None:
-        shutil.rmtree(copy, ignore_errors=True)
-        return "line gone"
+        return False
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    return True
+
+
+def run_one(row, work):
+    copy = os.path.join(work, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    # The copy is the committed tree, so that work in progress never decides a verdict
+    extract(copy)
+    if not plant(row, copy):
+        shutil.rmtree(copy, ignore_errors=True)
+        return "line gone"
     log = os.path.join(work, row["id"] + ".log")
     with open(log, "w") as handle:
         # The elaboration check first, so that a mutant that does not build is never counted as killed
@@ -234,18 +247,10 @@ def prove(row):
     """Prove a row's module equal to the unmutated one; True when eqy proves it."""
     folder = os.path.join(ROOT, "build", "mutants", "equiv", row["id"])
     shutil.rmtree(folder, ignore_errors=True)
-    archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD", "rtl"], capture_output=True,
-                             check=True).stdout
     for side in ("gold", "gate"):
-        os.makedirs(os.path.join(folder, side))
-        subprocess.run(["tar", "-x", "-C", os.path.join(folder, side)], input=archive, check=True)
-    path = os.path.join(folder, "gate", row["file"])
-    lines = open(path).read().split("\n")
-    number = locate(lines, row)
-    if number is None:
+        extract(os.path.join(folder, side), "rtl")
+    if not plant(row, os.path.join(folder, "gate")):
         return False
-    lines[number] = lines[number].replace(row["old"], row["new"])
-    open(path, "w").write("\n".join(lines))
     top = os.path.splitext(os.path.basename(row["file"]))[0]
 
     # Every RTL file is read, so that a module keeps its submodules
