@@ -80,52 +80,53 @@ only when both are positive:
 Results
 -------
 
-The engine at 96 lanes and the top were measured by
-``make synth ENGINE_LANES=96``, and the engine at 384 lanes by ``make synth``,
-on the RTL of commit c16f6a0. Cells and registers exclude the macros.
+The engine at 384 lanes and the top were measured by ``make synth`` on the
+RTL as delivered, and the engine at 96 lanes by ``make synth
+ENGINE_LANES=96``. Cells exclude the macros.
 
 .. list-table::
    :header-rows: 1
 
    * - Design
      - Cells
-     - Registers
      - Macros
-     - Cell area (um2)
-     - Macro area (um2)
      - Netlist slack (ps)
      - Estimate slack (ps)
      - Failing endpoints
    * - Engine, 96 lanes
-     - 150,318
-     - 26,883
+     - 154,256
      - 645
-     - 21,079
-     - 49,131
-     - 89.8
-     - 21.1
+     - 159.1
+     - 147.9
      - 0
    * - Engine, 384 lanes
-     - 465,873
-     - 84,248
+     - 469,986
      - 381
-     - 63,923
-     - 123,772
-     - −60.7
-     - 13.3
-     - 57
+     - −87.7
+     - 31.3
+     - 55
    * - Top, default build
-     - 2,223,628
-     - 501,658
-     - 1,714
-     - 316,793
-     - 314,081
-     - −65.0
-     - 148.0
-     - 121
+     - 1,248,948
+     - 1,778
+     - −99.7
+     - 0.9
+     - 107
 
-The synthesis of the top took 276 s of CPU time and 6 GB of memory, the engine
-at 384 lanes 94 s and the engine at 96 lanes 32 s.
+The clock is missed after two attempts, and the miss stands in the README's
+known issues. The first round of fixes took the top from −181 ps to the
+figures above by splitting the code-block address sums of the TBM over two
+stages, holding the edge queue's head in registers and keeping the
+descriptor fetch address per queue in a register. The worst paths left are:
+
+- the 64-bit address sum of the TBM's last parameter stage (−99.7 ps), and
+  the per-queue fetch address of the JFE (−92.8 ps), both ripple adders in
+  one cycle;
+- in the engine, the CRC register fed from the hard-bit packer's bit count
+  (−87.7 ps) and the edge queue's head into the shifter's first stage
+  (−80.3 ps).
+
+The synthesis of the top takes about 5 minutes of CPU time and 6 GB of
+memory.
 
 The macros of each build are listed below. The layout of the 96-lane engine
 needs the first three in ``ADDITIONAL_LEFS``.
@@ -140,39 +141,16 @@ needs the first three in ``ADDITIONAL_LEFS``.
    * - Engine, 384 lanes
      - 57 ``fakeram7_64x256``, 252 ``fakeregfile_32x46``, 72 ``fakeregfile_64x64``
    * - Top, default build
-     - 114 ``fakeram7_64x256``, 804 ``fakeram_32x46``, 626 ``fakeregfile_32x46``,
-       152 ``fakeregfile_64x64``, 18 ``fakeregfile_128x64``
-
-Missed paths
-------------
-
-The 384-lane engine and the top miss the clock in netlist timing on the paths
-below. The estimate calls both builds met, but the clock counts as missed until
-the RTL is changed or a layout shows the paths met.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start and end
-     - Worst slack (ps)
-     - Logic on the path
-   * - ``u_dct.tag_valid_q[1]`` (which also stands for ``u_ddp.s1_valid_q``)
-       to ``ce_in`` of the 57 ``fakeram7_64x256`` columns of ``u_ddp.u_cm``, in
-       every engine
-     - −65.0 (top), −60.7 (engine)
-     - The enable of the check-message RAM: three gates, the last two each
-       driving about 58 macro pins (310 fF, 2.2 ns slew)
-   * - ``u_dsp.u_ing.cur_job_q`` to ``u_dsp.u_ing.drain_count_q``
-     - −4.7 (top)
-     - Cancel pick by lowest queue, select of ``head_c`` and ``received_q``,
-       8-bit subtract, zero test and the drain entry load
+     - 114 ``fakeram7_64x256``, 804 ``fakeram_32x46``, 64 ``fakeram_512x8``,
+       626 ``fakeregfile_32x46``, 152 ``fakeregfile_64x64``,
+       18 ``fakeregfile_128x64``
 
 Notes
 -----
 
-- The 64 read buffers of ``u_rrc`` are arrays of exactly 4,096 bits (512 by 8),
-  which stay in flops because only larger arrays go to macros. They are
-  262,144 of the top's 501,658 registers.
+- The 64 receive-buffer lanes of ``u_rrc`` are arrays of exactly 4,096 bits
+  (512 by 8). The wrappers map arrays from 4,096 bits up onto macros, so each
+  lane is one ``fakeram_512x8``.
 - Nets that synthesis leaves to layout (the reset and wide selects) exceed the
   slew and capacitance limits of the library in every netlist. Layout buffers
   them.
