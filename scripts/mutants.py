@@ -137,12 +137,15 @@ def write_table(rows):
 
 
 def locate(lines, row):
-    """Index of the row's line, following it when edits above have moved it; None when it is gone."""
+    """Index of the row's line, following it when edits above have moved it; None when it is gone or
+    cannot be told apart from an equal line."""
     number = int(row["line"]) - 1
     if number < len(lines) and lines[number].strip() == row["old"]:
         return number
+    # A moved line is followed only when its text is unique in the file, because the nearest of
+    # several equal lines may be another statement
     matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    return min(matches, key=lambda index: abs(index - number)) if matches else None
+    return matches[0] if len(matches) == 1 else None
 
 
 def extract(folder, *paths):
