@@ -412,11 +412,66 @@ request that carries ``rdreq_first``, which is the block's whole HARQ area for
 every legal retransmission.
 
 Read clients are 0 descriptor fetch (JFE, ID 0), 1 HARQ prefetch (HCB, ID 1)
-and 2 encoder input (ID 2). Write clients are 0 HARQ write-back (HCB, ID 8)
-and 1 OPK (IDs 0 to 7). A read request of client 1 with ``first`` set is
+and 2 encoder input (ENC, ID 2). Write clients are 0 HARQ write-back (HCB,
+ID 8), 1 OPK (IDs 0 to 7) and 2 encoder output (RMT, IDs 0 to 7). A read request of client 1 with ``first`` set is
 held, with every later request of that client, until every hazard entry
 open at that moment whose range overlaps the request's code block area has
 closed.
+
+Downlink (ENC, RMT)
+~~~~~~~~~~~~~~~~~~~
+
+ENC takes encode jobs (``OP`` = 1, no descriptor error) from the job events,
+picks one by priority, reads its transport block over read client 2, attaches
+the CRCs, encodes one code block at a time and writes the code word into one
+of two code-word buffers that RMT owns. RMT selects and interleaves the bits
+and writes them over write client 2 with the queue's ID. TBM and DSP ignore
+encode jobs without a descriptor error, and TBM still completes an encode job
+that failed its checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_enc_cw_wr_en``, ``_buf``, ``_col``, ``_data``
+     - 1, 1, 7, 384
+     - write code-word column ``col`` of buffer ``buf``; bit z is code-word
+       bit col Zc + z, bits from Zc up are zero
+   * - ``mz_rmt_cw_free``
+     - 2
+     - level: the buffer may be written
+   * - ``mz_enc_cb_valid`` / ``mz_rmt_cb_ready``
+     - 1
+     - a code block is in its buffer, or a job ends without one
+   * - ``mz_enc_cb_buf``, ``_job``, ``_cb``, ``_first``, ``_last``
+     - 1, 6, 8, 1, 1
+     - buffer, job id, index r, first and last code block of the job
+   * - ``mz_enc_cb_bg``, ``_zc``, ``_kp``, ``_k``, ``_ncb``, ``_e``, ``_qm``,
+       ``_rv``
+     - 1, 9, 16, 16, 16, 16, 4, 2
+     - code-block parameters
+   * - ``mz_enc_cb_out_addr``, ``_bit_offset``
+     - 64, 32
+     - the job's ``OUT_ADDR`` and the position of the block's first bit in
+       the output
+   * - ``mz_enc_cb_skip``
+     - 1
+     - no code word: the job ends here as aborted (with ``last``)
+   * - ``mz_enc_cb_num_cb``, ``_tb_crc``, ``_in_rd_err``
+     - 8, 24, 1
+     - for the record, valid with ``last``
+   * - ``mz_rmt_done_valid`` / ``_ready``, ``_job``, ``_rec``
+     - 1, 6, 512
+     - completion of an encode job, raised only after its last output burst
+       has been issued on AW, so the record follows it on the same ID
+
+RMT keeps the partial output beat of two jobs, the running one and one that
+a queue-0 job has preempted, so the output of both stays one bit-packed
+stream. JFE takes one completion per cycle from TBM or RMT, with TBM first.
+Responses of write client 2 carry the job id, and OPK takes them with its own
+to mark a job's write error and rewrite its record.
 
 Memories
 --------

@@ -177,6 +177,7 @@ Global registers
      - RO
      - [3:0] ``NUM_ENGINES``, [7:4] ``LANES``/96, [11:8] ``LLR_W``,
        [15:12] ``HARQ_W``, [19:16] ``JOBS_PER_QUEUE``, [20] encoder present
+       (1 in every build)
    * - 0x008
      - ``CTRL``
      - RW
@@ -195,7 +196,8 @@ Global registers
      - ``ERR``
      - W1C
      - [7:0] queue halted (read only copy), [8] HARQ read error seen,
-       [9] HARQ write error seen, [10] data or status write error seen
+       [9] HARQ write error seen, [10] data, status or encoder output write
+       error seen, [11] encoder input read error seen
    * - 0x018
      - ``DRAIN``
      - RO
@@ -415,7 +417,7 @@ otherwise.
    * - Code
      - Check
    * - 1
-     - ``OP`` is 0 or 1, and the encoder is present for ``OP`` = 1
+     - ``OP`` is 0 or 1
    * - 2
      - ``ZC`` is one of the 51 lifting sizes
    * - 3
@@ -437,7 +439,8 @@ otherwise.
    * - 10
      - ``K`` - 2 ``ZC`` <= ``NCB`` <= N
    * - 11
-     - 1 <= ``MAX_ITER``, and ``ED_LIMIT`` >= 1 when ``ED_EN`` is set
+     - decode only: 1 <= ``MAX_ITER``, and ``ED_LIMIT`` >= 1 when ``ED_EN``
+       is set
 
 Completion record
 -----------------
@@ -454,7 +457,7 @@ Every fetched descriptor gives exactly one 64-byte record, written at
    * - 7:0
      - ``STATUS``
      - 0 OK, 1 decode failed, 2 descriptor error, 3 aborted, 4 data or status
-       write error, 5 descriptor fetch error
+       write error, 5 descriptor fetch error, 6 encoder input read error
    * - 15:8
      - ``TAG``
      - from the descriptor
@@ -493,7 +496,10 @@ Every fetched descriptor gives exactly one 64-byte record, written at
      - a code block fell back from early decision
    * - 92
      - ``DATA_WR_ERR``
-     - a data or CB status write had an error
+     - a data, CB status or encoder output write had an error
+   * - 93
+     - ``IN_RD_ERR``
+     - an encoder input read had an error
    * - 119:96
      - ``TB_CRC``
      - remainder of the transport block CRC (16 bits for CRC16)
@@ -506,6 +512,15 @@ matched. ``DATA_WR_ERR`` turns the status into 4. With status 2, 3 or 5 only
 ``STATUS``, ``TAG``, ``COOKIE``, ``SQ_INDEX``, ``QUEUE`` and ``DESC_ERR`` are
 defined (``TAG`` and ``COOKIE`` are zero for status 5), and the other fields
 are zero.
+
+An encode job is OK unless one of its reads or writes had an error. Its record
+has ``NUM_CB`` = ``C``, ``CB_PASSED`` = the code blocks whose output was
+written, ``TB_CRC`` = the transport block CRC attached (p_0 in the most
+significant of its L_TB bits), ``IN_RD_ERR`` and ``DATA_WR_ERR``, and zero in
+``MAX_ITER``, ``TB_CRC_OK``, ``HARQ_RD_ERR``, ``HARQ_WR_ERR``, ``FALLBACK``
+and ``ITER_SUM``. ``DATA_WR_ERR`` gives status 4, otherwise ``IN_RD_ERR``
+gives status 6. An aborted encode job has status 3 and the fields of a
+status-3 record.
 
 CB status record
 ----------------
@@ -581,10 +596,18 @@ HARQ buffer
   and reads a stored byte by saturating it symmetrically to ``HARQ_W`` bits.
   After an abort the HARQ area of an aborted code block is undefined.
 
+Encoder input
+  The transport block, ``TBS``/8 bytes from ``IN_ADDR``. The block reads
+  whole 64-byte beats, up to the beat that holds the last byte, and may read
+  a beat more than once.
+
 Encoder output
   The rate-matched bits f of all code blocks, in code block order with no
   padding between them, bit j at bit (j mod 8) of byte (j div 8) from
-  ``OUT_ADDR``. The last byte is padded with zero bits.
+  ``OUT_ADDR``, G bits in all, where G sums E over the code blocks. The last
+  byte is padded with zero bits. An encode job writes bytes 0 to
+  ceil(G/8) - 1 and no other byte (``WSTRB`` clears the rest of the last
+  beat).
 
 Ingress packets
 ---------------
@@ -737,6 +760,39 @@ is selected by ``ED_EN``.
   iteration of the early-decision pass. ``APP_WRITES`` does not count the
   lanes of decided bits.
 
+Encoding
+--------
+
+An encode job (``OP`` = 1) reads a transport block and writes its
+rate-matched code blocks. ``TAG``, ``HARQ_ADDR``, ``CBS_ADDR``,
+``NEW_DATA``, ``HARQ_EN``, ``TERM_EN``, ``ED_EN``, ``MAX_ITER``,
+``ED_LIMIT``, ``COVER_COLS``, ``OFFSET``, ``T0`` and ``TD`` are not used.
+With L and L_TB as under Descriptor:
+
+* The transport block CRC (CRC24A when ``TBS`` > 3824, otherwise CRC16, of
+  TS 38.212 section 5.1) is computed over bits a_0 to a_(TBS-1).
+* Code block r takes ``KP`` - L bits from the sequence of transport block
+  bits followed by the transport block CRC, starting at r (``KP`` - L)
+  (TS 38.212 section 5.2.2). When ``C`` > 1 each code block then gets its
+  CRC24B. Bits ``KP`` to ``K`` - 1 are filler bits, which are encoded as 0.
+* Each code block is encoded by the parity-check matrix of ``BG`` lifted by
+  ``ZC`` (TS 38.212 section 5.3.2), which gives d_0 to d_(N-1) with
+  d_n = c_(n+2Zc) for the systematic part and the parity bits after it. The
+  filler positions of d are not transmitted.
+* Bit selection and interleaving follow the Rate recovery section in the
+  other direction: e_t is the bit at circular-buffer position k_t, with the
+  same k0, ``NCB``, filler range and laps, and f_(i + j Qm) = e_(i E/Qm + j).
+
+Every code word the block produces has a zero syndrome. Code blocks are
+written in index order, one job at a time, except that a queue-0 encode job
+preempts a running encode job of another queue at its next code-block
+boundary. The preempted job continues after it, from where it stopped, once no
+queue-0 encode job is waiting. Its output is the same as without the
+preemption. A normal encode job runs all its code blocks once started, and
+the encoder picks the next job by strict priority, then age. Encode and
+decode jobs run on separate units, so neither waits for the other, and their
+records of one queue still follow descriptor order.
+
 Jobs and order
 --------------
 
@@ -786,6 +842,15 @@ Ordering where requests meet
      - the packet is dropped to its ``TLAST``, then the entry frees
    * - packets of two queues
      - served in arrival order, one packet at a time
+   * - encoder output and completion record of one encode job
+     - one ID, so responses return in issue order; the record is issued
+       after the job's last output burst and ``CQ_TAIL`` moves on its OKAY
+       response
+   * - encode and decode jobs of one queue
+     - records in descriptor order, whichever finishes first
+   * - a queue-0 encode job posted while another queue's encode job runs
+     - the queue-0 job starts at the next code-block boundary of the running
+       job
 
 Errors
 ------
@@ -805,6 +870,12 @@ Errors
      - ``HARQ_WR_ERR`` in the CB status and the record, ``ERR[9]``
    * - data or CB status write error
      - status 4 in the record, ``ERR[10]``
+   * - encoder input read error
+     - the job runs to its end, its output bytes are undefined, status 6
+       and ``IN_RD_ERR`` in the record, ``ERR[11]``
+   * - encoder output write error
+     - ``DATA_WR_ERR`` and status 4 in the record, ``ERR[10]``; the bytes of
+       the failed burst are undefined
    * - descriptor fetch error
      - record with status 5 written, queue halted with code 1, no further
        fetch
@@ -818,6 +889,11 @@ Errors
        record is not yet issued completes with status 3, descriptor-error
        jobs included, in order, after its in-flight work stops.
        ``ABORT_DONE`` is set when no job of the queue remains
+
+An encode job of an aborted queue that has not started completes with
+status 3 and writes nothing. A running one stops at its next code-block
+boundary and completes with status 3. Its output bytes are then undefined,
+and writes already issued run to their responses.
 
 An aborted queue acts at packet boundaries on the ingress: a code block whose
 first beat was accepted is received, combined and written back in full, and

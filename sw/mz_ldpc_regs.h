@@ -41,6 +41,7 @@
 #define MZ_ERR_HARQ_RD       (1u << 8)
 #define MZ_ERR_HARQ_WR       (1u << 9)
 #define MZ_ERR_DATA_WR       (1u << 10)
+#define MZ_ERR_IN_RD         (1u << 11)
 
 #define MZ_DRAIN_TAG(v)      ((v) & 0xFFu)
 #define MZ_DRAIN_COUNT(v)    (((v) >> 16) & 0xFFFFu)
@@ -151,6 +152,7 @@ struct mz_cpl {
 #define MZ_ST_ABORTED        3u
 #define MZ_ST_WRITE_ERR      4u
 #define MZ_ST_FETCH_ERR      5u
+#define MZ_ST_IN_RD_ERR      6u
 
 #define MZ_C_STATUS(v)       ((v) & 0xFFu)
 #define MZ_C_TAG(v)          (((v) >> 8) & 0xFFu)
@@ -166,6 +168,7 @@ struct mz_cpl {
 #define MZ_C_HARQ_WR_ERR     (1u << 26)
 #define MZ_C_FALLBACK        (1u << 27)
 #define MZ_C_DATA_WR_ERR     (1u << 28)
+#define MZ_C_IN_RD_ERR       (1u << 29)
 
 /* CB STATUS RECORD, 16 BYTES */
 struct mz_cbs {

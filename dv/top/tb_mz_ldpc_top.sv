@@ -354,6 +354,9 @@ module tb_mz_ldpc_top;
 
   // TESTS
   `include "tb_mz_top_tests.svh"
+  `include "tb_mz_top_tests_ed.svh"
+  `include "tb_mz_top_tests_dl.svh"
+  `include "tb_mz_top_tests_gaps.svh"
 
   initial begin
     string bg_tables;

@@ -1784,6 +1784,12 @@ task automatic run_test(string name);
     "perf_latency": test_perf_latency();
     "perf_throughput": test_perf_throughput();
     "read_stall": test_read_stall();
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found = 0;
+      run_test_ed(name, found);
+      if (!found) run_test_dl(name, found);
+      if (!found) run_test_gaps(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
 endtask

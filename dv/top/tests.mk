@@ -1,5 +1,6 @@
 TOP_VECTORS := $(BUILD)/vectors/top
-TOP_MODEL := dv/model/mz_model.c dv/model/mz_dpi.c
+TOP_MODEL = dv/model/mz_model.c dv/model/mz_dpi.c $(TOP_MODEL_EXTRA)
+TOP_MODEL_EXTRA :=
 TOP_ARGS = $(TOP_MODEL) +VEC=$(TOP_VECTORS) +BG_TABLES=$(TOP_VECTORS)/bg_tables.txt
 
 $(TOP_VECTORS)/done: dv/py/top_vectors.py dv/py/mz_vectors.py dv/tests/cases/top_cases.txt | $(BUILD)/vectors
@@ -29,6 +30,9 @@ TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM
 
 # Tests of the block that fail today (see the known-issues list); they still run
 TOP_KNOWN_FAILS := top_desc_ed_limit
+
+# Further tests of the block by area, each adding to TOP_TESTS, TOP_KNOWN_FAILS and TOP_MODEL
+include $(sort $(wildcard dv/top/tests_*.mk))
 
 comma := ,
 top_test_word = $(subst :, ,$(1))

@@ -87,6 +87,7 @@ localparam integer MZ_C_HARQ_RD_ERR = 89;
 localparam integer MZ_C_HARQ_WR_ERR = 90;
 localparam integer MZ_C_FALLBACK = 91;
 localparam integer MZ_C_DATA_WR_ERR = 92;
+localparam integer MZ_C_IN_RD_ERR = 93;
 localparam integer MZ_C_TB_CRC = 96;  // 24 bits
 localparam integer MZ_C_ITER_SUM = 128;  // 32 bits
 
@@ -97,6 +98,7 @@ localparam [7:0] MZ_ST_DESC_ERR = 8'd2;
 localparam [7:0] MZ_ST_ABORTED = 8'd3;
 localparam [7:0] MZ_ST_WRITE_ERR = 8'd4;
 localparam [7:0] MZ_ST_FETCH_ERR = 8'd5;
+localparam [7:0] MZ_ST_IN_RD_ERR = 8'd6;
 
 // DESCRIPTOR ERROR CODES
 localparam [7:0] MZ_DE_NONE = 8'd0;
