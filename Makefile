@@ -1,5 +1,6 @@
 BUILD := build
 SEED := 1
+JOBS := $(shell nproc)
 SIM_TIMEOUT := 900
 
 # A test G/T runs bench tb_T from dv/G/tb_T.f. Optional per-test variables: T_PRE (a target made
@@ -51,17 +52,19 @@ test_seed = $(or $($(1)_SEED),$(SEED))
 .SECONDEXPANSION:
 $(BUILD)/sim/%.rc: FORCE $$($$*_PRE) | $(BUILD)/sim
 	@echo "sim   $*"
-	@status=0; \
+	@status=0; start=$$(date +%s); \
 	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) \
 	  $(SIM_FILES) dv/$(call test_group,$*)/$(call test_bench,$*).f \
 	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $($*_ARGS) \
 	  > $(BUILD)/sim/$*.log 2>&1 || status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(BUILD)/sim/$*.time; \
 	echo $$status > $@
 
 $(BUILD)/check/%.rc: FORCE $$($$*_PRE) | $(BUILD)/check
 	@echo "check $*"
-	@status=0; \
+	@status=0; start=$$(date +%s); \
 	( $($*_CMD) ) > $(BUILD)/check/$*.log 2>&1 || status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(BUILD)/check/$*.time; \
 	echo $$status > $@
 
 # A test passes when its command exits 0 and the log has a line starting with PASS.
@@ -86,7 +89,7 @@ test: check-tools $(addprefix $(BUILD)/sim/,$(addsuffix .rc,$(test_names))) \
 	  elif case " $(KNOWN_FAILS) " in *" $$name "*) true;; *) false;; esac; \
 	  then verdict=KNOWN; known=$$((known + 1)); \
 	  else verdict=FAIL; failed=$$((failed + 1)); fi; \
-	  echo "$$verdict  $$name  $(BUILD)/$$dir/$$name.log"; \
+	  echo "$$verdict  $$name  $$(cat $(BUILD)/$$dir/$$name.time 2>/dev/null || echo -)s  $(BUILD)/$$dir/$$name.log"; \
 	done; \
 	echo "$$passed passed, $$known known failures, $$failed failed"; \
 	test $$failed = 0 -a $$passed -gt 0
@@ -166,7 +169,7 @@ throughput: sim-top_perf_throughput
 MUTANT_UNITS := dct ddp fifo crc jfe dsp tbm dma rrc hcb opk
 MUTANT_KNOWN := M15 M22
 mutants: check-tools
-	python3 scripts/mutants.py run --jobs 6 --units $(MUTANT_UNITS) --known $(MUTANT_KNOWN)
+	python3 scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS) --known $(MUTANT_KNOWN)
 
 compile-check:
 	$(SIM) $(SIM_COMPILE_ONLY) $(SIM_FILES) rtl/mz_ldpc_top.f $(SIM_TOP) mz_ldpc_top

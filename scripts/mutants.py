@@ -34,6 +34,8 @@ UNITS = [
     ("rrc", "data", r"rtl/ul/mz_rrc.*\.v$", "mut-top"),
     ("hcb", "data", r"rtl/ul/mz_hcb.*\.v$", "mut-top"),
     ("opk", "data", r"rtl/ul/mz_opk.*\.v$", "mut-top"),
+    ("enc", "data", r"rtl/dl/mz_enc.*\.v$", "mut-dl"),
+    ("rmt", "control", r"rtl/dl/mz_rmt.*\.v$", "mut-dl"),
 ]
 
 # OPERATORS: a fixed list of (pattern, replacement)
@@ -100,7 +102,7 @@ def draw(args):
         pool = []
         owner = {}
         for unit, unit_kind, pattern, test in UNITS:
-            if unit_kind != kind:
+            if unit_kind != kind or (args.units and unit not in args.units):
                 continue
             for entry in candidates(pattern):
                 if tuple(entry.rsplit(":", 1)) not in taken:
@@ -176,6 +178,11 @@ def run_one(row, work):
     shutil.rmtree(copy, ignore_errors=True)
     # The copy is the committed tree, so that work in progress never decides a verdict
     extract(copy)
+    # Vectors already made by make test are reused; make remakes them if their sources are newer
+    for part in ("vectors", "engine_tb"):
+        made = os.path.join(ROOT, "build", part)
+        if os.path.isdir(made):
+            shutil.copytree(made, os.path.join(copy, "build", part), symlinks=True)
     if not plant(row, copy):
         shutil.rmtree(copy, ignore_errors=True)
         return "line gone"
@@ -282,9 +289,10 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--units", nargs="*", default=[], help="draw only from these units")
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="*", default=[])
-    p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     p_run.add_argument("--ids", nargs="*", default=[])
     p_run.add_argument("--known", nargs="*", default=[], help="rows that survive today, in the known-issues list")
     p_equiv = sub.add_parser("equiv")
