@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/dl/mz_enc.v
