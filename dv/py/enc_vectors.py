@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Encode jobs, input memory and expected code words for the encoder testbench, from py3gpp."""
+import argparse
+import os
+import random
+
+import numpy as np
+import py3gpp
+
+ZC_LIST = sorted({a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if (a << j) <= 384})
+KB = {1: 22, 2: 10}
+NCOLS = {1: 66, 2: 50}
+COL_BITS = 384
+
+# Descriptor fields: name, bit position, width
+FIELDS = {
+    "IN_ADDR": (64, 64), "OUT_ADDR": (128, 64), "OP": (256, 2), "BG": (258, 1), "TAG": (264, 8),
+    "ZC": (288, 9), "C": (312, 8), "KP": (320, 16), "K": (336, 16), "F": (352, 16), "NCB": (368, 16),
+    "TBS": (384, 24), "EA_COUNT": (408, 8), "EA": (416, 16), "EB": (432, 16), "QM": (448, 4),
+    "RV": (452, 2), "COOKIE": (496, 16),
+}
+
+
+def pack(values):
+    word = 0
+    for name, value in values.items():
+        pos, width = FIELDS[name]
+        assert 0 <= value < (1 << width), name
+        word |= value << pos
+    return word
+
+
+def sizes(rng, bg, zc, c):
+    """A payload per block S = K' - L with C S = TBS + L_TB that the descriptor checks accept."""
+    k = KB[bg] * zc
+    l = 24 if c > 1 else 0
+    for _ in range(1000):
+        s = 8 * rng.randint(1, (k - l) // 8)
+        for ltb in (24, 16):
+            tbs = c * s - ltb
+            if tbs > 0 and (tbs > 3824) == (ltb == 24):
+                return s, tbs, ltb
+    raise ValueError(f"no size for BG{bg} Zc {zc} C {c}")
+
+
+class Job:
+    def __init__(self, rng, bg, zc, c, queue, slot, base, full=False, ltb=None):
+        self.bg, self.zc, self.c, self.queue, self.slot = bg, zc, c, queue, slot
+        self.k = KB[bg] * zc
+        l = 24 if c > 1 else 0
+        if full:
+            s = self.k - l
+            tbs = c * s - 24
+            assert tbs > 3824
+            self.tbs, self.ltb = tbs, 24
+        else:
+            s, self.tbs, self.ltb = sizes(rng, bg, zc, c)
+        self.kp = s + l
+        self.n = NCOLS[bg] * zc
+        self.ncb = rng.randint(self.k - 2 * zc, self.n)
+        self.qm = rng.choice((1, 2, 4, 6, 8))
+        self.ea = self.qm * rng.randint(1, 32768 // self.qm)
+        self.eb = self.qm * rng.randint(1, 32768 // self.qm)
+        self.ea_count = rng.randint(0, c)
+        self.rv = rng.randint(0, 3)
+        self.in_addr = base
+        self.out_addr = rng.randrange(0, 1 << 40) << 6
+        self.data = bytes(rng.getrandbits(8) for _ in range(self.tbs // 8))
+        self.encode()
+
+    def encode(self):
+        bits = np.unpackbits(np.frombuffer(self.data, dtype=np.uint8), bitorder="little").astype(np.int64)
+        tb = py3gpp.nrCRCEncode(bits, "24A" if self.ltb == 24 else "16").ravel()
+        crc_bits = tb[self.tbs:]
+        self.tb_crc = int("".join(str(int(b)) for b in crc_bits), 2)
+        l = 24 if self.c > 1 else 0
+        s = self.kp - l
+        blocks = np.zeros((self.k, self.c), dtype=np.int64)
+        for r in range(self.c):
+            part = tb[r * s:(r + 1) * s]
+            if self.c > 1:
+                part = py3gpp.nrCRCEncode(part, "24B").ravel()
+            blocks[:self.kp, r] = part
+            blocks[self.kp:, r] = -1
+        coded = py3gpp.nrLDPCEncode(blocks, self.bg)
+        assert coded.shape[0] == self.n, coded.shape
+        self.codewords = []
+        for r in range(self.c):
+            d = np.where(coded[:, r] < 0, 0, coded[:, r])
+            columns = []
+            for col in range(NCOLS[self.bg]):
+                value = 0
+                for z in range(self.zc):
+                    value |= int(d[col * self.zc + z]) << z
+                columns.append(value)
+            self.codewords.append(columns)
+
+    def desc(self):
+        return pack({
+            "IN_ADDR": self.in_addr, "OUT_ADDR": self.out_addr, "OP": 1, "BG": self.bg - 1,
+            "TAG": random.getrandbits(8), "ZC": self.zc, "C": self.c, "KP": self.kp, "K": self.k,
+            "F": self.k - self.kp, "NCB": self.ncb, "TBS": self.tbs, "EA_COUNT": self.ea_count,
+            "EA": self.ea, "EB": self.eb, "QM": self.qm, "RV": self.rv, "COOKIE": random.getrandbits(16),
+        })
+
+    def beats(self, rng):
+        padded = self.data + bytes(rng.getrandbits(8) for _ in range((-len(self.data)) % 64))
+        for index in range(len(padded) // 64):
+            yield self.in_addr + 64 * index, int.from_bytes(padded[64 * index:64 * index + 64], "little")
+
+
+class Suite:
+    def __init__(self, seed, name):
+        self.rng = random.Random(f"{seed}:{name}")
+        random.seed(f"{seed}:{name}:fields")
+        self.jobs = []
+        self.posts = []  # (job index, cycle, after job, abort mode, error beat)
+        self.orders = []
+        self.next_base = 1 << 20
+        self.used_slots = set()
+        self.cfg = dict(lat_min=4, lat_max=60, rdreq_ready=70, beat_gap=20, free_min=0, free_max=80,
+                        cb_ready=60)
+
+    def add(self, bg, zc, c, queue, cycle=0, after=-1, abort=0, error=False, full=False):
+        slot = next(s for s in range(8) if (queue, s) not in self.used_slots)
+        self.used_slots.add((queue, slot))
+        job = Job(self.rng, bg, zc, c, queue, slot, self.next_base, full=full)
+        self.next_base += ((job.tbs // 8 + 4095) // 4096 + 1) * 4096
+        self.jobs.append(job)
+        error_beat = -1
+        if error:
+            error_beat = self.rng.randrange(0, (job.tbs // 8 + 63) // 64)
+        self.posts.append((len(self.jobs) - 1, cycle, after, abort, error_beat))
+        return len(self.jobs) - 1
+
+    def write(self, path):
+        with open(path, "w") as out:
+            cfg = self.cfg
+            out.write(f"CFG {cfg['lat_min']} {cfg['lat_max']} {cfg['rdreq_ready']} {cfg['beat_gap']} "
+                      f"{cfg['free_min']} {cfg['free_max']} {cfg['cb_ready']}\n")
+            for index, cycle, after, abort, error_beat in self.posts:
+                job = self.jobs[index]
+                job_id = (job.queue << 3) | job.slot
+                out.write(f"JOB {index} {cycle} {after} {job_id} {abort} {error_beat} {job.c} "
+                          f"{job.desc():0128x}\n")
+            for job in self.jobs:
+                for addr, data in job.beats(self.rng):
+                    out.write(f"MEM {addr:016x} {data:0128x}\n")
+            for index, job in enumerate(self.jobs):
+                ncols = NCOLS[job.bg]
+                bit_offset = 0
+                for r in range(job.c):
+                    e = job.ea if r < job.ea_count else job.eb
+                    out.write(f"CB {index} {r} {e} {bit_offset} {ncols} {job.tb_crc:06x}\n")
+                    for col in range(ncols):
+                        out.write(f"{job.codewords[r][col]:096x}\n")
+                    bit_offset += e
+            for first, second in self.orders:
+                out.write(f"ORDER {first} {second}\n")
+            out.write("END\n")
+
+
+def build(name, seed):
+    suite = Suite(seed, name)
+    rng = suite.rng
+    if name == "enc_basic":
+        suite.add(1, 384, 1, 2)
+        suite.add(2, 96, 1, 1)
+        suite.add(1, 40, 3, 6)
+        suite.add(2, 208, 2, 0)
+        suite.add(1, 2, 1, 3)
+    elif name in ("enc_sizes", "enc_lanes96", "enc_lanes192"):
+        picks = [(1, 2), (2, 2), (1, 384), (2, 384), (1, 208), (2, 176), (1, 96), (2, 192), (1, 104)]
+        count = 9 if name == "enc_sizes" else 6
+        for _ in range(count - 6 if name == "enc_sizes" else 0):
+            picks.append((rng.choice((1, 2)), rng.choice(ZC_LIST)))
+        picks = picks[:count] if name != "enc_sizes" else picks
+        for number, (bg, zc) in enumerate(picks):
+            c = rng.choice((1, 1, 2, 3))
+            suite.add(bg, zc, c, number % 8, cycle=number * 40)
+        if name == "enc_sizes":
+            suite.add(1, 384, 2, 7, cycle=500, full=True)
+    elif name == "enc_preempt":
+        long_job = suite.add(1, 384, 5, 3, full=True)
+        urgent = suite.add(2, 160, 2, 0, after=long_job)
+        suite.orders.append((urgent, long_job))
+        # Posted together behind the long job: strict priority, then age within a queue
+        low = suite.add(1, 64, 1, 6, cycle=20)
+        high_old = suite.add(2, 48, 1, 2, cycle=20)
+        high_new = suite.add(1, 24, 2, 2, cycle=21)
+        suite.orders += [(high_old, high_new), (high_new, low)]
+    elif name == "enc_abort":
+        suite.add(1, 64, 1, 5, abort=1)
+        suite.add(2, 32, 10, 4, abort=2)
+        suite.add(1, 120, 2, 1, cycle=10)
+        suite.add(2, 2, 1, 6, cycle=30)
+    elif name == "enc_rd_err":
+        suite.add(1, 128, 3, 2, error=True)
+        suite.add(2, 64, 1, 3, cycle=10)
+        suite.add(1, 16, 1, 1, cycle=20, error=True)
+    elif name == "enc_rate":
+        suite.cfg = dict(lat_min=4, lat_max=8, rdreq_ready=100, beat_gap=0, free_min=0, free_max=0,
+                         cb_ready=100)
+        suite.add(1, 384, 8, 1, full=True)
+    else:
+        raise ValueError(name)
+    return suite
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--suite", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    build(args.suite, args.seed).write(args.out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,161 @@
+// Handshake, read-room and code-word buffer assertions for mz_enc.
+module mz_enc_checker (
+    input logic         clk,
+    input logic         rst_n,
+    // DMA READ CLIENT
+    input logic         rdreq_valid,
+    input logic         rdreq_ready,
+    input logic [ 63:0] rdreq_addr,
+    input logic [ 15:0] rdreq_beats,
+    input logic         rdreq_first,
+    input logic         rd_valid,
+    input logic         rd_ready,
+    // CODE-WORD BUFFERS
+    input logic         cw_wr_en,
+    input logic         cw_wr_buf,
+    input logic [  6:0] cw_wr_col,
+    input logic [  1:0] cw_free,
+    // HEADERS
+    input logic         cb_valid,
+    input logic         cb_ready,
+    input logic         cb_buf,
+    input logic         cb_skip,
+    input logic         cb_first,
+    input logic         cb_last,
+    input logic         cb_bg,
+    input logic [221:0] cb_fields,
+    // INTERNALS
+    input logic [  5:0] read_reserved
+);
+
+  logic hdr_fire;
+  logic block_fire;
+
+  assign hdr_fire   = cb_valid && cb_ready;
+  assign block_fire = hdr_fire && !cb_skip;
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !rdreq_valid && !cw_wr_en && !cb_valid);
+
+  a_known_controls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({rdreq_valid, rd_ready, cw_wr_en, cb_valid}));
+
+  // READS
+  a_rdreq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable({rdreq_addr, rdreq_beats}));
+
+  a_rdreq_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid |-> (rdreq_addr[5:0] == 6'd0) && (rdreq_beats >= 16'd1) &&
+      (rdreq_beats <= 16'd18) && !rdreq_first);
+
+  // The shared read data path is never held: every beat asked for has a place.
+  a_rd_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_ready);
+
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_reserved <= 6'd32);
+
+  // HEADERS
+  a_cb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cb_valid && !cb_ready |=>
+      cb_valid && $stable({cb_buf, cb_skip, cb_first, cb_last, cb_bg, cb_fields}));
+
+  a_skip_ends_job :
+  assert property (@(posedge clk) disable iff (!rst_n) cb_valid && cb_skip |-> cb_last);
+
+  // CODE-WORD BUFFERS
+  a_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> cw_free[cw_wr_buf]);
+
+  a_write_col :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> cw_wr_col < 7'd66);
+
+  // A buffer stays free from its release by RMT to the header that hands it over.
+  a_free_until_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cw_free[0] && !(block_fire && !cb_buf) |=> cw_free[0]);
+
+  a_free_until_header_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cw_free[1] && !(block_fire && cb_buf) |=> cw_free[1]);
+
+  // One block at a time: a buffer takes the columns of one code word, its header follows them,
+  // and the other buffer is not written while a block is half written.
+  logic [6:0] written_q[0:1];
+  logic [6:0] written_full;
+
+  assign written_full = cb_bg ? 7'd50 : 7'd66;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q[0] <= 7'd0;
+      written_q[1] <= 7'd0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (block_fire && (cb_buf == b)) begin
+          written_q[b] <= 7'd0;
+        end else if (cw_wr_en && (cw_wr_buf == b)) begin
+          written_q[b] <= written_q[b] + 7'd1;
+        end
+      end
+    end
+  end
+
+  a_one_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cw_wr_en |-> (written_q[!cw_wr_buf] == 7'd0) || (written_q[!cw_wr_buf] >= 7'd50));
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cw_wr_en |-> (written_q[cw_wr_buf] < 7'd66));
+
+  a_header_after_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cb_valid && !cb_skip |-> (written_q[cb_buf] == written_full));
+
+endmodule
+
+bind mz_enc mz_enc_checker u_enc_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rdreq_valid  (mz_enc_rdreq_valid_o),
+    .rdreq_ready  (mz_dma_rdreq_ready_i),
+    .rdreq_addr   (mz_enc_rdreq_addr_o),
+    .rdreq_beats  (mz_enc_rdreq_beats_o),
+    .rdreq_first  (mz_enc_rdreq_first_o),
+    .rd_valid     (mz_dma_rd_valid_i),
+    .rd_ready     (mz_enc_rd_ready_o),
+    .cw_wr_en     (mz_enc_cw_wr_en_o),
+    .cw_wr_buf    (mz_enc_cw_wr_buf_o),
+    .cw_wr_col    (mz_enc_cw_wr_col_o),
+    .cw_free      (mz_rmt_cw_free_i),
+    .cb_valid     (mz_enc_cb_valid_o),
+    .cb_ready     (mz_rmt_cb_ready_i),
+    .cb_buf       (mz_enc_cb_buf_o),
+    .cb_skip      (mz_enc_cb_skip_o),
+    .cb_first     (mz_enc_cb_first_o),
+    .cb_last      (mz_enc_cb_last_o),
+    .cb_bg        (mz_enc_cb_bg_o),
+    .cb_fields    ({
+      mz_enc_cb_job_o,
+      mz_enc_cb_cb_o,
+      mz_enc_cb_zc_o,
+      mz_enc_cb_kp_o,
+      mz_enc_cb_k_o,
+      mz_enc_cb_ncb_o,
+      mz_enc_cb_e_o,
+      mz_enc_cb_qm_o,
+      mz_enc_cb_rv_o,
+      mz_enc_cb_out_addr_o,
+      mz_enc_cb_bit_offset_o,
+      mz_enc_cb_num_cb_o,
+      mz_enc_cb_tb_crc_o,
+      mz_enc_cb_in_rd_err_o
+    }),
+    .read_reserved(u_rd.reserved_q)
+);

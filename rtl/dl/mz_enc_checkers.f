@@ -1,0 +1,1 @@
+rtl/dl/mz_enc_checker.sv

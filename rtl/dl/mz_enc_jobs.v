@@ -1,0 +1,389 @@
+// Encode-job table and order: strict priority then age, queue-0 preemption at block boundaries, abort.
+module mz_enc_jobs (
+    input  wire         clk,
+    input  wire         rst_n,
+
+    // JOB EVENTS
+    input  wire         mz_jfe_job_valid_i,
+    input  wire [  5:0] mz_jfe_job_id_i,
+    input  wire [  7:0] mz_jfe_job_err_i,
+    input  wire [511:0] mz_jfe_job_desc_i,
+    input  wire [  7:0] mz_jfe_abort_i,
+
+    // BLOCK COMMANDS
+    // A block goes to the loader and its read to the reader in the same cycle. A skip has no read.
+    output wire         mz_enc_cmd_valid_o,
+    input  wire         mz_enc_cmd_ready_i,
+    output wire         mz_enc_req_valid_o,
+    input  wire         mz_enc_req_ready_i,
+    output reg          mz_enc_cmd_skip_o,
+    output reg  [  5:0] mz_enc_cmd_job_o,
+    output reg  [  7:0] mz_enc_cmd_cb_o,
+    output reg          mz_enc_cmd_first_o,
+    output reg          mz_enc_cmd_last_o,
+    output reg          mz_enc_cmd_slot_o,       // 1 for a queue-0 job
+    output reg          mz_enc_cmd_bg_o,
+    output reg  [  8:0] mz_enc_cmd_zc_o,
+    output reg  [ 15:0] mz_enc_cmd_kp_o,
+    output reg  [ 15:0] mz_enc_cmd_k_o,
+    output reg  [ 15:0] mz_enc_cmd_ncb_o,
+    output reg  [ 15:0] mz_enc_cmd_e_o,
+    output reg  [  3:0] mz_enc_cmd_qm_o,
+    output reg  [  1:0] mz_enc_cmd_rv_o,
+    output reg  [ 63:0] mz_enc_cmd_out_addr_o,
+    output reg  [ 31:0] mz_enc_cmd_bit_offset_o,
+    output reg  [  7:0] mz_enc_cmd_num_cb_o,
+    output reg          mz_enc_cmd_tb_crc24_o,   // CRC24A on the transport block, else CRC16
+    output reg          mz_enc_cmd_cb_crc_o,     // CRC24B on each code block
+    output reg  [  5:0] mz_enc_cmd_start_byte_o,  // first payload byte within the first beat
+    output reg  [ 10:0] mz_enc_cmd_bytes_o,      // payload bytes
+    output reg  [ 63:0] mz_enc_req_base_o,
+    output reg  [ 17:0] mz_enc_req_offset_o,
+    output reg  [  4:0] mz_enc_req_beats_o,
+
+    output wire         mz_enc_jobs_idle_o
+);
+
+  `include "mz_defs.vh"
+
+  localparam integer QUEUES = 8;
+  localparam integer ENTRIES = 8;  // slots of one queue, the most JOBS_PER_QUEUE allows
+  localparam integer F_RV = 0;  // fields of a job RAM word
+  localparam integer F_QM = 2;
+  localparam integer F_EB = 6;
+  localparam integer F_EA = 22;
+  localparam integer F_EA_COUNT = 38;
+  localparam integer F_TBS_BIG = 46;
+  localparam integer F_NCB = 47;
+  localparam integer F_K = 63;
+  localparam integer F_KP = 79;
+  localparam integer F_C = 95;
+  localparam integer F_ZC = 103;
+  localparam integer F_BG = 112;
+  localparam integer F_OUT_ADDR = 113;
+  localparam integer F_IN_ADDR = 177;
+  localparam integer DESC_W = 241;
+
+  // JOB RAM
+  // Only the fields an encode job uses are kept, at the job id.
+  wire is_encode = mz_jfe_job_valid_i && (mz_jfe_job_err_i == MZ_DE_NONE) &&
+      (mz_jfe_job_desc_i[MZ_D_OP+:2] == MZ_OP_ENCODE);
+  wire tbs_big = (mz_jfe_job_desc_i[MZ_D_TBS+:24] > 24'd3824);
+  wire [DESC_W-1:0] desc_in = {
+    mz_jfe_job_desc_i[MZ_D_IN_ADDR+:64],
+    mz_jfe_job_desc_i[MZ_D_OUT_ADDR+:64],
+    mz_jfe_job_desc_i[MZ_D_BG],
+    mz_jfe_job_desc_i[MZ_D_ZC+:9],
+    mz_jfe_job_desc_i[MZ_D_C+:8],
+    mz_jfe_job_desc_i[MZ_D_KP+:16],
+    mz_jfe_job_desc_i[MZ_D_K+:16],
+    mz_jfe_job_desc_i[MZ_D_NCB+:16],
+    tbs_big,
+    mz_jfe_job_desc_i[MZ_D_EA_COUNT+:8],
+    mz_jfe_job_desc_i[MZ_D_EA+:16],
+    mz_jfe_job_desc_i[MZ_D_EB+:16],
+    mz_jfe_job_desc_i[MZ_D_QM+:4],
+    mz_jfe_job_desc_i[MZ_D_RV+:2]
+  };
+  wire [DESC_W-1:0] desc_out;
+  wire              desc_read;
+  wire [       5:0] desc_job;
+
+  mz_ram_1r1w #(
+      .DEPTH(64),
+      .WIDTH(DESC_W),
+      .LANES(1)
+  ) u_desc (
+      .clk  (clk),
+      .re   (desc_read),
+      .raddr(desc_job),
+      .rdata(desc_out),
+      .we   (is_encode),
+      .waddr(mz_jfe_job_id_i),
+      .wdata(desc_in)
+  );
+
+  // WAITING JOBS
+  // Each queue keeps the slots of its encode jobs that have not started, in arrival order.
+  reg  [2:0] entry_q [0:QUEUES*ENTRIES-1];
+  reg  [2:0] head_q  [0:QUEUES-1];
+  reg  [3:0] count_q [0:QUEUES-1];
+  reg  [QUEUES-1:0] pop;
+  wire [QUEUES-1:0] waiting;
+  wire [QUEUES-1:0] aborted_waiting = waiting & mz_jfe_abort_i;
+  genvar queue;
+
+  generate
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_queue
+      wire push = is_encode && (mz_jfe_job_id_i[5:3] == queue);
+      wire [2:0] tail = head_q[queue] + count_q[queue][2:0];
+
+      assign waiting[queue] = (count_q[queue] != 4'd0);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_q[queue]  <= 3'd0;
+          count_q[queue] <= 4'd0;
+        end else begin
+          if (pop[queue]) begin
+            head_q[queue] <= head_q[queue] + 3'd1;
+          end
+          count_q[queue] <= count_q[queue] + {3'd0, push} - {3'd0, pop[queue]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (push) begin
+          entry_q[{queue[2:0], tail}] <= mz_jfe_job_id_i[2:0];
+        end
+      end
+    end
+  endgenerate
+
+  // Lowest of queues 1 to 7 with a waiting job, and lowest queue with an aborted waiting job
+  reg [2:0] first_low;
+  reg [2:0] first_aborted;
+  integer index;
+
+  always @(*) begin
+    first_low     = 3'd1;
+    first_aborted = 3'd0;
+    for (index = QUEUES - 1; index >= 0; index = index - 1) begin
+      if (waiting[index] && (index != 0)) begin
+        first_low = index[2:0];
+      end
+      if (aborted_waiting[index]) begin
+        first_aborted = index[2:0];
+      end
+    end
+  end
+
+  wire [5:0] head_job_zero = {3'd0, entry_q[{3'd0, head_q[0]}]};
+  wire [5:0] head_job_low = {first_low, entry_q[{first_low, head_q[first_low]}]};
+  wire [5:0] head_job_aborted = {first_aborted, entry_q[{first_aborted, head_q[first_aborted]}]};
+
+  // RUNNING JOBS
+  // Slot 0 holds the running or preempted job of queues 1 to 7, slot 1 the queue-0 job.
+  localparam [1:0] SC_PICK = 2'd0;
+  localparam [1:0] SC_READ = 2'd1;
+  localparam [1:0] SC_LOAD = 2'd2;
+  localparam [1:0] SC_EMIT = 2'd3;
+
+  reg  [ 1:0] state_q;
+  reg  [ 1:0] active_q;
+  reg  [ 5:0] slot_job_q   [0:1];
+  reg  [ 7:0] slot_cb_q    [0:1];
+  reg  [23:0] slot_byte_q  [0:1];
+  reg  [31:0] slot_bit_q   [0:1];
+  reg         sel_q;
+  reg         loaded_q;
+  reg         loaded_slot_q;
+
+  // Descriptor of the selected job
+  reg  [63:0] in_addr_q;
+  reg  [63:0] out_addr_q;
+  reg         bg_q;
+  reg  [ 8:0] zc_q;
+  reg  [ 7:0] c_q;
+  reg  [15:0] kp_q;
+  reg  [15:0] k_q;
+  reg  [15:0] ncb_q;
+  reg         tbs_big_q;
+  reg  [ 7:0] ea_count_q;
+  reg  [15:0] ea_q;
+  reg  [15:0] eb_q;
+  reg  [ 3:0] qm_q;
+  reg  [ 1:0] rv_q;
+  reg  [10:0] seg_bytes_q;
+  reg  [10:0] last_bytes_q;
+
+  reg         cmd_valid_q;
+  wire        fire = cmd_valid_q && mz_enc_cmd_ready_i && (mz_enc_cmd_skip_o || mz_enc_req_ready_i);
+  wire        cmd_free = !cmd_valid_q || fire;
+
+  assign mz_enc_cmd_valid_o = cmd_valid_q && (mz_enc_cmd_skip_o || mz_enc_req_ready_i);
+  assign mz_enc_req_valid_o = cmd_valid_q && !mz_enc_cmd_skip_o && mz_enc_cmd_ready_i;
+
+  wire       pick = (state_q == SC_PICK) && cmd_free;
+  wire       skip_waiting = pick && (aborted_waiting != {QUEUES{1'b0}});
+  wire       take_slot1 = pick && !skip_waiting && (active_q[1] || waiting[0]);
+  wire       take_slot0 = pick && !skip_waiting && !take_slot1 &&
+      (active_q[0] || (waiting[QUEUES-1:1] != {(QUEUES - 1) {1'b0}}));
+  wire       pick_slot = take_slot1;
+  wire       start_new = (take_slot1 && !active_q[1]) || (take_slot0 && !active_q[0]);
+  wire       need_load = start_new || !loaded_q || (loaded_slot_q != pick_slot);
+
+  always @(*) begin
+    pop = {QUEUES{1'b0}};
+    if (skip_waiting) begin
+      pop[first_aborted] = 1'b1;
+    end else if (take_slot1 && !active_q[1]) begin
+      pop[0] = 1'b1;
+    end else if (take_slot0 && !active_q[0]) begin
+      pop[first_low] = 1'b1;
+    end
+  end
+
+  assign desc_read = (state_q == SC_READ);
+  assign desc_job  = slot_job_q[sel_q];
+
+  // BLOCK OF THE SELECTED JOB
+  wire [ 5:0] job = slot_job_q[sel_q];
+  wire [ 7:0] cb = slot_cb_q[sel_q];
+  wire [23:0] byte_offset = slot_byte_q[sel_q];
+  wire        last = (cb == c_q - 8'd1);
+  wire        aborted = mz_jfe_abort_i[job[5:3]];
+  wire [15:0] block_e = (cb < ea_count_q) ? ea_q : eb_q;
+  wire [10:0] block_bytes = last ? last_bytes_q : seg_bytes_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] block_span = {5'd0, byte_offset[5:0]} + block_bytes + 11'd63;  // beats in [10:6]
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        emit = (state_q == SC_EMIT);
+
+  // Fields of a descriptor read from the RAM
+  wire [15:0] load_kp = desc_out[F_KP+:16];
+  wire [ 7:0] load_c = desc_out[F_C+:8];
+  wire        load_tbs_big = desc_out[F_TBS_BIG];
+  // K' is at most 8,448 and K' - L a multiple of 8 by the descriptor checks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [13:0] load_payload = load_kp[13:0] - ((load_c > 8'd1) ? 14'd24 : 14'd0);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= SC_PICK;
+      active_q      <= 2'b00;
+      sel_q         <= 1'b0;
+      loaded_q      <= 1'b0;
+      loaded_slot_q <= 1'b0;
+      cmd_valid_q   <= 1'b0;
+      for (index = 0; index < 2; index = index + 1) begin
+        slot_job_q[index]  <= 6'd0;
+        slot_cb_q[index]   <= 8'd0;
+        slot_byte_q[index] <= 24'd0;
+        slot_bit_q[index]  <= 32'd0;
+      end
+    end else begin
+      if (fire) begin
+        cmd_valid_q <= 1'b0;
+      end
+      case (state_q)
+        SC_PICK: begin
+          if (skip_waiting) begin
+            cmd_valid_q <= 1'b1;
+          end else if (take_slot1 || take_slot0) begin
+            sel_q   <= pick_slot;
+            state_q <= need_load ? SC_READ : SC_EMIT;
+            if (start_new) begin
+              active_q[pick_slot]    <= 1'b1;
+              slot_job_q[pick_slot]  <= take_slot1 ? head_job_zero : head_job_low;
+              slot_cb_q[pick_slot]   <= 8'd0;
+              slot_byte_q[pick_slot] <= 24'd0;
+              slot_bit_q[pick_slot]  <= 32'd0;
+            end
+          end
+        end
+        SC_READ: begin
+          state_q <= SC_LOAD;
+        end
+        SC_LOAD: begin
+          state_q       <= SC_EMIT;
+          loaded_q      <= 1'b1;
+          loaded_slot_q <= sel_q;
+        end
+        default: begin
+          state_q     <= SC_PICK;
+          cmd_valid_q <= 1'b1;
+          if (aborted || last) begin
+            active_q[sel_q] <= 1'b0;
+          end
+          if (!aborted) begin
+            slot_cb_q[sel_q]   <= cb + 8'd1;
+            slot_byte_q[sel_q] <= byte_offset + {13'd0, seg_bytes_q};
+            slot_bit_q[sel_q]  <= slot_bit_q[sel_q] + {16'd0, block_e};
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_q == SC_LOAD) begin
+      in_addr_q    <= desc_out[F_IN_ADDR+:64];
+      out_addr_q   <= desc_out[F_OUT_ADDR+:64];
+      bg_q         <= desc_out[F_BG];
+      zc_q         <= desc_out[F_ZC+:9];
+      c_q          <= load_c;
+      kp_q         <= load_kp;
+      k_q          <= desc_out[F_K+:16];
+      ncb_q        <= desc_out[F_NCB+:16];
+      tbs_big_q    <= load_tbs_big;
+      ea_count_q   <= desc_out[F_EA_COUNT+:8];
+      ea_q         <= desc_out[F_EA+:16];
+      eb_q         <= desc_out[F_EB+:16];
+      qm_q         <= desc_out[F_QM+:4];
+      rv_q         <= desc_out[F_RV+:2];
+      seg_bytes_q  <= load_payload[13:3];
+      last_bytes_q <= load_payload[13:3] - (load_tbs_big ? 11'd3 : 11'd2);
+    end
+  end
+
+  // COMMAND REGISTER
+  always @(posedge clk) begin
+    if (skip_waiting) begin
+      mz_enc_cmd_skip_o       <= 1'b1;
+      mz_enc_cmd_job_o        <= head_job_aborted;
+      mz_enc_cmd_cb_o         <= 8'd0;
+      mz_enc_cmd_first_o      <= 1'b1;
+      mz_enc_cmd_last_o       <= 1'b1;
+      mz_enc_cmd_slot_o       <= 1'b0;
+      mz_enc_cmd_bg_o         <= 1'b0;
+      mz_enc_cmd_zc_o         <= 9'd0;
+      mz_enc_cmd_kp_o         <= 16'd0;
+      mz_enc_cmd_k_o          <= 16'd0;
+      mz_enc_cmd_ncb_o        <= 16'd0;
+      mz_enc_cmd_e_o          <= 16'd0;
+      mz_enc_cmd_qm_o         <= 4'd0;
+      mz_enc_cmd_rv_o         <= 2'd0;
+      mz_enc_cmd_out_addr_o   <= 64'd0;
+      mz_enc_cmd_bit_offset_o <= 32'd0;
+      mz_enc_cmd_num_cb_o     <= 8'd0;
+      mz_enc_cmd_tb_crc24_o   <= 1'b0;
+      mz_enc_cmd_cb_crc_o     <= 1'b0;
+      mz_enc_cmd_start_byte_o <= 6'd0;
+      mz_enc_cmd_bytes_o      <= 11'd0;
+      mz_enc_req_base_o       <= 64'd0;
+      mz_enc_req_offset_o     <= 18'd0;
+      mz_enc_req_beats_o      <= 5'd0;
+    end else if (emit) begin
+      mz_enc_cmd_skip_o       <= aborted;
+      mz_enc_cmd_job_o        <= job;
+      mz_enc_cmd_cb_o         <= cb;
+      mz_enc_cmd_first_o      <= (cb == 8'd0);
+      mz_enc_cmd_last_o       <= last || aborted;
+      mz_enc_cmd_slot_o       <= sel_q;
+      mz_enc_cmd_bg_o         <= bg_q;
+      mz_enc_cmd_zc_o         <= zc_q;
+      mz_enc_cmd_kp_o         <= kp_q;
+      mz_enc_cmd_k_o          <= k_q;
+      mz_enc_cmd_ncb_o        <= ncb_q;
+      mz_enc_cmd_e_o          <= block_e;
+      mz_enc_cmd_qm_o         <= qm_q;
+      mz_enc_cmd_rv_o         <= rv_q;
+      mz_enc_cmd_out_addr_o   <= out_addr_q;
+      mz_enc_cmd_bit_offset_o <= slot_bit_q[sel_q];
+      mz_enc_cmd_num_cb_o     <= c_q;
+      mz_enc_cmd_tb_crc24_o   <= tbs_big_q;
+      mz_enc_cmd_cb_crc_o     <= (c_q > 8'd1);
+      mz_enc_cmd_start_byte_o <= byte_offset[5:0];
+      mz_enc_cmd_bytes_o      <= block_bytes;
+      mz_enc_req_base_o       <= in_addr_q;
+      mz_enc_req_offset_o     <= byte_offset[23:6];
+      mz_enc_req_beats_o      <= block_span[10:6];
+    end
+  end
+
+  assign mz_enc_jobs_idle_o = (waiting == {QUEUES{1'b0}}) && (active_q == 2'b00) &&
+      (state_q == SC_PICK) && !cmd_valid_q;
+
+endmodule

@@ -1,0 +1,516 @@
+// Encoder loader: transport-block bytes of a block, CRC attachment, filler and Zc-bit word-store writes.
+module mz_enc_load #(
+    parameter integer LANES = 384
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+
+    // BLOCK COMMANDS
+    input  wire             mz_enc_cmd_valid_i,
+    output wire             mz_enc_cmd_ready_o,
+    input  wire             mz_enc_cmd_skip_i,
+    input  wire [      5:0] mz_enc_cmd_job_i,
+    input  wire [      7:0] mz_enc_cmd_cb_i,
+    input  wire             mz_enc_cmd_first_i,
+    input  wire             mz_enc_cmd_last_i,
+    input  wire             mz_enc_cmd_slot_i,
+    input  wire             mz_enc_cmd_bg_i,
+    input  wire [      8:0] mz_enc_cmd_zc_i,
+    input  wire [     15:0] mz_enc_cmd_kp_i,
+    input  wire [     15:0] mz_enc_cmd_k_i,
+    input  wire [     15:0] mz_enc_cmd_ncb_i,
+    input  wire [     15:0] mz_enc_cmd_e_i,
+    input  wire [      3:0] mz_enc_cmd_qm_i,
+    input  wire [      1:0] mz_enc_cmd_rv_i,
+    input  wire [     63:0] mz_enc_cmd_out_addr_i,
+    input  wire [     31:0] mz_enc_cmd_bit_offset_i,
+    input  wire [      7:0] mz_enc_cmd_num_cb_i,
+    input  wire             mz_enc_cmd_tb_crc24_i,
+    input  wire             mz_enc_cmd_cb_crc_i,
+    input  wire [      5:0] mz_enc_cmd_start_byte_i,
+    input  wire [     10:0] mz_enc_cmd_bytes_i,
+
+    // BEATS
+    input  wire             mz_enc_beat_valid_i,
+    output wire             mz_enc_beat_ready_o,
+    input  wire [    511:0] mz_enc_beat_data_i,
+    input  wire             mz_enc_beat_err_i,
+
+    // WORD STORE
+    output wire             mz_enc_load_wr_valid_o,
+    input  wire             mz_enc_load_wr_ready_i,
+    output wire             mz_enc_load_wr_bank_o,
+    output wire [      4:0] mz_enc_load_wr_col_o,
+    output wire [      1:0] mz_enc_load_wr_pass_o,
+    output wire [LANES-1:0] mz_enc_load_wr_data_o,
+    input  wire             mz_enc_release_valid_i,
+    input  wire             mz_enc_release_bank_i,
+
+    // BLOCKS TO THE CORE
+    output wire             mz_enc_meta_valid_o,
+    input  wire             mz_enc_meta_ready_i,
+    output wire             mz_enc_meta_skip_o,
+    output wire             mz_enc_meta_bank_o,
+    output wire [      5:0] mz_enc_meta_job_o,
+    output wire [      7:0] mz_enc_meta_cb_o,
+    output wire             mz_enc_meta_first_o,
+    output wire             mz_enc_meta_last_o,
+    output wire             mz_enc_meta_bg_o,
+    output wire [      8:0] mz_enc_meta_zc_o,
+    output wire [     15:0] mz_enc_meta_kp_o,
+    output wire [     15:0] mz_enc_meta_k_o,
+    output wire [     15:0] mz_enc_meta_ncb_o,
+    output wire [     15:0] mz_enc_meta_e_o,
+    output wire [      3:0] mz_enc_meta_qm_o,
+    output wire [      1:0] mz_enc_meta_rv_o,
+    output wire [     63:0] mz_enc_meta_out_addr_o,
+    output wire [     31:0] mz_enc_meta_bit_offset_o,
+    output wire [      7:0] mz_enc_meta_num_cb_o,
+    output wire [     23:0] mz_enc_meta_tb_crc_o,
+    output wire             mz_enc_meta_rd_err_o,
+
+    output wire             mz_enc_load_idle_o
+);
+
+  `include "mz_defs.vh"
+
+  localparam integer COL_BITS = 384;
+  localparam integer MAX_PASSES = COL_BITS / LANES;
+  localparam integer PASS_W = (MAX_PASSES == 4) ? 2 : (MAX_PASSES == 2) ? 1 : 0;
+  localparam integer CMD_W = 221;
+  localparam integer QUARTER = 128;
+  localparam integer ACC_W = 512;
+
+  // COMMAND FIFO
+  wire [CMD_W-1:0] cmd_push = {
+    mz_enc_cmd_skip_i,
+    mz_enc_cmd_job_i,
+    mz_enc_cmd_cb_i,
+    mz_enc_cmd_first_i,
+    mz_enc_cmd_last_i,
+    mz_enc_cmd_slot_i,
+    mz_enc_cmd_bg_i,
+    mz_enc_cmd_zc_i,
+    mz_enc_cmd_kp_i,
+    mz_enc_cmd_k_i,
+    mz_enc_cmd_ncb_i,
+    mz_enc_cmd_e_i,
+    mz_enc_cmd_qm_i,
+    mz_enc_cmd_rv_i,
+    mz_enc_cmd_out_addr_i,
+    mz_enc_cmd_bit_offset_i,
+    mz_enc_cmd_num_cb_i,
+    mz_enc_cmd_tb_crc24_i,
+    mz_enc_cmd_cb_crc_i,
+    mz_enc_cmd_start_byte_i,
+    mz_enc_cmd_bytes_i
+  };
+  wire [CMD_W-1:0] cmd;
+  wire cmd_valid;
+  wire cmd_pop;
+  wire [2:0] cmd_count;
+
+  mz_fifo #(
+      .DEPTH(4),
+      .WIDTH(CMD_W)
+  ) u_cmd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(mz_enc_cmd_valid_i),
+      .push_ready(mz_enc_cmd_ready_o),
+      .push_data (cmd_push),
+      .pop_valid (cmd_valid),
+      .pop_ready (cmd_pop),
+      .pop_data  (cmd),
+      .count     (cmd_count)
+  );
+
+  // Field positions of a command word
+  localparam integer C_BYTES = 0;
+  localparam integer C_START_BYTE = 11;
+  localparam integer C_CB_CRC = 17;
+  localparam integer C_TB_CRC24 = 18;
+  localparam integer C_NUM_CB = 19;
+  localparam integer C_BIT_OFFSET = 27;
+  localparam integer C_OUT_ADDR = 59;
+  localparam integer C_RV = 123;
+  localparam integer C_QM = 125;
+  localparam integer C_E = 129;
+  localparam integer C_NCB = 145;
+  localparam integer C_K = 161;
+  localparam integer C_KP = 177;
+  localparam integer C_ZC = 193;
+  localparam integer C_BG = 202;
+  localparam integer C_SLOT = 203;
+  localparam integer C_LAST = 204;
+  localparam integer C_FIRST = 205;
+  localparam integer C_CB = 206;
+  localparam integer C_JOB = 214;
+  localparam integer C_SKIP = 220;
+  localparam [4:0] BG1_KB = 5'd22;
+  localparam [4:0] BG2_KB = 5'd10;
+
+  wire        cmd_skip = cmd[C_SKIP];
+  wire [ 8:0] cmd_zc = cmd[C_ZC+:9];
+  wire [ 5:0] cmd_start_byte = cmd[C_START_BYTE+:6];
+  wire [10:0] cmd_bytes = cmd[C_BYTES+:11];
+
+  // BLOCK STATE
+  localparam [2:0] LD_IDLE = 3'd0;
+  localparam [2:0] LD_PAYLOAD = 3'd1;  // transport-block bytes
+  localparam [2:0] LD_TB_CRC = 3'd2;  // transport-block CRC, last block only
+  localparam [2:0] LD_CB_CRC = 3'd3;  // CRC24B when C > 1
+  localparam [2:0] LD_FILL = 3'd4;  // last partial word and filler words
+  localparam [2:0] LD_META = 3'd5;
+
+  reg  [      2:0] state_q;
+  reg  [CMD_W-1:0] cur_q;
+  reg              bank_q;
+  reg  [      1:0] full_q;
+  reg  [      1:0] log2p_q;
+  reg              rd_err_q;
+  reg  [     23:0] tb_crc_q;
+
+  wire             cur_skip = cur_q[C_SKIP];
+  wire             cur_first = cur_q[C_FIRST];
+  wire             cur_last = cur_q[C_LAST];
+  wire             cur_slot = cur_q[C_SLOT];
+  wire             cur_bg = cur_q[C_BG];
+  wire [      8:0] cur_zc = cur_q[C_ZC+:9];
+  wire             cur_tb_crc24 = cur_q[C_TB_CRC24];
+  wire             cur_cb_crc = cur_q[C_CB_CRC];
+  wire [      4:0] kb = cur_bg ? BG2_KB : BG1_KB;
+
+  wire cmd_take = (state_q == LD_IDLE) && cmd_valid && (cmd_skip || !full_q[bank_q]);
+  wire [1:0] cmd_log2p = ({1'b0, cmd_zc} > 10'd2 * LANES[9:0]) ? 2'd2 :
+      ({1'b0, cmd_zc} > LANES[9:0]) ? 2'd1 : 2'd0;
+
+  assign cmd_pop = cmd_take;
+
+  // BYTE ALIGNMENT
+  // Quarters of 16 bytes enter a 32-byte window at its fill, the first one trimmed to the start
+  // byte, and leave it as chunks of 16 bytes from the bottom.
+  reg  [  511:0] beat_q;
+  reg            beat_have_q;
+  reg  [    1:0] quarter_q;
+  reg            first_quarter_q;
+  reg  [    3:0] trim_q;
+  reg  [   10:0] feed_left_q;
+  reg  [  255:0] window_q;
+  reg  [    5:0] window_count_q;
+  wire           packer_accept;
+
+  wire [QUARTER-1:0] quarter = beat_q[quarter_q*QUARTER+:QUARTER];
+  wire [4:0] quarter_bytes = 5'd16 - {1'b0, first_quarter_q ? trim_q : 4'd0};
+  wire [4:0] take = (feed_left_q < {6'd0, quarter_bytes}) ? feed_left_q[4:0] : quarter_bytes;
+  wire [QUARTER-1:0] quarter_data = quarter >> {first_quarter_q ? trim_q : 4'd0, 3'd0};
+  wire [5:0] out_bytes = (window_count_q >= 6'd16) ? 6'd16 : window_count_q;
+  wire out_ready = (window_count_q >= 6'd16) || ((feed_left_q == 11'd0) && (window_count_q != 6'd0));
+  wire out_fire = (state_q == LD_PAYLOAD) && out_ready && packer_accept;
+  wire [5:0] count_after = window_count_q - (out_fire ? out_bytes : 6'd0);
+  wire feed_fire = (state_q == LD_PAYLOAD) && beat_have_q && (feed_left_q != 11'd0) &&
+      (count_after <= 6'd16);
+  wire [10:0] feed_left_after = feed_left_q - {6'd0, take};
+  wire beat_used = feed_fire && ((quarter_q == 2'd3) || (feed_left_after == 11'd0));
+  wire beat_pop = mz_enc_beat_valid_i && mz_enc_beat_ready_o;
+  wire [255:0] window_shifted = out_fire ? (window_q >> QUARTER) : window_q;
+  wire [255:0] window_kept = window_shifted & ~({256{1'b1}} << {count_after, 3'd0});
+  wire [255:0] window_in = {128'd0, quarter_data} << {count_after[4:0], 3'd0};
+
+  assign mz_enc_beat_ready_o = (state_q == LD_PAYLOAD) && (feed_left_q != 11'd0) &&
+      (!beat_have_q || (beat_used && (feed_left_after != 11'd0)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_have_q     <= 1'b0;
+      quarter_q       <= 2'd0;
+      first_quarter_q <= 1'b0;
+      trim_q          <= 4'd0;
+      feed_left_q     <= 11'd0;
+      window_count_q  <= 6'd0;
+    end else begin
+      if (cmd_take && !cmd_skip) begin
+        quarter_q       <= cmd_start_byte[5:4];
+        trim_q          <= cmd_start_byte[3:0];
+        first_quarter_q <= 1'b1;
+        feed_left_q     <= cmd_bytes;
+        window_count_q  <= 6'd0;
+      end else begin
+        if (beat_pop) begin
+          beat_have_q <= 1'b1;
+        end else if (beat_used) begin
+          beat_have_q <= 1'b0;
+        end
+        if (feed_fire) begin
+          quarter_q       <= quarter_q + 2'd1;
+          first_quarter_q <= 1'b0;
+          feed_left_q     <= feed_left_after;
+        end
+        window_count_q <= count_after + (feed_fire ? {1'b0, take} : 6'd0);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_pop) begin
+      beat_q <= mz_enc_beat_data_i;
+    end
+    window_q <= window_kept | (feed_fire ? window_in : 256'd0);
+  end
+
+  // CRC
+  wire [23:0] tb_crc_value[0:1];
+  wire [23:0] cb_crc_value;
+  reg         first_chunk_q;
+  wire        chunk_fire;
+  reg [127:0] chunk;
+  reg [  7:0] chunk_bits;
+  wire [23:0] tb_crc = cur_slot ? tb_crc_value[1] : tb_crc_value[0];
+  wire [23:0] tb_crc_reversed;
+  wire [23:0] cb_crc_reversed;
+  genvar bit_index;
+  genvar slot;
+
+  generate
+    for (bit_index = 0; bit_index < 24; bit_index = bit_index + 1) begin : g_reverse
+      assign tb_crc_reversed[bit_index] = (bit_index < 16) ?
+          (cur_tb_crc24 ? tb_crc[23-bit_index] : tb_crc[15-bit_index]) :
+          (cur_tb_crc24 && tb_crc[23-bit_index]);
+      assign cb_crc_reversed[bit_index] = cb_crc_value[23-bit_index];
+    end
+
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_tb_crc
+      mz_crc u_tb_crc (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clear   (chunk_fire && (state_q == LD_PAYLOAD) && first_chunk_q && cur_first &&
+                    (cur_slot == slot)),
+          .valid   (chunk_fire && (state_q == LD_PAYLOAD) && (cur_slot == slot)),
+          .poly_sel(cur_tb_crc24 ? MZ_CRC_24A : MZ_CRC_16),
+          .data    (chunk),
+          .nbits   (chunk_bits),
+          .crc     (tb_crc_value[slot])
+      );
+    end
+  endgenerate
+
+  mz_crc u_cb_crc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (chunk_fire && first_chunk_q),
+      .valid   (chunk_fire && cur_cb_crc && ((state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC))),
+      .poly_sel(MZ_CRC_24B),
+      .data    (chunk),
+      .nbits   (chunk_bits),
+      .crc     (cb_crc_value)
+  );
+
+  // CHUNKS
+  always @(*) begin
+    chunk      = window_q[127:0];
+    chunk_bits = {out_bytes[4:0], 3'd0};
+    case (state_q)
+      LD_TB_CRC: begin
+        chunk      = {104'd0, tb_crc_reversed};
+        chunk_bits = cur_tb_crc24 ? 8'd24 : 8'd16;
+      end
+      LD_CB_CRC: begin
+        chunk      = {104'd0, cb_crc_reversed};
+        chunk_bits = 8'd24;
+      end
+      default: begin
+        chunk      = window_q[127:0];
+        chunk_bits = {out_bytes[4:0], 3'd0};
+      end
+    endcase
+  end
+
+  assign chunk_fire = out_fire || (((state_q == LD_TB_CRC) || (state_q == LD_CB_CRC)) && packer_accept);
+
+  // PACKER
+  // Chunks build Zc-bit words from bit 0 up. A cycle either takes a chunk or gives a word.
+  reg  [ACC_W-1:0] acc_q;
+  reg  [      9:0] fill_q;
+  reg  [      4:0] words_q;
+  wire             word_free;
+  wire [127:0] chunk_kept = chunk & ~({128{1'b1}} << chunk_bits);
+  wire             full_word = (fill_q >= {1'b0, cur_zc});
+  wire             emit = word_free && (full_word || ((state_q == LD_FILL) && (words_q != kb)));
+  wire [COL_BITS-1:0] zc_mask = ~({COL_BITS{1'b1}} << cur_zc);
+
+  assign packer_accept = !full_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q  <= 10'd0;
+      words_q <= 5'd0;
+    end else if (cmd_take) begin
+      fill_q  <= 10'd0;
+      words_q <= 5'd0;
+    end else if (emit) begin
+      fill_q  <= full_word ? fill_q - {1'b0, cur_zc} : 10'd0;
+      words_q <= words_q + 5'd1;
+    end else if (chunk_fire) begin
+      fill_q <= fill_q + {2'd0, chunk_bits};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_take) begin
+      acc_q <= {ACC_W{1'b0}};
+    end else if (emit) begin
+      acc_q <= acc_q >> cur_zc;
+    end else if (chunk_fire) begin
+      acc_q <= acc_q | ({384'd0, chunk_kept} << fill_q);
+    end
+  end
+
+  // WORD WRITES
+  // Pass p of a word holds its bits i P + p in lane i.
+  reg                 word_valid_q;
+  reg  [COL_BITS-1:0] word_q;
+  reg  [         4:0] word_col_q;
+  reg  [         1:0] pass_q;
+  wire                last_pass = (pass_q == ((2'd1 << log2p_q) - 2'd1));
+  wire                word_write = word_valid_q && mz_enc_load_wr_ready_i;
+  wire [   LANES-1:0] spread_word[0:2];
+  genvar spread;
+  genvar lane;
+
+  assign word_free = !word_valid_q || (word_write && last_pass);
+
+  generate
+    for (spread = 0; spread < 3; spread = spread + 1) begin : g_spread
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        if ((spread <= PASS_W) && ((lane << spread) < COL_BITS)) begin : g_used
+          wire [8:0] position = (lane << spread) + {7'd0, pass_q};
+          assign spread_word[spread][lane] = word_q[position];
+        end else begin : g_zero
+          assign spread_word[spread][lane] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_q <= 1'b0;
+      pass_q       <= 2'd0;
+    end else begin
+      if (emit) begin
+        word_valid_q <= 1'b1;
+        pass_q       <= 2'd0;
+      end else if (word_write) begin
+        word_valid_q <= !last_pass;
+        pass_q       <= pass_q + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      word_q     <= acc_q[COL_BITS-1:0] & zc_mask;
+      word_col_q <= words_q;
+    end
+  end
+
+  assign mz_enc_load_wr_valid_o = word_valid_q;
+  assign mz_enc_load_wr_bank_o  = bank_q;
+  assign mz_enc_load_wr_col_o   = word_col_q;
+  assign mz_enc_load_wr_pass_o  = pass_q;
+  assign mz_enc_load_wr_data_o  = spread_word[log2p_q];
+
+  // BLOCK SEQUENCE
+  wire payload_done = (feed_left_q == 11'd0) && (window_count_q == 6'd0);
+  wire meta_fire = mz_enc_meta_valid_o && mz_enc_meta_ready_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= LD_IDLE;
+      cur_q         <= {CMD_W{1'b0}};
+      bank_q        <= 1'b0;
+      full_q        <= 2'b00;
+      log2p_q       <= 2'd0;
+      rd_err_q      <= 1'b0;
+      tb_crc_q      <= 24'd0;
+      first_chunk_q <= 1'b0;
+    end else begin
+      if (mz_enc_release_valid_i) begin
+        full_q[mz_enc_release_bank_i] <= 1'b0;
+      end
+      if (beat_pop && mz_enc_beat_err_i) begin
+        rd_err_q <= 1'b1;
+      end
+      if (chunk_fire) begin
+        first_chunk_q <= 1'b0;
+      end
+      case (state_q)
+        LD_IDLE: begin
+          if (cmd_take) begin
+            cur_q         <= cmd;
+            log2p_q       <= cmd_log2p;
+            rd_err_q      <= 1'b0;
+            tb_crc_q      <= 24'd0;
+            first_chunk_q <= 1'b1;
+            state_q       <= cmd_skip ? LD_META : LD_PAYLOAD;
+          end
+        end
+        LD_PAYLOAD: begin
+          if (payload_done) begin
+            state_q <= cur_last ? LD_TB_CRC : cur_cb_crc ? LD_CB_CRC : LD_FILL;
+          end
+        end
+        LD_TB_CRC: begin
+          tb_crc_q <= cur_tb_crc24 ? tb_crc : {8'd0, tb_crc[15:0]};
+          if (packer_accept) begin
+            state_q <= cur_cb_crc ? LD_CB_CRC : LD_FILL;
+          end
+        end
+        LD_CB_CRC: begin
+          if (packer_accept) begin
+            state_q <= LD_FILL;
+          end
+        end
+        LD_FILL: begin
+          if ((words_q == kb) && word_free && !emit) begin
+            state_q <= LD_META;
+          end
+        end
+        default: begin
+          if (meta_fire) begin
+            state_q <= LD_IDLE;
+            if (!cur_skip) begin
+              full_q[bank_q] <= 1'b1;
+              bank_q         <= !bank_q;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // BLOCKS TO THE CORE
+  assign mz_enc_meta_valid_o      = (state_q == LD_META) && !word_valid_q;
+  assign mz_enc_meta_skip_o       = cur_skip;
+  assign mz_enc_meta_bank_o       = bank_q;
+  assign mz_enc_meta_job_o        = cur_q[C_JOB+:6];
+  assign mz_enc_meta_cb_o         = cur_q[C_CB+:8];
+  assign mz_enc_meta_first_o      = cur_first;
+  assign mz_enc_meta_last_o       = cur_last;
+  assign mz_enc_meta_bg_o         = cur_bg;
+  assign mz_enc_meta_zc_o         = cur_zc;
+  assign mz_enc_meta_kp_o         = cur_q[C_KP+:16];
+  assign mz_enc_meta_k_o          = cur_q[C_K+:16];
+  assign mz_enc_meta_ncb_o        = cur_q[C_NCB+:16];
+  assign mz_enc_meta_e_o          = cur_q[C_E+:16];
+  assign mz_enc_meta_qm_o         = cur_q[C_QM+:4];
+  assign mz_enc_meta_rv_o         = cur_q[C_RV+:2];
+  assign mz_enc_meta_out_addr_o   = cur_q[C_OUT_ADDR+:64];
+  assign mz_enc_meta_bit_offset_o = cur_q[C_BIT_OFFSET+:32];
+  assign mz_enc_meta_num_cb_o     = cur_q[C_NUM_CB+:8];
+  assign mz_enc_meta_tb_crc_o     = tb_crc_q;
+  assign mz_enc_meta_rd_err_o     = rd_err_q;
+
+  assign mz_enc_load_idle_o = (state_q == LD_IDLE) && (cmd_count == 3'd0) && !word_valid_q;
+
+endmodule
