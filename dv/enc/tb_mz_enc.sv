@@ -471,7 +471,7 @@ module tb_mz_enc #(
                       done_cycle[order_first[k]], order_second[k], done_cycle[order_second[k]]),
             order_first[k], -1);
     end
-    if (suite == "enc_rate") begin
+    if (suite.substr(0, 7) == "enc_rate") begin
       longint span;
       int blocks;
       real per_block;

@@ -1,6 +1,6 @@
 # Encoder suites as name:LANES. Each draws its jobs and expected code words from py3gpp at build time.
 ENC_SUITES := enc_basic:384 enc_sizes:384 enc_preempt:384 enc_abort:384 enc_rd_err:384 \
-  enc_lanes96:96 enc_lanes192:192 enc_rate:384
+  enc_lanes96:96 enc_lanes192:192 enc_rate:384 enc_rate96:96
 
 ENC_VECTORS := $(BUILD)/enc_tb/seed$(SEED)
 
@@ -20,7 +20,7 @@ $(ENC_VECTORS)/%.txt: dv/py/enc_vectors.py
 	@mkdir -p $(ENC_VECTORS)
 	OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 python3 dv/py/enc_vectors.py --suite $* --seed $(SEED) --out $@
 
-# Encoder throughput at 384 lanes, BG1 Zc = 384
+# Encoder throughput for BG1 at Zc = 384, at 384 and 96 lanes
 .PHONY: enc-throughput
-enc-throughput: sim-enc_rate
-	@grep '^PERF' $(BUILD)/sim/enc_rate.log
+enc-throughput: sim-enc_rate sim-enc_rate96
+	@grep -h '^PERF' $(BUILD)/sim/enc_rate.log $(BUILD)/sim/enc_rate96.log

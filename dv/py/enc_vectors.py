@@ -38,9 +38,47 @@ def sizes(rng, bg, zc, c):
         s = 8 * rng.randint(1, (k - l) // 8)
         for ltb in (24, 16):
             tbs = c * s - ltb
-            if tbs > 0 and (tbs > 3824) == (ltb == 24):
+            # The transport-block CRC must fall within the last block (K' - L >= L_TB).
+            if tbs > 0 and (tbs > 3824) == (ltb == 24) and (c == 1 or s >= ltb):
                 return s, tbs, ltb
     raise ValueError(f"no size for BG{bg} Zc {zc} C {c}")
+
+
+def lifting_set(zc):
+    odd = zc
+    while odd % 2 == 0:
+        odd //= 2
+    return (odd - 1) // 2 if odd > 1 else 0
+
+
+def ldpc_encode(blocks, bg, zc):
+    """nrLDPCEncode, except for BG2 with K <= 640.
+
+    There nrLDPCEncode takes the lifting set from a Kb of 6, 8 or 9 instead of from Zc and fails,
+    so the same steps are taken here with py3gpp's own base graph, sub-matrices and encoder.
+    """
+    if bg == 1 or KB[bg] * zc > 640:
+        return py3gpp.nrLDPCEncode(blocks, bg)
+    ldpc = py3gpp.nrLDPCEncode.__globals__
+    bm = ldpc["_load_basegraph"](lifting_set(zc), bg)
+    pcm_a, pcm_b_inv, pcm_c1, pcm_c2 = ldpc["_gen_submat"](bm, KB[bg], zc, bg)
+    filler = blocks[:, 0] == -1
+    message = np.where(blocks < 0, 0, blocks)
+    coded = np.zeros((NCOLS[bg] * zc + 2 * zc, blocks.shape[1]), dtype=np.int64)
+    for r in range(blocks.shape[1]):
+        coded[:, r] = ldpc["_encode"](message[:, r], pcm_a, pcm_b_inv, pcm_c1, pcm_c2)
+    coded[np.append(filler, np.zeros(coded.shape[0] - len(filler), dtype=bool)), :] = -1
+    return coded[2 * zc:, :]
+
+
+def check_syndrome(blocks, coded, bg, zc):
+    """Every expected code word, filler as zero and punctured columns put back, has a zero syndrome."""
+    ldpc = py3gpp.nrLDPCEncode.__globals__
+    pcm = ldpc["_lift_basegraph"](ldpc["_load_basegraph"](lifting_set(zc), bg), zc)
+    for r in range(blocks.shape[1]):
+        word = np.concatenate((blocks[:2 * zc, r], coded[:, r]))
+        word = np.where(word < 0, 0, word)
+        assert not np.any(pcm.dot(word) % 2), f"BG{bg} Zc {zc}: expected code word {r} fails its checks"
 
 
 class Job:
@@ -82,8 +120,9 @@ class Job:
                 part = py3gpp.nrCRCEncode(part, "24B").ravel()
             blocks[:self.kp, r] = part
             blocks[self.kp:, r] = -1
-        coded = py3gpp.nrLDPCEncode(blocks, self.bg)
+        coded = ldpc_encode(blocks, self.bg, self.zc)
         assert coded.shape[0] == self.n, coded.shape
+        check_syndrome(blocks, coded, self.bg, self.zc)
         self.codewords = []
         for r in range(self.c):
             d = np.where(coded[:, r] < 0, 0, coded[:, r])
@@ -170,11 +209,12 @@ def build(name, seed):
         suite.add(2, 208, 2, 0)
         suite.add(1, 2, 1, 3)
     elif name in ("enc_sizes", "enc_lanes96", "enc_lanes192"):
-        picks = [(1, 2), (2, 2), (1, 384), (2, 384), (1, 208), (2, 176), (1, 96), (2, 192), (1, 104)]
-        count = 9 if name == "enc_sizes" else 6
-        for _ in range(count - 6 if name == "enc_sizes" else 0):
-            picks.append((rng.choice((1, 2)), rng.choice(ZC_LIST)))
-        picks = picks[:count] if name != "enc_sizes" else picks
+        # BG2 needs Zc >= 4, since K = 20 leaves no valid transport block.
+        picks = [(1, 2), (2, 4), (1, 384), (2, 384), (1, 208), (2, 176), (1, 96), (2, 192), (1, 104)]
+        if name == "enc_sizes":
+            picks += [(rng.choice((1, 2)), rng.choice(ZC_LIST[2:])) for _ in range(4)]
+        else:
+            picks = picks[:6]
         for number, (bg, zc) in enumerate(picks):
             c = rng.choice((1, 1, 2, 3))
             suite.add(bg, zc, c, number % 8, cycle=number * 40)
@@ -193,12 +233,12 @@ def build(name, seed):
         suite.add(1, 64, 1, 5, abort=1)
         suite.add(2, 32, 10, 4, abort=2)
         suite.add(1, 120, 2, 1, cycle=10)
-        suite.add(2, 2, 1, 6, cycle=30)
+        suite.add(1, 2, 1, 6, cycle=30)
     elif name == "enc_rd_err":
         suite.add(1, 128, 3, 2, error=True)
         suite.add(2, 64, 1, 3, cycle=10)
         suite.add(1, 16, 1, 1, cycle=20, error=True)
-    elif name == "enc_rate":
+    elif name in ("enc_rate", "enc_rate96"):
         suite.cfg = dict(lat_min=4, lat_max=8, rdreq_ready=100, beat_gap=0, free_min=0, free_max=0,
                          cb_ready=100)
         suite.add(1, 384, 8, 1, full=True)

@@ -197,12 +197,14 @@ module mz_enc_jobs (
   reg  [10:0] seg_bytes_q;
   reg  [10:0] last_bytes_q;
 
+  // A skip reads nothing, and neither does a last block whose payload is all transport-block CRC.
   reg         cmd_valid_q;
-  wire        fire = cmd_valid_q && mz_enc_cmd_ready_i && (mz_enc_cmd_skip_o || mz_enc_req_ready_i);
+  reg         cmd_no_read_q;
+  wire        fire = cmd_valid_q && mz_enc_cmd_ready_i && (cmd_no_read_q || mz_enc_req_ready_i);
   wire        cmd_free = !cmd_valid_q || fire;
 
-  assign mz_enc_cmd_valid_o = cmd_valid_q && (mz_enc_cmd_skip_o || mz_enc_req_ready_i);
-  assign mz_enc_req_valid_o = cmd_valid_q && !mz_enc_cmd_skip_o && mz_enc_cmd_ready_i;
+  assign mz_enc_cmd_valid_o = cmd_valid_q && (cmd_no_read_q || mz_enc_req_ready_i);
+  assign mz_enc_req_valid_o = cmd_valid_q && !cmd_no_read_q && mz_enc_cmd_ready_i;
 
   wire       pick = (state_q == SC_PICK) && cmd_free;
   wire       skip_waiting = pick && (aborted_waiting != {QUEUES{1'b0}});
@@ -331,6 +333,7 @@ module mz_enc_jobs (
   // COMMAND REGISTER
   always @(posedge clk) begin
     if (skip_waiting) begin
+      cmd_no_read_q           <= 1'b1;
       mz_enc_cmd_skip_o       <= 1'b1;
       mz_enc_cmd_job_o        <= head_job_aborted;
       mz_enc_cmd_cb_o         <= 8'd0;
@@ -356,6 +359,7 @@ module mz_enc_jobs (
       mz_enc_req_offset_o     <= 18'd0;
       mz_enc_req_beats_o      <= 5'd0;
     end else if (emit) begin
+      cmd_no_read_q           <= aborted || (block_bytes == 11'd0);
       mz_enc_cmd_skip_o       <= aborted;
       mz_enc_cmd_job_o        <= job;
       mz_enc_cmd_cb_o         <= cb;

@@ -335,7 +335,10 @@ module mz_enc_load #(
   wire             word_free;
   wire [127:0] chunk_kept = chunk & ~({128{1'b1}} << chunk_bits);
   wire             full_word = (fill_q >= {1'b0, cur_zc});
-  wire             emit = word_free && (full_word || ((state_q == LD_FILL) && (words_q != kb)));
+  wire             packing = (state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC) ||
+      (state_q == LD_CB_CRC) || (state_q == LD_FILL);
+  wire             emit = packing && word_free &&
+      (full_word || ((state_q == LD_FILL) && (words_q != kb)));
   wire [COL_BITS-1:0] zc_mask = ~({COL_BITS{1'b1}} << cur_zc);
 
   assign packer_accept = !full_word;
