@@ -294,9 +294,16 @@ module mz_enc_core #(
   end
 
   // SHIFT LOOKUP
+  // The tables are padded to every index the edge and set can form.
+  localparam integer SHIFT_ENTRIES = 4096;
+  localparam [SHIFT_ENTRIES*9-1:0] BG1_SHIFTS = {
+    {(SHIFT_ENTRIES - MZ_BG1_EDGES * 8) {9'd0}}, MZ_BG1_EDGE_SHIFT
+  };
+  localparam [SHIFT_ENTRIES*9-1:0] BG2_SHIFTS = {
+    {(SHIFT_ENTRIES - MZ_BG2_EDGES * 8) {9'd0}}, MZ_BG2_EDGE_SHIFT
+  };
   wire [11:0] shift_index = {s0_edge, set_q};
-  wire [8:0] table_shift = bg_q ? MZ_BG2_EDGE_SHIFT[shift_index*9+:9] :
-      MZ_BG1_EDGE_SHIFT[shift_index*9+:9];
+  wire [8:0] table_shift = bg_q ? BG2_SHIFTS[shift_index*9+:9] : BG1_SHIFTS[shift_index*9+:9];
   reg  [8:0] shift_s1_q;
   reg  [4:0] col_q      [1:4];
   reg        negate_q   [1:4];
@@ -428,7 +435,7 @@ module mz_enc_core #(
   // Pass p holds column bits i P + p in lane i. Bits from Zc up are zero.
   reg  [LANES-1:0] part_q[0:MAX_PASSES-1];
   wire [LANES-1:0] part  [0:MAX_PASSES-1];
-  wire [COL_BITS-1:0] column[0:2];
+  wire [COL_BITS-1:0] column[0:3];
   genvar pass_index;
   genvar lane;
   genvar spread;
@@ -444,7 +451,7 @@ module mz_enc_core #(
       end
     end
 
-    for (spread = 0; spread < 3; spread = spread + 1) begin : g_spread
+    for (spread = 0; spread < 4; spread = spread + 1) begin : g_spread
       for (lane = 0; lane < COL_BITS; lane = lane + 1) begin : g_bit
         if ((spread <= PASS_W) && ((lane >> spread) < LANES)) begin : g_used
           assign column[spread][lane] = part[lane%(1<<spread)][lane>>spread];

@@ -111,6 +111,7 @@ module mz_enc_jobs (
   reg  [QUEUES-1:0] pop;
   wire [QUEUES-1:0] waiting;
   wire [QUEUES-1:0] aborted_waiting = waiting & mz_jfe_abort_i;
+  wire [QUEUES*3-1:0] tails;
   genvar queue;
 
   generate
@@ -132,13 +133,15 @@ module mz_enc_jobs (
         end
       end
 
-      always @(posedge clk) begin
-        if (push) begin
-          entry_q[{queue[2:0], tail}] <= mz_jfe_job_id_i[2:0];
-        end
-      end
+      assign tails[queue*3+:3] = tail;
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (is_encode) begin
+      entry_q[{mz_jfe_job_id_i[5:3], tails[mz_jfe_job_id_i[5:3]*3+:3]}] <= mz_jfe_job_id_i[2:0];
+    end
+  end
 
   // Lowest of queues 1 to 7 with a waiting job, and lowest queue with an aborted waiting job
   reg [2:0] first_low;

@@ -376,18 +376,22 @@ module mz_enc_load #(
   reg  [         1:0] pass_q;
   wire                last_pass = (pass_q == ((2'd1 << log2p_q) - 2'd1));
   wire                word_write = word_valid_q && mz_enc_load_wr_ready_i;
-  wire [   LANES-1:0] spread_word[0:2];
+  wire [   LANES-1:0] spread_word[0:3];
   genvar spread;
   genvar lane;
 
   assign word_free = !word_valid_q || (word_write && last_pass);
 
   generate
-    for (spread = 0; spread < 3; spread = spread + 1) begin : g_spread
+    for (spread = 0; spread < 4; spread = spread + 1) begin : g_spread
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        if ((spread <= PASS_W) && ((lane << spread) < COL_BITS)) begin : g_used
-          wire [8:0] position = (lane << spread) + {7'd0, pass_q};
-          assign spread_word[spread][lane] = word_q[position];
+        if ((spread == 0) && (PASS_W >= 0)) begin : g_one
+          assign spread_word[spread][lane] = word_q[lane];
+        end else if ((spread == 1) && (PASS_W >= 1)) begin : g_two
+          assign spread_word[spread][lane] = pass_q[0] ? word_q[2*lane+1] : word_q[2*lane];
+        end else if ((spread == 2) && (PASS_W >= 2)) begin : g_four
+          wire [3:0] candidates = word_q[4*lane+:4];
+          assign spread_word[spread][lane] = candidates[pass_q];
         end else begin : g_zero
           assign spread_word[spread][lane] = 1'b0;
         end

@@ -34,7 +34,7 @@ module mz_enc_seq (
 
   localparam integer EDGE_W = 9;
   localparam integer ROW_W = 6;
-  localparam integer OPS_MAX = 272;  // ops of one pass over the core and extension rows, 265 for BG1
+  localparam integer OPS_MAX = 512;  // every index an op counter can form, 265 used for BG1
   localparam integer CORE_ROWS = 4;
 
   // CONSTANT TABLES
