@@ -209,6 +209,9 @@ def build(name, seed):
         suite.add(2, 208, 2, 0)
         suite.add(1, 2, 1, 3)
     elif name in ("enc_sizes", "enc_lanes96", "enc_lanes192"):
+        if name == "enc_sizes":
+            # A slow rate matcher keeps both buffers taken for longer than a block takes to encode.
+            suite.cfg.update(free_min=200, free_max=1500, cb_ready=30)
         # BG2 needs Zc >= 4, since K = 20 leaves no valid transport block.
         picks = [(1, 2), (2, 4), (1, 384), (2, 384), (1, 208), (2, 176), (1, 96), (2, 192), (1, 104)]
         if name == "enc_sizes":
@@ -230,10 +233,13 @@ def build(name, seed):
         high_new = suite.add(1, 24, 2, 2, cycle=21)
         suite.orders += [(high_old, high_new), (high_new, low)]
     elif name == "enc_abort":
-        suite.add(1, 64, 1, 5, abort=1)
-        suite.add(2, 32, 10, 4, abort=2)
-        suite.add(1, 120, 2, 1, cycle=10)
-        suite.add(1, 2, 1, 6, cycle=30)
+        # A job of an aborted queue ends at once, ahead of a long job of a higher queue.
+        long_job = suite.add(1, 384, 4, 1, full=True)
+        waiting = suite.add(1, 64, 1, 5, cycle=100, abort=1)
+        suite.orders.append((waiting, long_job))
+        suite.add(2, 32, 10, 4, cycle=150, abort=2)
+        suite.add(1, 120, 2, 1, cycle=160)
+        suite.add(1, 2, 1, 6, cycle=170)
     elif name == "enc_rd_err":
         suite.add(1, 128, 3, 2, error=True)
         suite.add(2, 64, 1, 3, cycle=10)

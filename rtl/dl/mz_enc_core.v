@@ -269,7 +269,7 @@ module mz_enc_core #(
   // Fields that ride with an op to its row sum: first, last, final, out_en, out_col, store_en,
   // store_col and pass.
   localparam integer CTRL_W = 19;
-  localparam integer STAGES = 8;
+  localparam integer STAGES = 9;
 
   wire [CTRL_W-1:0] s0_ctrl = {
     s0_first, s0_last, s0_final, s0_out_en, s0_out_col, s0_store_en, s0_store_col, s0_pass
@@ -339,20 +339,28 @@ module mz_enc_core #(
     shift_s3_q <= reduce(reduce(reduce(shift_s2_q, zc_q, 4), zc_q, 3), zc_q, 2);
   end
 
+  wire [8:0] shift_mod = reduce(reduce(shift_s3_q, zc_q, 1), zc_q, 0);
+  reg  [8:0] shift_s4_q;
+
+  always @(posedge clk) begin
+    shift_s4_q <= (negate_q[3] && (shift_mod != 9'd0)) ? zc_q - shift_mod : shift_mod;
+  end
+
   // PASS SPLIT AND READ ADDRESS
   // Pass p of a rotation by s reads pass t = (p + s) mod P of the column and rotates it by
   // (p + s) div P within Zc / P lanes.
-  wire [8:0] shift_mod = reduce(reduce(shift_s3_q, zc_q, 1), zc_q, 0);
-  wire [8:0] shift_s4 = (negate_q[3] && (shift_mod != 9'd0)) ? zc_q - shift_mod : shift_mod;
-  wire [1:0] pass_s3 = ctrl_q[3][1:0];
-  wire [9:0] pass_sum = {1'b0, shift_s4} + {8'd0, pass_s3};
+  wire [1:0] pass_s4 = ctrl_q[4][1:0];
+  wire [9:0] pass_sum = {1'b0, shift_s4_q} + {8'd0, pass_s4};
   wire [1:0] pass_mask = (2'd1 << log2p_q) - 2'd1;
-  wire [9:0] rotate_raw = pass_sum >> log2p_q;
-  wire [8:0] rotate_s4 = (rotate_raw >= {1'b0, zp_q}) ? rotate_raw[8:0] - zp_q : rotate_raw[8:0];
+  // The amount reaches Zc / P only when p + s wraps, and the rotator takes a full turn as none.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [9:0] rotate_raw = pass_sum >> log2p_q;  // at most Zc / P, so bit 9 is zero
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [8:0] rotate_s5 = rotate_raw[8:0];
   wire [1:0] read_pass = pass_sum[1:0] & pass_mask;
-  reg  [ADDR_W-1:0] raddr_s4_q;
-  reg  [8:0] rotate_s4_q;
+  reg  [ADDR_W-1:0] raddr_s5_q;
   reg  [8:0] rotate_s5_q;
+  reg  [8:0] rotate_s6_q;
 
   // Word {bank, column} * MAX_PASSES + pass
   function [ADDR_W-1:0] store_addr;
@@ -369,19 +377,19 @@ module mz_enc_core #(
   endfunction
 
   always @(posedge clk) begin
-    raddr_s4_q  <= store_addr(bank_q, col_q[3], read_pass);
-    rotate_s4_q <= rotate_s4;
-    rotate_s5_q <= rotate_s4_q;
+    raddr_s5_q  <= store_addr(bank_q, col_q[4], read_pass);
+    rotate_s5_q <= rotate_s5;
+    rotate_s6_q <= rotate_s5_q;
   end
 
   // WORD STORE
-  wire [LANES-1:0] rdata_s5;
-  wire [LANES-1:0] result_s7;
-  wire             store_write = valid_q[8] && ctrl_q[8][7];
-  reg  [LANES-1:0] result_s8_q;
-  wire [ADDR_W-1:0] waddr = store_write ? store_addr(bank_q, ctrl_q[8][6:2], ctrl_q[8][1:0]) :
+  wire [LANES-1:0] rdata_s6;
+  wire [LANES-1:0] result_s8;
+  wire             store_write = valid_q[9] && ctrl_q[9][7];
+  reg  [LANES-1:0] result_s9_q;
+  wire [ADDR_W-1:0] waddr = store_write ? store_addr(bank_q, ctrl_q[9][6:2], ctrl_q[9][1:0]) :
       store_addr(mz_enc_load_wr_bank_i, mz_enc_load_wr_col_i, mz_enc_load_wr_pass_i);
-  wire [LANES-1:0] wdata = store_write ? result_s8_q : mz_enc_load_wr_data_i;
+  wire [LANES-1:0] wdata = store_write ? result_s9_q : mz_enc_load_wr_data_i;
 
   assign mz_enc_load_wr_ready_o = !store_write;
 
@@ -391,9 +399,9 @@ module mz_enc_core #(
       .LANES(1)
   ) u_store (
       .clk  (clk),
-      .re   (valid_q[4]),
-      .raddr(raddr_s4_q),
-      .rdata(rdata_s5),
+      .re   (valid_q[5]),
+      .raddr(raddr_s5_q),
+      .rdata(rdata_s6),
       .we   (store_write || mz_enc_load_wr_valid_i),
       .waddr(waddr),
       .wdata(wdata)
@@ -405,31 +413,31 @@ module mz_enc_core #(
       .AMOUNT_W(9)
   ) u_rot (
       .clk        (clk),
-      .data_s1_i  (rdata_s5),
+      .data_s1_i  (rdata_s6),
       .width_s1_i (zp_q),
-      .amount_s1_i(rotate_s5_q),
-      .data_s3_o  (result_s7)
+      .amount_s1_i(rotate_s6_q),
+      .data_s3_o  (result_s8)
   );
 
   // ROW SUMS
   reg [LANES-1:0] sum_q;
-  wire [LANES-1:0] sum_next = ctrl_q[7][18] ? result_s7 : sum_q ^ result_s7;
+  wire [LANES-1:0] sum_next = ctrl_q[8][18] ? result_s8 : sum_q ^ result_s8;
 
   always @(posedge clk) begin
-    if (valid_q[7]) begin
+    if (valid_q[8]) begin
       sum_q <= sum_next;
     end
-    if (valid_q[7] && ctrl_q[7][17]) begin
-      result_s8_q <= sum_next;
+    if (valid_q[8] && ctrl_q[8][17]) begin
+      result_s9_q <= sum_next;
     end
   end
 
-  // The row control of stage 8 is kept only for ops that end a row.
-  wire       row_s8 = valid_q[8] && ctrl_q[8][17];
-  wire       out_s8 = row_s8 && ctrl_q[8][15];
-  wire       final_s8 = ctrl_q[8][16];
-  wire [6:0] out_col_s8 = ctrl_q[8][14:8];
-  wire [1:0] pass_s8 = ctrl_q[8][1:0];
+  // The row control of stage 9 is kept only for ops that end a row.
+  wire       row_s9 = valid_q[9] && ctrl_q[9][17];
+  wire       out_s9 = row_s9 && ctrl_q[9][15];
+  wire       final_s9 = ctrl_q[9][16];
+  wire [6:0] out_col_s9 = ctrl_q[9][14:8];
+  wire [1:0] pass_s9 = ctrl_q[9][1:0];
 
   // CODE-WORD COLUMNS
   // Pass p holds column bits i P + p in lane i. Bits from Zc up are zero.
@@ -442,11 +450,11 @@ module mz_enc_core #(
 
   generate
     for (pass_index = 0; pass_index < MAX_PASSES; pass_index = pass_index + 1) begin : g_part
-      assign part[pass_index] = (pass_s8 == pass_index) ? result_s8_q : part_q[pass_index];
+      assign part[pass_index] = (pass_s9 == pass_index) ? result_s9_q : part_q[pass_index];
 
       always @(posedge clk) begin
-        if (out_s8 && (pass_s8 == pass_index)) begin
-          part_q[pass_index] <= result_s8_q;
+        if (out_s9 && (pass_s9 == pass_index)) begin
+          part_q[pass_index] <= result_s9_q;
         end
       end
     end
@@ -471,14 +479,14 @@ module mz_enc_core #(
     if (!rst_n) begin
       cw_valid_q <= 1'b0;
     end else begin
-      cw_valid_q <= out_s8 && final_s8;
+      cw_valid_q <= out_s9 && final_s9;
     end
   end
 
   always @(posedge clk) begin
-    if (out_s8 && final_s8) begin
+    if (out_s9 && final_s9) begin
       cw_buf_q  <= buf_q;
-      cw_col_q  <= out_col_s8;
+      cw_col_q  <= out_col_s9;
       cw_data_q <= column[log2p_q];
     end
   end
@@ -489,7 +497,7 @@ module mz_enc_core #(
   assign mz_enc_cw_wr_data_o = cw_data_q;
 
   // BARRIERS
-  // An op issued now reads the store five cycles on, after the write of any op already in stage 4.
+  // An op issued now reads the store six cycles on, after the write of any op already in stage 4.
   assign settled = !(s0_valid || valid_q[1] || valid_q[2] || valid_q[3]);
   assign drained = !(s0_valid || (|valid_q) || cw_valid_q);
 

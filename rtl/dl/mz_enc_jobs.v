@@ -302,11 +302,9 @@ module mz_enc_jobs (
           if (aborted || last) begin
             active_q[sel_q] <= 1'b0;
           end
-          if (!aborted) begin
-            slot_cb_q[sel_q]   <= cb + 8'd1;
-            slot_byte_q[sel_q] <= byte_offset + {13'd0, seg_bytes_q};
-            slot_bit_q[sel_q]  <= slot_bit_q[sel_q] + {16'd0, block_e};
-          end
+          slot_cb_q[sel_q]   <= cb + 8'd1;
+          slot_byte_q[sel_q] <= byte_offset + {13'd0, seg_bytes_q};
+          slot_bit_q[sel_q]  <= slot_bit_q[sel_q] + {16'd0, block_e};
         end
       endcase
     end

@@ -217,8 +217,9 @@ module mz_enc_load #(
   wire [255:0] window_kept = window_shifted & ~({256{1'b1}} << {count_after, 3'd0});
   wire [255:0] window_in = {128'd0, quarter_data} << {count_after[4:0], 3'd0};
 
-  assign mz_enc_beat_ready_o = (state_q == LD_PAYLOAD) && (feed_left_q != 11'd0) &&
-      (!beat_have_q || (beat_used && (feed_left_after != 11'd0)));
+  // A beat is taken only into an empty register, which keeps the pop off the window and packer
+  // paths at the cost of a cycle per beat.
+  assign mz_enc_beat_ready_o = (state_q == LD_PAYLOAD) && (feed_left_q != 11'd0) && !beat_have_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,7 +335,8 @@ module mz_enc_load #(
   reg  [      4:0] words_q;
   wire             word_free;
   wire [127:0] chunk_kept = chunk & ~({128{1'b1}} << chunk_bits);
-  wire             full_word = (fill_q >= {1'b0, cur_zc});
+  reg              full_word_q;  // fill_q >= Zc, kept in a register to shorten the chunk paths
+  wire             full_word = full_word_q;
   wire             packing = (state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC) ||
       (state_q == LD_CB_CRC) || (state_q == LD_FILL);
   wire             emit = packing && word_free &&
@@ -343,18 +345,32 @@ module mz_enc_load #(
 
   assign packer_accept = !full_word;
 
+  reg [9:0] fill_next;
+
+  always @(*) begin
+    fill_next = fill_q;
+    if (emit) begin
+      fill_next = full_word ? fill_q - {1'b0, cur_zc} : 10'd0;
+    end else if (chunk_fire) begin
+      fill_next = fill_q + {2'd0, chunk_bits};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_q  <= 10'd0;
-      words_q <= 5'd0;
+      fill_q      <= 10'd0;
+      full_word_q <= 1'b0;
+      words_q     <= 5'd0;
     end else if (cmd_take) begin
-      fill_q  <= 10'd0;
-      words_q <= 5'd0;
-    end else if (emit) begin
-      fill_q  <= full_word ? fill_q - {1'b0, cur_zc} : 10'd0;
-      words_q <= words_q + 5'd1;
-    end else if (chunk_fire) begin
-      fill_q <= fill_q + {2'd0, chunk_bits};
+      fill_q      <= 10'd0;
+      full_word_q <= 1'b0;
+      words_q     <= 5'd0;
+    end else begin
+      fill_q      <= fill_next;
+      full_word_q <= (fill_next >= {1'b0, cur_zc});
+      if (emit) begin
+        words_q <= words_q + 5'd1;
+      end
     end
   end
 

@@ -6,7 +6,7 @@ module mz_enc_rot #(
     input  wire                clk,
     input  wire [   LANES-1:0] data_s1_i,    // lanes at or above the window are ignored
     input  wire [AMOUNT_W-1:0] width_s1_i,   // window, 1 to LANES lanes
-    input  wire [AMOUNT_W-1:0] amount_s1_i,  // lane i takes lane (i + amount) mod width
+    input  wire [AMOUNT_W-1:0] amount_s1_i,  // 0 to width: lane i takes lane (i + amount) mod width
     output wire [   LANES-1:0] data_s3_o     // lanes at or above the window are zero
 );
 
