@@ -38,8 +38,7 @@ def sizes(rng, bg, zc, c):
         s = 8 * rng.randint(1, (k - l) // 8)
         for ltb in (24, 16):
             tbs = c * s - ltb
-            # The transport-block CRC must fall within the last block (K' - L >= L_TB).
-            if tbs > 0 and (tbs > 3824) == (ltb == 24) and (c == 1 or s >= ltb):
+            if tbs > 0 and (tbs > 3824) == (ltb == 24):
                 return s, tbs, ltb
     raise ValueError(f"no size for BG{bg} Zc {zc} C {c}")
 
@@ -82,7 +81,7 @@ def check_syndrome(blocks, coded, bg, zc):
 
 
 class Job:
-    def __init__(self, rng, bg, zc, c, queue, slot, base, full=False, ltb=None):
+    def __init__(self, rng, bg, zc, c, queue, slot, base, full=False, payload=None):
         self.bg, self.zc, self.c, self.queue, self.slot = bg, zc, c, queue, slot
         self.k = KB[bg] * zc
         l = 24 if c > 1 else 0
@@ -91,6 +90,10 @@ class Job:
             tbs = c * s - 24
             assert tbs > 3824
             self.tbs, self.ltb = tbs, 24
+        elif payload is not None:
+            s = payload
+            self.tbs, self.ltb = c * s - 16, 16
+            assert 0 < self.tbs <= 3824
         else:
             s, self.tbs, self.ltb = sizes(rng, bg, zc, c)
         self.kp = s + l
@@ -160,10 +163,10 @@ class Suite:
         self.cfg = dict(lat_min=4, lat_max=60, rdreq_ready=70, beat_gap=20, free_min=0, free_max=80,
                         cb_ready=60)
 
-    def add(self, bg, zc, c, queue, cycle=0, after=-1, abort=0, error=False, full=False):
+    def add(self, bg, zc, c, queue, cycle=0, after=-1, abort=0, error=False, full=False, payload=None):
         slot = next(s for s in range(8) if (queue, s) not in self.used_slots)
         self.used_slots.add((queue, slot))
-        job = Job(self.rng, bg, zc, c, queue, slot, self.next_base, full=full)
+        job = Job(self.rng, bg, zc, c, queue, slot, self.next_base, full=full, payload=payload)
         self.next_base += ((job.tbs // 8 + 4095) // 4096 + 1) * 4096
         self.jobs.append(job)
         error_beat = -1
@@ -203,6 +206,8 @@ def build(name, seed):
     suite = Suite(seed, name)
     rng = suite.rng
     if name == "enc_basic":
+        # K' - L = 8 bits with C = 3: the CRC16 spans the last two blocks.
+        suite.add(1, 2, 3, 4, payload=8)
         suite.add(1, 384, 1, 2)
         suite.add(2, 96, 1, 1)
         suite.add(1, 40, 3, 6)

@@ -87,6 +87,8 @@ module mz_enc #(
   wire         cmd_cb_crc;
   wire [  5:0] cmd_start_byte;
   wire [ 10:0] cmd_bytes;
+  wire [  1:0] cmd_crc_start;
+  wire [  1:0] cmd_crc_bytes;
   wire [ 63:0] req_base;
   wire [ 17:0] req_offset;
   wire [  4:0] req_beats;
@@ -125,6 +127,8 @@ module mz_enc #(
       .mz_enc_cmd_cb_crc_o    (cmd_cb_crc),
       .mz_enc_cmd_start_byte_o(cmd_start_byte),
       .mz_enc_cmd_bytes_o     (cmd_bytes),
+      .mz_enc_cmd_crc_start_o (cmd_crc_start),
+      .mz_enc_cmd_crc_bytes_o (cmd_crc_bytes),
       .mz_enc_req_base_o      (req_base),
       .mz_enc_req_offset_o    (req_offset),
       .mz_enc_req_beats_o     (req_beats),
@@ -224,6 +228,8 @@ module mz_enc #(
       .mz_enc_cmd_cb_crc_i     (cmd_cb_crc),
       .mz_enc_cmd_start_byte_i (cmd_start_byte),
       .mz_enc_cmd_bytes_i      (cmd_bytes),
+      .mz_enc_cmd_crc_start_i  (cmd_crc_start),
+      .mz_enc_cmd_crc_bytes_i  (cmd_crc_bytes),
       .mz_enc_beat_valid_i     (beat_valid),
       .mz_enc_beat_ready_o     (beat_ready),
       .mz_enc_beat_data_i      (beat_data),

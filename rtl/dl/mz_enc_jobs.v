@@ -37,6 +37,8 @@ module mz_enc_jobs (
     output reg          mz_enc_cmd_cb_crc_o,     // CRC24B on each code block
     output reg  [  5:0] mz_enc_cmd_start_byte_o,  // first payload byte within the first beat
     output reg  [ 10:0] mz_enc_cmd_bytes_o,      // payload bytes
+    output reg  [  1:0] mz_enc_cmd_crc_start_o,  // first transport-block CRC byte in the block
+    output reg  [  1:0] mz_enc_cmd_crc_bytes_o,  // transport-block CRC bytes in the block
     output reg  [ 63:0] mz_enc_req_base_o,
     output reg  [ 17:0] mz_enc_req_offset_o,
     output reg  [  4:0] mz_enc_req_beats_o,
@@ -62,7 +64,8 @@ module mz_enc_jobs (
   localparam integer F_BG = 112;
   localparam integer F_OUT_ADDR = 113;
   localparam integer F_IN_ADDR = 177;
-  localparam integer DESC_W = 241;
+  localparam integer F_TB_BYTES = 241;
+  localparam integer DESC_W = 262;
 
   // JOB RAM
   // Only the fields an encode job uses are kept, at the job id.
@@ -70,6 +73,7 @@ module mz_enc_jobs (
       (mz_jfe_job_desc_i[MZ_D_OP+:2] == MZ_OP_ENCODE);
   wire tbs_big = (mz_jfe_job_desc_i[MZ_D_TBS+:24] > 24'd3824);
   wire [DESC_W-1:0] desc_in = {
+    mz_jfe_job_desc_i[MZ_D_TBS+3+:21],
     mz_jfe_job_desc_i[MZ_D_IN_ADDR+:64],
     mz_jfe_job_desc_i[MZ_D_OUT_ADDR+:64],
     mz_jfe_job_desc_i[MZ_D_BG],
@@ -178,7 +182,9 @@ module mz_enc_jobs (
   reg  [ 7:0] slot_cb_q    [0:1];
   reg  [23:0] slot_byte_q  [0:1];
   reg  [31:0] slot_bit_q   [0:1];
+  reg  [24:0] slot_left_q  [0:1];
   reg         sel_q;
+  reg         bit_update_q;
   reg         loaded_q;
   reg         loaded_slot_q;
 
@@ -198,7 +204,6 @@ module mz_enc_jobs (
   reg  [ 3:0] qm_q;
   reg  [ 1:0] rv_q;
   reg  [10:0] seg_bytes_q;
-  reg  [10:0] last_bytes_q;
 
   // A skip reads nothing, and neither does a last block whose payload is all transport-block CRC.
   reg         cmd_valid_q;
@@ -239,7 +244,15 @@ module mz_enc_jobs (
   wire        last = (cb == c_q - 8'd1);
   wire        aborted = mz_jfe_abort_i[job[5:3]];
   wire [15:0] block_e = (cb < ea_count_q) ? ea_q : eb_q;
-  wire [10:0] block_bytes = last ? last_bytes_q : seg_bytes_q;
+  // Bytes of the transport block left from this block on, negative once its CRC has begun. A
+  // block takes them up to K' - L, and fills the rest with CRC bytes, which can start in a block
+  // before the last when K' - L is below L_TB.
+  wire [24:0] remaining = slot_left_q[sel_q];
+  wire        crc_started = remaining[24] || (remaining == 25'd0);
+  wire [10:0] block_bytes = crc_started ? 11'd0 :
+      (remaining < {14'd0, seg_bytes_q}) ? remaining[10:0] : seg_bytes_q;
+  wire [1:0] crc_bytes = seg_bytes_q[1:0] - block_bytes[1:0];  // 0 to 3 by the sizes above
+  wire [1:0] crc_done = 2'd0 - remaining[1:0];  // CRC bytes in earlier blocks, 1 or 2
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] block_span = {5'd0, byte_offset[5:0]} + block_bytes + 11'd63;  // beats in [10:6]
   /* verilator lint_on UNUSEDSIGNAL */
@@ -262,15 +275,23 @@ module mz_enc_jobs (
       loaded_q      <= 1'b0;
       loaded_slot_q <= 1'b0;
       cmd_valid_q   <= 1'b0;
+      bit_update_q  <= 1'b0;
       for (index = 0; index < 2; index = index + 1) begin
         slot_job_q[index]  <= 6'd0;
         slot_cb_q[index]   <= 8'd0;
         slot_byte_q[index] <= 24'd0;
         slot_bit_q[index]  <= 32'd0;
+        slot_left_q[index] <= 25'd0;
       end
     end else begin
       if (fire) begin
         cmd_valid_q <= 1'b0;
+      end
+      // The next bit offset is summed from the command register in the cycle after the block,
+      // which is always before the slot's next block.
+      bit_update_q <= emit;
+      if (bit_update_q) begin
+        slot_bit_q[mz_enc_cmd_slot_o] <= mz_enc_cmd_bit_offset_o + {16'd0, mz_enc_cmd_e_o};
       end
       case (state_q)
         SC_PICK: begin
@@ -292,6 +313,9 @@ module mz_enc_jobs (
           state_q <= SC_LOAD;
         end
         SC_LOAD: begin
+          if (slot_cb_q[sel_q] == 8'd0) begin
+            slot_left_q[sel_q] <= {4'd0, desc_out[F_TB_BYTES+:21]};
+          end
           state_q       <= SC_EMIT;
           loaded_q      <= 1'b1;
           loaded_slot_q <= sel_q;
@@ -304,7 +328,7 @@ module mz_enc_jobs (
           end
           slot_cb_q[sel_q]   <= cb + 8'd1;
           slot_byte_q[sel_q] <= byte_offset + {13'd0, seg_bytes_q};
-          slot_bit_q[sel_q]  <= slot_bit_q[sel_q] + {16'd0, block_e};
+          slot_left_q[sel_q] <= remaining - {14'd0, seg_bytes_q};
         end
       endcase
     end
@@ -327,7 +351,6 @@ module mz_enc_jobs (
       qm_q         <= desc_out[F_QM+:4];
       rv_q         <= desc_out[F_RV+:2];
       seg_bytes_q  <= load_payload[13:3];
-      last_bytes_q <= load_payload[13:3] - (load_tbs_big ? 11'd3 : 11'd2);
     end
   end
 
@@ -356,6 +379,8 @@ module mz_enc_jobs (
       mz_enc_cmd_cb_crc_o     <= 1'b0;
       mz_enc_cmd_start_byte_o <= 6'd0;
       mz_enc_cmd_bytes_o      <= 11'd0;
+      mz_enc_cmd_crc_start_o  <= 2'd0;
+      mz_enc_cmd_crc_bytes_o  <= 2'd0;
       mz_enc_req_base_o       <= 64'd0;
       mz_enc_req_offset_o     <= 18'd0;
       mz_enc_req_beats_o      <= 5'd0;
@@ -382,6 +407,8 @@ module mz_enc_jobs (
       mz_enc_cmd_cb_crc_o     <= (c_q > 8'd1);
       mz_enc_cmd_start_byte_o <= byte_offset[5:0];
       mz_enc_cmd_bytes_o      <= block_bytes;
+      mz_enc_cmd_crc_start_o  <= remaining[24] ? crc_done : 2'd0;
+      mz_enc_cmd_crc_bytes_o  <= crc_bytes;
       mz_enc_req_base_o       <= in_addr_q;
       mz_enc_req_offset_o     <= byte_offset[23:6];
       mz_enc_req_beats_o      <= block_span[10:6];

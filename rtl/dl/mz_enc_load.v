@@ -29,6 +29,8 @@ module mz_enc_load #(
     input  wire             mz_enc_cmd_cb_crc_i,
     input  wire [      5:0] mz_enc_cmd_start_byte_i,
     input  wire [     10:0] mz_enc_cmd_bytes_i,
+    input  wire [      1:0] mz_enc_cmd_crc_start_i,
+    input  wire [      1:0] mz_enc_cmd_crc_bytes_i,
 
     // BEATS
     input  wire             mz_enc_beat_valid_i,
@@ -77,12 +79,14 @@ module mz_enc_load #(
   localparam integer COL_BITS = 384;
   localparam integer MAX_PASSES = COL_BITS / LANES;
   localparam integer PASS_W = (MAX_PASSES == 4) ? 2 : (MAX_PASSES == 2) ? 1 : 0;
-  localparam integer CMD_W = 221;
+  localparam integer CMD_W = 225;
   localparam integer QUARTER = 128;
   localparam integer ACC_W = 512;
 
   // COMMAND FIFO
   wire [CMD_W-1:0] cmd_push = {
+    mz_enc_cmd_crc_bytes_i,
+    mz_enc_cmd_crc_start_i,
     mz_enc_cmd_skip_i,
     mz_enc_cmd_job_i,
     mz_enc_cmd_cb_i,
@@ -147,6 +151,8 @@ module mz_enc_load #(
   localparam integer C_CB = 206;
   localparam integer C_JOB = 214;
   localparam integer C_SKIP = 220;
+  localparam integer C_CRC_START = 221;
+  localparam integer C_CRC_BYTES = 223;
   localparam [4:0] BG1_KB = 5'd22;
   localparam [4:0] BG2_KB = 5'd10;
 
@@ -179,6 +185,8 @@ module mz_enc_load #(
   wire [      8:0] cur_zc = cur_q[C_ZC+:9];
   wire             cur_tb_crc24 = cur_q[C_TB_CRC24];
   wire             cur_cb_crc = cur_q[C_CB_CRC];
+  wire [      1:0] cur_crc_start = cur_q[C_CRC_START+:2];
+  wire [      1:0] cur_crc_bytes = cur_q[C_CRC_BYTES+:2];
   wire [      4:0] kb = cur_bg ? BG2_KB : BG1_KB;
 
   wire cmd_take = (state_q == LD_IDLE) && cmd_valid && (cmd_skip || !full_q[bank_q]);
@@ -312,8 +320,8 @@ module mz_enc_load #(
     chunk_bits = {out_bytes[4:0], 3'd0};
     case (state_q)
       LD_TB_CRC: begin
-        chunk      = {104'd0, tb_crc_reversed};
-        chunk_bits = cur_tb_crc24 ? 8'd24 : 8'd16;
+        chunk      = {104'd0, tb_crc_reversed >> {cur_crc_start, 3'd0}};
+        chunk_bits = {3'd0, cur_crc_bytes, 3'd0};
       end
       LD_CB_CRC: begin
         chunk      = {104'd0, cb_crc_reversed};
@@ -480,11 +488,13 @@ module mz_enc_load #(
         end
         LD_PAYLOAD: begin
           if (payload_done) begin
-            state_q <= cur_last ? LD_TB_CRC : cur_cb_crc ? LD_CB_CRC : LD_FILL;
+            state_q <= (cur_crc_bytes != 2'd0) ? LD_TB_CRC : cur_cb_crc ? LD_CB_CRC : LD_FILL;
           end
         end
         LD_TB_CRC: begin
-          tb_crc_q <= cur_tb_crc24 ? tb_crc : {8'd0, tb_crc[15:0]};
+          if (cur_last) begin
+            tb_crc_q <= cur_tb_crc24 ? tb_crc : {8'd0, tb_crc[15:0]};
+          end
           if (packer_accept) begin
             state_q <= cur_cb_crc ? LD_CB_CRC : LD_FILL;
           end
