@@ -126,6 +126,7 @@ module tb_mz_enc #(
   int job_after[MAX_JOBS];
   int job_ident[MAX_JOBS];
   int job_abort[MAX_JOBS];
+  int job_abort_on[MAX_JOBS];
   int job_err_beat[MAX_JOBS];
   int job_c[MAX_JOBS];
   logic [511:0] job_descriptor[MAX_JOBS];
@@ -171,8 +172,9 @@ module tb_mz_enc #(
                       free_min, free_max, cb_ready_pct));
       end else if (word == "JOB") begin
         void'($fscanf(fd, "%d", index));
-        void'($fscanf(fd, "%d %d %d %d %d %d %h", job_cycle[index], job_after[index],
-                      job_ident[index], job_abort[index], job_err_beat[index], job_c[index],
+        void'($fscanf(fd, "%d %d %d %d %d %d %d %h", job_cycle[index], job_after[index],
+                      job_ident[index], job_abort[index], job_abort_on[index], job_err_beat[index],
+                      job_c[index],
                       job_descriptor[index]));
         if (index + 1 > jobs) jobs = index + 1;
       end else if (word == "MEM") begin
@@ -214,6 +216,7 @@ module tb_mz_enc #(
   bit     done[MAX_JOBS];
   longint done_cycle[MAX_JOBS];
   int     next_cb[MAX_JOBS];
+  bit     skipped[MAX_JOBS];
   bit     junk_sent;
 
   function automatic int queue_of(int j);
@@ -249,7 +252,7 @@ module tb_mz_enc #(
   end
 
   // Abort before start holds the queue aborted from reset, and abort within a job raises it
-  // after the job's first block. Both hold until the job ends.
+  // after the first block of the job or of the job named. Both hold until the job ends.
   always @(posedge clk) begin
     if (!rst_n) begin
       abort <= 8'd0;
@@ -258,7 +261,7 @@ module tb_mz_enc #(
       end
     end else begin
       for (int j = 0; j < jobs; j++) begin
-        if (job_abort[j] == 2 && started[j] && !done[j]) abort[queue_of(j)] <= 1'b1;
+        if (job_abort[j] == 2 && started[job_abort_on[j]] && !done[j]) abort[queue_of(j)] <= 1'b1;
         if (job_abort[j] != 0 && done[j]) abort[queue_of(j)] <= 1'b0;
       end
     end
@@ -344,6 +347,7 @@ module tb_mz_enc #(
       if (job_abort[j] == 1) check(r == 0, "a job aborted before it started encoded blocks", j, r);
       if (job_abort[j] == 2) check(r >= 1 && r < job_c[j], "abort within the job ended elsewhere", j, r);
       started[j] = 1'b1;
+      skipped[j] = 1'b1;
       done[j] = 1'b1;
       done_cycle[j] = cycle;
       return;
@@ -465,6 +469,10 @@ module tb_mz_enc #(
     repeat (10) @(posedge clk);
     check(idle, "not idle at the end", -1, -1);
     check(cb_valid == 1'b0, "header after the last job", -1, -1);
+    // Every scenario raises its aborts while blocks of the job remain.
+    for (int j = 0; j < jobs; j++) begin
+      check(skipped[j] == (job_abort[j] != 0), skipped[j] ? "ended by a skip" : "not ended by a skip", j, -1);
+    end
     for (int k = 0; k < order_first.size(); k++) begin
       check(done_cycle[order_first[k]] < done_cycle[order_second[k]],
             $sformatf("job %0d ended at %0d, after job %0d at %0d", order_first[k],

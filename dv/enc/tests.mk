@@ -1,5 +1,5 @@
 # Encoder suites as name:LANES. Each draws its jobs and expected code words from py3gpp at build time.
-ENC_SUITES := enc_basic:384 enc_sizes:384 enc_preempt:384 enc_abort:384 enc_rd_err:384 \
+ENC_SUITES := enc_basic:384 enc_sizes:384 enc_preempt:384 enc_abort:384 enc_abort_preempted:384 enc_rd_err:384 \
   enc_lanes96:96 enc_lanes192:192 enc_rate:384 enc_rate96:96
 
 ENC_VECTORS := $(BUILD)/enc_tb/seed$(SEED)

@@ -156,14 +156,17 @@ class Suite:
         self.rng = random.Random(f"{seed}:{name}")
         random.seed(f"{seed}:{name}:fields")
         self.jobs = []
-        self.posts = []  # (job index, cycle, after job, abort mode, error beat)
+        self.posts = []  # (job index, cycle, after job, abort mode, abort trigger, error beat)
         self.orders = []
         self.next_base = 1 << 20
         self.used_slots = set()
         self.cfg = dict(lat_min=4, lat_max=60, rdreq_ready=70, beat_gap=20, free_min=0, free_max=80,
                         cb_ready=60)
 
-    def add(self, bg, zc, c, queue, cycle=0, after=-1, abort=0, error=False, full=False, payload=None):
+    def add(self, bg, zc, c, queue, cycle=0, after=-1, abort=0, error=False, full=False, payload=None,
+            abort_on=-1):
+        """abort: 1 from reset, before the job starts; 2 after the first header of job abort_on
+        (of this job when -1)."""
         slot = next(s for s in range(8) if (queue, s) not in self.used_slots)
         self.used_slots.add((queue, slot))
         job = Job(self.rng, bg, zc, c, queue, slot, self.next_base, full=full, payload=payload)
@@ -172,7 +175,8 @@ class Suite:
         error_beat = -1
         if error:
             error_beat = self.rng.randrange(0, (job.tbs // 8 + 63) // 64)
-        self.posts.append((len(self.jobs) - 1, cycle, after, abort, error_beat))
+        index = len(self.jobs) - 1
+        self.posts.append((index, cycle, after, abort, index if abort_on < 0 else abort_on, error_beat))
         return len(self.jobs) - 1
 
     def write(self, path):
@@ -180,10 +184,10 @@ class Suite:
             cfg = self.cfg
             out.write(f"CFG {cfg['lat_min']} {cfg['lat_max']} {cfg['rdreq_ready']} {cfg['beat_gap']} "
                       f"{cfg['free_min']} {cfg['free_max']} {cfg['cb_ready']}\n")
-            for index, cycle, after, abort, error_beat in self.posts:
+            for index, cycle, after, abort, abort_on, error_beat in self.posts:
                 job = self.jobs[index]
                 job_id = (job.queue << 3) | job.slot
-                out.write(f"JOB {index} {cycle} {after} {job_id} {abort} {error_beat} {job.c} "
+                out.write(f"JOB {index} {cycle} {after} {job_id} {abort} {abort_on} {error_beat} {job.c} "
                           f"{job.desc():0128x}\n")
             for job in self.jobs:
                 for addr, data in job.beats(self.rng):
@@ -237,6 +241,12 @@ def build(name, seed):
         high_old = suite.add(2, 48, 1, 2, cycle=20)
         high_new = suite.add(1, 24, 2, 2, cycle=21)
         suite.orders += [(high_old, high_new), (high_new, low)]
+    elif name == "enc_abort_preempted":
+        # A job preempted by queue 0 and then aborted ends at once, not after the queue-0 job.
+        long_job = suite.add(1, 384, 5, 3, full=True)
+        urgent = suite.add(1, 384, 8, 0, after=long_job, full=True)
+        suite.posts[long_job] = suite.posts[long_job][:3] + (2, urgent) + suite.posts[long_job][5:]
+        suite.orders.append((long_job, urgent))
     elif name == "enc_abort":
         # A job of an aborted queue ends at once, ahead of a long job of a higher queue.
         long_job = suite.add(1, 384, 4, 1, full=True)

@@ -214,10 +214,19 @@ module mz_enc_jobs (
   assign mz_enc_cmd_valid_o = cmd_valid_q && (cmd_no_read_q || mz_enc_req_ready_i);
   assign mz_enc_req_valid_o = cmd_valid_q && !cmd_no_read_q && mz_enc_cmd_ready_i;
 
+  // An aborted job ends by a skip, ahead of every block: first the waiting ones, then one that is
+  // running or preempted, whose last block has just been issued.
+  wire [1:0] aborted_slot = active_q &
+      {mz_jfe_abort_i[slot_job_q[1][5:3]], mz_jfe_abort_i[slot_job_q[0][5:3]]};
   wire       pick = (state_q == SC_PICK) && cmd_free;
   wire       skip_waiting = pick && (aborted_waiting != {QUEUES{1'b0}});
-  wire       take_slot1 = pick && !skip_waiting && (active_q[1] || waiting[0]);
-  wire       take_slot0 = pick && !skip_waiting && !take_slot1 &&
+  wire       skip_running = pick && !skip_waiting && (aborted_slot != 2'b00);
+  wire       skip_slot = aborted_slot[1];
+  wire       skip = skip_waiting || skip_running;
+  wire [5:0] skip_job = skip_waiting ? head_job_aborted : slot_job_q[skip_slot];
+  wire [7:0] skip_cb = skip_waiting ? 8'd0 : slot_cb_q[skip_slot];
+  wire       take_slot1 = pick && !skip && (active_q[1] || waiting[0]);
+  wire       take_slot0 = pick && !skip && !take_slot1 &&
       (active_q[0] || (waiting[QUEUES-1:1] != {(QUEUES - 1) {1'b0}}));
   wire       pick_slot = take_slot1;
   wire       start_new = (take_slot1 && !active_q[1]) || (take_slot0 && !active_q[0]);
@@ -242,7 +251,6 @@ module mz_enc_jobs (
   wire [ 7:0] cb = slot_cb_q[sel_q];
   wire [23:0] byte_offset = slot_byte_q[sel_q];
   wire        last = (cb == c_q - 8'd1);
-  wire        aborted = mz_jfe_abort_i[job[5:3]];
   wire [15:0] block_e = (cb < ea_count_q) ? ea_q : eb_q;
   // Bytes of the transport block left from this block on, negative once its CRC has begun. A
   // block takes them up to K' - L, and fills the rest with CRC bytes, which can start in a block
@@ -295,8 +303,11 @@ module mz_enc_jobs (
       end
       case (state_q)
         SC_PICK: begin
-          if (skip_waiting) begin
+          if (skip) begin
             cmd_valid_q <= 1'b1;
+            if (skip_running) begin
+              active_q[skip_slot] <= 1'b0;
+            end
           end else if (take_slot1 || take_slot0) begin
             sel_q   <= pick_slot;
             state_q <= need_load ? SC_READ : SC_EMIT;
@@ -323,7 +334,7 @@ module mz_enc_jobs (
         default: begin
           state_q     <= SC_PICK;
           cmd_valid_q <= 1'b1;
-          if (aborted || last) begin
+          if (last) begin
             active_q[sel_q] <= 1'b0;
           end
           slot_cb_q[sel_q]   <= cb + 8'd1;
@@ -356,12 +367,12 @@ module mz_enc_jobs (
 
   // COMMAND REGISTER
   always @(posedge clk) begin
-    if (skip_waiting) begin
+    if (skip) begin
       cmd_no_read_q           <= 1'b1;
       mz_enc_cmd_skip_o       <= 1'b1;
-      mz_enc_cmd_job_o        <= head_job_aborted;
-      mz_enc_cmd_cb_o         <= 8'd0;
-      mz_enc_cmd_first_o      <= 1'b1;
+      mz_enc_cmd_job_o        <= skip_job;
+      mz_enc_cmd_cb_o         <= skip_cb;
+      mz_enc_cmd_first_o      <= (skip_cb == 8'd0);
       mz_enc_cmd_last_o       <= 1'b1;
       mz_enc_cmd_slot_o       <= 1'b0;
       mz_enc_cmd_bg_o         <= 1'b0;
@@ -385,12 +396,12 @@ module mz_enc_jobs (
       mz_enc_req_offset_o     <= 18'd0;
       mz_enc_req_beats_o      <= 5'd0;
     end else if (emit) begin
-      cmd_no_read_q           <= aborted || (block_bytes == 11'd0);
-      mz_enc_cmd_skip_o       <= aborted;
+      cmd_no_read_q           <= (block_bytes == 11'd0);
+      mz_enc_cmd_skip_o       <= 1'b0;
       mz_enc_cmd_job_o        <= job;
       mz_enc_cmd_cb_o         <= cb;
       mz_enc_cmd_first_o      <= (cb == 8'd0);
-      mz_enc_cmd_last_o       <= last || aborted;
+      mz_enc_cmd_last_o       <= last;
       mz_enc_cmd_slot_o       <= sel_q;
       mz_enc_cmd_bg_o         <= bg_q;
       mz_enc_cmd_zc_o         <= zc_q;
