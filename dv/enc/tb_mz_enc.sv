@@ -12,8 +12,8 @@ module tb_mz_enc #(
   localparam integer JUNK_ERROR_ID = 62;
 
   // CLOCK AND RESET
-  logic clk = 1'b0;
-  logic rst_n;
+  logic   clk = 1'b0;
+  logic   rst_n;
   longint cycle = 0;
 
   always #1.302 clk = !clk;
@@ -166,16 +166,35 @@ module tb_mz_enc #(
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     jobs = 0;
-    while ($fscanf(fd, "%s", word) == 1) begin
+    while ($fscanf(
+        fd, "%s", word
+    ) == 1) begin
       if (word == "CFG") begin
-        void'($fscanf(fd, "%d %d %d %d %d %d %d", lat_min, lat_max, rdreq_ready_pct, beat_gap_pct,
-                      free_min, free_max, cb_ready_pct));
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d",
+            lat_min,
+            lat_max,
+            rdreq_ready_pct,
+            beat_gap_pct,
+            free_min,
+            free_max,
+            cb_ready_pct
+        ));
       end else if (word == "JOB") begin
         void'($fscanf(fd, "%d", index));
-        void'($fscanf(fd, "%d %d %d %d %d %d %d %h", job_cycle[index], job_after[index],
-                      job_ident[index], job_abort[index], job_abort_on[index], job_err_beat[index],
-                      job_c[index],
-                      job_descriptor[index]));
+        void'($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %h",
+            job_cycle[index],
+            job_after[index],
+            job_ident[index],
+            job_abort[index],
+            job_abort_on[index],
+            job_err_beat[index],
+            job_c[index],
+            job_descriptor[index]
+        ));
         if (index + 1 > jobs) jobs = index + 1;
       end else if (word == "MEM") begin
         void'($fscanf(fd, "%h %h", addr, data));
@@ -204,19 +223,19 @@ module tb_mz_enc #(
     // Error beats are marked in the memory model by their address.
     for (int j = 0; j < jobs; j++) begin
       if (job_err_beat[j] >= 0) begin
-        mem_err[(job_descriptor[j][127:64] >> 6) + job_err_beat[j]] = 1'b1;
+        mem_err[(job_descriptor[j][127:64]>>6)+job_err_beat[j]] = 1'b1;
       end
     end
   endtask
 
   // JOB EVENTS
-  bit     posted[MAX_JOBS];
-  bit     started[MAX_JOBS];
+  bit     posted            [MAX_JOBS];
+  bit     started           [MAX_JOBS];
   longint first_header_cycle[MAX_JOBS];
-  bit     done[MAX_JOBS];
-  longint done_cycle[MAX_JOBS];
-  int     next_cb[MAX_JOBS];
-  bit     skipped[MAX_JOBS];
+  bit     done              [MAX_JOBS];
+  longint done_cycle        [MAX_JOBS];
+  int     next_cb           [MAX_JOBS];
+  bit     skipped           [MAX_JOBS];
   bit     junk_sent;
 
   function automatic int queue_of(int j);
@@ -294,24 +313,25 @@ module tb_mz_enc #(
           beat_index = 0;
         end
       end
-      if ((!rd_valid || rd_ready) && reads.size() > 0 && cycle >= reads[0].ready &&
-          ($urandom_range(99, 0) >= beat_gap_pct)) begin
+      if ((!rd_valid || rd_ready) && reads.size() > 0 && cycle >= reads[0].ready && ($urandom_range(
+              99, 0
+          ) >= beat_gap_pct)) begin
         longint beat;
         beat = (reads[0].addr >> 6) + beat_index;
         rd_valid <= 1'b1;
-        rd_data <= mem.exists(beat) ? mem[beat] : {16{$urandom}};
-        rd_err <= mem_err.exists(beat);
-        rd_last <= (beat_index + 1 == reads[0].beats);
+        rd_data  <= mem.exists(beat) ? mem[beat] : {16{$urandom}};
+        rd_err   <= mem_err.exists(beat);
+        rd_last  <= (beat_index + 1 == reads[0].beats);
       end
     end
   end
 
   // RATE MATCHER MODEL
-  logic [383:0] buffer[2][128];
-  bit           written[2][128];
-  longint       free_at[2];
-  int           data_headers[MAX_JOBS];
-  longint       header_cycles[$];
+  logic   [383:0] buffer       [       2] [128];
+  bit             written      [       2] [128];
+  longint         free_at      [       2];
+  int             data_headers [MAX_JOBS];
+  longint         header_cycles[       $];
 
   function automatic int job_index(logic [5:0] ident);
     for (int j = 0; j < jobs; j++) begin
@@ -345,7 +365,8 @@ module tb_mz_enc #(
       check(r == next_cb[j], $sformatf("skip at block %0d, expected %0d", r, next_cb[j]), j, r);
       check(cb_first == (r == 0), "first flag of skip", j, r);
       if (job_abort[j] == 1) check(r == 0, "a job aborted before it started encoded blocks", j, r);
-      if (job_abort[j] == 2) check(r >= 1 && r < job_c[j], "abort within the job ended elsewhere", j, r);
+      if (job_abort[j] == 2)
+        check(r >= 1 && r < job_c[j], "abort within the job ended elsewhere", j, r);
       started[j] = 1'b1;
       skipped[j] = 1'b1;
       done[j] = 1'b1;
@@ -357,9 +378,10 @@ module tb_mz_enc #(
     check(r == next_cb[j], $sformatf("block out of order, expected %0d", next_cb[j]), j, r);
     check(cb_first == (r == 0), "first flag", j, r);
     check(cb_last == (r == job_c[j] - 1), "last flag", j, r);
-    check(cb_e == exp_e[cb_key(j, r)], $sformatf("E %0d, expected %0d", cb_e, exp_e[cb_key(j, r)]), j, r);
-    check(cb_bit_offset == exp_offset[cb_key(j, r)],
-          $sformatf("bit offset %0d, expected %0d", cb_bit_offset, exp_offset[cb_key(j, r)]), j, r);
+    check(cb_e == exp_e[cb_key(j, r)], $sformatf("E %0d, expected %0d", cb_e, exp_e[cb_key(j, r)]),
+          j, r);
+    check(cb_bit_offset == exp_offset[cb_key(j, r)], $sformatf(
+          "bit offset %0d, expected %0d", cb_bit_offset, exp_offset[cb_key(j, r)]), j, r);
     check(cb_out_addr == d[191:128], "OUT_ADDR", j, r);
     check(cb_bg == d[258], "BG", j, r);
     check(cb_zc == d[296:288], "Zc", j, r);
@@ -370,8 +392,8 @@ module tb_mz_enc #(
     check(cb_rv == d[453:452], "rv", j, r);
     if (cb_last) begin
       check(cb_num_cb == job_c[j], "C", j, r);
-      check(cb_tb_crc == exp_tb_crc[j], $sformatf("TB CRC %06h, expected %06h", cb_tb_crc, exp_tb_crc[j]),
-            j, r);
+      check(cb_tb_crc == exp_tb_crc[j], $sformatf(
+            "TB CRC %06h, expected %06h", cb_tb_crc, exp_tb_crc[j]), j, r);
       check(cb_in_rd_err == (job_err_beat[j] >= 0), "in_rd_err", j, r);
     end
     for (int col = 0; col < exp_ncols[j]; col++) begin
@@ -379,8 +401,14 @@ module tb_mz_enc #(
       // Output of a job with an input read error is undefined.
       if (job_err_beat[j] < 0) begin
         if (buffer[cb_buf][col] !== exp_col[col_key(j, r, col)]) begin
-          check(0, $sformatf("column %0d\n  got      %h\n  expected %h", col, buffer[cb_buf][col],
-                             exp_col[col_key(j, r, col)]), j, r);
+          check(0, $sformatf(
+                "column %0d\n  got      %h\n  expected %h",
+                col,
+                buffer[cb_buf][col],
+                exp_col[col_key(
+                    j, r, col
+                )]
+                ), j, r);
         end
       end
     end
@@ -398,7 +426,7 @@ module tb_mz_enc #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cw_free <= 2'b11;
+      cw_free  <= 2'b11;
       cb_ready <= 1'b0;
       free_at[0] = -1;
       free_at[1] = -1;
@@ -412,7 +440,7 @@ module tb_mz_enc #(
           errors++;
           $error("column %0d of buffer %0d written twice", cw_wr_col, cw_wr_buf);
         end
-        buffer[cw_wr_buf][cw_wr_col] = cw_wr_data;
+        buffer[cw_wr_buf][cw_wr_col]  = cw_wr_data;
         written[cw_wr_buf][cw_wr_col] = 1'b1;
       end
       if (cb_valid && cb_ready) begin
@@ -461,7 +489,8 @@ module tb_mz_enc #(
       if (all_done && idle) break;
       if (cycle > WATCHDOG) begin
         for (int j = 0; j < jobs; j++) begin
-          if (!done[j]) $display("job %0d not done: posted %0d, next block %0d", j, posted[j], next_cb[j]);
+          if (!done[j])
+            $display("job %0d not done: posted %0d, next block %0d", j, posted[j], next_cb[j]);
         end
         $fatal(1, "watchdog: %0d cycles", cycle);
       end
@@ -471,13 +500,17 @@ module tb_mz_enc #(
     check(cb_valid == 1'b0, "header after the last job", -1, -1);
     // Every scenario raises its aborts while blocks of the job remain.
     for (int j = 0; j < jobs; j++) begin
-      check(skipped[j] == (job_abort[j] != 0), skipped[j] ? "ended by a skip" : "not ended by a skip", j, -1);
+      check(skipped[j] == (job_abort[j] != 0),
+            skipped[j] ? "ended by a skip" : "not ended by a skip", j, -1);
     end
     for (int k = 0; k < order_first.size(); k++) begin
-      check(done_cycle[order_first[k]] < done_cycle[order_second[k]],
-            $sformatf("job %0d ended at %0d, after job %0d at %0d", order_first[k],
-                      done_cycle[order_first[k]], order_second[k], done_cycle[order_second[k]]),
-            order_first[k], -1);
+      check(done_cycle[order_first[k]] < done_cycle[order_second[k]], $sformatf(
+            "job %0d ended at %0d, after job %0d at %0d",
+            order_first[k],
+            done_cycle[order_first[k]],
+            order_second[k],
+            done_cycle[order_second[k]]
+            ), order_first[k], -1);
     end
     if (suite.substr(0, 7) == "enc_rate") begin
       longint span;
@@ -486,8 +519,9 @@ module tb_mz_enc #(
       blocks = header_cycles.size();
       span = header_cycles[blocks-1] - header_cycles[1];
       per_block = real'(span) / real'(blocks - 2);
-      $display("PERF encode BG1 Zc=384 LANES=%0d: %0.1f cycles per code block, %0.2f Gb/s of K = 8448 bits, %0.2f Gb/s of K' - L = 8424 bits at 384 MHz",
-               LANES, per_block, 8448.0 * 0.384 / per_block, 8424.0 * 0.384 / per_block);
+      $display(
+          "PERF encode BG1 Zc=384 LANES=%0d: %0.1f cycles per code block, %0.2f Gb/s of K = 8448 bits, %0.2f Gb/s of K' - L = 8424 bits at 384 MHz",
+          LANES, per_block, 8448.0 * 0.384 / per_block, 8424.0 * 0.384 / per_block);
     end
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", suite, errors);
     $display("PASS %s: %0d jobs, %0d code blocks, %0d cycles, LANES=%0d", suite, jobs,

@@ -2,15 +2,15 @@
 module mz_enc #(
     parameter integer LANES = 384  // 96, 192 or 384
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // JOB EVENTS
-    input  wire         mz_jfe_job_valid_i,
-    input  wire [  5:0] mz_jfe_job_id_i,
-    input  wire [  7:0] mz_jfe_job_err_i,
-    input  wire [511:0] mz_jfe_job_desc_i,
-    input  wire [  7:0] mz_jfe_abort_i,
+    input wire         mz_jfe_job_valid_i,
+    input wire [  5:0] mz_jfe_job_id_i,
+    input wire [  7:0] mz_jfe_job_err_i,
+    input wire [511:0] mz_jfe_job_desc_i,
+    input wire [  7:0] mz_jfe_abort_i,
 
     // DMA READ CLIENT 2
     output wire         mz_enc_rdreq_valid_o,
@@ -23,7 +23,7 @@ module mz_enc #(
     input  wire [511:0] mz_dma_rd_data_i,
     input  wire         mz_dma_rd_err_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire         mz_dma_rd_last_i,  // requests are counted in beats
+    input  wire         mz_dma_rd_last_i,      // requests are counted in beats
     /* verilator lint_on UNUSEDSIGNAL */
 
     // CODE-WORD BUFFERS
@@ -35,64 +35,64 @@ module mz_enc #(
     input  wire [  1:0] mz_rmt_cw_free_i,
 
     // CODE-BLOCK HEADERS
-    output wire         mz_enc_cb_valid_o,
-    input  wire         mz_rmt_cb_ready_i,
-    output wire         mz_enc_cb_buf_o,
-    output wire [  5:0] mz_enc_cb_job_o,
-    output wire [  7:0] mz_enc_cb_cb_o,
-    output wire         mz_enc_cb_first_o,
-    output wire         mz_enc_cb_last_o,
-    output wire         mz_enc_cb_bg_o,
-    output wire [  8:0] mz_enc_cb_zc_o,
-    output wire [ 15:0] mz_enc_cb_kp_o,
-    output wire [ 15:0] mz_enc_cb_k_o,
-    output wire [ 15:0] mz_enc_cb_ncb_o,
-    output wire [ 15:0] mz_enc_cb_e_o,
-    output wire [  3:0] mz_enc_cb_qm_o,
-    output wire [  1:0] mz_enc_cb_rv_o,
-    output wire [ 63:0] mz_enc_cb_out_addr_o,
-    output wire [ 31:0] mz_enc_cb_bit_offset_o,
-    output wire         mz_enc_cb_skip_o,
-    output wire [  7:0] mz_enc_cb_num_cb_o,
-    output wire [ 23:0] mz_enc_cb_tb_crc_o,
-    output wire         mz_enc_cb_in_rd_err_o,
+    output wire        mz_enc_cb_valid_o,
+    input  wire        mz_rmt_cb_ready_i,
+    output wire        mz_enc_cb_buf_o,
+    output wire [ 5:0] mz_enc_cb_job_o,
+    output wire [ 7:0] mz_enc_cb_cb_o,
+    output wire        mz_enc_cb_first_o,
+    output wire        mz_enc_cb_last_o,
+    output wire        mz_enc_cb_bg_o,
+    output wire [ 8:0] mz_enc_cb_zc_o,
+    output wire [15:0] mz_enc_cb_kp_o,
+    output wire [15:0] mz_enc_cb_k_o,
+    output wire [15:0] mz_enc_cb_ncb_o,
+    output wire [15:0] mz_enc_cb_e_o,
+    output wire [ 3:0] mz_enc_cb_qm_o,
+    output wire [ 1:0] mz_enc_cb_rv_o,
+    output wire [63:0] mz_enc_cb_out_addr_o,
+    output wire [31:0] mz_enc_cb_bit_offset_o,
+    output wire        mz_enc_cb_skip_o,
+    output wire [ 7:0] mz_enc_cb_num_cb_o,
+    output wire [23:0] mz_enc_cb_tb_crc_o,
+    output wire        mz_enc_cb_in_rd_err_o,
 
     // STATUS
-    output wire         mz_enc_idle_o  // no encode job held and nothing in flight
+    output wire mz_enc_idle_o  // no encode job held and nothing in flight
 );
 
   // JOBS
-  wire         cmd_valid;
-  wire         cmd_ready;
-  wire         req_valid;
-  wire         req_ready;
-  wire         cmd_skip;
-  wire [  5:0] cmd_job;
-  wire [  7:0] cmd_cb;
-  wire         cmd_first;
-  wire         cmd_last;
-  wire         cmd_slot;
-  wire         cmd_bg;
-  wire [  8:0] cmd_zc;
-  wire [ 15:0] cmd_kp;
-  wire [ 15:0] cmd_k;
-  wire [ 15:0] cmd_ncb;
-  wire [ 15:0] cmd_e;
-  wire [  3:0] cmd_qm;
-  wire [  1:0] cmd_rv;
-  wire [ 63:0] cmd_out_addr;
-  wire [ 31:0] cmd_bit_offset;
-  wire [  7:0] cmd_num_cb;
-  wire         cmd_tb_crc24;
-  wire         cmd_cb_crc;
-  wire [  5:0] cmd_start_byte;
-  wire [ 10:0] cmd_bytes;
-  wire [  1:0] cmd_crc_start;
-  wire [  1:0] cmd_crc_bytes;
-  wire [ 63:0] req_base;
-  wire [ 17:0] req_offset;
-  wire [  4:0] req_beats;
-  wire         jobs_idle;
+  wire        cmd_valid;
+  wire        cmd_ready;
+  wire        req_valid;
+  wire        req_ready;
+  wire        cmd_skip;
+  wire [ 5:0] cmd_job;
+  wire [ 7:0] cmd_cb;
+  wire        cmd_first;
+  wire        cmd_last;
+  wire        cmd_slot;
+  wire        cmd_bg;
+  wire [ 8:0] cmd_zc;
+  wire [15:0] cmd_kp;
+  wire [15:0] cmd_k;
+  wire [15:0] cmd_ncb;
+  wire [15:0] cmd_e;
+  wire [ 3:0] cmd_qm;
+  wire [ 1:0] cmd_rv;
+  wire [63:0] cmd_out_addr;
+  wire [31:0] cmd_bit_offset;
+  wire [ 7:0] cmd_num_cb;
+  wire        cmd_tb_crc24;
+  wire        cmd_cb_crc;
+  wire [ 5:0] cmd_start_byte;
+  wire [10:0] cmd_bytes;
+  wire [ 1:0] cmd_crc_start;
+  wire [ 1:0] cmd_crc_bytes;
+  wire [63:0] req_base;
+  wire [17:0] req_offset;
+  wire [ 4:0] req_beats;
+  wire        jobs_idle;
 
   mz_enc_jobs u_jobs (
       .clk                    (clk),

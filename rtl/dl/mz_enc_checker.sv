@@ -39,13 +39,16 @@ module mz_enc_checker (
   assert property (@(posedge clk) !rst_n |-> !rdreq_valid && !cw_wr_en && !cb_valid);
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({rdreq_valid, rd_ready, cw_wr_en, cb_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rdreq_valid, rd_ready, cw_wr_en, cb_valid}
+  ));
 
   // READS
   a_rdreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable({rdreq_addr, rdreq_beats}));
+      rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable(
+      {rdreq_addr, rdreq_beats}
+  ));
 
   a_rdreq_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,7 +66,9 @@ module mz_enc_checker (
   a_cb_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       cb_valid && !cb_ready |=>
-      cb_valid && $stable({cb_buf, cb_skip, cb_first, cb_last, cb_bg, cb_fields}));
+      cb_valid && $stable(
+      {cb_buf, cb_skip, cb_first, cb_last, cb_bg, cb_fields}
+  ));
 
   a_skip_ends_job :
   assert property (@(posedge clk) disable iff (!rst_n) cb_valid && cb_skip |-> cb_last);
@@ -111,8 +116,7 @@ module mz_enc_checker (
       cw_wr_en |-> (written_q[!cw_wr_buf] == 7'd0) || (written_q[!cw_wr_buf] >= 7'd50));
 
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cw_wr_en |-> (written_q[cw_wr_buf] < 7'd66));
+  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> (written_q[cw_wr_buf] < 7'd66));
 
   a_header_after_columns :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,27 +125,27 @@ module mz_enc_checker (
 endmodule
 
 bind mz_enc mz_enc_checker u_enc_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rdreq_valid  (mz_enc_rdreq_valid_o),
-    .rdreq_ready  (mz_dma_rdreq_ready_i),
-    .rdreq_addr   (mz_enc_rdreq_addr_o),
-    .rdreq_beats  (mz_enc_rdreq_beats_o),
-    .rdreq_first  (mz_enc_rdreq_first_o),
-    .rd_valid     (mz_dma_rd_valid_i),
-    .rd_ready     (mz_enc_rd_ready_o),
-    .cw_wr_en     (mz_enc_cw_wr_en_o),
-    .cw_wr_buf    (mz_enc_cw_wr_buf_o),
-    .cw_wr_col    (mz_enc_cw_wr_col_o),
-    .cw_free      (mz_rmt_cw_free_i),
-    .cb_valid     (mz_enc_cb_valid_o),
-    .cb_ready     (mz_rmt_cb_ready_i),
-    .cb_buf       (mz_enc_cb_buf_o),
-    .cb_skip      (mz_enc_cb_skip_o),
-    .cb_first     (mz_enc_cb_first_o),
-    .cb_last      (mz_enc_cb_last_o),
-    .cb_bg        (mz_enc_cb_bg_o),
-    .cb_fields    ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .rdreq_valid(mz_enc_rdreq_valid_o),
+    .rdreq_ready(mz_dma_rdreq_ready_i),
+    .rdreq_addr(mz_enc_rdreq_addr_o),
+    .rdreq_beats(mz_enc_rdreq_beats_o),
+    .rdreq_first(mz_enc_rdreq_first_o),
+    .rd_valid(mz_dma_rd_valid_i),
+    .rd_ready(mz_enc_rd_ready_o),
+    .cw_wr_en(mz_enc_cw_wr_en_o),
+    .cw_wr_buf(mz_enc_cw_wr_buf_o),
+    .cw_wr_col(mz_enc_cw_wr_col_o),
+    .cw_free(mz_rmt_cw_free_i),
+    .cb_valid(mz_enc_cb_valid_o),
+    .cb_ready(mz_rmt_cb_ready_i),
+    .cb_buf(mz_enc_cb_buf_o),
+    .cb_skip(mz_enc_cb_skip_o),
+    .cb_first(mz_enc_cb_first_o),
+    .cb_last(mz_enc_cb_last_o),
+    .cb_bg(mz_enc_cb_bg_o),
+    .cb_fields({
       mz_enc_cb_job_o,
       mz_enc_cb_cb_o,
       mz_enc_cb_zc_o,

@@ -2,33 +2,33 @@
 module mz_enc_core #(
     parameter integer LANES = 384
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // CODE BLOCKS FROM THE LOADER
-    input  wire             mz_enc_meta_valid_i,
-    output wire             mz_enc_meta_ready_o,
-    input  wire             mz_enc_meta_skip_i,
-    input  wire             mz_enc_meta_bank_i,
-    input  wire [      5:0] mz_enc_meta_job_i,
-    input  wire [      7:0] mz_enc_meta_cb_i,
-    input  wire             mz_enc_meta_first_i,
-    input  wire             mz_enc_meta_last_i,
-    input  wire             mz_enc_meta_bg_i,
-    input  wire [      8:0] mz_enc_meta_zc_i,
-    input  wire [     15:0] mz_enc_meta_kp_i,
-    input  wire [     15:0] mz_enc_meta_k_i,
-    input  wire [     15:0] mz_enc_meta_ncb_i,
-    input  wire [     15:0] mz_enc_meta_e_i,
-    input  wire [      3:0] mz_enc_meta_qm_i,
-    input  wire [      1:0] mz_enc_meta_rv_i,
-    input  wire [     63:0] mz_enc_meta_out_addr_i,
-    input  wire [     31:0] mz_enc_meta_bit_offset_i,
-    input  wire [      7:0] mz_enc_meta_num_cb_i,
-    input  wire [     23:0] mz_enc_meta_tb_crc_i,
-    input  wire             mz_enc_meta_rd_err_i,
-    output reg              mz_enc_release_valid_o,  // pulse: the bank may be loaded again
-    output reg              mz_enc_release_bank_o,
+    input  wire        mz_enc_meta_valid_i,
+    output wire        mz_enc_meta_ready_o,
+    input  wire        mz_enc_meta_skip_i,
+    input  wire        mz_enc_meta_bank_i,
+    input  wire [ 5:0] mz_enc_meta_job_i,
+    input  wire [ 7:0] mz_enc_meta_cb_i,
+    input  wire        mz_enc_meta_first_i,
+    input  wire        mz_enc_meta_last_i,
+    input  wire        mz_enc_meta_bg_i,
+    input  wire [ 8:0] mz_enc_meta_zc_i,
+    input  wire [15:0] mz_enc_meta_kp_i,
+    input  wire [15:0] mz_enc_meta_k_i,
+    input  wire [15:0] mz_enc_meta_ncb_i,
+    input  wire [15:0] mz_enc_meta_e_i,
+    input  wire [ 3:0] mz_enc_meta_qm_i,
+    input  wire [ 1:0] mz_enc_meta_rv_i,
+    input  wire [63:0] mz_enc_meta_out_addr_i,
+    input  wire [31:0] mz_enc_meta_bit_offset_i,
+    input  wire [ 7:0] mz_enc_meta_num_cb_i,
+    input  wire [23:0] mz_enc_meta_tb_crc_i,
+    input  wire        mz_enc_meta_rd_err_i,
+    output reg         mz_enc_release_valid_o,    // pulse: the bank may be loaded again
+    output reg         mz_enc_release_bank_o,
 
     // WORD STORE WRITES FROM THE LOADER
     input  wire             mz_enc_load_wr_valid_i,
@@ -39,36 +39,36 @@ module mz_enc_core #(
     input  wire [LANES-1:0] mz_enc_load_wr_data_i,
 
     // CODE-WORD BUFFERS
-    output wire             mz_enc_cw_wr_en_o,
-    output wire             mz_enc_cw_wr_buf_o,
-    output wire [      6:0] mz_enc_cw_wr_col_o,
-    output wire [    383:0] mz_enc_cw_wr_data_o,
-    input  wire [      1:0] mz_rmt_cw_free_i,
+    output wire         mz_enc_cw_wr_en_o,
+    output wire         mz_enc_cw_wr_buf_o,
+    output wire [  6:0] mz_enc_cw_wr_col_o,
+    output wire [383:0] mz_enc_cw_wr_data_o,
+    input  wire [  1:0] mz_rmt_cw_free_i,
 
     // CODE-BLOCK HEADERS
-    output wire             mz_enc_cb_valid_o,
-    input  wire             mz_rmt_cb_ready_i,
-    output wire             mz_enc_cb_buf_o,
-    output wire [      5:0] mz_enc_cb_job_o,
-    output wire [      7:0] mz_enc_cb_cb_o,
-    output wire             mz_enc_cb_first_o,
-    output wire             mz_enc_cb_last_o,
-    output wire             mz_enc_cb_bg_o,
-    output wire [      8:0] mz_enc_cb_zc_o,
-    output wire [     15:0] mz_enc_cb_kp_o,
-    output wire [     15:0] mz_enc_cb_k_o,
-    output wire [     15:0] mz_enc_cb_ncb_o,
-    output wire [     15:0] mz_enc_cb_e_o,
-    output wire [      3:0] mz_enc_cb_qm_o,
-    output wire [      1:0] mz_enc_cb_rv_o,
-    output wire [     63:0] mz_enc_cb_out_addr_o,
-    output wire [     31:0] mz_enc_cb_bit_offset_o,
-    output wire             mz_enc_cb_skip_o,
-    output wire [      7:0] mz_enc_cb_num_cb_o,
-    output wire [     23:0] mz_enc_cb_tb_crc_o,
-    output wire             mz_enc_cb_in_rd_err_o,
+    output wire        mz_enc_cb_valid_o,
+    input  wire        mz_rmt_cb_ready_i,
+    output wire        mz_enc_cb_buf_o,
+    output wire [ 5:0] mz_enc_cb_job_o,
+    output wire [ 7:0] mz_enc_cb_cb_o,
+    output wire        mz_enc_cb_first_o,
+    output wire        mz_enc_cb_last_o,
+    output wire        mz_enc_cb_bg_o,
+    output wire [ 8:0] mz_enc_cb_zc_o,
+    output wire [15:0] mz_enc_cb_kp_o,
+    output wire [15:0] mz_enc_cb_k_o,
+    output wire [15:0] mz_enc_cb_ncb_o,
+    output wire [15:0] mz_enc_cb_e_o,
+    output wire [ 3:0] mz_enc_cb_qm_o,
+    output wire [ 1:0] mz_enc_cb_rv_o,
+    output wire [63:0] mz_enc_cb_out_addr_o,
+    output wire [31:0] mz_enc_cb_bit_offset_o,
+    output wire        mz_enc_cb_skip_o,
+    output wire [ 7:0] mz_enc_cb_num_cb_o,
+    output wire [23:0] mz_enc_cb_tb_crc_o,
+    output wire        mz_enc_cb_in_rd_err_o,
 
-    output wire             mz_enc_core_idle_o
+    output wire mz_enc_core_idle_o
 );
 
   `include "mz_bg_table.vh"
@@ -79,6 +79,26 @@ module mz_enc_core #(
   localparam integer ADDR_W = 6 + PASS_W;  // bank, column, pass
   localparam integer DEPTH = 64 * MAX_PASSES;
   localparam integer META_W = 227;
+  // Field positions of a meta word
+  localparam integer M_RD_ERR = 0;
+  localparam integer M_TB_CRC = 1;
+  localparam integer M_NUM_CB = 25;
+  localparam integer M_BIT_OFFSET = 33;
+  localparam integer M_OUT_ADDR = 65;
+  localparam integer M_RV = 129;
+  localparam integer M_QM = 131;
+  localparam integer M_E = 135;
+  localparam integer M_NCB = 151;
+  localparam integer M_K = 167;
+  localparam integer M_KP = 183;
+  localparam integer M_ZC = 199;
+  localparam integer M_BG = 208;
+  localparam integer M_LAST = 209;
+  localparam integer M_FIRST = 210;
+  localparam integer M_CB = 211;
+  localparam integer M_JOB = 219;
+  localparam integer M_BANK = 225;
+  localparam integer M_SKIP = 226;
 
   // META FIFO
   wire [META_W-1:0] meta_push = {
@@ -122,31 +142,31 @@ module mz_enc_core #(
       .count     (meta_count)
   );
 
-  wire        meta_skip = meta[226];
-  wire        meta_bank = meta[225];
-  wire [ 5:0] meta_job = meta[224:219];
-  wire [ 7:0] meta_cb = meta[218:211];
-  wire        meta_first = meta[210];
-  wire        meta_last = meta[209];
-  wire        meta_bg = meta[208];
-  wire [ 8:0] meta_zc = meta[207:199];
-  wire [15:0] meta_kp = meta[198:183];
-  wire [15:0] meta_k = meta[182:167];
-  wire [15:0] meta_ncb = meta[166:151];
-  wire [15:0] meta_e = meta[150:135];
-  wire [ 3:0] meta_qm = meta[134:131];
-  wire [ 1:0] meta_rv = meta[130:129];
-  wire [63:0] meta_out_addr = meta[128:65];
-  wire [31:0] meta_bit_offset = meta[64:33];
-  wire [ 7:0] meta_num_cb = meta[32:25];
-  wire [23:0] meta_tb_crc = meta[24:1];
-  wire        meta_rd_err = meta[0];
+  wire           meta_skip = meta[M_SKIP];
+  wire           meta_bank = meta[M_BANK];
+  wire    [ 5:0] meta_job = meta[M_JOB+:6];
+  wire    [ 7:0] meta_cb = meta[M_CB+:8];
+  wire           meta_first = meta[M_FIRST];
+  wire           meta_last = meta[M_LAST];
+  wire           meta_bg = meta[M_BG];
+  wire    [ 8:0] meta_zc = meta[M_ZC+:9];
+  wire    [15:0] meta_kp = meta[M_KP+:16];
+  wire    [15:0] meta_k = meta[M_K+:16];
+  wire    [15:0] meta_ncb = meta[M_NCB+:16];
+  wire    [15:0] meta_e = meta[M_E+:16];
+  wire    [ 3:0] meta_qm = meta[M_QM+:4];
+  wire    [ 1:0] meta_rv = meta[M_RV+:2];
+  wire    [63:0] meta_out_addr = meta[M_OUT_ADDR+:64];
+  wire    [31:0] meta_bit_offset = meta[M_BIT_OFFSET+:32];
+  wire    [ 7:0] meta_num_cb = meta[M_NUM_CB+:8];
+  wire    [23:0] meta_tb_crc = meta[M_TB_CRC+:24];
+  wire           meta_rd_err = meta[M_RD_ERR];
 
   // LIFTING SIZE
   // The set is (a - 1) / 2 for the odd factor a of Zc = a 2^j, and P the passes per column.
-  reg  [ 2:0] meta_set;
-  wire [11:0] zc_wide = {3'd0, meta_zc};
-  integer bit_index;
+  reg     [ 2:0] meta_set;
+  wire    [11:0] zc_wide = {3'd0, meta_zc};
+  integer        bit_index;
 
   always @(*) begin
     meta_set = 3'd0;
@@ -266,16 +286,23 @@ module mz_enc_core #(
   );
 
   // ROW CONTROL PIPELINE
-  // Fields that ride with an op to its row sum: first, last, final, out_en, out_col, store_en,
-  // store_col and pass.
+  // Fields that ride with an op to its row sum
   localparam integer CTRL_W = 19;
+  localparam integer R_PASS = 0;  // 2 bits
+  localparam integer R_STORE_COL = 2;  // 5 bits
+  localparam integer R_STORE_EN = 7;
+  localparam integer R_OUT_COL = 8;  // 7 bits
+  localparam integer R_OUT_EN = 15;
+  localparam integer R_FINAL = 16;
+  localparam integer R_LAST = 17;
+  localparam integer R_FIRST = 18;
   localparam integer STAGES = 9;
 
   wire [CTRL_W-1:0] s0_ctrl = {
     s0_first, s0_last, s0_final, s0_out_en, s0_out_col, s0_store_en, s0_store_col, s0_pass
   };
-  reg  [CTRL_W-1:0] ctrl_q    [1:STAGES];
-  reg  [       STAGES:1] valid_q;
+  reg [CTRL_W-1:0] ctrl_q[1:STAGES];
+  reg [STAGES:1] valid_q;
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
@@ -304,9 +331,9 @@ module mz_enc_core #(
   };
   wire [11:0] shift_index = {s0_edge, set_q};
   wire [8:0] table_shift = bg_q ? BG2_SHIFTS[shift_index*9+:9] : BG1_SHIFTS[shift_index*9+:9];
-  reg  [8:0] shift_s1_q;
-  reg  [4:0] col_q      [1:4];
-  reg        negate_q   [1:4];
+  reg [8:0] shift_s1_q;
+  reg [4:0] col_q[1:4];
+  reg negate_q[1:4];
 
   always @(posedge clk) begin
     shift_s1_q  <= s0_no_shift ? 9'd0 : table_shift;
@@ -349,7 +376,7 @@ module mz_enc_core #(
   // PASS SPLIT AND READ ADDRESS
   // Pass p of a rotation by s reads pass t = (p + s) mod P of the column and rotates it by
   // (p + s) div P within Zc / P lanes.
-  wire [1:0] pass_s4 = ctrl_q[4][1:0];
+  wire [1:0] pass_s4 = ctrl_q[4][R_PASS+:2];
   wire [9:0] pass_sum = {1'b0, shift_s4_q} + {8'd0, pass_s4};
   wire [1:0] pass_mask = (2'd1 << log2p_q) - 2'd1;
   // The amount reaches Zc / P only when p + s wraps, and the rotator takes a full turn as none.
@@ -358,9 +385,9 @@ module mz_enc_core #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [8:0] rotate_s5 = rotate_raw[8:0];
   wire [1:0] read_pass = pass_sum[1:0] & pass_mask;
-  reg  [ADDR_W-1:0] raddr_s5_q;
-  reg  [8:0] rotate_s5_q;
-  reg  [8:0] rotate_s6_q;
+  reg [ADDR_W-1:0] raddr_s5_q;
+  reg [8:0] rotate_s5_q;
+  reg [8:0] rotate_s6_q;
 
   // Word {bank, column} * MAX_PASSES + pass
   function [ADDR_W-1:0] store_addr;
@@ -385,10 +412,13 @@ module mz_enc_core #(
   // WORD STORE
   wire [LANES-1:0] rdata_s6;
   wire [LANES-1:0] result_s8;
-  wire             store_write = valid_q[9] && ctrl_q[9][7];
-  reg  [LANES-1:0] result_s9_q;
-  wire [ADDR_W-1:0] waddr = store_write ? store_addr(bank_q, ctrl_q[9][6:2], ctrl_q[9][1:0]) :
-      store_addr(mz_enc_load_wr_bank_i, mz_enc_load_wr_col_i, mz_enc_load_wr_pass_i);
+  wire store_write = valid_q[9] && ctrl_q[9][R_STORE_EN];
+  reg [LANES-1:0] result_s9_q;
+  wire [ADDR_W-1:0] waddr = store_write ? store_addr(
+      bank_q, ctrl_q[9][R_STORE_COL+:5], ctrl_q[9][R_PASS+:2]
+  ) : store_addr(
+      mz_enc_load_wr_bank_i, mz_enc_load_wr_col_i, mz_enc_load_wr_pass_i
+  );
   wire [LANES-1:0] wdata = store_write ? result_s9_q : mz_enc_load_wr_data_i;
 
   assign mz_enc_load_wr_ready_o = !store_write;
@@ -420,30 +450,30 @@ module mz_enc_core #(
   );
 
   // ROW SUMS
-  reg [LANES-1:0] sum_q;
-  wire [LANES-1:0] sum_next = ctrl_q[8][18] ? result_s8 : sum_q ^ result_s8;
+  reg  [LANES-1:0] sum_q;
+  wire [LANES-1:0] sum_next = ctrl_q[8][R_FIRST] ? result_s8 : sum_q ^ result_s8;
 
   always @(posedge clk) begin
     if (valid_q[8]) begin
       sum_q <= sum_next;
     end
-    if (valid_q[8] && ctrl_q[8][17]) begin
+    if (valid_q[8] && ctrl_q[8][R_LAST]) begin
       result_s9_q <= sum_next;
     end
   end
 
   // The row control of stage 9 is kept only for ops that end a row.
-  wire       row_s9 = valid_q[9] && ctrl_q[9][17];
-  wire       out_s9 = row_s9 && ctrl_q[9][15];
-  wire       final_s9 = ctrl_q[9][16];
-  wire [6:0] out_col_s9 = ctrl_q[9][14:8];
-  wire [1:0] pass_s9 = ctrl_q[9][1:0];
+  wire                row_s9 = valid_q[9] && ctrl_q[9][R_LAST];
+  wire                out_s9 = row_s9 && ctrl_q[9][R_OUT_EN];
+  wire                final_s9 = ctrl_q[9][R_FINAL];
+  wire [         6:0] out_col_s9 = ctrl_q[9][R_OUT_COL+:7];
+  wire [         1:0] pass_s9 = ctrl_q[9][R_PASS+:2];
 
   // CODE-WORD COLUMNS
   // Pass p holds column bits i P + p in lane i. Bits from Zc up are zero.
-  reg  [LANES-1:0] part_q[0:MAX_PASSES-1];
-  wire [LANES-1:0] part  [0:MAX_PASSES-1];
-  wire [COL_BITS-1:0] column[0:3];
+  reg  [   LANES-1:0] part_q                                   [0:MAX_PASSES-1];
+  wire [   LANES-1:0] part                                     [0:MAX_PASSES-1];
+  wire [COL_BITS-1:0] column                                   [           0:3];
   genvar pass_index;
   genvar lane;
   genvar spread;
@@ -470,9 +500,9 @@ module mz_enc_core #(
     end
   endgenerate
 
-  reg             cw_valid_q;
-  reg             cw_buf_q;
-  reg [      6:0] cw_col_q;
+  reg                cw_valid_q;
+  reg                cw_buf_q;
+  reg [         6:0] cw_col_q;
   reg [COL_BITS-1:0] cw_data_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -491,9 +521,9 @@ module mz_enc_core #(
     end
   end
 
-  assign mz_enc_cw_wr_en_o   = cw_valid_q;
-  assign mz_enc_cw_wr_buf_o  = cw_buf_q;
-  assign mz_enc_cw_wr_col_o  = cw_col_q;
+  assign mz_enc_cw_wr_en_o = cw_valid_q;
+  assign mz_enc_cw_wr_buf_o = cw_buf_q;
+  assign mz_enc_cw_wr_col_o = cw_col_q;
   assign mz_enc_cw_wr_data_o = cw_data_q;
 
   // BARRIERS
@@ -562,26 +592,26 @@ module mz_enc_core #(
     end
   end
 
-  assign mz_enc_cb_valid_o      = hdr_valid_q;
-  assign mz_enc_cb_buf_o        = hdr_buf_q;
-  assign mz_enc_cb_job_o        = hdr_job_q;
-  assign mz_enc_cb_cb_o         = hdr_cb_q;
-  assign mz_enc_cb_first_o      = hdr_first_q;
-  assign mz_enc_cb_last_o       = hdr_last_q;
-  assign mz_enc_cb_bg_o         = hdr_bg_q;
-  assign mz_enc_cb_zc_o         = hdr_zc_q;
-  assign mz_enc_cb_kp_o         = hdr_kp_q;
-  assign mz_enc_cb_k_o          = hdr_k_q;
-  assign mz_enc_cb_ncb_o        = hdr_ncb_q;
-  assign mz_enc_cb_e_o          = hdr_e_q;
-  assign mz_enc_cb_qm_o         = hdr_qm_q;
-  assign mz_enc_cb_rv_o         = hdr_rv_q;
-  assign mz_enc_cb_out_addr_o   = hdr_out_addr_q;
+  assign mz_enc_cb_valid_o = hdr_valid_q;
+  assign mz_enc_cb_buf_o = hdr_buf_q;
+  assign mz_enc_cb_job_o = hdr_job_q;
+  assign mz_enc_cb_cb_o = hdr_cb_q;
+  assign mz_enc_cb_first_o = hdr_first_q;
+  assign mz_enc_cb_last_o = hdr_last_q;
+  assign mz_enc_cb_bg_o = hdr_bg_q;
+  assign mz_enc_cb_zc_o = hdr_zc_q;
+  assign mz_enc_cb_kp_o = hdr_kp_q;
+  assign mz_enc_cb_k_o = hdr_k_q;
+  assign mz_enc_cb_ncb_o = hdr_ncb_q;
+  assign mz_enc_cb_e_o = hdr_e_q;
+  assign mz_enc_cb_qm_o = hdr_qm_q;
+  assign mz_enc_cb_rv_o = hdr_rv_q;
+  assign mz_enc_cb_out_addr_o = hdr_out_addr_q;
   assign mz_enc_cb_bit_offset_o = hdr_bit_offset_q;
-  assign mz_enc_cb_skip_o       = hdr_skip_q;
-  assign mz_enc_cb_num_cb_o     = hdr_num_cb_q;
-  assign mz_enc_cb_tb_crc_o     = hdr_tb_crc_q;
-  assign mz_enc_cb_in_rd_err_o  = hdr_in_rd_err_q;
+  assign mz_enc_cb_skip_o = hdr_skip_q;
+  assign mz_enc_cb_num_cb_o = hdr_num_cb_q;
+  assign mz_enc_cb_tb_crc_o = hdr_tb_crc_q;
+  assign mz_enc_cb_in_rd_err_o = hdr_in_rd_err_q;
 
   assign mz_enc_core_idle_o = (state_q == ST_IDLE) && (meta_count == 2'd0) && !hdr_valid_q &&
       !seq_busy && drained;

@@ -1,49 +1,49 @@
 // Encode-job table and order: strict priority then age, queue-0 preemption at block boundaries, abort.
 module mz_enc_jobs (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // JOB EVENTS
-    input  wire         mz_jfe_job_valid_i,
-    input  wire [  5:0] mz_jfe_job_id_i,
-    input  wire [  7:0] mz_jfe_job_err_i,
-    input  wire [511:0] mz_jfe_job_desc_i,
-    input  wire [  7:0] mz_jfe_abort_i,
+    input wire         mz_jfe_job_valid_i,
+    input wire [  5:0] mz_jfe_job_id_i,
+    input wire [  7:0] mz_jfe_job_err_i,
+    input wire [511:0] mz_jfe_job_desc_i,
+    input wire [  7:0] mz_jfe_abort_i,
 
     // BLOCK COMMANDS
     // A block goes to the loader and its read to the reader in the same cycle. A skip has no read.
-    output wire         mz_enc_cmd_valid_o,
-    input  wire         mz_enc_cmd_ready_i,
-    output wire         mz_enc_req_valid_o,
-    input  wire         mz_enc_req_ready_i,
-    output reg          mz_enc_cmd_skip_o,
-    output reg  [  5:0] mz_enc_cmd_job_o,
-    output reg  [  7:0] mz_enc_cmd_cb_o,
-    output reg          mz_enc_cmd_first_o,
-    output reg          mz_enc_cmd_last_o,
-    output reg          mz_enc_cmd_slot_o,       // 1 for a queue-0 job
-    output reg          mz_enc_cmd_bg_o,
-    output reg  [  8:0] mz_enc_cmd_zc_o,
-    output reg  [ 15:0] mz_enc_cmd_kp_o,
-    output reg  [ 15:0] mz_enc_cmd_k_o,
-    output reg  [ 15:0] mz_enc_cmd_ncb_o,
-    output reg  [ 15:0] mz_enc_cmd_e_o,
-    output reg  [  3:0] mz_enc_cmd_qm_o,
-    output reg  [  1:0] mz_enc_cmd_rv_o,
-    output reg  [ 63:0] mz_enc_cmd_out_addr_o,
-    output reg  [ 31:0] mz_enc_cmd_bit_offset_o,
-    output reg  [  7:0] mz_enc_cmd_num_cb_o,
-    output reg          mz_enc_cmd_tb_crc24_o,   // CRC24A on the transport block, else CRC16
-    output reg          mz_enc_cmd_cb_crc_o,     // CRC24B on each code block
-    output reg  [  5:0] mz_enc_cmd_start_byte_o,  // first payload byte within the first beat
-    output reg  [ 10:0] mz_enc_cmd_bytes_o,      // payload bytes
-    output reg  [  1:0] mz_enc_cmd_crc_start_o,  // first transport-block CRC byte in the block
-    output reg  [  1:0] mz_enc_cmd_crc_bytes_o,  // transport-block CRC bytes in the block
-    output reg  [ 63:0] mz_enc_req_base_o,
-    output reg  [ 17:0] mz_enc_req_offset_o,
-    output reg  [  4:0] mz_enc_req_beats_o,
+    output wire        mz_enc_cmd_valid_o,
+    input  wire        mz_enc_cmd_ready_i,
+    output wire        mz_enc_req_valid_o,
+    input  wire        mz_enc_req_ready_i,
+    output reg         mz_enc_cmd_skip_o,
+    output reg  [ 5:0] mz_enc_cmd_job_o,
+    output reg  [ 7:0] mz_enc_cmd_cb_o,
+    output reg         mz_enc_cmd_first_o,
+    output reg         mz_enc_cmd_last_o,
+    output reg         mz_enc_cmd_slot_o,        // 1 for a queue-0 job
+    output reg         mz_enc_cmd_bg_o,
+    output reg  [ 8:0] mz_enc_cmd_zc_o,
+    output reg  [15:0] mz_enc_cmd_kp_o,
+    output reg  [15:0] mz_enc_cmd_k_o,
+    output reg  [15:0] mz_enc_cmd_ncb_o,
+    output reg  [15:0] mz_enc_cmd_e_o,
+    output reg  [ 3:0] mz_enc_cmd_qm_o,
+    output reg  [ 1:0] mz_enc_cmd_rv_o,
+    output reg  [63:0] mz_enc_cmd_out_addr_o,
+    output reg  [31:0] mz_enc_cmd_bit_offset_o,
+    output reg  [ 7:0] mz_enc_cmd_num_cb_o,
+    output reg         mz_enc_cmd_tb_crc24_o,    // CRC24A on the transport block, else CRC16
+    output reg         mz_enc_cmd_cb_crc_o,      // CRC24B on each code block
+    output reg  [ 5:0] mz_enc_cmd_start_byte_o,  // first payload byte within the first beat
+    output reg  [10:0] mz_enc_cmd_bytes_o,       // payload bytes
+    output reg  [ 1:0] mz_enc_cmd_crc_start_o,   // first transport-block CRC byte in the block
+    output reg  [ 1:0] mz_enc_cmd_crc_bytes_o,   // transport-block CRC bytes in the block
+    output reg  [63:0] mz_enc_req_base_o,
+    output reg  [17:0] mz_enc_req_offset_o,
+    output reg  [ 4:0] mz_enc_req_beats_o,
 
-    output wire         mz_enc_jobs_idle_o
+    output wire mz_enc_jobs_idle_o
 );
 
   `include "mz_defs.vh"
@@ -90,8 +90,8 @@ module mz_enc_jobs (
     mz_jfe_job_desc_i[MZ_D_RV+:2]
   };
   wire [DESC_W-1:0] desc_out;
-  wire              desc_read;
-  wire [       5:0] desc_job;
+  wire desc_read;
+  wire [5:0] desc_job;
 
   mz_ram_1r1w #(
       .DEPTH(64),
@@ -109,10 +109,10 @@ module mz_enc_jobs (
 
   // WAITING JOBS
   // Each queue keeps the slots of its encode jobs that have not started, in arrival order.
-  reg  [2:0] entry_q [0:QUEUES*ENTRIES-1];
-  reg  [2:0] head_q  [0:QUEUES-1];
-  reg  [3:0] count_q [0:QUEUES-1];
-  reg  [QUEUES-1:0] pop;
+  reg [2:0] entry_q[0:QUEUES*ENTRIES-1];
+  reg [2:0] head_q[0:QUEUES-1];
+  reg [3:0] count_q[0:QUEUES-1];
+  reg [QUEUES-1:0] pop;
   wire [QUEUES-1:0] waiting;
   wire [QUEUES-1:0] aborted_waiting = waiting & mz_jfe_abort_i;
   wire [QUEUES*3-1:0] tails;
@@ -176,40 +176,40 @@ module mz_enc_jobs (
   localparam [1:0] SC_LOAD = 2'd2;
   localparam [1:0] SC_EMIT = 2'd3;
 
-  reg  [ 1:0] state_q;
-  reg  [ 1:0] active_q;
-  reg  [ 5:0] slot_job_q   [0:1];
-  reg  [ 7:0] slot_cb_q    [0:1];
-  reg  [23:0] slot_byte_q  [0:1];
-  reg  [31:0] slot_bit_q   [0:1];
-  reg  [24:0] slot_left_q  [0:1];
-  reg         sel_q;
-  reg         bit_update_q;
-  reg         loaded_q;
-  reg         loaded_slot_q;
+  reg [1:0] state_q;
+  reg [1:0] active_q;
+  reg [5:0] slot_job_q[0:1];
+  reg [7:0] slot_cb_q[0:1];
+  reg [23:0] slot_byte_q[0:1];
+  reg [31:0] slot_bit_q[0:1];
+  reg [24:0] slot_left_q[0:1];
+  reg sel_q;
+  reg bit_update_q;
+  reg loaded_q;
+  reg loaded_slot_q;
 
   // Descriptor of the selected job
-  reg  [63:0] in_addr_q;
-  reg  [63:0] out_addr_q;
-  reg         bg_q;
-  reg  [ 8:0] zc_q;
-  reg  [ 7:0] c_q;
-  reg  [15:0] kp_q;
-  reg  [15:0] k_q;
-  reg  [15:0] ncb_q;
-  reg         tbs_big_q;
-  reg  [ 7:0] ea_count_q;
-  reg  [15:0] ea_q;
-  reg  [15:0] eb_q;
-  reg  [ 3:0] qm_q;
-  reg  [ 1:0] rv_q;
-  reg  [10:0] seg_bytes_q;
+  reg [63:0] in_addr_q;
+  reg [63:0] out_addr_q;
+  reg bg_q;
+  reg [8:0] zc_q;
+  reg [7:0] c_q;
+  reg [15:0] kp_q;
+  reg [15:0] k_q;
+  reg [15:0] ncb_q;
+  reg tbs_big_q;
+  reg [7:0] ea_count_q;
+  reg [15:0] ea_q;
+  reg [15:0] eb_q;
+  reg [3:0] qm_q;
+  reg [1:0] rv_q;
+  reg [10:0] seg_bytes_q;
 
   // A skip reads nothing, and neither does a last block whose payload is all transport-block CRC.
-  reg         cmd_valid_q;
-  reg         cmd_no_read_q;
-  wire        fire = cmd_valid_q && mz_enc_cmd_ready_i && (cmd_no_read_q || mz_enc_req_ready_i);
-  wire        cmd_free = !cmd_valid_q || fire;
+  reg cmd_valid_q;
+  reg cmd_no_read_q;
+  wire fire = cmd_valid_q && mz_enc_cmd_ready_i && (cmd_no_read_q || mz_enc_req_ready_i);
+  wire cmd_free = !cmd_valid_q || fire;
 
   assign mz_enc_cmd_valid_o = cmd_valid_q && (cmd_no_read_q || mz_enc_req_ready_i);
   assign mz_enc_req_valid_o = cmd_valid_q && !cmd_no_read_q && mz_enc_cmd_ready_i;
@@ -218,19 +218,19 @@ module mz_enc_jobs (
   // running or preempted, whose last block has just been issued.
   wire [1:0] aborted_slot = active_q &
       {mz_jfe_abort_i[slot_job_q[1][5:3]], mz_jfe_abort_i[slot_job_q[0][5:3]]};
-  wire       pick = (state_q == SC_PICK) && cmd_free;
-  wire       skip_waiting = pick && (aborted_waiting != {QUEUES{1'b0}});
-  wire       skip_running = pick && !skip_waiting && (aborted_slot != 2'b00);
-  wire       skip_slot = aborted_slot[1];
-  wire       skip = skip_waiting || skip_running;
+  wire pick = (state_q == SC_PICK) && cmd_free;
+  wire skip_waiting = pick && (aborted_waiting != {QUEUES{1'b0}});
+  wire skip_running = pick && !skip_waiting && (aborted_slot != 2'b00);
+  wire skip_slot = aborted_slot[1];
+  wire skip = skip_waiting || skip_running;
   wire [5:0] skip_job = skip_waiting ? head_job_aborted : slot_job_q[skip_slot];
   wire [7:0] skip_cb = skip_waiting ? 8'd0 : slot_cb_q[skip_slot];
-  wire       take_slot1 = pick && !skip && (active_q[1] || waiting[0]);
+  wire take_slot1 = pick && !skip && (active_q[1] || waiting[0]);
   wire       take_slot0 = pick && !skip && !take_slot1 &&
       (active_q[0] || (waiting[QUEUES-1:1] != {(QUEUES - 1) {1'b0}}));
-  wire       pick_slot = take_slot1;
-  wire       start_new = (take_slot1 && !active_q[1]) || (take_slot0 && !active_q[0]);
-  wire       need_load = start_new || !loaded_q || (loaded_slot_q != pick_slot);
+  wire pick_slot = take_slot1;
+  wire start_new = (take_slot1 && !active_q[1]) || (take_slot0 && !active_q[0]);
+  wire need_load = start_new || !loaded_q || (loaded_slot_q != pick_slot);
 
   always @(*) begin
     pop = {QUEUES{1'b0}};
@@ -247,16 +247,16 @@ module mz_enc_jobs (
   assign desc_job  = slot_job_q[sel_q];
 
   // BLOCK OF THE SELECTED JOB
-  wire [ 5:0] job = slot_job_q[sel_q];
-  wire [ 7:0] cb = slot_cb_q[sel_q];
+  wire [5:0] job = slot_job_q[sel_q];
+  wire [7:0] cb = slot_cb_q[sel_q];
   wire [23:0] byte_offset = slot_byte_q[sel_q];
-  wire        last = (cb == c_q - 8'd1);
+  wire last = (cb == c_q - 8'd1);
   wire [15:0] block_e = (cb < ea_count_q) ? ea_q : eb_q;
   // Bytes of the transport block left from this block on, negative once its CRC has begun. A
   // block takes them up to K' - L, and fills the rest with CRC bytes, which can start in a block
   // before the last when K' - L is below L_TB.
   wire [24:0] remaining = slot_left_q[sel_q];
-  wire        crc_started = remaining[24] || (remaining == 25'd0);
+  wire crc_started = remaining[24] || (remaining == 25'd0);
   wire [10:0] block_bytes = crc_started ? 11'd0 :
       (remaining < {14'd0, seg_bytes_q}) ? remaining[10:0] : seg_bytes_q;
   wire [1:0] crc_bytes = seg_bytes_q[1:0] - block_bytes[1:0];  // 0 to 3 by the sizes above
@@ -264,12 +264,12 @@ module mz_enc_jobs (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] block_span = {5'd0, byte_offset[5:0]} + block_bytes + 11'd63;  // beats in [10:6]
   /* verilator lint_on UNUSEDSIGNAL */
-  wire        emit = (state_q == SC_EMIT);
+  wire emit = (state_q == SC_EMIT);
 
   // Fields of a descriptor read from the RAM
   wire [15:0] load_kp = desc_out[F_KP+:16];
-  wire [ 7:0] load_c = desc_out[F_C+:8];
-  wire        load_tbs_big = desc_out[F_TBS_BIG];
+  wire [7:0] load_c = desc_out[F_C+:8];
+  wire load_tbs_big = desc_out[F_TBS_BIG];
   // K' is at most 8,448 and K' - L a multiple of 8 by the descriptor checks.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [13:0] load_payload = load_kp[13:0] - ((load_c > 8'd1) ? 14'd24 : 14'd0);
@@ -347,21 +347,21 @@ module mz_enc_jobs (
 
   always @(posedge clk) begin
     if (state_q == SC_LOAD) begin
-      in_addr_q    <= desc_out[F_IN_ADDR+:64];
-      out_addr_q   <= desc_out[F_OUT_ADDR+:64];
-      bg_q         <= desc_out[F_BG];
-      zc_q         <= desc_out[F_ZC+:9];
-      c_q          <= load_c;
-      kp_q         <= load_kp;
-      k_q          <= desc_out[F_K+:16];
-      ncb_q        <= desc_out[F_NCB+:16];
-      tbs_big_q    <= load_tbs_big;
-      ea_count_q   <= desc_out[F_EA_COUNT+:8];
-      ea_q         <= desc_out[F_EA+:16];
-      eb_q         <= desc_out[F_EB+:16];
-      qm_q         <= desc_out[F_QM+:4];
-      rv_q         <= desc_out[F_RV+:2];
-      seg_bytes_q  <= load_payload[13:3];
+      in_addr_q   <= desc_out[F_IN_ADDR+:64];
+      out_addr_q  <= desc_out[F_OUT_ADDR+:64];
+      bg_q        <= desc_out[F_BG];
+      zc_q        <= desc_out[F_ZC+:9];
+      c_q         <= load_c;
+      kp_q        <= load_kp;
+      k_q         <= desc_out[F_K+:16];
+      ncb_q       <= desc_out[F_NCB+:16];
+      tbs_big_q   <= load_tbs_big;
+      ea_count_q  <= desc_out[F_EA_COUNT+:8];
+      ea_q        <= desc_out[F_EA+:16];
+      eb_q        <= desc_out[F_EB+:16];
+      qm_q        <= desc_out[F_QM+:4];
+      rv_q        <= desc_out[F_RV+:2];
+      seg_bytes_q <= load_payload[13:3];
     end
   end
 

@@ -2,41 +2,41 @@
 module mz_enc_load #(
     parameter integer LANES = 384
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // BLOCK COMMANDS
-    input  wire             mz_enc_cmd_valid_i,
-    output wire             mz_enc_cmd_ready_o,
-    input  wire             mz_enc_cmd_skip_i,
-    input  wire [      5:0] mz_enc_cmd_job_i,
-    input  wire [      7:0] mz_enc_cmd_cb_i,
-    input  wire             mz_enc_cmd_first_i,
-    input  wire             mz_enc_cmd_last_i,
-    input  wire             mz_enc_cmd_slot_i,
-    input  wire             mz_enc_cmd_bg_i,
-    input  wire [      8:0] mz_enc_cmd_zc_i,
-    input  wire [     15:0] mz_enc_cmd_kp_i,
-    input  wire [     15:0] mz_enc_cmd_k_i,
-    input  wire [     15:0] mz_enc_cmd_ncb_i,
-    input  wire [     15:0] mz_enc_cmd_e_i,
-    input  wire [      3:0] mz_enc_cmd_qm_i,
-    input  wire [      1:0] mz_enc_cmd_rv_i,
-    input  wire [     63:0] mz_enc_cmd_out_addr_i,
-    input  wire [     31:0] mz_enc_cmd_bit_offset_i,
-    input  wire [      7:0] mz_enc_cmd_num_cb_i,
-    input  wire             mz_enc_cmd_tb_crc24_i,
-    input  wire             mz_enc_cmd_cb_crc_i,
-    input  wire [      5:0] mz_enc_cmd_start_byte_i,
-    input  wire [     10:0] mz_enc_cmd_bytes_i,
-    input  wire [      1:0] mz_enc_cmd_crc_start_i,
-    input  wire [      1:0] mz_enc_cmd_crc_bytes_i,
+    input  wire        mz_enc_cmd_valid_i,
+    output wire        mz_enc_cmd_ready_o,
+    input  wire        mz_enc_cmd_skip_i,
+    input  wire [ 5:0] mz_enc_cmd_job_i,
+    input  wire [ 7:0] mz_enc_cmd_cb_i,
+    input  wire        mz_enc_cmd_first_i,
+    input  wire        mz_enc_cmd_last_i,
+    input  wire        mz_enc_cmd_slot_i,
+    input  wire        mz_enc_cmd_bg_i,
+    input  wire [ 8:0] mz_enc_cmd_zc_i,
+    input  wire [15:0] mz_enc_cmd_kp_i,
+    input  wire [15:0] mz_enc_cmd_k_i,
+    input  wire [15:0] mz_enc_cmd_ncb_i,
+    input  wire [15:0] mz_enc_cmd_e_i,
+    input  wire [ 3:0] mz_enc_cmd_qm_i,
+    input  wire [ 1:0] mz_enc_cmd_rv_i,
+    input  wire [63:0] mz_enc_cmd_out_addr_i,
+    input  wire [31:0] mz_enc_cmd_bit_offset_i,
+    input  wire [ 7:0] mz_enc_cmd_num_cb_i,
+    input  wire        mz_enc_cmd_tb_crc24_i,
+    input  wire        mz_enc_cmd_cb_crc_i,
+    input  wire [ 5:0] mz_enc_cmd_start_byte_i,
+    input  wire [10:0] mz_enc_cmd_bytes_i,
+    input  wire [ 1:0] mz_enc_cmd_crc_start_i,
+    input  wire [ 1:0] mz_enc_cmd_crc_bytes_i,
 
     // BEATS
-    input  wire             mz_enc_beat_valid_i,
-    output wire             mz_enc_beat_ready_o,
-    input  wire [    511:0] mz_enc_beat_data_i,
-    input  wire             mz_enc_beat_err_i,
+    input  wire         mz_enc_beat_valid_i,
+    output wire         mz_enc_beat_ready_o,
+    input  wire [511:0] mz_enc_beat_data_i,
+    input  wire         mz_enc_beat_err_i,
 
     // WORD STORE
     output wire             mz_enc_load_wr_valid_o,
@@ -49,29 +49,29 @@ module mz_enc_load #(
     input  wire             mz_enc_release_bank_i,
 
     // BLOCKS TO THE CORE
-    output wire             mz_enc_meta_valid_o,
-    input  wire             mz_enc_meta_ready_i,
-    output wire             mz_enc_meta_skip_o,
-    output wire             mz_enc_meta_bank_o,
-    output wire [      5:0] mz_enc_meta_job_o,
-    output wire [      7:0] mz_enc_meta_cb_o,
-    output wire             mz_enc_meta_first_o,
-    output wire             mz_enc_meta_last_o,
-    output wire             mz_enc_meta_bg_o,
-    output wire [      8:0] mz_enc_meta_zc_o,
-    output wire [     15:0] mz_enc_meta_kp_o,
-    output wire [     15:0] mz_enc_meta_k_o,
-    output wire [     15:0] mz_enc_meta_ncb_o,
-    output wire [     15:0] mz_enc_meta_e_o,
-    output wire [      3:0] mz_enc_meta_qm_o,
-    output wire [      1:0] mz_enc_meta_rv_o,
-    output wire [     63:0] mz_enc_meta_out_addr_o,
-    output wire [     31:0] mz_enc_meta_bit_offset_o,
-    output wire [      7:0] mz_enc_meta_num_cb_o,
-    output wire [     23:0] mz_enc_meta_tb_crc_o,
-    output wire             mz_enc_meta_rd_err_o,
+    output wire        mz_enc_meta_valid_o,
+    input  wire        mz_enc_meta_ready_i,
+    output wire        mz_enc_meta_skip_o,
+    output wire        mz_enc_meta_bank_o,
+    output wire [ 5:0] mz_enc_meta_job_o,
+    output wire [ 7:0] mz_enc_meta_cb_o,
+    output wire        mz_enc_meta_first_o,
+    output wire        mz_enc_meta_last_o,
+    output wire        mz_enc_meta_bg_o,
+    output wire [ 8:0] mz_enc_meta_zc_o,
+    output wire [15:0] mz_enc_meta_kp_o,
+    output wire [15:0] mz_enc_meta_k_o,
+    output wire [15:0] mz_enc_meta_ncb_o,
+    output wire [15:0] mz_enc_meta_e_o,
+    output wire [ 3:0] mz_enc_meta_qm_o,
+    output wire [ 1:0] mz_enc_meta_rv_o,
+    output wire [63:0] mz_enc_meta_out_addr_o,
+    output wire [31:0] mz_enc_meta_bit_offset_o,
+    output wire [ 7:0] mz_enc_meta_num_cb_o,
+    output wire [23:0] mz_enc_meta_tb_crc_o,
+    output wire        mz_enc_meta_rd_err_o,
 
-    output wire             mz_enc_load_idle_o
+    output wire mz_enc_load_idle_o
 );
 
   `include "mz_defs.vh"
@@ -169,25 +169,25 @@ module mz_enc_load #(
   localparam [2:0] LD_FILL = 3'd4;  // last partial word and filler words
   localparam [2:0] LD_META = 3'd5;
 
-  reg  [      2:0] state_q;
-  reg  [CMD_W-1:0] cur_q;
-  reg              bank_q;
-  reg  [      1:0] full_q;
-  reg  [      1:0] log2p_q;
-  reg              rd_err_q;
-  reg  [     23:0] tb_crc_q;
+  reg [2:0] state_q;
+  reg [CMD_W-1:0] cur_q;
+  reg bank_q;
+  reg [1:0] full_q;
+  reg [1:0] log2p_q;
+  reg rd_err_q;
+  reg [23:0] tb_crc_q;
 
-  wire             cur_skip = cur_q[C_SKIP];
-  wire             cur_first = cur_q[C_FIRST];
-  wire             cur_last = cur_q[C_LAST];
-  wire             cur_slot = cur_q[C_SLOT];
-  wire             cur_bg = cur_q[C_BG];
-  wire [      8:0] cur_zc = cur_q[C_ZC+:9];
-  wire             cur_tb_crc24 = cur_q[C_TB_CRC24];
-  wire             cur_cb_crc = cur_q[C_CB_CRC];
-  wire [      1:0] cur_crc_start = cur_q[C_CRC_START+:2];
-  wire [      1:0] cur_crc_bytes = cur_q[C_CRC_BYTES+:2];
-  wire [      4:0] kb = cur_bg ? BG2_KB : BG1_KB;
+  wire cur_skip = cur_q[C_SKIP];
+  wire cur_first = cur_q[C_FIRST];
+  wire cur_last = cur_q[C_LAST];
+  wire cur_slot = cur_q[C_SLOT];
+  wire cur_bg = cur_q[C_BG];
+  wire [8:0] cur_zc = cur_q[C_ZC+:9];
+  wire cur_tb_crc24 = cur_q[C_TB_CRC24];
+  wire cur_cb_crc = cur_q[C_CB_CRC];
+  wire [1:0] cur_crc_start = cur_q[C_CRC_START+:2];
+  wire [1:0] cur_crc_bytes = cur_q[C_CRC_BYTES+:2];
+  wire [4:0] kb = cur_bg ? BG2_KB : BG1_KB;
 
   wire cmd_take = (state_q == LD_IDLE) && cmd_valid && (cmd_skip || !full_q[bank_q]);
   wire [1:0] cmd_log2p = ({1'b0, cmd_zc} > 10'd2 * LANES[9:0]) ? 2'd2 :
@@ -198,15 +198,15 @@ module mz_enc_load #(
   // BYTE ALIGNMENT
   // Quarters of 16 bytes enter a 32-byte window at its fill, the first one trimmed to the start
   // byte, and leave it as chunks of 16 bytes from the bottom.
-  reg  [  511:0] beat_q;
-  reg            beat_have_q;
-  reg  [    1:0] quarter_q;
-  reg            first_quarter_q;
-  reg  [    3:0] trim_q;
-  reg  [   10:0] feed_left_q;
-  reg  [  255:0] window_q;
-  reg  [    5:0] window_count_q;
-  wire           packer_accept;
+  reg [511:0] beat_q;
+  reg beat_have_q;
+  reg [1:0] quarter_q;
+  reg first_quarter_q;
+  reg [3:0] trim_q;
+  reg [10:0] feed_left_q;
+  reg [255:0] window_q;
+  reg [5:0] window_count_q;
+  wire packer_accept;
 
   wire [QUARTER-1:0] quarter = beat_q[quarter_q*QUARTER+:QUARTER];
   wire [4:0] quarter_bytes = 5'd16 - {1'b0, first_quarter_q ? trim_q : 4'd0};
@@ -268,15 +268,15 @@ module mz_enc_load #(
   end
 
   // CRC
-  wire [23:0] tb_crc_value[0:1];
-  wire [23:0] cb_crc_value;
-  reg         first_chunk_q;
-  wire        chunk_fire;
-  reg [127:0] chunk;
-  reg [  7:0] chunk_bits;
-  wire [23:0] tb_crc = cur_slot ? tb_crc_value[1] : tb_crc_value[0];
-  wire [23:0] tb_crc_reversed;
-  wire [23:0] cb_crc_reversed;
+  wire [ 23:0] tb_crc_value                                          [0:1];
+  wire [ 23:0] cb_crc_value;
+  reg          first_chunk_q;
+  wire         chunk_fire;
+  reg  [127:0] chunk;
+  reg  [  7:0] chunk_bits;
+  wire [ 23:0] tb_crc = cur_slot ? tb_crc_value[1] : tb_crc_value[0];
+  wire [ 23:0] tb_crc_reversed;
+  wire [ 23:0] cb_crc_reversed;
   genvar bit_index;
   genvar slot;
 
@@ -290,15 +290,15 @@ module mz_enc_load #(
 
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_tb_crc
       mz_crc u_tb_crc (
-          .clk     (clk),
-          .rst_n   (rst_n),
+          .clk(clk),
+          .rst_n(rst_n),
           .clear   (chunk_fire && (state_q == LD_PAYLOAD) && first_chunk_q && cur_first &&
                     (cur_slot == slot)),
-          .valid   (chunk_fire && (state_q == LD_PAYLOAD) && (cur_slot == slot)),
+          .valid(chunk_fire && (state_q == LD_PAYLOAD) && (cur_slot == slot)),
           .poly_sel(cur_tb_crc24 ? MZ_CRC_24A : MZ_CRC_16),
-          .data    (chunk),
-          .nbits   (chunk_bits),
-          .crc     (tb_crc_value[slot])
+          .data(chunk),
+          .nbits(chunk_bits),
+          .crc(tb_crc_value[slot])
       );
     end
   endgenerate
@@ -338,17 +338,16 @@ module mz_enc_load #(
 
   // PACKER
   // Chunks build Zc-bit words from bit 0 up. A cycle either takes a chunk or gives a word.
-  reg  [ACC_W-1:0] acc_q;
-  reg  [      9:0] fill_q;
-  reg  [      4:0] words_q;
-  wire             word_free;
+  reg [ACC_W-1:0] acc_q;
+  reg [9:0] fill_q;
+  reg [4:0] words_q;
+  wire word_free;
   wire [127:0] chunk_kept = chunk & ~({128{1'b1}} << chunk_bits);
-  reg              full_word_q;  // fill_q >= Zc, kept in a register to shorten the chunk paths
-  wire             full_word = full_word_q;
+  reg full_word_q;  // fill_q >= Zc, kept in a register to shorten the chunk paths
+  wire full_word = full_word_q;
   wire             packing = (state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC) ||
       (state_q == LD_CB_CRC) || (state_q == LD_FILL);
-  wire             emit = packing && word_free &&
-      (full_word || ((state_q == LD_FILL) && (words_q != kb)));
+  wire emit = packing && word_free && (full_word || ((state_q == LD_FILL) && (words_q != kb)));
   wire [COL_BITS-1:0] zc_mask = ~({COL_BITS{1'b1}} << cur_zc);
 
   assign packer_accept = !full_word;
@@ -400,7 +399,7 @@ module mz_enc_load #(
   reg  [         1:0] pass_q;
   wire                last_pass = (pass_q == ((2'd1 << log2p_q) - 2'd1));
   wire                word_write = word_valid_q && mz_enc_load_wr_ready_i;
-  wire [   LANES-1:0] spread_word[0:3];
+  wire [   LANES-1:0] spread_word                                         [0:3];
   genvar spread;
   genvar lane;
 
@@ -544,6 +543,6 @@ module mz_enc_load #(
   assign mz_enc_meta_tb_crc_o     = tb_crc_q;
   assign mz_enc_meta_rd_err_o     = rd_err_q;
 
-  assign mz_enc_load_idle_o = (state_q == LD_IDLE) && (cmd_count == 3'd0) && !word_valid_q;
+  assign mz_enc_load_idle_o       = (state_q == LD_IDLE) && (cmd_count == 3'd0) && !word_valid_q;
 
 endmodule

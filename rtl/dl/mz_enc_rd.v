@@ -1,14 +1,14 @@
 // Encoder input reads: requests within the room of a 32-beat FIFO, which takes every beat at once.
 module mz_enc_rd (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // BLOCK READS
-    input  wire         mz_enc_req_valid_i,
-    output wire         mz_enc_req_ready_o,
-    input  wire [ 63:0] mz_enc_req_base_i,    // 64-byte aligned
-    input  wire [ 17:0] mz_enc_req_offset_i,  // beats past the base
-    input  wire [  4:0] mz_enc_req_beats_i,
+    input  wire        mz_enc_req_valid_i,
+    output wire        mz_enc_req_ready_o,
+    input  wire [63:0] mz_enc_req_base_i,    // 64-byte aligned
+    input  wire [17:0] mz_enc_req_offset_i,  // beats past the base
+    input  wire [ 4:0] mz_enc_req_beats_i,
 
     // DMA READ CLIENT
     output reg          mz_enc_rdreq_valid_o,
@@ -26,7 +26,7 @@ module mz_enc_rd (
     output wire [511:0] mz_enc_beat_data_o,
     output wire         mz_enc_beat_err_o,
 
-    output wire         mz_enc_rd_idle_o
+    output wire mz_enc_rd_idle_o
 );
 
   localparam integer DEPTH = 32;
@@ -34,20 +34,20 @@ module mz_enc_rd (
 
   // ADDRESS
   // The 64-bit sum is split over two stages: the low 32 bits with their carry, then the upper half.
-  reg         split_valid_q;
-  reg  [31:0] split_low_q;
-  reg         split_carry_q;
-  reg  [31:0] split_high_q;
-  reg  [ 4:0] split_beats_q;
-  wire [32:0] low_sum = {1'b0, mz_enc_req_base_i[31:0]} + {9'd0, mz_enc_req_offset_i, 6'd0};
-  wire        out_free = !mz_enc_rdreq_valid_o || mz_dma_rdreq_ready_i;
+  reg               split_valid_q;
+  reg  [      31:0] split_low_q;
+  reg               split_carry_q;
+  reg  [      31:0] split_high_q;
+  reg  [       4:0] split_beats_q;
+  wire [      32:0] low_sum = {1'b0, mz_enc_req_base_i[31:0]} + {9'd0, mz_enc_req_offset_i, 6'd0};
+  wire              out_free = !mz_enc_rdreq_valid_o || mz_dma_rdreq_ready_i;
 
   // ROOM
   // Beats already asked for count against the FIFO, so a beat always finds a place.
   reg  [ROOM_W-1:0] reserved_q;
-  wire beat_pop = mz_enc_beat_valid_o && mz_enc_beat_ready_i;
-  wire req_fire = mz_enc_req_valid_i && mz_enc_req_ready_o;
-  wire [ROOM_W:0] reserved_after = {1'b0, reserved_q} + {2'd0, mz_enc_req_beats_i};
+  wire              beat_pop = mz_enc_beat_valid_o && mz_enc_beat_ready_i;
+  wire              req_fire = mz_enc_req_valid_i && mz_enc_req_ready_o;
+  wire [  ROOM_W:0] reserved_after = {1'b0, reserved_q} + {2'd0, mz_enc_req_beats_i};
 
   assign mz_enc_req_ready_o = (!split_valid_q || out_free) && (reserved_after <= DEPTH[ROOM_W:0]);
 

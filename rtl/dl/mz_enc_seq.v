@@ -1,33 +1,33 @@
 // Encoder op sequencer: systematic columns, core row sums, core parity and extension rows, one op a cycle.
 module mz_enc_seq (
-    input  wire       clk,
-    input  wire       rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // CODE BLOCK
     input  wire       mz_enc_seq_start_i,
-    input  wire       mz_enc_seq_bg_i,       // 0 base graph 1, 1 base graph 2
+    input  wire       mz_enc_seq_bg_i,         // 0 base graph 1, 1 base graph 2
     input  wire [1:0] mz_enc_seq_last_pass_i,  // P - 1
     output wire       mz_enc_seq_busy_o,
 
     // BARRIER
     // High when every op issued so far has written the word store before a new op could read it.
-    input  wire       mz_enc_seq_settled_i,
-    input  wire       mz_enc_seq_drained_i,  // nothing at all in the datapath
+    input wire mz_enc_seq_settled_i,
+    input wire mz_enc_seq_drained_i,  // nothing at all in the datapath
 
     // OPS
-    output reg        mz_enc_seq_valid_o,
-    output reg  [4:0] mz_enc_seq_col_o,      // word-store column read
-    output reg  [8:0] mz_enc_seq_edge_o,     // table edge whose shift is applied
-    output reg        mz_enc_seq_no_shift_o,
-    output reg        mz_enc_seq_negate_o,   // rotate by Zc minus the table shift
-    output reg  [1:0] mz_enc_seq_pass_o,
-    output reg        mz_enc_seq_first_o,    // first op of a row sum
-    output reg        mz_enc_seq_last_o,     // last op of a row sum
-    output reg        mz_enc_seq_final_o,    // last pass of the row
-    output reg        mz_enc_seq_out_en_o,   // the row sum is a code-word column
-    output reg  [6:0] mz_enc_seq_out_col_o,
-    output reg        mz_enc_seq_store_en_o,  // the row sum is written to the word store
-    output reg  [4:0] mz_enc_seq_store_col_o
+    output reg       mz_enc_seq_valid_o,
+    output reg [4:0] mz_enc_seq_col_o,       // word-store column read
+    output reg [8:0] mz_enc_seq_edge_o,      // table edge whose shift is applied
+    output reg       mz_enc_seq_no_shift_o,
+    output reg       mz_enc_seq_negate_o,    // rotate by Zc minus the table shift
+    output reg [1:0] mz_enc_seq_pass_o,
+    output reg       mz_enc_seq_first_o,     // first op of a row sum
+    output reg       mz_enc_seq_last_o,      // last op of a row sum
+    output reg       mz_enc_seq_final_o,     // last pass of the row
+    output reg       mz_enc_seq_out_en_o,    // the row sum is a code-word column
+    output reg [6:0] mz_enc_seq_out_col_o,
+    output reg       mz_enc_seq_store_en_o,  // the row sum is written to the word store
+    output reg [4:0] mz_enc_seq_store_col_o
 );
 
   `include "mz_bg_table.vh"
@@ -75,8 +75,9 @@ module mz_enc_seq (
     input integer bg;
     input integer edge_index;
     begin
-      edge_col = {25'd0, (bg == 1) ? MZ_BG1_EDGE_COL[edge_index*7+:7] :
-          MZ_BG2_EDGE_COL[edge_index*7+:7]};
+      edge_col = {
+        25'd0, (bg == 1) ? MZ_BG1_EDGE_COL[edge_index*7+:7] : MZ_BG2_EDGE_COL[edge_index*7+:7]
+      };
     end
   endfunction
 
@@ -194,12 +195,12 @@ module mz_enc_seq (
   localparam [2:0] PH_EXT = 3'd4;  // extension parity columns
   localparam [2:0] PH_END = 3'd5;
 
-  reg  [2:0] phase_q;
-  reg  [8:0] index_q;
-  reg  [8:0] row_index_q;
-  reg  [1:0] pass_q;
-  reg        bg_q;
-  reg  [1:0] last_pass_q;
+  reg [2:0] phase_q;
+  reg [8:0] index_q;
+  reg [8:0] row_index_q;
+  reg [1:0] pass_q;
+  reg bg_q;
+  reg [1:0] last_pass_q;
 
   wire [4:0] kb = bg_q ? MZ_BG2_KB[4:0] : MZ_BG1_KB[4:0];
   wire [8:0] core_ops = bg_q ? BG2_CORE_OPS[8:0] : BG1_CORE_OPS[8:0];
@@ -216,10 +217,10 @@ module mz_enc_seq (
   // PARITY OPS
   // p_a = P^-c (sum of the four row sums), p_b = s_0 + P^b p_a, p_d = s_3 + P^b p_a, and p_c from
   // row 2 (BG1, s_2 + p_d) or row 1 (BG2, s_1 + p_b). Ops 4 and 8 read parity written just before.
-  reg  [4:0] micro_col;
-  reg        micro_shift;
-  reg        micro_c;
-  reg  [4:0] micro_store;
+  reg [4:0] micro_col;
+  reg micro_shift;
+  reg micro_c;
+  reg [4:0] micro_store;
 
   always @(*) begin
     micro_col   = sum_col;
@@ -273,17 +274,17 @@ module mz_enc_seq (
   wire micro_last = (index_q == 9'd3) || (index_q == 9'd5) || (index_q == 9'd7) || (index_q == 9'd9);
 
   // CURRENT OP
-  reg        op_first;
-  reg        op_last;
-  reg        op_barrier;
-  reg  [4:0] op_col;
-  reg  [8:0] op_edge;
-  reg        op_no_shift;
-  reg        op_negate;
-  reg        op_out_en;
-  reg  [6:0] op_out_col;
-  reg        op_store_en;
-  reg  [4:0] op_store_col;
+  reg op_first;
+  reg op_last;
+  reg op_barrier;
+  reg [4:0] op_col;
+  reg [8:0] op_edge;
+  reg op_no_shift;
+  reg op_negate;
+  reg op_out_en;
+  reg [6:0] op_out_col;
+  reg op_store_en;
+  reg [4:0] op_store_col;
 
   always @(*) begin
     op_first     = 1'b1;
@@ -307,16 +308,16 @@ module mz_enc_seq (
         op_store_en = table_last;
       end
       PH_PARITY: begin
-        op_first     = micro_first;
-        op_last      = micro_last;
+        op_first = micro_first;
+        op_last = micro_last;
         op_barrier   = (pass_q == 2'd0) && ((index_q == 9'd0) || (index_q == 9'd4) || (index_q == 9'd8));
-        op_col       = micro_col;
-        op_edge      = micro_edge;
-        op_no_shift  = !micro_shift;
-        op_negate    = micro_c;
-        op_out_en    = micro_last;
-        op_out_col   = {2'd0, micro_store} - 7'd2;
-        op_store_en  = micro_last;
+        op_col = micro_col;
+        op_edge = micro_edge;
+        op_no_shift = !micro_shift;
+        op_negate = micro_c;
+        op_out_en = micro_last;
+        op_out_col = {2'd0, micro_store} - 7'd2;
+        op_store_en = micro_last;
         op_store_col = micro_store;
       end
       PH_EXT: begin
