@@ -463,28 +463,29 @@ module mz_enc_core #(
   end
 
   // The row control of stage 9 is kept only for ops that end a row.
-  wire                row_s9 = valid_q[9] && ctrl_q[9][R_LAST];
-  wire                out_s9 = row_s9 && ctrl_q[9][R_OUT_EN];
-  wire                final_s9 = ctrl_q[9][R_FINAL];
-  wire [         6:0] out_col_s9 = ctrl_q[9][R_OUT_COL+:7];
-  wire [         1:0] pass_s9 = ctrl_q[9][R_PASS+:2];
+  wire                        row_s9 = valid_q[9] && ctrl_q[9][R_LAST];
+  wire                        out_s9 = row_s9 && ctrl_q[9][R_OUT_EN];
+  wire                        final_s9 = ctrl_q[9][R_FINAL];
+  wire [                 6:0] out_col_s9 = ctrl_q[9][R_OUT_COL+:7];
+  wire [                 1:0] pass_s9 = ctrl_q[9][R_PASS+:2];
 
   // CODE-WORD COLUMNS
   // Pass p holds column bits i P + p in lane i. Bits from Zc up are zero.
-  reg  [   LANES-1:0] part_q                                   [0:MAX_PASSES-1];
-  wire [   LANES-1:0] part                                     [0:MAX_PASSES-1];
-  wire [COL_BITS-1:0] column                                   [           0:3];
+  reg  [MAX_PASSES*LANES-1:0] parts_q;  // pass p at [LANES p +: LANES]
+  wire [MAX_PASSES*LANES-1:0] parts;
+  wire [      4*COL_BITS-1:0] columns;  // spread s at [COL_BITS s +: COL_BITS]
   genvar pass_index;
   genvar lane;
   genvar spread;
 
   generate
     for (pass_index = 0; pass_index < MAX_PASSES; pass_index = pass_index + 1) begin : g_part
-      assign part[pass_index] = (pass_s9 == pass_index) ? result_s9_q : part_q[pass_index];
+      assign parts[pass_index*LANES+:LANES] = (pass_s9 == pass_index) ? result_s9_q :
+          parts_q[pass_index*LANES+:LANES];
 
       always @(posedge clk) begin
         if (out_s9 && (pass_s9 == pass_index)) begin
-          part_q[pass_index] <= result_s9_q;
+          parts_q[pass_index*LANES+:LANES] <= result_s9_q;
         end
       end
     end
@@ -492,9 +493,9 @@ module mz_enc_core #(
     for (spread = 0; spread < 4; spread = spread + 1) begin : g_spread
       for (lane = 0; lane < COL_BITS; lane = lane + 1) begin : g_bit
         if ((spread <= PASS_W) && ((lane >> spread) < LANES)) begin : g_used
-          assign column[spread][lane] = part[lane%(1<<spread)][lane>>spread];
+          assign columns[spread*COL_BITS+lane] = parts[(lane%(1<<spread))*LANES+(lane>>spread)];
         end else begin : g_zero
-          assign column[spread][lane] = 1'b0;
+          assign columns[spread*COL_BITS+lane] = 1'b0;
         end
       end
     end
@@ -517,7 +518,7 @@ module mz_enc_core #(
     if (out_s9 && final_s9) begin
       cw_buf_q  <= buf_q;
       cw_col_q  <= out_col_s9;
-      cw_data_q <= column[log2p_q];
+      cw_data_q <= columns[log2p_q*COL_BITS+:COL_BITS];
     end
   end
 

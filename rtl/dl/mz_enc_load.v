@@ -164,7 +164,7 @@ module mz_enc_load #(
   // BLOCK STATE
   localparam [2:0] LD_IDLE = 3'd0;
   localparam [2:0] LD_PAYLOAD = 3'd1;  // transport-block bytes
-  localparam [2:0] LD_TB_CRC = 3'd2;  // transport-block CRC, last block only
+  localparam [2:0] LD_TB_CRC = 3'd2;  // transport-block CRC bytes that fall in the block
   localparam [2:0] LD_CB_CRC = 3'd3;  // CRC24B when C > 1
   localparam [2:0] LD_FILL = 3'd4;  // last partial word and filler words
   localparam [2:0] LD_META = 3'd5;
@@ -268,13 +268,14 @@ module mz_enc_load #(
   end
 
   // CRC
-  wire [ 23:0] tb_crc_value                                          [0:1];
+
+  wire [ 47:0] tb_crc_values;  // slot s at [24 s +: 24]
   wire [ 23:0] cb_crc_value;
   reg          first_chunk_q;
   wire         chunk_fire;
   reg  [127:0] chunk;
   reg  [  7:0] chunk_bits;
-  wire [ 23:0] tb_crc = cur_slot ? tb_crc_value[1] : tb_crc_value[0];
+  wire [ 23:0] tb_crc = cur_slot ? tb_crc_values[47:24] : tb_crc_values[23:0];
   wire [ 23:0] tb_crc_reversed;
   wire [ 23:0] cb_crc_reversed;
   genvar bit_index;
@@ -298,7 +299,7 @@ module mz_enc_load #(
           .poly_sel(cur_tb_crc24 ? MZ_CRC_24A : MZ_CRC_16),
           .data(chunk),
           .nbits(chunk_bits),
-          .crc(tb_crc_value[slot])
+          .crc(tb_crc_values[slot*24+:24])
       );
     end
   endgenerate
@@ -399,7 +400,8 @@ module mz_enc_load #(
   reg  [         1:0] pass_q;
   wire                last_pass = (pass_q == ((2'd1 << log2p_q) - 2'd1));
   wire                word_write = word_valid_q && mz_enc_load_wr_ready_i;
-  wire [   LANES-1:0] spread_word                                         [0:3];
+
+  wire [ 4*LANES-1:0] spread_words;  // spread s at [LANES s +: LANES]
   genvar spread;
   genvar lane;
 
@@ -409,14 +411,14 @@ module mz_enc_load #(
     for (spread = 0; spread < 4; spread = spread + 1) begin : g_spread
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         if ((spread == 0) && (PASS_W >= 0)) begin : g_one
-          assign spread_word[spread][lane] = word_q[lane];
+          assign spread_words[spread*LANES+lane] = word_q[lane];
         end else if ((spread == 1) && (PASS_W >= 1)) begin : g_two
-          assign spread_word[spread][lane] = pass_q[0] ? word_q[2*lane+1] : word_q[2*lane];
+          assign spread_words[spread*LANES+lane] = pass_q[0] ? word_q[2*lane+1] : word_q[2*lane];
         end else if ((spread == 2) && (PASS_W >= 2)) begin : g_four
           wire [3:0] candidates = word_q[4*lane+:4];
-          assign spread_word[spread][lane] = candidates[pass_q];
+          assign spread_words[spread*LANES+lane] = candidates[pass_q];
         end else begin : g_zero
-          assign spread_word[spread][lane] = 1'b0;
+          assign spread_words[spread*LANES+lane] = 1'b0;
         end
       end
     end
@@ -448,7 +450,7 @@ module mz_enc_load #(
   assign mz_enc_load_wr_bank_o  = bank_q;
   assign mz_enc_load_wr_col_o   = word_col_q;
   assign mz_enc_load_wr_pass_o  = pass_q;
-  assign mz_enc_load_wr_data_o  = spread_word[log2p_q];
+  assign mz_enc_load_wr_data_o  = spread_words[log2p_q*LANES+:LANES];
 
   // BLOCK SEQUENCE
   wire payload_done = (feed_left_q == 11'd0) && (window_count_q == 6'd0);
