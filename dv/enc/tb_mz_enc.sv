@@ -516,12 +516,17 @@ module tb_mz_enc #(
       longint span;
       int blocks;
       real per_block;
+      string perf;
       blocks = header_cycles.size();
       span = header_cycles[blocks-1] - header_cycles[1];
       per_block = real'(span) / real'(blocks - 2);
-      $display(
-          "PERF encode BG1 Zc=384 LANES=%0d: %0.1f cycles per code block, %0.2f Gb/s of K = 8448 bits, %0.2f Gb/s of K' - L = 8424 bits at 384 MHz",
-          LANES, per_block, 8448.0 * 0.384 / per_block, 8424.0 * 0.384 / per_block);
+      perf = $sformatf("PERF encode BG1 Zc=384 LANES=%0d: %0.1f cycles per code block,", LANES,
+                       per_block);
+      perf = {perf, $sformatf(" %0.2f Gb/s of K = 8448 bits,", 8448.0 * 0.384 / per_block)};
+      perf = {
+        perf, $sformatf(" %0.2f Gb/s of K' - L = 8424 bits at 384 MHz", 8424.0 * 0.384 / per_block)
+      };
+      $display("%s", perf);
     end
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", suite, errors);
     $display("PASS %s: %0d jobs, %0d code blocks, %0d cycles, LANES=%0d", suite, jobs,

@@ -1,4 +1,4 @@
-// Encode-job table and order: strict priority then age, queue-0 preemption at block boundaries, abort.
+// Encode-job table and order: priority then age, queue-0 preemption at block boundaries, abort.
 module mz_enc_jobs (
     input wire clk,
     input wire rst_n,

@@ -1,4 +1,4 @@
-// Encoder loader: transport-block bytes of a block, CRC attachment, filler and Zc-bit word-store writes.
+// Encoder loader: block bytes, CRC attachment, filler and Zc-bit writes into the word store.
 module mz_enc_load #(
     parameter integer LANES = 384
 ) (
@@ -213,7 +213,8 @@ module mz_enc_load #(
   wire [4:0] take = (feed_left_q < {6'd0, quarter_bytes}) ? feed_left_q[4:0] : quarter_bytes;
   wire [QUARTER-1:0] quarter_data = quarter >> {first_quarter_q ? trim_q : 4'd0, 3'd0};
   wire [5:0] out_bytes = (window_count_q >= 6'd16) ? 6'd16 : window_count_q;
-  wire out_ready = (window_count_q >= 6'd16) || ((feed_left_q == 11'd0) && (window_count_q != 6'd0));
+  wire out_ready = (window_count_q >= 6'd16) ||
+      ((feed_left_q == 11'd0) && (window_count_q != 6'd0));
   wire out_fire = (state_q == LD_PAYLOAD) && out_ready && packer_accept;
   wire [5:0] count_after = window_count_q - (out_fire ? out_bytes : 6'd0);
   wire feed_fire = (state_q == LD_PAYLOAD) && beat_have_q && (feed_left_q != 11'd0) &&
@@ -335,7 +336,8 @@ module mz_enc_load #(
     endcase
   end
 
-  assign chunk_fire = out_fire || (((state_q == LD_TB_CRC) || (state_q == LD_CB_CRC)) && packer_accept);
+  assign chunk_fire = out_fire ||
+      (((state_q == LD_TB_CRC) || (state_q == LD_CB_CRC)) && packer_accept);
 
   // PACKER
   // Chunks build Zc-bit words from bit 0 up. A cycle either takes a chunk or gives a word.

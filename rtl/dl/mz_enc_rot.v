@@ -1,4 +1,4 @@
-// Cyclic rotation of a word of 1-bit lanes within a window of width lanes, over two pipeline stages.
+// Cyclic rotation of 1-bit lanes within a window of lanes, over two pipeline stages.
 module mz_enc_rot #(
     parameter integer LANES = 384,
     parameter integer AMOUNT_W = 9  // holds 0 to LANES

@@ -1,4 +1,4 @@
-// Encoder op sequencer: systematic columns, core row sums, core parity and extension rows, one op a cycle.
+// Encoder op sequencer: systematic columns, row sums, core and extension parity, one op a cycle.
 module mz_enc_seq (
     input wire clk,
     input wire rst_n,
@@ -208,9 +208,11 @@ module mz_enc_seq (
   wire [4:0] sum_col = kb + 5'd4;  // row sums of core rows 0 to 3 sit in columns Kb + 4 to Kb + 7
 
   // TABLE OP
-  wire [8:0] table_edge = bg_q ? BG2_EDGE[index_q*EDGE_W+:EDGE_W] : BG1_EDGE[index_q*EDGE_W+:EDGE_W];
+  wire [8:0] table_edge = bg_q ? BG2_EDGE[index_q*EDGE_W+:EDGE_W] :
+      BG1_EDGE[index_q*EDGE_W+:EDGE_W];
   wire [4:0] table_col = bg_q ? BG2_COL[index_q*EDGE_W+:5] : BG1_COL[index_q*EDGE_W+:5];
-  wire [ROW_W-1:0] table_row = bg_q ? BG2_ROW[index_q*EDGE_W+:ROW_W] : BG1_ROW[index_q*EDGE_W+:ROW_W];
+  wire [ROW_W-1:0] table_row = bg_q ? BG2_ROW[index_q*EDGE_W+:ROW_W] :
+      BG1_ROW[index_q*EDGE_W+:ROW_W];
   wire table_first = bg_q ? BG2_FIRST[index_q*EDGE_W] : BG1_FIRST[index_q*EDGE_W];
   wire table_last = bg_q ? BG2_LAST[index_q*EDGE_W] : BG1_LAST[index_q*EDGE_W];
 
@@ -269,9 +271,12 @@ module mz_enc_seq (
     endcase
   end
 
-  wire [8:0] micro_edge = micro_c ? (bg_q ? BG2_EDGE_C : BG1_EDGE_C) : (bg_q ? BG2_EDGE_B : BG1_EDGE_B);
-  wire micro_first = (index_q == 9'd0) || (index_q == 9'd4) || (index_q == 9'd6) || (index_q == 9'd8);
-  wire micro_last = (index_q == 9'd3) || (index_q == 9'd5) || (index_q == 9'd7) || (index_q == 9'd9);
+  wire [8:0] micro_edge = micro_c ? (bg_q ? BG2_EDGE_C : BG1_EDGE_C) :
+      (bg_q ? BG2_EDGE_B : BG1_EDGE_B);
+  wire micro_first = (index_q == 9'd0) || (index_q == 9'd4) || (index_q == 9'd6) ||
+      (index_q == 9'd8);
+  wire micro_last = (index_q == 9'd3) || (index_q == 9'd5) || (index_q == 9'd7) ||
+      (index_q == 9'd9);
 
   // CURRENT OP
   reg op_first;
@@ -310,7 +315,8 @@ module mz_enc_seq (
       PH_PARITY: begin
         op_first = micro_first;
         op_last = micro_last;
-        op_barrier   = (pass_q == 2'd0) && ((index_q == 9'd0) || (index_q == 9'd4) || (index_q == 9'd8));
+        op_barrier   = (pass_q == 2'd0) &&
+            ((index_q == 9'd0) || (index_q == 9'd4) || (index_q == 9'd8));
         op_col = micro_col;
         op_edge = micro_edge;
         op_no_shift = !micro_shift;
