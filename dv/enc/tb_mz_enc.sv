@@ -4,7 +4,7 @@ module tb_mz_enc #(
     parameter integer LANES = 384
 );
 
-  localparam integer MAX_JOBS = 32;
+  localparam integer MAX_JOBS = 64;
   localparam integer MAX_COLS = 66;
   localparam integer WATCHDOG = 400000;
   localparam integer RESET_CYCLES = 4;

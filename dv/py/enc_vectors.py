@@ -6,6 +6,7 @@ import random
 
 import numpy as np
 import py3gpp
+from py3gpp.nrLDPCEncode import _encode, _gen_submat, _lift_basegraph, _load_basegraph
 
 ZC_LIST = sorted({a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if (a << j) <= 384})
 KB = {1: 22, 2: 10}
@@ -58,22 +59,20 @@ def ldpc_encode(blocks, bg, zc):
     """
     if bg == 1 or KB[bg] * zc > 640:
         return py3gpp.nrLDPCEncode(blocks, bg)
-    ldpc = py3gpp.nrLDPCEncode.__globals__
-    bm = ldpc["_load_basegraph"](lifting_set(zc), bg)
-    pcm_a, pcm_b_inv, pcm_c1, pcm_c2 = ldpc["_gen_submat"](bm, KB[bg], zc, bg)
+    bm = _load_basegraph(lifting_set(zc), bg)
+    pcm_a, pcm_b_inv, pcm_c1, pcm_c2 = _gen_submat(bm, KB[bg], zc, bg)
     filler = blocks[:, 0] == -1
     message = np.where(blocks < 0, 0, blocks)
     coded = np.zeros((NCOLS[bg] * zc + 2 * zc, blocks.shape[1]), dtype=np.int64)
     for r in range(blocks.shape[1]):
-        coded[:, r] = ldpc["_encode"](message[:, r], pcm_a, pcm_b_inv, pcm_c1, pcm_c2)
+        coded[:, r] = _encode(message[:, r], pcm_a, pcm_b_inv, pcm_c1, pcm_c2)
     coded[np.append(filler, np.zeros(coded.shape[0] - len(filler), dtype=bool)), :] = -1
     return coded[2 * zc:, :]
 
 
 def check_syndrome(blocks, coded, bg, zc):
     """Every expected code word, filler as zero and punctured columns put back, has a zero syndrome."""
-    ldpc = py3gpp.nrLDPCEncode.__globals__
-    pcm = ldpc["_lift_basegraph"](ldpc["_load_basegraph"](lifting_set(zc), bg), zc)
+    pcm = _lift_basegraph(_load_basegraph(lifting_set(zc), bg), zc)
     for r in range(blocks.shape[1]):
         word = np.concatenate((blocks[:2 * zc, r], coded[:, r]))
         word = np.where(word < 0, 0, word)
@@ -232,6 +231,11 @@ def build(name, seed):
             suite.add(bg, zc, c, number % 8, cycle=number * 40)
         if name == "enc_sizes":
             suite.add(1, 384, 2, 7, cycle=500, full=True)
+    elif name in ("enc_zc_bg1", "enc_zc_bg2"):
+        # Every lifting size of one base graph, one block each, eight jobs to a queue
+        bg = 1 if name == "enc_zc_bg1" else 2
+        for number, zc in enumerate(z for z in ZC_LIST if KB[bg] * z >= 30):
+            suite.add(bg, zc, 1, number % 8, cycle=number * 8)
     elif name == "enc_preempt":
         long_job = suite.add(1, 384, 5, 3, full=True)
         urgent = suite.add(2, 160, 2, 0, after=long_job)
@@ -259,7 +263,7 @@ def build(name, seed):
         suite.add(1, 128, 3, 2, error=True)
         suite.add(2, 64, 1, 3, cycle=10)
         suite.add(1, 16, 1, 1, cycle=20, error=True)
-    elif name in ("enc_rate", "enc_rate96"):
+    elif name == "enc_rate":
         suite.cfg = dict(lat_min=4, lat_max=8, rdreq_ready=100, beat_gap=0, free_min=0, free_max=0,
                          cb_ready=100)
         suite.add(1, 384, 8, 1, full=True)
