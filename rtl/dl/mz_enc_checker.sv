@@ -102,9 +102,9 @@ module mz_enc_checker (
       written_q[1] <= 7'd0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (block_fire && (cb_buf == b)) begin
+        if (block_fire && (cb_buf == 1'(b))) begin
           written_q[b] <= 7'd0;
-        end else if (cw_wr_en && (cw_wr_buf == b)) begin
+        end else if (cw_wr_en && (cw_wr_buf == 1'(b))) begin
           written_q[b] <= written_q[b] + 7'd1;
         end
       end
