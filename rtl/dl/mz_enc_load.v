@@ -270,6 +270,15 @@ module mz_enc_load #(
 
   // CRC
 
+  // A chunk reaches the CRCs a cycle after the packer takes it, which keeps the chunk select off
+  // the CRC paths. A CRC chunk waits until no update is pending, so it reads a final remainder.
+  reg  [  1:0] crc_tb_clear_q;
+  reg  [  1:0] crc_tb_valid_q;
+  reg  [  1:0] crc_tb_poly_q;
+  reg          crc_cb_clear_q;
+  reg          crc_cb_valid_q;
+  reg  [127:0] crc_data_q;
+  reg  [  7:0] crc_bits_q;
   wire [ 47:0] tb_crc_values;  // slot s at [24 s +: 24]
   wire [ 23:0] cb_crc_value;
   reg          first_chunk_q;
@@ -292,15 +301,14 @@ module mz_enc_load #(
 
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_tb_crc
       mz_crc u_tb_crc (
-          .clk(clk),
-          .rst_n(rst_n),
-          .clear   (chunk_fire && (state_q == LD_PAYLOAD) && first_chunk_q && cur_first &&
-                    (cur_slot == slot)),
-          .valid(chunk_fire && (state_q == LD_PAYLOAD) && (cur_slot == slot)),
-          .poly_sel(cur_tb_crc24 ? MZ_CRC_24A : MZ_CRC_16),
-          .data(chunk),
-          .nbits(chunk_bits),
-          .crc(tb_crc_values[slot*24+:24])
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clear   (crc_tb_clear_q[slot]),
+          .valid   (crc_tb_valid_q[slot]),
+          .poly_sel(crc_tb_poly_q),
+          .data    (crc_data_q),
+          .nbits   (crc_bits_q),
+          .crc     (tb_crc_values[slot*24+:24])
       );
     end
   endgenerate
@@ -308,13 +316,38 @@ module mz_enc_load #(
   mz_crc u_cb_crc (
       .clk     (clk),
       .rst_n   (rst_n),
-      .clear   (chunk_fire && first_chunk_q),
-      .valid   (chunk_fire && cur_cb_crc && ((state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC))),
+      .clear   (crc_cb_clear_q),
+      .valid   (crc_cb_valid_q),
       .poly_sel(MZ_CRC_24B),
-      .data    (chunk),
-      .nbits   (chunk_bits),
+      .data    (crc_data_q),
+      .nbits   (crc_bits_q),
       .crc     (cb_crc_value)
   );
+
+  wire       crc_pending = (crc_tb_valid_q != 2'b00) || crc_cb_valid_q;
+  wire       payload_fire = chunk_fire && (state_q == LD_PAYLOAD);
+  wire [1:0] slot_select = cur_slot ? 2'b10 : 2'b01;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_tb_clear_q <= 2'b00;
+      crc_tb_valid_q <= 2'b00;
+      crc_cb_clear_q <= 1'b0;
+      crc_cb_valid_q <= 1'b0;
+    end else begin
+      crc_tb_clear_q <= {2{payload_fire && first_chunk_q && cur_first}} & slot_select;
+      crc_tb_valid_q <= {2{payload_fire}} & slot_select;
+      crc_cb_clear_q <= chunk_fire && first_chunk_q;
+      crc_cb_valid_q <= chunk_fire && cur_cb_crc &&
+          ((state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC));
+    end
+  end
+
+  always @(posedge clk) begin
+    crc_tb_poly_q <= cur_tb_crc24 ? MZ_CRC_24A : MZ_CRC_16;
+    crc_data_q    <= chunk;
+    crc_bits_q    <= chunk_bits;
+  end
 
   // CHUNKS
   always @(*) begin
@@ -336,8 +369,10 @@ module mz_enc_load #(
     endcase
   end
 
-  assign chunk_fire = out_fire ||
-      (((state_q == LD_TB_CRC) || (state_q == LD_CB_CRC)) && packer_accept);
+  wire crc_chunk_fire = ((state_q == LD_TB_CRC) || (state_q == LD_CB_CRC)) && packer_accept &&
+      !crc_pending;
+
+  assign chunk_fire = out_fire || crc_chunk_fire;
 
   // PACKER
   // Chunks build Zc-bit words from bit 0 up. A cycle either takes a chunk or gives a word.
@@ -495,15 +530,15 @@ module mz_enc_load #(
           end
         end
         LD_TB_CRC: begin
-          if (cur_last) begin
-            tb_crc_q <= cur_tb_crc24 ? tb_crc : {8'd0, tb_crc[15:0]};
-          end
-          if (packer_accept) begin
+          if (crc_chunk_fire) begin
+            if (cur_last) begin
+              tb_crc_q <= cur_tb_crc24 ? tb_crc : {8'd0, tb_crc[15:0]};
+            end
             state_q <= cur_cb_crc ? LD_CB_CRC : LD_FILL;
           end
         end
         LD_CB_CRC: begin
-          if (packer_accept) begin
+          if (crc_chunk_fire) begin
             state_q <= LD_FILL;
           end
         end
