@@ -218,8 +218,10 @@ def build(name, seed):
         suite.add(1, 2, 1, 3)
     elif name in ("enc_sizes", "enc_lanes96", "enc_lanes192"):
         if name == "enc_sizes":
-            # A slow rate matcher keeps both buffers taken for longer than a block takes to encode.
+            # A slow rate matcher keeps both buffers taken for longer than a block takes to encode,
+            # and the input sits across the 4 GB line.
             suite.cfg.update(free_min=200, free_max=1500, cb_ready=30)
+            suite.next_base = (1 << 32) - 3 * 4096
         # BG2 needs Zc >= 4, since K = 20 leaves no valid transport block.
         picks = [(1, 2), (2, 4), (1, 384), (2, 384), (1, 208), (2, 176), (1, 96), (2, 192), (1, 104)]
         if name == "enc_sizes":
@@ -259,6 +261,8 @@ def build(name, seed):
         suite.add(2, 32, 10, 4, cycle=150, abort=2)
         suite.add(1, 120, 2, 1, cycle=160)
         suite.add(1, 2, 1, 6, cycle=170)
+        # A queue-0 job aborted while it runs
+        suite.add(2, 64, 20, 0, cycle=1200, abort=2)
     elif name == "enc_rd_err":
         suite.add(1, 128, 3, 2, error=True)
         suite.add(2, 64, 1, 3, cycle=10)
