@@ -229,14 +229,16 @@ module tb_mz_enc #(
   endtask
 
   // JOB EVENTS
-  bit     posted            [MAX_JOBS];
-  bit     started           [MAX_JOBS];
+  bit posted[MAX_JOBS];
+  bit started[MAX_JOBS];
   longint first_header_cycle[MAX_JOBS];
-  bit     done              [MAX_JOBS];
-  longint done_cycle        [MAX_JOBS];
-  int     next_cb           [MAX_JOBS];
-  bit     skipped           [MAX_JOBS];
-  bit     junk_sent;
+  longint post_cycle[MAX_JOBS];
+  int blocks_before[MAX_JOBS];  // blocks of other jobs between a job's post and its first block
+  bit done[MAX_JOBS];
+  longint done_cycle[MAX_JOBS];
+  int next_cb[MAX_JOBS];
+  bit skipped[MAX_JOBS];
+  bit junk_sent;
 
   function automatic int queue_of(int j);
     return job_ident[j] >> 3;
@@ -263,6 +265,7 @@ module tb_mz_enc #(
             job_err <= 8'd0;
             job_desc <= job_descriptor[j];
             posted[j] = 1'b1;
+            post_cycle[j] = cycle;
             break;
           end
         end
@@ -415,6 +418,9 @@ module tb_mz_enc #(
     for (int col = exp_ncols[j]; col < 128; col++) begin
       check(!written[cb_buf][col], $sformatf("column %0d beyond the code word written", col), j, r);
     end
+    for (int other = 0; other < jobs; other++) begin
+      if (other != j && posted[other] && !started[other]) blocks_before[other]++;
+    end
     next_cb[j] = r + 1;
     data_headers[j]++;
     header_cycles.push_back(cycle);
@@ -527,6 +533,13 @@ module tb_mz_enc #(
         perf, $sformatf(" %0.2f Gb/s of K' - L = 8424 bits at 384 MHz", 8424.0 * 0.384 / per_block)
       };
       $display("%s", perf);
+    end
+    // Wait of each queue-0 job that preempted another, from its job event to its first block
+    for (int j = 0; j < jobs; j++) begin
+      if (queue_of(j) == 0 && job_after[j] >= 0 && job_abort[j] == 0) begin
+        $display("INFO preemption: queue-0 job %0d waited %0d cycles and %0d blocks of other jobs",
+                 j, first_header_cycle[j] - post_cycle[j], blocks_before[j]);
+      end
     end
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", suite, errors);
     $display("PASS %s: %0d jobs, %0d code blocks, %0d cycles, LANES=%0d", suite, jobs,
