@@ -165,7 +165,7 @@ module mz_enc #(
       .mz_enc_rd_idle_o    (rd_idle)
   );
 
-  // The reader needs no request boundary, because every request is whole beats in order.
+  // Encoder input has no HARQ hazard to snapshot.
   assign mz_enc_rdreq_first_o = 1'b0;
 
   // LOADER

@@ -214,8 +214,8 @@ module mz_enc_jobs (
   assign mz_enc_cmd_valid_o = cmd_valid_q && (cmd_no_read_q || mz_enc_req_ready_i);
   assign mz_enc_req_valid_o = cmd_valid_q && !cmd_no_read_q && mz_enc_cmd_ready_i;
 
-  // An aborted job ends by a skip, ahead of every block: first the waiting ones, then one that is
-  // running or preempted, whose last block has just been issued.
+  // An aborted job ends by a skip ahead of any new block: waiting jobs first, then a running or
+  // preempted one, after the blocks it has already issued.
   wire [1:0] aborted_slot = active_q &
       {mz_jfe_abort_i[slot_job_q[1][5:3]], mz_jfe_abort_i[slot_job_q[0][5:3]]};
   wire pick = (state_q == SC_PICK) && cmd_free;
