@@ -3,7 +3,7 @@
 ENC_TESTS := enc_basic:384 enc_sizes:384 enc_zc_bg1:384 enc_zc_bg2:384 enc_preempt:384 \
   enc_abort:384 enc_abort_preempted:384 enc_rd_err:384 enc_lanes96:96 enc_lanes192:192 \
   enc_zc_bg1_lanes96:96:enc_zc_bg1 enc_zc_bg2_lanes192:192:enc_zc_bg2 enc_rate:384 \
-  enc_rate96:96:enc_rate
+  enc_rate96:96:enc_rate enc_random_state:384:enc_basic
 
 ENC_VECTORS := $(BUILD)/enc_tb/seed$(SEED)
 
@@ -19,6 +19,9 @@ $(call enc_field,$(1),1)_ARGS := +vectors=$(ENC_VECTORS)/$(call enc_suite,$(1)).
 endef
 
 $(foreach test,$(ENC_TESTS),$(eval $(call ENC_TEST,$(test))))
+
+# Every register of the encoder starts from a random value, so nothing may rely on initial values.
+enc_random_state_ARGS += $(call SIM_RANDOM_STATE,$(SEED),mz_enc)
 
 $(ENC_VECTORS)/%.txt: dv/py/enc_vectors.py
 	@mkdir -p $(ENC_VECTORS)
