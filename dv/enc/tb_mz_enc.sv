@@ -322,9 +322,14 @@ module tb_mz_enc #(
         longint beat;
         beat = (reads[0].addr >> 6) + beat_index;
         rd_valid <= 1'b1;
-        rd_data  <= mem.exists(beat) ? mem[beat] : {16{$urandom}};
-        rd_err   <= mem_err.exists(beat);
-        rd_last  <= (beat_index + 1 == reads[0].beats);
+        // The memory holds the beats of every transport block and nothing else.
+        if (!mem.exists(beat)) begin
+          errors++;
+          $error("read of beat %h outside every transport block", beat << 6);
+        end
+        rd_data <= mem.exists(beat) ? mem[beat] : {16{$urandom}};
+        rd_err  <= mem_err.exists(beat);
+        rd_last <= (beat_index + 1 == reads[0].beats);
       end
     end
   end
