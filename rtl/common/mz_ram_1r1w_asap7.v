@@ -38,27 +38,47 @@ module mz_ram_1r1w_asap7 #(
     end
   endfunction
 
-  // Least wasted bits first, then fewest tiles
+  // Liberty cell area in units of 0.1 um2
+  function integer shape_area;
+    input integer shape;
+    begin
+      case (shape)
+        0: shape_area = 2752;
+        1: shape_area = 824;
+        default: shape_area = 2293;
+      endcase
+    end
+  endfunction
+
+  // Fewest macros first, then least area, then fewest wasted bits. A floorplan places every macro
+  // by hand, so a few large macros beat many small ones even where they leave bits unused.
   function integer best_shape;
     input integer depth;
     input integer width;
     integer shape;
     integer tiles;
+    integer area;
     integer waste;
-    integer best_waste;
     integer best_tiles;
+    integer best_area;
+    integer best_waste;
     begin
       best_shape = 0;
-      best_waste = -1;
-      best_tiles = 0;
+      best_tiles = -1;
+      best_area  = 0;
+      best_waste = 0;
       for (shape = 0; shape < SHAPES; shape = shape + 1) begin
         tiles = ((depth + shape_depth(shape) - 1) / shape_depth(shape)) *
             ((width + shape_width(shape) - 1) / shape_width(shape));
+        area = tiles * shape_area(shape);
         waste = tiles * shape_depth(shape) * shape_width(shape) - depth * width;
-        if (best_waste < 0 || waste < best_waste || (waste == best_waste && tiles < best_tiles)) begin
+        if (best_tiles < 0 || tiles < best_tiles ||
+            (tiles == best_tiles && (area < best_area ||
+            (area == best_area && waste < best_waste)))) begin
           best_shape = shape;
-          best_waste = waste;
           best_tiles = tiles;
+          best_area  = area;
+          best_waste = waste;
         end
       end
     end
