@@ -348,49 +348,41 @@ module mz_dec_edgegen #(
     end
   end
 
-  // HEAD REGISTERS
-  // The head is kept in two registers, the entry at the old read pointer and the one behind it, and
-  // the pop of the cycle picks one a cycle later. The late pop then loads a single flop, and the issue
-  // logic and the shifter amounts start at a 2:1 mux rather than at the read pointer's mux.
-  reg  [ENTRY_W-1:0] head_stay_q;
-  reg  [ENTRY_W-1:0] head_step_q;
-  reg                popped_q;
-  wire [ENTRY_W-1:0] head = popped_q ? head_step_q : head_stay_q;
+  // HEAD REGISTER
+  // The pop of the cycle chooses the next head before the register, so the head fields leave a flop
+  // straight into the rotation arithmetic downstream. The pop comes from the issue decision, which has
+  // time to spare for the select.
+  reg  [ENTRY_W-1:0] head_q;
   wire [  PTR_W-1:0] rd_next = rd_q + 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      popped_q <= 1'b0;
-    end else begin
-      popped_q <= pop && !start_i && !flush_i;
-    end
-  end
+  wire [ENTRY_W-1:0] head_stay = (push && wr_q == rd_q) ? entry : head_q;
+  wire [ENTRY_W-1:0] head_step = (push && wr_q == rd_next) ? entry : fifo_q[rd_next];
 
   always @(posedge clk) begin
     if (start_i || flush_i) begin
-      head_stay_q <= fifo_q[0];
+      head_q <= fifo_q[0];
+    end else if (pop) begin
+      head_q <= head_step;
     end else begin
-      head_stay_q <= (push && wr_q == rd_q) ? entry : head;
+      head_q <= head_stay;
     end
-    head_step_q <= (push && wr_q == rd_next) ? entry : fifo_q[rd_next];
   end
 
   assign head_valid_o = (count_q != {COUNT_W{1'b0}});
-  assign head_addr_o = head[F_ADDR+:APP_AW];
-  assign head_rot_o = head[F_ROT+:SH_W];
-  assign head_slot_o = head[F_SLOT+:5];
-  assign head_pos_o = head[F_POS+:5];
-  assign head_wslot_o = head[F_WSLOT+:5];
-  assign head_deg_o = head[F_DEG+:5];
-  assign head_bank_o = head[F_BANK+:2];
-  assign head_cm_addr_o = head[F_CM+:CM_AW];
-  assign head_word_o = head[F_WORD+:2];
-  assign head_first_o = head[F_FIRST];
-  assign head_last_o = head[F_LAST];
-  assign head_layer_first_o = head[F_LAYER_FIRST];
-  assign head_iter_first_o = head[F_ITER_FIRST];
-  assign head_iter_last_o = head[F_ITER_LAST];
-  assign head_ipar_o = head[F_IPAR];
+  assign head_addr_o = head_q[F_ADDR+:APP_AW];
+  assign head_rot_o = head_q[F_ROT+:SH_W];
+  assign head_slot_o = head_q[F_SLOT+:5];
+  assign head_pos_o = head_q[F_POS+:5];
+  assign head_wslot_o = head_q[F_WSLOT+:5];
+  assign head_deg_o = head_q[F_DEG+:5];
+  assign head_bank_o = head_q[F_BANK+:2];
+  assign head_cm_addr_o = head_q[F_CM+:CM_AW];
+  assign head_word_o = head_q[F_WORD+:2];
+  assign head_first_o = head_q[F_FIRST];
+  assign head_last_o = head_q[F_LAST];
+  assign head_layer_first_o = head_q[F_LAYER_FIRST];
+  assign head_iter_first_o = head_q[F_ITER_FIRST];
+  assign head_iter_last_o = head_q[F_ITER_LAST];
+  assign head_ipar_o = head_q[F_IPAR];
   assign next_valid_o = (count_q > {{(COUNT_W - 1) {1'b0}}, 1'b1});
   assign next_addr_o = fifo_q[rd_next][F_ADDR+:APP_AW];
 
