@@ -34,6 +34,8 @@ module mz_tbm_cbp #(
   localparam INDEX_W = 3 + SLOT_W;
   localparam OUT_DEPTH = 4;
   localparam COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam LOW_W = 32;  // low half of a 64-bit address
+  localparam HIGH_W = 64 - LOW_W;
 
   // Slot bits above SLOT_W are always zero in a job id.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -259,6 +261,9 @@ module mz_tbm_cbp #(
   reg [MZ_CBP_W-1:0] c_prm_q;
   reg [        24:0] c_harq_offset_q;
   reg [        20:0] c_out_offset_q;
+  reg [  HIGH_W-1:0] c_harq_high_q;
+  reg [  HIGH_W-1:0] c_out_high_q;
+  reg [  HIGH_W-1:0] c_cbs_high_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,24 +271,41 @@ module mz_tbm_cbp #(
       c_prm_q         <= {MZ_CBP_W{1'b0}};
       c_harq_offset_q <= 25'd0;
       c_out_offset_q  <= 21'd0;
+      c_harq_high_q   <= {HIGH_W{1'b0}};
+      c_out_high_q    <= {HIGH_W{1'b0}};
+      c_cbs_high_q    <= {HIGH_W{1'b0}};
     end else begin
       c_valid_q <= b_valid_q;
       if (b_valid_q) begin
         c_prm_q         <= prm;
         c_harq_offset_q <= harq_offset;
         c_out_offset_q  <= out_offset;
+        c_harq_high_q   <= b_harq_base_q[63:LOW_W] + 1'b1;
+        c_out_high_q    <= b_out_base_q[63:LOW_W] + 1'b1;
+        c_cbs_high_q    <= b_cbs_base_q[63:LOW_W] + 1'b1;
       end
     end
   end
 
   // STAGE D: ADDRESSES
-  reg [MZ_CBP_W-1:0] addressed;
+  // Every offset fits in the low half of an address, so the high half is either the base or the
+  // base plus one from stage C, chosen by the carry of the low sum.
+  wire [  LOW_W:0] harq_low = {1'b0, c_prm_q[MZ_P_HARQ_ADDR+:LOW_W]} + {8'd0, c_harq_offset_q};
+  wire [  LOW_W:0] out_low = {1'b0, c_prm_q[MZ_P_OUT_ADDR+:LOW_W]} + {12'd0, c_out_offset_q};
+  wire [  LOW_W:0] cbs_low = {1'b0, c_prm_q[MZ_P_CBS_ADDR+:LOW_W]} + {21'd0, c_prm_q[MZ_P_CB+:8], 4'd0};
+  reg  [MZ_CBP_W-1:0] addressed;
 
   always @(*) begin
-    addressed                     = c_prm_q;
-    addressed[MZ_P_HARQ_ADDR+:64] = c_prm_q[MZ_P_HARQ_ADDR+:64] + {39'd0, c_harq_offset_q};
-    addressed[MZ_P_OUT_ADDR+:64]  = c_prm_q[MZ_P_OUT_ADDR+:64] + {43'd0, c_out_offset_q};
-    addressed[MZ_P_CBS_ADDR+:64]  = c_prm_q[MZ_P_CBS_ADDR+:64] + {52'd0, c_prm_q[MZ_P_CB+:8], 4'd0};
+    addressed                                  = c_prm_q;
+    addressed[MZ_P_HARQ_ADDR+:LOW_W]           = harq_low[LOW_W-1:0];
+    addressed[MZ_P_HARQ_ADDR+LOW_W+:HIGH_W]    = harq_low[LOW_W] ? c_harq_high_q :
+        c_prm_q[MZ_P_HARQ_ADDR+LOW_W+:HIGH_W];
+    addressed[MZ_P_OUT_ADDR+:LOW_W]            = out_low[LOW_W-1:0];
+    addressed[MZ_P_OUT_ADDR+LOW_W+:HIGH_W]     = out_low[LOW_W] ? c_out_high_q :
+        c_prm_q[MZ_P_OUT_ADDR+LOW_W+:HIGH_W];
+    addressed[MZ_P_CBS_ADDR+:LOW_W]            = cbs_low[LOW_W-1:0];
+    addressed[MZ_P_CBS_ADDR+LOW_W+:HIGH_W]     = cbs_low[LOW_W] ? c_cbs_high_q :
+        c_prm_q[MZ_P_CBS_ADDR+LOW_W+:HIGH_W];
   end
 
   reg [MZ_CBP_W-1:0] d_prm_q;
