@@ -74,7 +74,6 @@ module mz_crc (
   wire [BEAT-1:0] data_mask = ~({BEAT{1'b1}} << nbits);
   wire [BEAT-1:0] data_kept = data & data_mask;
   wire [BEAT-1:0] data_poly;
-  wire [NBITS_WIDTH-1:0] shift = BEAT[NBITS_WIDTH-1:0] - nbits;
   wire [SPAN-1:0] beat_full;
   wire [SPAN-1:0] beat_poly;
 
@@ -89,7 +88,9 @@ module mz_crc (
   assign beat_full = {
     data_poly ^ {remainder_frame, {(BEAT - CRC_WIDTH) {1'b0}}}, {CRC_WIDTH{1'b0}}
   };
-  assign beat_poly = beat_full >> shift;
+  // The shift of 128 - n is taken as one fixed step and the complement of the low bits of n, with
+  // n = 128 passed straight, so that the count drives the shifter without a subtractor.
+  assign beat_poly = nbits[NBITS_WIDTH-1] ? beat_full : (beat_full >> 1) >> ~nbits[NBITS_WIDTH-2:0];
 
   // REDUCTION
   wire [CRC_WIDTH-1:0] next_24a;
