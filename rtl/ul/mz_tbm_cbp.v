@@ -290,22 +290,23 @@ module mz_tbm_cbp #(
   // STAGE D: ADDRESSES
   // Every offset fits in the low half of an address, so the high half is either the base or the
   // base plus one from stage C, chosen by the carry of the low sum.
-  wire [  LOW_W:0] harq_low = {1'b0, c_prm_q[MZ_P_HARQ_ADDR+:LOW_W]} + {8'd0, c_harq_offset_q};
-  wire [  LOW_W:0] out_low = {1'b0, c_prm_q[MZ_P_OUT_ADDR+:LOW_W]} + {12'd0, c_out_offset_q};
-  wire [  LOW_W:0] cbs_low = {1'b0, c_prm_q[MZ_P_CBS_ADDR+:LOW_W]} + {21'd0, c_prm_q[MZ_P_CB+:8], 4'd0};
+  wire [     LOW_W:0] harq_low = {1'b0, c_prm_q[MZ_P_HARQ_ADDR+:LOW_W]} + {8'd0, c_harq_offset_q};
+  wire [     LOW_W:0] out_low = {1'b0, c_prm_q[MZ_P_OUT_ADDR+:LOW_W]} + {12'd0, c_out_offset_q};
+  wire [        11:0] cbs_offset = {c_prm_q[MZ_P_CB+:8], 4'd0};
+  wire [     LOW_W:0] cbs_low = {1'b0, c_prm_q[MZ_P_CBS_ADDR+:LOW_W]} + {21'd0, cbs_offset};
+  wire [  HIGH_W-1:0] harq_high = c_prm_q[MZ_P_HARQ_ADDR+LOW_W+:HIGH_W];
+  wire [  HIGH_W-1:0] out_high = c_prm_q[MZ_P_OUT_ADDR+LOW_W+:HIGH_W];
+  wire [  HIGH_W-1:0] cbs_high = c_prm_q[MZ_P_CBS_ADDR+LOW_W+:HIGH_W];
   reg  [MZ_CBP_W-1:0] addressed;
 
   always @(*) begin
-    addressed                                  = c_prm_q;
-    addressed[MZ_P_HARQ_ADDR+:LOW_W]           = harq_low[LOW_W-1:0];
-    addressed[MZ_P_HARQ_ADDR+LOW_W+:HIGH_W]    = harq_low[LOW_W] ? c_harq_high_q :
-        c_prm_q[MZ_P_HARQ_ADDR+LOW_W+:HIGH_W];
-    addressed[MZ_P_OUT_ADDR+:LOW_W]            = out_low[LOW_W-1:0];
-    addressed[MZ_P_OUT_ADDR+LOW_W+:HIGH_W]     = out_low[LOW_W] ? c_out_high_q :
-        c_prm_q[MZ_P_OUT_ADDR+LOW_W+:HIGH_W];
-    addressed[MZ_P_CBS_ADDR+:LOW_W]            = cbs_low[LOW_W-1:0];
-    addressed[MZ_P_CBS_ADDR+LOW_W+:HIGH_W]     = cbs_low[LOW_W] ? c_cbs_high_q :
-        c_prm_q[MZ_P_CBS_ADDR+LOW_W+:HIGH_W];
+    addressed                               = c_prm_q;
+    addressed[MZ_P_HARQ_ADDR+:LOW_W]        = harq_low[LOW_W-1:0];
+    addressed[MZ_P_HARQ_ADDR+LOW_W+:HIGH_W] = harq_low[LOW_W] ? c_harq_high_q : harq_high;
+    addressed[MZ_P_OUT_ADDR+:LOW_W]         = out_low[LOW_W-1:0];
+    addressed[MZ_P_OUT_ADDR+LOW_W+:HIGH_W]  = out_low[LOW_W] ? c_out_high_q : out_high;
+    addressed[MZ_P_CBS_ADDR+:LOW_W]         = cbs_low[LOW_W-1:0];
+    addressed[MZ_P_CBS_ADDR+LOW_W+:HIGH_W]  = cbs_low[LOW_W] ? c_cbs_high_q : cbs_high;
   end
 
   reg [MZ_CBP_W-1:0] d_prm_q;
