@@ -3,8 +3,8 @@ Synthesis
 
 The block is synthesized and timed at the ASAP7 slow corner by ``make synth``.
 The target builds two designs with ``MZ_ASAP7_MACROS`` defined, so that every
-array over 4,096 bits is mapped onto the platform's fakeram and fakeregfile
-macros:
+array of 4,096 bits or more is mapped onto the platform's fakeram and
+fakeregfile macros:
 
 - the decoder engine ``mz_dec_engine`` at ``ENGINE_LANES`` lanes (384 by
   default, 96 for the block that place and route lays out);
@@ -30,6 +30,9 @@ Setup
   per-layer RC values.
 - Registers keep their polarity, so that the netlist can be proved equal to the
   RTL.
+- A signal read by 32 or more data pins of registers and macros, such as the
+  address of a row of macros, gets its buffer tree in the netlist. Other trees
+  are left to layout.
 - The build runs on four threads.
 
 Constraints
@@ -64,6 +67,85 @@ no buffers before placement. Synthesis sets the variable. Layout must drop the
 exception once the reset tree is built, so that recovery and removal are timed
 at sign-off.
 
+Macro mapping
+-------------
+
+The RAM wrappers tile each array from copies of one macro shape, in rows
+across the depth and columns across the width. For every array the wrapper
+takes the shape that needs the fewest macros, and among those the least
+macro area, then the fewest unused bits. A floorplan places each macro by
+hand, so a few large macros are preferred even where they leave bits unused.
+The single-port arrays use the fakeram shapes and the one-read one-write
+arrays the fakeregfile shapes.
+
+The fakeram has no write mask. A write there stores the whole word whenever
+any lane enable is set, so a caller that enables only some lanes must drive
+the held values of the others. The fakeregfile takes the lane enables as its
+bit mask.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Array (depth by width)
+     - Macros
+   * - Engine, 96 lanes
+     - check messages (184 by 3,648)
+     - 15 ``fakeram7_256x256`` (1 row of 15)
+   * -
+     - APP (272 by 960)
+     - 45 ``fakeregfile_128x64`` (3 rows of 15)
+   * -
+     - Q (64 by 1,152)
+     - 18 ``fakeregfile_64x64``
+   * - Engine, 384 lanes
+     - check messages (46 by 14,592)
+     - 57 ``fakeram7_64x256``
+   * -
+     - APP (68 by 3,840)
+     - 60 ``fakeregfile_128x64``
+   * -
+     - Q (64 by 4,608)
+     - 72 ``fakeregfile_64x64``
+   * - Top, default build
+     - two engines at 384 lanes
+     - 378, as above
+   * -
+     - DSP buffers, 4 of 68 by 3,072
+     - 48 ``fakeram7_256x256``
+   * -
+     - receive buffer lanes, 64 of 512 by 8
+     - 64 ``fakeram_512x8``
+   * -
+     - DMA write staging, 2 of 128 by 576
+     - 18 ``fakeregfile_128x64``
+   * -
+     - HARQ prefetch FIFO (256 by 513)
+     - 18 ``fakeregfile_128x64``
+   * -
+     - HARQ write-back staging (64 by 512)
+     - 8 ``fakeregfile_64x64``
+   * -
+     - rate-recovery chunk FIFO (8 by 733)
+     - 12 ``fakeregfile_64x64``
+   * -
+     - TBM job RAM (32 by 512)
+     - 8 ``fakeregfile_64x64``
+
+The engine at 96 lanes thus holds 78 macros, the engine at 384 lanes 189 and
+the top 554. The synthesized top has 553, because one column of the TBM job
+RAM holds descriptor bits that nothing reads. The layout of the 96-lane
+engine needs ``fakeram7_256x256``, ``fakeregfile_128x64`` and
+``fakeregfile_64x64`` in ``ADDITIONAL_LEFS``. The rule replaced one that took the least unused bits first, which gave
+645, 381 and 1,778 macros, with 438 ``fakeram7_64x25`` for the check messages
+of the 96-lane engine.
+
+The tests ``macros/macros_eng_lanes96``, ``macros/macros_eng_sizes`` and
+``macros/macros_top_multi_cb`` run an engine suite at 96 and at 384 lanes and
+one top test on the behavioural macro models of
+``dv/common/asap7_macro_models.v``, against the same reference model as the
+plain build.
+
 Slack
 -----
 
@@ -72,16 +154,16 @@ only when both are positive:
 
 - The netlist slack times the synthesized netlist with ideal clocks and wire
   loads by fan-out, before layout repairs it. Nets of moderate fan-out are timed
-  without buffers, so a path into the enables of a row of macros looks worse
-  here than it will after repair.
+  without buffers, so a path through a register that many gates read looks
+  worse here than it will after repair.
 - The estimate slack is the synthesis tool's own estimate of the layout, with
   wires, clock tree and port buffers.
 
 Results
 -------
 
-The engine at 384 lanes and the top were measured by ``make synth`` on the
-RTL as delivered, and the engine at 96 lanes by ``make synth
+Figures of the RTL as committed. The engine at 384 lanes and the top were
+measured by ``make synth``, and the engine at 96 lanes by ``make synth
 ENGINE_LANES=96``. Cells exclude the macros.
 
 .. list-table::
@@ -94,56 +176,89 @@ ENGINE_LANES=96``. Cells exclude the macros.
      - Estimate slack (ps)
      - Failing endpoints
    * - Engine, 96 lanes
-     - 154,256
-     - 645
-     - 159.1
-     - 147.9
+     - 145,364
+     - 78
+     - +247.0
+     - +55.2
      - 0
    * - Engine, 384 lanes
-     - 469,986
-     - 381
-     - −87.7
-     - 31.3
-     - 55
+     - 468,124
+     - 189
+     - −63.2
+     - +134.5
+     - 2
    * - Top, default build
-     - 1,248,948
-     - 1,778
-     - −99.7
-     - 0.9
-     - 107
+     - 1,234,421
+     - 553
+     - −78.8
+     - +18.3
+     - 133
 
-The clock is missed after two attempts, and the miss stands in the README's
-known issues. The first round of fixes took the top from −181 ps to the
-figures above by splitting the code-block address sums of the TBM over two
-stages, holding the edge queue's head in registers and keeping the
-descriptor fetch address per queue in a register. The worst paths left are:
+The clock is missed after two attempts. Before them the top missed it by
+99.7 ps and the engine at 384 lanes by 87.7 ps. The first attempt changed the
+RTL:
 
-- the 64-bit address sum of the TBM's last parameter stage (−99.7 ps), and
-  the per-queue fetch address of the JFE (−92.8 ps), both ripple adders in
-  one cycle;
-- in the engine, the CRC register fed from the hard-bit packer's bit count
-  (−87.7 ps) and the edge queue's head into the shifter's first stage
-  (−80.3 ps).
+- The TBM adds each code-block offset to the low 32 bits of its 64-bit address
+  and takes the high half from the base or from the base plus one, which
+  stage C prepares, by the carry of the low sum.
+- The edge queue chooses its next head before the head register, so the head
+  fields leave a flop rather than a 2:1 select driven by a register of large
+  fan-out.
+- The CRC shifts a beat by 128 − n as one fixed step and the complement of the
+  low bits of n, with n = 128 passed straight, so the bit count reaches the
+  shifter without a subtractor.
 
-The synthesis of the top takes about 5 minutes of CPU time and 6 GB of
-memory.
+None of these changes a cycle count. The engine suites check every iteration
+against the model's schedule, and ``make latency`` and ``make throughput``
+print the same figures as before.
 
-The macros of each build are listed below. The layout of the 96-lane engine
-needs the first three in ``ADDITIONAL_LEFS``.
+With these changes alone, and without the buffer trees of the setup above,
+``make synth`` and ``make synth ENGINE_LANES=96`` gave the best netlist slacks
+so far.
 
 .. list-table::
    :header-rows: 1
 
    * - Design
-     - Macros
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
    * - Engine, 96 lanes
-     - 438 ``fakeram7_64x25``, 189 ``fakeregfile_32x46``, 18 ``fakeregfile_64x64``
+     - +179.2
+     - +37.6
+     - 0
    * - Engine, 384 lanes
-     - 57 ``fakeram7_64x256``, 252 ``fakeregfile_32x46``, 72 ``fakeregfile_64x64``
+     - −37.5
+     - +143.0
+     - 420
    * - Top, default build
-     - 114 ``fakeram7_64x256``, 804 ``fakeram_32x46``, 64 ``fakeram_512x8``,
-       626 ``fakeregfile_32x46``, 152 ``fakeregfile_64x64``,
-       18 ``fakeregfile_128x64``
+     - −21.1
+     - +2.4
+     - 47
+
+The engine's endpoints there were the address pins of the APP array, whose
+row of 60 macros was driven by one unbuffered gate. The second attempt builds
+the buffer trees of such wide nets in synthesis. It cleared them and raised
+the estimate slacks, but the netlist slacks of the table above came out lower
+on paths that it did not touch. These are the paths left:
+
+- In the top, only the queue registers of the JFE fail. The submission ring
+  address ``sq_addr_q`` of each queue (−78.8 ps) takes the next head pointer,
+  with its 16-bit increment and its compare with the ring size, into the
+  16-bit offset sum, whose carry then selects 42 high bits. The
+  ``sq_base_up_q`` and ``cq_base_up_q`` registers (−62.7 ps) take a 42-bit
+  increment behind the register write decode and the byte merge. In the first
+  attempt a product of the descriptor checks (``product_q`` of ``u_check``)
+  also missed, by 2.4 ps.
+- In the engine at 384 lanes, the APP address of the queue head reaches the
+  right rotation amount of the shifter (``s1_right_q`` of the datapath,
+  −63.2 ps). The address selects the stored rotation and the pending bit of
+  its word among 68, so it has some hundreds of loads. It is then compared
+  with the last write address, and two ripple sums follow. The same path had
+  +363.2 ps inside the top in the second attempt.
+
+The synthesis of the top took 14 to 21 minutes of wall time on a shared
+machine, and that of the engine at 384 lanes about 10.
 
 Notes
 -----
@@ -151,7 +266,7 @@ Notes
 - The 64 receive-buffer lanes of ``u_rrc`` are arrays of exactly 4,096 bits
   (512 by 8). The wrappers map arrays from 4,096 bits up onto macros, so each
   lane is one ``fakeram_512x8``.
-- Nets that synthesis leaves to layout (the reset and wide selects) exceed the
-  slew and capacitance limits of the library in every netlist. Layout buffers
-  them.
+- Nets that synthesis leaves to layout (the reset and wide selects into logic)
+  exceed the slew and capacitance limits of the library in every netlist.
+  Layout buffers them.
 - Hold is not timed here, and no layout has been run on these netlists.
