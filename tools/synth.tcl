@@ -80,10 +80,6 @@ set_design_rules -same_polarity
 set ::env(MZ_BEFORE_PLACEMENT) 1
 read_sdc $sdc
 
-# A signal read by 32 or more data pins of registers and macros gets its buffer tree here rather than in
-# layout, so that the netlist slack of a macro row's address and of a wide select counts its load.
-set_layout_estimate -figures {pin_trees 32}
-
 synthesize -effort $effort
 
 # REPORTS
