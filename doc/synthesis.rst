@@ -30,9 +30,6 @@ Setup
   per-layer RC values.
 - Registers keep their polarity, so that the netlist can be proved equal to the
   RTL.
-- A signal read by 32 or more data pins of registers and macros, such as the
-  address of a row of macros, gets its buffer tree in the netlist. Other trees
-  are left to layout.
 - The build runs on four threads.
 
 Constraints
@@ -176,27 +173,27 @@ ENGINE_LANES=96``. Cells exclude the macros.
      - Estimate slack (ps)
      - Failing endpoints
    * - Engine, 96 lanes
-     - 145,364
+     - 145,387
      - 78
-     - +247.0
-     - +55.2
+     - +179.2
+     - +37.6
      - 0
    * - Engine, 384 lanes
-     - 468,124
+     - 468,131
      - 189
-     - −63.2
-     - +134.5
-     - 2
+     - −37.5
+     - +143.0
+     - 420
    * - Top, default build
-     - 1,234,421
+     - 1,234,462
      - 553
-     - −78.8
-     - +18.3
-     - 133
+     - −21.1
+     - +2.4
+     - 47
 
 The clock is missed after two attempts. Before them the top missed it by
 99.7 ps and the engine at 384 lanes by 87.7 ps. The first attempt changed the
-RTL:
+RTL, and its changes are kept:
 
 - The TBM adds each code-block offset to the low 32 bits of its 64-bit address
   and takes the high half from the base or from the base plus one, which
@@ -212,53 +209,37 @@ None of these changes a cycle count. The engine suites check every iteration
 against the model's schedule, and ``make latency`` and ``make throughput``
 print the same figures as before.
 
-With these changes alone, and without the buffer trees of the setup above,
-``make synth`` and ``make synth ENGINE_LANES=96`` gave the best netlist slacks
-so far.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Design
-     - Netlist slack (ps)
-     - Estimate slack (ps)
-     - Failing endpoints
-   * - Engine, 96 lanes
-     - +179.2
-     - +37.6
-     - 0
-   * - Engine, 384 lanes
-     - −37.5
-     - +143.0
-     - 420
-   * - Top, default build
-     - −21.1
-     - +2.4
-     - 47
-
-The engine's endpoints there were the address pins of the APP array, whose
-row of 60 macros was driven by one unbuffered gate. The second attempt builds
-the buffer trees of such wide nets in synthesis. It cleared them and raised
-the estimate slacks, but the netlist slacks of the table above came out lower
-on paths that it did not touch. These are the paths left:
+The paths left after the first attempt are these:
 
 - In the top, only the queue registers of the JFE fail. The submission ring
-  address ``sq_addr_q`` of each queue (−78.8 ps) takes the next head pointer,
+  address ``sq_addr_q`` of each queue (−21.1 ps) takes the next head pointer,
   with its 16-bit increment and its compare with the ring size, into the
   16-bit offset sum, whose carry then selects 42 high bits. The
-  ``sq_base_up_q`` and ``cq_base_up_q`` registers (−62.7 ps) take a 42-bit
-  increment behind the register write decode and the byte merge. In the first
-  attempt a product of the descriptor checks (``product_q`` of ``u_check``)
-  also missed, by 2.4 ps.
-- In the engine at 384 lanes, the APP address of the queue head reaches the
-  right rotation amount of the shifter (``s1_right_q`` of the datapath,
-  −63.2 ps). The address selects the stored rotation and the pending bit of
-  its word among 68, so it has some hundreds of loads. It is then compared
-  with the last write address, and two ripple sums follow. The same path had
-  +363.2 ps inside the top in the second attempt.
+  ``sq_base_up_q`` registers (up to −15.4 ps) take a 42-bit increment behind
+  the register write decode and the byte merge, and ``cq_base_up_q``, of the
+  same form, has 37.1 ps to spare. A product of the descriptor checks
+  (``product_q`` of ``u_check``) misses by 2.4 ps.
+- In the engine at 384 lanes, every failing endpoint is an address pin of the
+  APP array's row of 60 macros. The write address is chosen between the
+  decoder's writes and the input load by one gate, which drives all 60 pins
+  without buffers. The estimate, which counts the buffers that layout will
+  add, times no path of the engine below +143.0 ps.
 
-The synthesis of the top took 14 to 21 minutes of wall time on a shared
-machine, and that of the engine at 384 lanes about 10.
+The second attempt had synthesis build the buffer trees of signals read by 32
+or more data pins of registers and macros, so that the netlist held the
+address trees of the macro rows. It cleared the APP write address, but the
+read address tree then loaded the edge queue's head. The head's APP address
+also selects the stored rotation and the pending bit of its word among 68,
+is compared with the last write address, and feeds two ripple sums into the
+right rotation amount of the shifter (``s1_right_q`` of the datapath). The
+engine at 384 lanes fell to −63.2 ps there (estimate +134.5 ps, 2 endpoints)
+and the top to −78.8 ps on the same JFE registers (estimate +18.3 ps, 133
+endpoints), so the setting was dropped. The engine at 96 lanes gave +247.0 ps
+(estimate +55.2 ps) with it. These figures were measured by ``make synth`` and
+``make synth ENGINE_LANES=96`` with the setting in place.
+
+The synthesis of the top took 5 to 21 minutes of wall time on a shared
+machine, as its load varied, and that of the engine at 384 lanes up to 10.
 
 Notes
 -----
@@ -266,7 +247,7 @@ Notes
 - The 64 receive-buffer lanes of ``u_rrc`` are arrays of exactly 4,096 bits
   (512 by 8). The wrappers map arrays from 4,096 bits up onto macros, so each
   lane is one ``fakeram_512x8``.
-- Nets that synthesis leaves to layout (the reset and wide selects into logic)
-  exceed the slew and capacitance limits of the library in every netlist.
-  Layout buffers them.
+- Nets that synthesis leaves to layout (the reset, wide selects and macro
+  addresses) exceed the slew and capacitance limits of the library in every
+  netlist. Layout buffers them.
 - Hold is not timed here, and no layout has been run on these netlists.
