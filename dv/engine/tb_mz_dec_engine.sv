@@ -307,6 +307,10 @@ module tb_mz_dec_engine #(
   integer crc_sel;
   integer max_iter;
   integer term;
+  integer ed_en;
+  integer ed_limit;
+  integer t0;
+  integer td;
   integer offset;
   integer cover_cols;
   integer app_per_iter;
@@ -388,7 +392,8 @@ module tb_mz_dec_engine #(
     integer n;
     integer status;
     status = mz_dpi_dec_reset();
-    status = mz_dpi_dec_cfg(bg - 1, zc, kp, crc_sel, cap, term, 0, 0, 0, 0, offset, cover_cols, HARQ_W, LANES);
+    status = mz_dpi_dec_cfg(bg - 1, zc, kp, crc_sel, cap, term, ed_en, ed_limit, t0, td, offset, cover_cols, HARQ_W,
+                            LANES);
     if (status != 0) case_error($sformatf("model refused the configuration (%0d)", status));
     for (n = 0; n < n_bits; n = n + 1) begin
       status = mz_dpi_dec_set_llr(n, llr[n]);
@@ -448,9 +453,13 @@ module tb_mz_dec_engine #(
       fig_start[i] = mz_dpi_dec_iter_start(i);
       fig_last[i]  = mz_dpi_dec_iter_last_write(i);
     end
-    if (exp_app_writes != exp_iter * app_per_iter) begin
+    // Decided bits are not written, so early decision can only lower the count
+    if (ed_en ? (exp_app_writes > exp_iter * app_per_iter) : (exp_app_writes != exp_iter * app_per_iter)) begin
       case_error($sformatf("model counts %0d APP writes, Zc times the decoded row degrees gives %0d", exp_app_writes,
                            exp_iter * app_per_iter));
+    end
+    if (!ed_en && (exp_decided_sum != 0 || exp_ed_iter != 0 || exp_fallback != 0)) begin
+      case_error("model reports early-decision counts with early decision off");
     end
     if (exp_figures != exp_iter) begin
       case_error($sformatf("model gives %0d iteration figures for %0d iterations", exp_figures, exp_iter));
@@ -520,10 +529,10 @@ module tb_mz_dec_engine #(
     cmd_term_en = term;
     cmd_offset = offset;
     cmd_cover_cols = cover_cols;
-    cmd_ed_en = 1'b0;
-    cmd_ed_limit = 8'd0;
-    cmd_t0 = 10'd0;
-    cmd_td = 8'd0;
+    cmd_ed_en = ed_en;
+    cmd_ed_limit = ed_limit;
+    cmd_t0 = t0;
+    cmd_td = td;
     hb_stall_pct = hb_bp;
     res_stall_pct = res_bp;
     bp_state = seed ^ 32'hA5A5_0F0F;
@@ -544,6 +553,7 @@ module tb_mz_dec_engine #(
     integer first_bad;
     integer measured;
     integer modelled;
+    integer base;
     if (action == ACT_ABORT || action == ACT_ABORT_EARLY) begin
       check_field("aborted", got_aborted, 1);
       check_field("hard-bit beats after an abort", n_beats, 0);
@@ -591,23 +601,27 @@ module tb_mz_dec_engine #(
     if (n_dones < limit) limit = n_dones;
     if (exp_figures < limit) limit = exp_figures;
     if (FIGURES < limit) limit = FIGURES;
+    // The fallback restarts the schedule, so its iterations are timed from its own first start
     for (i = 0; i < limit; i = i + 1) begin
-      if (start_cycle[i] - start_cycle[0] != fig_start[i]) begin
-        case_error($sformatf("iteration %0d starts at S0 + %0d, model S0 + %0d", i, start_cycle[i] - start_cycle[0],
-                             fig_start[i]));
+      base = (exp_fallback && i >= exp_ed_iter) ? exp_ed_iter : 0;
+      if (start_cycle[i] - start_cycle[base] != fig_start[i]) begin
+        case_error($sformatf("iteration %0d starts at S%0d + %0d, model S%0d + %0d", i, base,
+                             start_cycle[i] - start_cycle[base], base, fig_start[i]));
       end
-      if (done_cycle[i] - start_cycle[0] != fig_last[i]) begin
-        case_error($sformatf("iteration %0d last write at S0 + %0d, model S0 + %0d", i, done_cycle[i] - start_cycle[0],
-                             fig_last[i]));
+      if (done_cycle[i] - start_cycle[base] != fig_last[i]) begin
+        case_error($sformatf("iteration %0d last write at S%0d + %0d, model S%0d + %0d", i, base,
+                             done_cycle[i] - start_cycle[base], base, fig_last[i]));
       end
     end
 
-    // BG1 throughput figure against the iteration budget
-    if (bg == 1 && zc == 384 && exp_layers == 46 && term == 0 && n_starts >= 3 && exp_figures >= 3) begin
+    // BG1 throughput figure against the iteration budget, and with early decision on
+    if (bg == 1 && zc == 384 && exp_layers == 46 && term == 0 && n_starts >= 3 && exp_figures >= 3 &&
+        (!exp_fallback || exp_ed_iter >= 3)) begin
       measured = start_cycle[2] - start_cycle[1];
       modelled = fig_start[2] - fig_start[1];
-      $display("[engine] iteration figure BG1 Zc=384 46 layers LANES=%0d: engine %0d cycles, model %0d, budget %0d (%s)",
-               LANES, measured, modelled, ITER_BUDGET, measured <= ITER_BUDGET ? "met" : "missed");
+      $display("[engine] iteration figure BG1 Zc=384 46 layers LANES=%0d%s: engine %0d cycles, model %0d, budget %0d (%s)",
+               LANES, ed_en ? " early decision" : "", measured, modelled, ITER_BUDGET,
+               measured <= ITER_BUDGET ? "met" : "missed");
     end
   endtask
 
@@ -664,7 +678,8 @@ module tb_mz_dec_engine #(
     integer edges;
     edges = (bg == 1) ? 316 : 197;
     watchdog_cycles = 4000 + 8 * 68 * passes + (max_iter + 2) * (2 * edges * passes + 400) +
-        40 * ceil_div(kp, HB_W) * 100 / (100 - (hb_bp > res_bp ? hb_bp : res_bp));
+        40 * ceil_div(kp, HB_W) * 100 / (100 - (hb_bp > res_bp ? hb_bp : res_bp)) +
+        (ed_en ? 8 * 68 * passes + (max_iter + 1) * 4 * ceil_div(kp, HB_W) : 0);
   endfunction
 
   // MAIN
@@ -699,10 +714,10 @@ module tb_mz_dec_engine #(
     release_cycle = 0;
 
     for (index = 0; index < total; index = index + 1) begin
-      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", name, bg, zc, kp, crc_sel,
-                      max_iter, term, offset, cover_cols, app_per_iter, hb_bp, res_bp, action, gap, conv, has_bits,
-                      known, seed);
-      if (count != 18) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
+      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", name, bg, zc, kp,
+                      crc_sel, max_iter, term, offset, cover_cols, app_per_iter, hb_bp, res_bp, action, gap, conv,
+                      has_bits, known, seed, ed_en, ed_limit, t0, td);
+      if (count != 22) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
       case_errors = 0;
       case_rng = seed;
       hung = 1'b0;
@@ -792,6 +807,11 @@ module tb_mz_dec_engine #(
         $display("[engine] %s BG%0d Zc=%0d K'=%0d cap=%0d | aborted %0d after %0d iteration starts | result %0d cycles after the abort | %s",
                  name, bg, zc, kp, max_iter, got_aborted, n_starts, res_cycle - abort_cycle,
                  case_errors ? (known ? "KNOWN ISSUE" : "FAIL") : "ok");
+      end else if (ed_en) begin
+        $display("[engine] %s BG%0d Zc=%0d K'=%0d L=%0d cap=%0d term=%0d off=%0d ed limit=%0d t0=%0d td=%0d | iter %0d ed %0d fallback %0d decided %0d writes %0d pass %0d syn %0d crc_ok %0d | %0d cycles | %s",
+                 name, bg, zc, kp, exp_layers, max_iter, term, offset, ed_limit, t0, td, got_iter, got_ed_iter,
+                 got_fallback, got_decided_sum, got_app_writes, got_pass, got_syn_zero, got_crc_ok,
+                 res_cycle - accept_cycle, case_errors ? (known ? "KNOWN ISSUE" : "FAIL") : "ok");
       end else $display(
           "[engine] %s BG%0d Zc=%0d K'=%0d L=%0d cap=%0d term=%0d off=%0d | iter %0d pass %0d syn %0d crc_ok %0d | %0d cycles | %s",
           name, bg, zc, kp, exp_layers, max_iter, term, offset, got_iter, got_pass, got_syn_zero, got_crc_ok,

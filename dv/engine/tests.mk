@@ -1,6 +1,6 @@
 # Engine suites as name:LANES:HARQ_W, with :random for a random start state of the engine
 ENGINE_SUITES := eng_sizes:384:8 eng_lanes96:96:8 eng_lanes192:192:8 eng_noisy:384:8 eng_harq6:384:6 eng_harq7:384:7 \
-  eng_corner:384:8:random
+  eng_corner:384:8:random eng_ed_dev:384:8
 
 ENGINE_BUILD := $(BUILD)/engine_tb
 ENGINE_VECTORS := $(ENGINE_BUILD)/seed$(SEED)

@@ -21,6 +21,9 @@ Case fields (key=value, defaults in DEFAULTS):
              filler (all, rand, or a count E)
   cover      COVER_COLS (auto: the columns the transmission reaches, rand, N)
   iter, term, offset     iteration cap, early termination, min-sum offset
+  ed         early decision (0, 1 or rand)
+  edlimit    ED_LIMIT, iterations of the early-decision pass (N or rand: 1 to 8)
+  t0, td     decision threshold T0 + TD i (N or rand)
   hbbp, resbp            percent of cycles with hard-bit or result ready low
   action     none, abort (mid-iterations), abort_early (from the first cycle),
              reset (mid-iterations), reset_load (in the APP load),
@@ -49,6 +52,7 @@ DEFAULTS = {
     "bg": "1", "zc": "384", "kp": "full", "crc": "auto", "crcok": "1", "llr": "clean:24", "tx": "all",
     "cover": "auto", "iter": "2", "term": "0", "offset": "1", "hbbp": "20", "resbp": "20",
     "action": "none", "gap": "0", "conv": "none", "known": "0", "seed": "1",
+    "ed": "0", "edlimit": "4", "t0": "256", "td": "16",
 }
 
 
@@ -212,6 +216,22 @@ def resolve(name, fields, harq_w, rng):
     row = [name, bg, zc, kp, crc, int(fields["iter"]), term, offset, cover, app_per_iter, int(fields["hbbp"]),
            int(fields["resbp"]), ACTIONS[fields["action"]], int(fields["gap"]),
            int(fields["conv"] == "last"), int(bits is not None), int(fields["known"]), int(rng.integers(1, 1 << 31))]
+
+    # Early decision is drawn after the row seed, so the draws of cases without it stay as they were.
+    app_max = (1 << (harq_w + 1)) - 1
+    ed = int(rng.integers(0, 2)) if fields["ed"] == "rand" else int(fields["ed"])
+    ed_limit = int(rng.integers(1, 9)) if fields["edlimit"] == "rand" else int(fields["edlimit"])
+    if fields["t0"] == "rand":
+        t0 = int(rng.integers(0, 1024)) if rng.random() < 0.1 else int(rng.integers(app_max // 4, app_max + 1))
+    else:
+        t0 = int(fields["t0"])
+    if fields["td"] == "rand":
+        td = int(rng.integers(0, 256)) if rng.random() < 0.1 else int(rng.integers(0, 32))
+    else:
+        td = int(fields["td"])
+    if ed not in (0, 1) or not 1 <= ed_limit <= 255 or not 0 <= t0 <= 1023 or not 0 <= td <= 255:
+        raise ValueError(f"{name}: early-decision fields out of range")
+    row += [ed, ed_limit, t0, td]
     return row, llr, bits
 
 
