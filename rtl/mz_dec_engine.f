@@ -8,6 +8,7 @@ rtl/common/mz_ram_sp_asap7_row.v
 rtl/common/mz_crc.v
 rtl/dec/mz_dec_shifter.v
 rtl/dec/mz_dec_cnu.v
+rtl/dec/mz_dec_popcount.v
 rtl/dec/mz_dec_hbpack.v
 rtl/dec/mz_ddp.v
 rtl/dec/mz_dec_wrseq.v

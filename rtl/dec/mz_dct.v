@@ -1,4 +1,4 @@
-// Decoder control: command setup, APP load, layer schedule with scoreboard, iteration decision and readout.
+// Decoder control: command setup, APP load, layer schedule with scoreboard, iteration decision, early decision and readout.
 module mz_dct #(
     parameter integer LANES = 384,
     parameter integer MAXP = 384 / LANES,  // derived, never overridden
@@ -18,6 +18,10 @@ module mz_dct #(
     input  wire [ 1:0] mz_eng_cmd_crc_sel_i,
     input  wire [ 7:0] mz_eng_cmd_max_iter_i,
     input  wire        mz_eng_cmd_term_en_i,
+    input  wire        mz_eng_cmd_ed_en_i,
+    input  wire [ 7:0] mz_eng_cmd_ed_limit_i,
+    input  wire [ 9:0] mz_eng_cmd_t0_i,
+    input  wire [ 7:0] mz_eng_cmd_td_i,
     input  wire [ 2:0] mz_eng_cmd_offset_i,
     input  wire [ 6:0] mz_eng_cmd_cover_cols_i,
     input  wire        mz_eng_abort_i,
@@ -54,6 +58,15 @@ module mz_dct #(
     output wire              mz_dct_q_bypass_o,
     output wire              mz_dct_wr_en_o,
     output wire [APP_AW-1:0] mz_dct_wr_addr_o,
+    output wire              mz_dct_wr_same_o,
+
+    // early decision
+    output wire            mz_dct_ed_on_o,
+    output wire [    10:0] mz_dct_ed_thr_o,
+    output wire [     9:0] mz_dct_ed_t0_o,
+    input  wire [SH_W-1:0] mz_ddp_kept_count_i,
+    input  wire [SH_W-1:0] mz_ddp_decide_count_i,
+    input  wire [SH_W-1:0] mz_ddp_reenable_count_i,
 
     // APP load
     output wire              mz_dct_ld_capture_o,
@@ -63,6 +76,7 @@ module mz_dct #(
 
     // readout
     output wire mz_dct_ro_start_o,
+    output wire mz_dct_ro_check_o,
     input  wire mz_ddp_ro_credit_i,
 
     // datapath status
@@ -72,6 +86,7 @@ module mz_dct #(
     // hard bits at the port
     input wire         mz_ddp_hb_valid_i,
     input wire         mz_eng_hb_ready_i,
+    input wire         mz_ddp_hb_take_i,
     input wire [127:0] mz_ddp_hb_data_i,
     input wire [  7:0] mz_ddp_hb_nbits_i,
     input wire         mz_ddp_hb_last_i,
@@ -82,10 +97,13 @@ module mz_dct #(
     output wire        mz_dct_res_pass_o,
     output wire        mz_dct_res_crc_ok_o,
     output wire        mz_dct_res_syn_zero_o,
+    output wire        mz_dct_res_fallback_o,
     output wire        mz_dct_res_aborted_o,
     output wire [ 7:0] mz_dct_res_iter_o,
+    output wire [ 7:0] mz_dct_res_ed_iter_o,
     output wire [23:0] mz_dct_res_crc_o,
     output wire [31:0] mz_dct_res_app_writes_o,
+    output wire [31:0] mz_dct_res_decided_sum_o,
 
     // events
     output wire mz_dct_iter_start_o,
@@ -99,13 +117,15 @@ module mz_dct #(
   /* verilator lint_on UNUSEDPARAM */
 
   // STATES
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_SETUP = 3'd1;
-  localparam [2:0] S_LOAD = 3'd2;
-  localparam [2:0] S_DECODE = 3'd3;
-  localparam [2:0] S_SWEEP = 3'd4;
-  localparam [2:0] S_READOUT = 3'd5;
-  localparam [2:0] S_RESULT = 3'd6;
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_SETUP = 4'd1;
+  localparam [3:0] S_LOAD = 4'd2;
+  localparam [3:0] S_DECODE = 4'd3;
+  localparam [3:0] S_SWEEP = 4'd4;
+  localparam [3:0] S_READOUT = 4'd5;
+  localparam [3:0] S_RESULT = 4'd6;
+  localparam [3:0] S_CHECK = 4'd7;  // CRC of a passing early-decision iteration
+  localparam [3:0] S_RESTART = 4'd8;  // fallback from the decoder input
 
   localparam [1:0] MODE_DECODE = 2'd0;
   localparam [1:0] MODE_SWEEP = 2'd1;
@@ -128,6 +148,8 @@ module mz_dct #(
   // write issue, so the next iteration can issue DRAIN_GAP cycles after it.
   localparam integer ELIG_DELAY = MZ_DEC_DEPTH - 2;
   localparam integer DECIDE_DELAY = MZ_DEC_DRAIN_GAP - 1;
+  localparam integer COUNT_DELAY = 2;  // write issue to its lane counts
+  localparam [10:0] THR_MAX = 11'h7FF;
 
   generate
     if (MZ_DEC_DEPTH < 6) begin : g_depth_below_pipeline
@@ -140,7 +162,7 @@ module mz_dct #(
 
   integer        i;
 
-  reg     [ 2:0] state_q;
+  reg     [ 3:0] state_q;
 
   wire           cmd_fire = mz_eng_cmd_valid_i && mz_dct_cmd_ready_o;
 
@@ -151,6 +173,10 @@ module mz_dct #(
   reg     [ 1:0] cmd_crc_sel_q;
   reg     [ 7:0] cmd_max_iter_q;
   reg            cmd_term_q;
+  reg            cmd_ed_q;
+  reg     [ 7:0] cmd_ed_limit_q;
+  reg     [ 9:0] cmd_t0_q;
+  reg     [ 7:0] cmd_td_q;
   reg     [ 2:0] cmd_offset_q;
   reg     [ 6:0] cmd_cover_q;
 
@@ -162,6 +188,10 @@ module mz_dct #(
       cmd_crc_sel_q  <= 2'd0;
       cmd_max_iter_q <= 8'd0;
       cmd_term_q     <= 1'b0;
+      cmd_ed_q       <= 1'b0;
+      cmd_ed_limit_q <= 8'd0;
+      cmd_t0_q       <= 10'd0;
+      cmd_td_q       <= 8'd0;
       cmd_offset_q   <= 3'd0;
       cmd_cover_q    <= 7'd0;
     end else if (cmd_fire) begin
@@ -171,10 +201,17 @@ module mz_dct #(
       cmd_crc_sel_q  <= mz_eng_cmd_crc_sel_i;
       cmd_max_iter_q <= mz_eng_cmd_max_iter_i;
       cmd_term_q     <= mz_eng_cmd_term_en_i;
+      cmd_ed_q       <= mz_eng_cmd_ed_en_i;
+      cmd_ed_limit_q <= mz_eng_cmd_ed_limit_i;
+      cmd_t0_q       <= mz_eng_cmd_t0_i;
+      cmd_td_q       <= mz_eng_cmd_td_i;
       cmd_offset_q   <= mz_eng_cmd_offset_i;
       cmd_cover_q    <= mz_eng_cmd_cover_cols_i;
     end
   end
+
+  // Termination and early decision both hold the next iteration until the pass decision is known.
+  wire gated = cmd_term_q || cmd_ed_q;
 
   // SETUP
   // The lifting-size set is the odd factor a of Zc = a 2^j, and set = (a - 1) / 2.
@@ -234,7 +271,8 @@ module mz_dct #(
     end
   end
 
-  wire              clear_decode = (state_q == S_SETUP);
+  wire              clear_block = (state_q == S_SETUP);
+  wire              clear_decode = clear_block || (state_q == S_RESTART);
 
   // EDGE SEQUENCE
   reg               gen_start;
@@ -426,7 +464,8 @@ module mz_dct #(
   assign decode_issue = (state_q == S_DECODE) && head_valid && look_ok && !head_pend &&
       (!head_first || open_q < OPEN_MAX) && (!head_iter_first || cont_q) && !abort_stop;
   wire sweep_issue = (state_q == S_SWEEP) && head_valid && look_ok && !abort_stop;
-  wire readout_issue = (state_q == S_READOUT) && head_valid && look_ok && (!head_first || mz_ddp_ro_credit_i);
+  wire reading_out = (state_q == S_READOUT) || (state_q == S_CHECK);
+  wire readout_issue = reading_out && head_valid && look_ok && (!head_first || mz_ddp_ro_credit_i);
 
   assign issue = decode_issue || sweep_issue || readout_issue;
 
@@ -436,7 +475,7 @@ module mz_dct #(
   wire [  SH_W:0] left_diff = {1'b0, head_stored} - {1'b0, head_rot};
   wire [SH_W-1:0] right_amount = right_diff[SH_W] ? right_diff[SH_W-1:0] + cfg_zp_q : right_diff[SH_W-1:0];
   wire [SH_W-1:0] left_amount = left_diff[SH_W] ? left_diff[SH_W-1:0] + cfg_zp_q : left_diff[SH_W-1:0];
-  wire [     1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : (state_q == S_READOUT) ? MODE_READOUT : MODE_DECODE;
+  wire [     1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : reading_out ? MODE_READOUT : MODE_DECODE;
 
   assign mz_dct_rd_en_o = issue;
   assign mz_dct_rd_mode_o = read_mode;
@@ -497,6 +536,7 @@ module mz_dct #(
       .issue_i          (decode_issue),
       .issue_addr_i     (head_addr),
       .issue_rot_i      (head_rot),
+      .issue_same_i     (head_rot == head_stored),
       .issue_slot_i     (head_slot),
       .issue_pos_i      (head_pos),
       .issue_wslot_i    (head_wslot),
@@ -512,6 +552,7 @@ module mz_dct #(
       .wr_en_o          (write_issue),
       .wr_addr_o        (write_addr),
       .wr_rot_o         (write_rot),
+      .wr_same_o        (mz_dct_wr_same_o),
       .wr_last_o        (write_last),
       .wr_iter_last_o   (write_iter_last),
       .wr_ipar_o        (write_ipar)
@@ -525,7 +566,6 @@ module mz_dct #(
   reg [7:0] iter_finished_q;
   reg [1:0] unsat_q;
   reg [1:0] changed_q;
-  reg [31:0] app_writes_q;
   reg [DECIDE_DELAY:1] decide_valid_q;
   reg [DECIDE_DELAY:1] decide_ipar_q;
 
@@ -536,7 +576,19 @@ module mz_dct #(
   wire decide_passed = !unsat_q[decide_ipar] && !changed_q[decide_ipar];
   wire [7:0] finished_next = iter_finished_q + 8'd1;
   wire decide_final = (finished_next >= cmd_max_iter_q);
-  wire decode_end = decide && (decide_final || (cmd_term_q && decide_passed));
+
+  // EARLY-DECISION PASS
+  // The pass checks every iteration. A passing one goes to the CRC check, and the limit ends the pass
+  // with a fallback while iterations remain.
+  reg ed_pass_q;
+  reg [7:0] ed_iter_q;
+  reg [10:0] ed_thr_q;
+  wire [7:0] ed_iter_next = ed_iter_q + 8'd1;
+  wire ed_limit_hit = ed_pass_q && (ed_iter_next == cmd_ed_limit_q);
+  wire ed_check = ed_pass_q && decide_passed;
+  wire ed_fallback = ed_limit_hit && !decide_passed && !decide_final;
+  wire [11:0] ed_thr_sum = {1'b0, ed_thr_q} + {4'd0, cmd_td_q};
+  wire decode_end = decide && (decide_final || ed_check || ed_limit_hit || (cmd_term_q && decide_passed));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,19 +608,38 @@ module mz_dct #(
     if (!rst_n) begin
       iter_started_q  <= 8'd0;
       iter_finished_q <= 8'd0;
-      unsat_q         <= 2'd0;
-      changed_q       <= 2'd0;
-      app_writes_q    <= 32'd0;
-      open_q          <= {OPEN_W{1'b0}};
-      cont_q          <= 1'b0;
-    end else if (clear_decode) begin
+      ed_iter_q       <= 8'd0;
+      ed_thr_q        <= 11'd0;
+    end else if (clear_block) begin
       iter_started_q  <= 8'd0;
       iter_finished_q <= 8'd0;
-      unsat_q         <= 2'd0;
-      changed_q       <= 2'd0;
-      app_writes_q    <= 32'd0;
-      open_q          <= {OPEN_W{1'b0}};
-      cont_q          <= 1'b1;
+      ed_iter_q       <= 8'd0;
+      ed_thr_q        <= {1'b0, cmd_t0_q};
+    end else begin
+      if (iter_begin) begin
+        iter_started_q <= iter_started_q + 8'd1;
+      end
+      if (decide) begin
+        iter_finished_q <= finished_next;
+      end
+      if (decide && ed_pass_q) begin
+        ed_iter_q <= ed_iter_next;
+        ed_thr_q  <= ed_thr_sum[11] ? THR_MAX : ed_thr_sum[10:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsat_q   <= 2'd0;
+      changed_q <= 2'd0;
+      open_q    <= {OPEN_W{1'b0}};
+      cont_q    <= 1'b0;
+    end else if (clear_decode) begin
+      unsat_q   <= 2'd0;
+      changed_q <= 2'd0;
+      open_q    <= {OPEN_W{1'b0}};
+      cont_q    <= 1'b1;
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
         if (iter_begin && head_ipar == i[0]) begin
@@ -583,20 +654,60 @@ module mz_dct #(
           end
         end
       end
-      if (iter_begin) begin
-        iter_started_q <= iter_started_q + 8'd1;
-      end
-      if (decide) begin
-        iter_finished_q <= finished_next;
-      end
-      if (write_issue) begin
-        app_writes_q <= app_writes_q + {{(32 - SH_W) {1'b0}}, cfg_zp_q};
-      end
       open_q <= open_q + (decode_issue && head_first) - (write_issue && write_last);
       if (iter_begin) begin
-        cont_q <= !cmd_term_q;
+        cont_q <= !gated;
       end else if (decide && !decode_end) begin
         cont_q <= 1'b1;
+      end
+    end
+  end
+
+  // LANE COUNTS
+  // Lanes of decided bits are not counted as APP writes. The decided total after the last write of an
+  // iteration is added to the sum, and it is zero outside the early-decision pass.
+  reg [COUNT_DELAY:1] count_valid_q;
+  reg [COUNT_DELAY:1] count_end_q;
+  reg [31:0] app_writes_q;
+  reg [15:0] decided_q;
+  reg [31:0] decided_sum_q;
+
+  wire [15:0] decided_next = decided_q + {{(16 - SH_W) {1'b0}}, mz_ddp_decide_count_i} -
+      {{(16 - SH_W) {1'b0}}, mz_ddp_reenable_count_i};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_valid_q <= {COUNT_DELAY{1'b0}};
+      count_end_q   <= {COUNT_DELAY{1'b0}};
+    end else begin
+      count_valid_q[1] <= write_issue;
+      count_end_q[1]   <= iter_end;
+      for (i = 2; i <= COUNT_DELAY; i = i + 1) begin
+        count_valid_q[i] <= count_valid_q[i-1];
+        count_end_q[i]   <= count_end_q[i-1];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      app_writes_q  <= 32'd0;
+      decided_q     <= 16'd0;
+      decided_sum_q <= 32'd0;
+    end else if (clear_block) begin
+      app_writes_q  <= 32'd0;
+      decided_q     <= 16'd0;
+      decided_sum_q <= 32'd0;
+    end else begin
+      if (count_valid_q[COUNT_DELAY]) begin
+        app_writes_q <= app_writes_q + {{(32 - SH_W) {1'b0}}, cfg_zp_q - mz_ddp_kept_count_i};
+        decided_q    <= decided_next;
+      end
+      if (count_valid_q[COUNT_DELAY] && count_end_q[COUNT_DELAY]) begin
+        decided_sum_q <= decided_sum_q + {16'd0, decided_next};
+      end
+      if (state_q == S_RESTART) begin
+        decided_q <= 16'd0;
       end
     end
   end
@@ -606,11 +717,19 @@ module mz_dct #(
   reg  syn_zero_q;
   reg  aborted_q;
   reg  crc_first_q;
+  reg  check_end_q;
+  reg  fallback_q;
+  wire crc_zero;
 
-  wire hb_fire = mz_ddp_hb_valid_i && mz_eng_hb_ready_i;
-  wire res_fire = (state_q == S_RESULT) && mz_eng_res_ready_i;
+  wire hb_fire = mz_ddp_hb_take_i;
+  // An abort can reach the result while the lane counts of the last writes are still on their way.
+  wire res_valid = (state_q == S_RESULT) && (count_valid_q == {COUNT_DELAY{1'b0}});
+  wire res_fire = res_valid && mz_eng_res_ready_i;
   wire abort_drained = aborting_q && (open_q == {OPEN_W{1'b0}}) && read_idle;
   wire abort_now = aborting_q || mz_eng_abort_i;
+  wire check_final = (iter_finished_q >= cmd_max_iter_q);
+  wire check_restart = check_end_q && !abort_now && !crc_zero && !check_final;
+  wire check_readout = check_end_q && !abort_now && !check_restart;
 
   always @(*) begin
     gen_start = 1'b0;
@@ -622,8 +741,14 @@ module mz_dct #(
         gen_start = 1'b1;
         gen_iters = cmd_max_iter_q;
       end
+      S_RESTART: begin
+        gen_start = 1'b1;
+        gen_iters = cmd_max_iter_q - iter_finished_q;
+      end
       S_DECODE: begin
         if (abort_drained || (decode_end && abort_now)) begin
+          gen_flush = 1'b1;
+        end else if (decode_end && ed_fallback) begin
           gen_flush = 1'b1;
         end else if (decode_end) begin
           gen_start = 1'b1;
@@ -636,6 +761,14 @@ module mz_dct #(
         end else if (eval_sweep && tag_iter_last_q[5]) begin
           gen_start = 1'b1;
           gen_mode  = MODE_READOUT;
+        end
+      end
+      S_CHECK: begin
+        if (check_readout) begin
+          gen_start = 1'b1;
+          gen_mode  = MODE_READOUT;
+        end else if (check_end_q) begin
+          gen_flush = 1'b1;
         end
       end
       default: begin
@@ -653,6 +786,9 @@ module mz_dct #(
       syn_zero_q    <= 1'b0;
       aborted_q     <= 1'b0;
       crc_first_q   <= 1'b0;
+      check_end_q   <= 1'b0;
+      fallback_q    <= 1'b0;
+      ed_pass_q     <= 1'b0;
     end else begin
       if ((state_q == S_DECODE || state_q == S_SWEEP) && head_valid && head_layer_first && mz_eng_abort_i) begin
         aborting_q <= 1'b1;
@@ -660,6 +796,7 @@ module mz_dct #(
       if (hb_fire) begin
         crc_first_q <= 1'b0;
       end
+      check_end_q <= (state_q == S_CHECK) && hb_fire && mz_ddp_hb_last_i;
       case (state_q)
         S_IDLE: begin
           if (cmd_fire) begin
@@ -672,6 +809,13 @@ module mz_dct #(
           sweep_unsat_q <= 1'b0;
           syn_zero_q    <= 1'b0;
           aborted_q     <= 1'b0;
+          fallback_q    <= 1'b0;
+          ed_pass_q     <= cmd_ed_q;
+        end
+        S_RESTART: begin
+          state_q    <= S_LOAD;
+          fallback_q <= 1'b1;
+          ed_pass_q  <= 1'b0;
         end
         S_LOAD: begin
           if (load_done) begin
@@ -682,6 +826,11 @@ module mz_dct #(
           if (abort_drained || (decode_end && abort_now)) begin
             state_q   <= S_RESULT;
             aborted_q <= 1'b1;
+          end else if (decode_end && ed_check) begin
+            state_q     <= S_CHECK;
+            crc_first_q <= 1'b1;
+          end else if (decode_end && ed_fallback) begin
+            state_q <= S_RESTART;
           end else if (decode_end && decide_passed) begin
             state_q     <= S_READOUT;
             syn_zero_q  <= 1'b1;
@@ -700,6 +849,18 @@ module mz_dct #(
             crc_first_q <= 1'b1;
           end else if (eval_sweep && mz_ddp_unsat_i) begin
             sweep_unsat_q <= 1'b1;
+          end
+        end
+        S_CHECK: begin
+          if (check_end_q && abort_now) begin
+            state_q   <= S_RESULT;
+            aborted_q <= 1'b1;
+          end else if (check_restart) begin
+            state_q <= S_RESTART;
+          end else if (check_readout) begin
+            state_q     <= S_READOUT;
+            syn_zero_q  <= 1'b1;
+            crc_first_q <= 1'b1;
           end
         end
         S_READOUT: begin
@@ -734,7 +895,7 @@ module mz_dct #(
   );
 
   wire [23:0] crc_remainder = (cmd_crc_sel_q == MZ_CRC_16) ? {8'd0, crc_value[15:0]} : crc_value;
-  wire        crc_zero = (crc_remainder == 24'd0);
+  assign crc_zero = (crc_remainder == 24'd0);
 
   // OUTPUTS
   // Ready is held low while reset is asserted, and is high from the first cycle after it.
@@ -742,14 +903,22 @@ module mz_dct #(
   assign mz_dct_busy_o = (state_q != S_IDLE);
   assign mz_dct_iter_start_o = iter_begin;
   assign mz_dct_iter_done_o = iter_end;
-  assign mz_dct_res_valid_o = (state_q == S_RESULT);
+  assign mz_dct_res_valid_o = res_valid;
   assign mz_dct_res_pass_o = !aborted_q && syn_zero_q && crc_zero;
   assign mz_dct_res_crc_ok_o = !aborted_q && crc_zero;
   assign mz_dct_res_syn_zero_o = !aborted_q && syn_zero_q;
+  assign mz_dct_res_fallback_o = fallback_q;
   assign mz_dct_res_aborted_o = aborted_q;
   assign mz_dct_res_iter_o = iter_started_q;
+  assign mz_dct_res_ed_iter_o = ed_iter_q;
   assign mz_dct_res_crc_o = aborted_q ? 24'd0 : crc_remainder;
   assign mz_dct_res_app_writes_o = app_writes_q;
+  assign mz_dct_res_decided_sum_o = decided_sum_q;
+
+  assign mz_dct_ro_check_o = (state_q == S_CHECK);
+  assign mz_dct_ed_on_o = ed_pass_q;
+  assign mz_dct_ed_thr_o = ed_thr_q;
+  assign mz_dct_ed_t0_o = cmd_t0_q;
 
   assign mz_dct_cfg_zp_o = cfg_zp_q;
   assign mz_dct_cfg_log2p_o = cfg_log2p_q;

@@ -38,6 +38,15 @@ module mz_ddp #(
     input wire              mz_dct_q_bypass_i,
     input wire              mz_dct_wr_en_i,
     input wire [APP_AW-1:0] mz_dct_wr_addr_i,
+    input wire              mz_dct_wr_same_i,
+
+    // early decision
+    input  wire            mz_dct_ed_on_i,
+    input  wire [    10:0] mz_dct_ed_thr_i,
+    input  wire [     9:0] mz_dct_ed_t0_i,
+    output wire [SH_W-1:0] mz_ddp_kept_count_o,      // two cycles after the write
+    output wire [SH_W-1:0] mz_ddp_decide_count_o,
+    output wire [SH_W-1:0] mz_ddp_reenable_count_o,
 
     // APP load
     input wire                    mz_dct_ld_capture_i,
@@ -48,6 +57,7 @@ module mz_ddp #(
 
     // readout
     input  wire mz_dct_ro_start_i,
+    input  wire mz_dct_ro_check_i,   // beats go to the CRC only
     output wire mz_ddp_ro_credit_o,
 
     // status
@@ -57,6 +67,7 @@ module mz_ddp #(
     // hard bits
     output wire         mz_ddp_hb_valid_o,
     input  wire         mz_eng_hb_ready_i,
+    output wire         mz_ddp_hb_take_o,
     output wire [127:0] mz_ddp_hb_data_o,
     output wire [  7:0] mz_ddp_hb_nbits_o,
     output wire         mz_ddp_hb_last_o
@@ -72,6 +83,7 @@ module mz_ddp #(
   localparam [1:0] MODE_READOUT = 2'd2;
 
   localparam integer APP_W = HARQ_W + 2;
+  localparam integer LANE_W = APP_W + 1;  // {decided, APP}
   localparam integer MAG_W = HARQ_W - 1;  // check message magnitude
   localparam integer SLOT_W = 5;
   localparam integer MAX_DEG = 19;
@@ -84,6 +96,8 @@ module mz_ddp #(
   localparam [Q_AW-1:0] BANK2_BASE = 6'd2 * MAX_DEG[Q_AW-1:0];
   localparam integer APP_DEPTH = MZ_MAX_COLS * MAXP;
   localparam integer CM_DEPTH = MZ_MAX_ROWS * MAXP;
+  localparam [10:0] APP_MAX = (11'd1 << (HARQ_W + 1)) - 11'd1;
+  localparam [10:0] T0_MAX = APP_MAX + (11'd1 << (HARQ_W - 1)) - 11'd1;
 
   function [Q_AW-1:0] q_addr;
     input [1:0] bank;
@@ -217,42 +231,50 @@ module mz_ddp #(
   end
 
   // APP MEMORY
-  wire [LANES*APP_W-1:0] app_rdata;
-  wire [LANES*APP_W-1:0] app_p2;
-  wire [LANES*APP_W-1:0] app_load;
-  wire [LANES*APP_W-1:0] app_wdata;
-  wire                   app_we = mz_dct_wr_en_i || mz_dct_ld_en_i;
-  wire [     APP_AW-1:0] app_waddr = mz_dct_wr_en_i ? mz_dct_wr_addr_i : mz_dct_ld_addr_i;
+  // Each lane holds its decided flag beside the APP value. A word is stored in the rotation of its
+  // last writer, so a decided lane is rewritten with its forced value whenever its word moves to
+  // another rotation, and its enable is dropped only when the rotation stays.
+  wire [LANES*LANE_W-1:0] app_rdata;
+  wire [LANES*LANE_W-1:0] app_p2;
+  wire [LANES*LANE_W-1:0] app_load;
+  wire [LANES*LANE_W-1:0] app_wdata;
+  wire [     LANES-1:0] kept_p2;
+  wire [     LANES-1:0] decide_p2;
+  wire [     LANES-1:0] reenable_p2;
+  wire [     LANES-1:0] app_lane_we;
+  wire [    APP_AW-1:0] app_waddr = mz_dct_wr_en_i ? mz_dct_wr_addr_i : mz_dct_ld_addr_i;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_load
-      assign app_load[lane*APP_W+:APP_W] = mz_dct_ld_zero_i ? {APP_W{1'b0}} :
-          {{2{ib_q[lane*HARQ_W+HARQ_W-1]}}, ib_q[lane*HARQ_W+:HARQ_W]};
+      assign app_load[lane*LANE_W+:LANE_W] = mz_dct_ld_zero_i ? {LANE_W{1'b0}} :
+          {1'b0, {2{ib_q[lane*HARQ_W+HARQ_W-1]}}, ib_q[lane*HARQ_W+:HARQ_W]};
     end
   endgenerate
 
   assign app_wdata = mz_dct_wr_en_i ? app_p2 : app_load;
+  assign app_lane_we = window_q & ({LANES{mz_dct_ld_en_i}} |
+      ({LANES{mz_dct_wr_en_i}} & ~(kept_p2 & {LANES{mz_dct_wr_same_i}})));
 
   mz_ram_1r1w #(
       .DEPTH(APP_DEPTH),
-      .WIDTH(LANES * APP_W),
+      .WIDTH(LANES * LANE_W),
       .LANES(LANES)
   ) u_app (
       .clk  (clk),
       .re   (mz_dct_rd_en_i),
       .raddr(mz_dct_rd_addr_i),
       .rdata(app_rdata),
-      .we   (window_q & {LANES{app_we}}),
+      .we   (app_lane_we),
       .waddr(app_waddr),
       .wdata(app_wdata)
   );
 
   // SHIFTER
-  wire [LANES*APP_W-1:0] app_s3;
+  wire [LANES*LANE_W-1:0] app_s3;
 
   mz_dec_shifter #(
       .LANES(LANES),
-      .WIDTH(APP_W)
+      .WIDTH(LANE_W)
   ) u_shifter (
       .clk       (clk),
       .data_s1_i (app_rdata),
@@ -360,6 +382,25 @@ module mz_ddp #(
       .wdata(q_wdata)
   );
 
+  // EARLY DECISION SETTINGS
+  // A threshold at or above the largest APP magnitude decides nothing. T0 is clamped where the
+  // saturated re-enable value no longer depends on it.
+  reg             ed_decide_en_q;
+  reg [APP_W-1:0] ed_thr_q;
+  reg [APP_W-1:0] ed_t0_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ed_decide_en_q <= 1'b0;
+      ed_thr_q       <= {APP_W{1'b0}};
+      ed_t0_q        <= {APP_W{1'b0}};
+    end else begin
+      ed_decide_en_q <= mz_dct_ed_on_i && (mz_dct_ed_thr_i < APP_MAX);
+      ed_thr_q       <= mz_dct_ed_thr_i[APP_W-1:0];
+      ed_t0_q        <= ({1'b0, mz_dct_ed_t0_i} < T0_MAX) ? mz_dct_ed_t0_i[APP_W-1:0] : T0_MAX[APP_W-1:0];
+    end
+  end
+
   // CHECK PROCESSORS
   wire [LANES-1:0] parity;
   wire [LANES-1:0] changed;
@@ -369,7 +410,7 @@ module mz_ddp #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [MSG_W-1:0] old_msg = cm_valid_s2_q ? cm_rdata[lane*MSG_W+:MSG_W] : {MSG_W{1'b0}};
 
-      assign hard_s3[lane] = app_s3[lane*APP_W+APP_W-1];
+      assign hard_s3[lane] = app_s3[lane*LANE_W+APP_W-1];
 
       mz_dec_cnu #(
           .APP_W  (APP_W),
@@ -382,7 +423,8 @@ module mz_ddp #(
           .load_old_s2_i(s2_decode && s2_first_q),
           .old_msg_s2_i (old_msg),
           .slot_s2_i    (s2_slot_q),
-          .app_s3_i     (app_s3[lane*APP_W+:APP_W]),
+          .app_s3_i     (app_s3[lane*LANE_W+:APP_W]),
+          .decided_s3_i (app_s3[lane*LANE_W+APP_W]),
           .update_s4_i  (s4_update),
           .first_s4_i   (s4_first_q),
           .last_s4_i    (s4_last_q),
@@ -393,13 +435,20 @@ module mz_ddp #(
           .offset_i     (mz_dct_cfg_offset_i),
           .cm_bank_i    (cm_wbank_q),
           .cm_msg_o     (cm_wdata[lane*MSG_W+:MSG_W]),
+          .decide_en_i  (ed_decide_en_q),
+          .threshold_i  (ed_thr_q),
+          .t0_i         (ed_t0_q),
           .bank_t_i     (mz_dct_q_rd_bank_i),
           .slot_t_i     (mz_dct_q_rd_slot_i),
           .bypass_t_i   (mz_dct_q_bypass_i),
           .update_p1_i  (p1_valid_q),
           .q_entry_p1_i (q_rdata[lane*QE_W+:QE_W]),
-          .app_p2_o     (app_p2[lane*APP_W+:APP_W]),
-          .changed_p2_o (changed[lane])
+          .app_p2_o     (app_p2[lane*LANE_W+:APP_W]),
+          .decided_p2_o (app_p2[lane*LANE_W+APP_W]),
+          .changed_p2_o (changed[lane]),
+          .kept_p2_o    (kept_p2[lane]),
+          .decide_p2_o  (decide_p2[lane]),
+          .reenable_p2_o(reenable_p2[lane])
       );
     end
   endgenerate
@@ -407,7 +456,42 @@ module mz_ddp #(
   assign mz_ddp_unsat_o   = |(parity & window_q);
   assign mz_ddp_changed_o = |(changed & window_q);
 
+  // LANE COUNTS OF A WRITE
+  wire [LANES-1:0] write_window = window_q & {LANES{mz_dct_wr_en_i}};
+
+  mz_dec_popcount #(
+      .WIDTH(LANES)
+  ) u_kept_count (
+      .clk    (clk),
+      .bits_i (kept_p2 & write_window),
+      .count_o(mz_ddp_kept_count_o)
+  );
+
+  mz_dec_popcount #(
+      .WIDTH(LANES)
+  ) u_decide_count (
+      .clk    (clk),
+      .bits_i (decide_p2 & write_window),
+      .count_o(mz_ddp_decide_count_o)
+  );
+
+  mz_dec_popcount #(
+      .WIDTH(LANES)
+  ) u_reenable_count (
+      .clk    (clk),
+      .bits_i (reenable_p2 & write_window),
+      .count_o(mz_ddp_reenable_count_o)
+  );
+
   // HARD-BIT READOUT
+  // A check readout of the early-decision pass drains the packer into the CRC without showing
+  // beats at the port.
+  wire hb_valid;
+  wire hb_ready = mz_eng_hb_ready_i || mz_dct_ro_check_i;
+
+  assign mz_ddp_hb_valid_o = hb_valid && !mz_dct_ro_check_i;
+  assign mz_ddp_hb_take_o  = hb_valid && hb_ready;
+
   mz_dec_hbpack #(
       .LANES(LANES)
   ) u_hbpack (
@@ -422,8 +506,8 @@ module mz_ddp #(
       .word_valid_i(s3_readout),
       .word_i      (s3_word_q),
       .word_bits_i (hard_s3),
-      .hb_valid_o  (mz_ddp_hb_valid_o),
-      .hb_ready_i  (mz_eng_hb_ready_i),
+      .hb_valid_o  (hb_valid),
+      .hb_ready_i  (hb_ready),
       .hb_data_o   (mz_ddp_hb_data_o),
       .hb_nbits_o  (mz_ddp_hb_nbits_o),
       .hb_last_o   (mz_ddp_hb_last_o)

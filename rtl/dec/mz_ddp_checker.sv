@@ -1,6 +1,9 @@
 // Assertions on the decoder datapath, bound into every mz_ddp.
 module mz_ddp_checker #(
-    parameter integer Q_AW = 6
+    parameter integer Q_AW   = 6,
+    parameter integer LANES  = 384,
+    parameter integer APP_W  = 10,
+    parameter integer LANE_W = APP_W + 1  // derived, never overridden
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,8 +27,38 @@ module mz_ddp_checker #(
     input wire [127:0] mz_ddp_hb_data_o,
     input wire [  7:0] mz_ddp_hb_nbits_o,
     input wire         credit_zero,
-    input wire         column_issue
+    input wire         column_issue,
+
+    // early decision
+    input wire [      LANES-1:0] window_q,
+    input wire                   s3_valid_q,
+    input wire [LANES*LANE_W-1:0] app_s3,
+    input wire [LANES*LANE_W-1:0] app_wdata,
+    input wire [      LANES-1:0] app_lane_we,
+    input wire [      LANES-1:0] kept_p2,
+    input wire [      LANES-1:0] decide_p2,
+    input wire [      LANES-1:0] changed,
+    input wire                   ed_decide_en_q
 );
+
+  localparam [APP_W-1:0] APP_MAX = (1 << (APP_W - 1)) - 1;
+  localparam [APP_W-1:0] APP_MIN = -APP_MAX;
+
+  wire [LANES-1:0] read_forced;
+  wire [LANES-1:0] write_forced;
+
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [APP_W-1:0] read_value = app_s3[lane*LANE_W+:APP_W];
+      wire [APP_W-1:0] write_value = app_wdata[lane*LANE_W+:APP_W];
+
+      assign read_forced[lane] = !app_s3[lane*LANE_W+APP_W] || read_value == APP_MAX || read_value == APP_MIN;
+      assign write_forced[lane] = app_wdata[lane*LANE_W+APP_W] && !changed[lane] &&
+          (write_value == APP_MAX || write_value == APP_MIN);
+    end
+  endgenerate
 
   // ONE READ AND ONE WRITE A CYCLE
   a_cm_single_port :
@@ -51,6 +84,23 @@ module mz_ddp_checker #(
       mz_dct_q_bypass_i |-> mz_dct_q_rd_en_i && s4_decode && q_read_addr == q_write_addr)
   else $error("ddp: Q bypass of slot %0d without its phase 1 write", q_read_addr);
 
+  // EARLY DECISION
+  // A decided lane reads as +-A, and a write that does not re-enable it leaves it decided with the same
+  // value, whether the lane is rewritten in a new rotation or not written at all.
+  a_decided_reads_forced :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> (~read_forced & window_q) == {LANES{1'b0}})
+  else $error("ddp: decided lane read with a value other than +-A");
+
+  a_decided_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_dct_wr_en_i |-> (kept_p2 & app_lane_we & ~write_forced) == {LANES{1'b0}})
+  else $error("ddp: decided lane written with a new value without a re-enable");
+
+  a_decide_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_dct_wr_en_i && !$past(ed_decide_en_q) |-> (decide_p2 & window_q) == {LANES{1'b0}})
+  else $error("ddp: bit decided outside the early-decision pass");
+
   // HARD BITS
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) column_issue |-> !credit_zero)
@@ -65,7 +115,9 @@ module mz_ddp_checker #(
 endmodule
 
 bind mz_ddp mz_ddp_checker #(
-    .Q_AW(Q_AW)
+    .Q_AW (Q_AW),
+    .LANES(LANES),
+    .APP_W(APP_W)
 ) u_ddp_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -85,5 +137,14 @@ bind mz_ddp mz_ddp_checker #(
     .mz_ddp_hb_data_o (mz_ddp_hb_data_o),
     .mz_ddp_hb_nbits_o(mz_ddp_hb_nbits_o),
     .credit_zero      (!mz_ddp_ro_credit_o),
-    .column_issue     (mz_dct_rd_en_i && mz_dct_rd_first_i && (mz_dct_rd_mode_i == MODE_READOUT))
+    .column_issue     (mz_dct_rd_en_i && mz_dct_rd_first_i && (mz_dct_rd_mode_i == MODE_READOUT)),
+    .window_q         (window_q),
+    .s3_valid_q       (s3_valid_q),
+    .app_s3           (app_s3),
+    .app_wdata        (app_wdata),
+    .app_lane_we      (app_lane_we),
+    .kept_p2          (kept_p2),
+    .decide_p2        (decide_p2),
+    .changed          (changed),
+    .ed_decide_en_q   (ed_decide_en_q)
 );

@@ -17,6 +17,7 @@ module mz_dec_cnu #(
 
     // phase 1 edge
     input  wire [ APP_W-1:0] app_s3_i,
+    input  wire              decided_s3_i,
     input  wire              update_s4_i,
     input  wire              first_s4_i,
     input  wire              last_s4_i,
@@ -30,6 +31,11 @@ module mz_dec_cnu #(
     input  wire [      1:0] cm_bank_i,
     output wire [MSG_W-1:0] cm_msg_o,
 
+    // early decision, stable during an iteration
+    input wire             decide_en_i,
+    input wire [APP_W-1:0] threshold_i,  // below the largest APP magnitude
+    input wire [APP_W-1:0] t0_i,
+
     // phase 2 edge
     input  wire [       1:0] bank_t_i,      // with the Q read
     input  wire [SLOT_W-1:0] slot_t_i,
@@ -37,7 +43,11 @@ module mz_dec_cnu #(
     input  wire              update_p1_i,
     input  wire [  QE_W-1:0] q_entry_p1_i,
     output wire [ APP_W-1:0] app_p2_o,
-    output wire              changed_p2_o
+    output wire              decided_p2_o,
+    output wire              changed_p2_o,
+    output wire              kept_p2_o,      // decided and left as it is
+    output wire              decide_p2_o,
+    output wire              reenable_p2_o
 );
 
   localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
@@ -100,14 +110,16 @@ module mz_dec_cnu #(
   reg [APP_W-1:0] q_s4_q;
   reg [MAG_W-1:0] mag_s4_q;
   reg hard_s4_q;
+  reg decided_s4_q;
 
   always @(posedge clk) begin
-    q_s4_q    <= q_value;
-    mag_s4_q  <= q_mag;
-    hard_s4_q <= app_s3_i[APP_W-1];
+    q_s4_q       <= q_value;
+    mag_s4_q     <= q_mag;
+    hard_s4_q    <= app_s3_i[APP_W-1];
+    decided_s4_q <= decided_s3_i;
   end
 
-  assign q_entry_s4_o = {hard_s4_q, 1'b0, q_s4_q};
+  assign q_entry_s4_o = {hard_s4_q, decided_s4_q, q_s4_q};
 
   // RUNNING MINIMA PER BANK
   // The minima are kept after the offset. The offset is monotonic, so the messages come out the same as
@@ -117,6 +129,7 @@ module mz_dec_cnu #(
   reg  [ SLOT_W-1:0] index_q                                  [0:Q_BANKS-1];
   reg                negative_q                               [0:Q_BANKS-1];
   reg                parity_q;
+  reg                parity_done_q                            [0:Q_BANKS-1];
   reg  [MAX_DEG-1:0] signs_q;
   reg  [MAX_DEG-1:0] signs_done_q;
 
@@ -149,13 +162,16 @@ module mz_dec_cnu #(
   // cycle after this one's last edge, when the check memory write has already taken a copy.
   wire [MAX_DEG-1:0] slot_bit = {{(MAX_DEG - 1) {1'b0}}, 1'b1} << slot_s4_i;
   wire [MAX_DEG-1:0] signs_next = (first_s4_i ? {MAX_DEG{1'b0}} : signs_q) | (s4_negative ? slot_bit : {MAX_DEG{1'b0}});
+  wire parity_next = (first_s4_i ? 1'b0 : parity_q) ^ hard_s4_q;
 
+  // Phase 2 of a sub-layer runs beside phase 1 of the next, so its parity for the re-enable is banked.
   always @(posedge clk) begin
     if (update_s4_i) begin
       signs_q  <= signs_next;
-      parity_q <= (first_s4_i ? 1'b0 : parity_q) ^ hard_s4_q;
+      parity_q <= parity_next;
       if (last_s4_i) begin
         signs_done_q <= signs_next;
+        parity_done_q[bank_s4_i] <= parity_next;
       end
     end
   end
@@ -187,24 +203,49 @@ module mz_dec_cnu #(
 
   wire [QE_W-1:0] p1_entry = bypass_p1_q ? bypass_entry_q : q_entry_p1_i;
   wire [APP_W-1:0] p1_q = p1_entry[APP_W-1:0];
+  wire p1_decided = p1_entry[QE_W-2];
   wire p1_old_hard = p1_entry[QE_W-1];
   wire [MAG_W-1:0] new_mag = (slot_p1_q == index_q[bank_p1_q]) ? min2_q[bank_p1_q] : min1_q[bank_p1_q];
   wire new_negative = negative_q[bank_p1_q] ^ p1_q[APP_W-1];
   wire signed [APP_W:0] new_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, new_mag});
   wire signed [APP_W:0] new_value = new_negative ? -new_abs : new_abs;
-  wire signed [APP_W:0] app_full = $signed({p1_q[APP_W-1], p1_q}) + new_value;
+
+  // EARLY DECISION
+  // An unsatisfied check re-enables a decided bit from s T0 instead of its forced value, and that
+  // write takes no decision. A decided bit of a satisfied check keeps its forced value.
+  wire reenable = p1_decided && parity_done_q[bank_p1_q];
+  wire kept = p1_decided && !parity_done_q[bank_p1_q];
+  wire signed [APP_W:0] t0_abs = $signed({1'b0, t0_i});
+  wire signed [APP_W:0] base = reenable ? (p1_old_hard ? -t0_abs : t0_abs) : $signed({p1_q[APP_W-1], p1_q});
+  wire signed [APP_W:0] app_full = base + new_value;
+  wire signed [APP_W:0] threshold = $signed({1'b0, threshold_i});
+  wire decide = decide_en_i && !p1_decided && (app_full > threshold || app_full < -threshold);
+  wire forced_negative = kept ? p1_old_hard : app_full[APP_W];
+  wire [APP_W-1:0] forced = forced_negative ? APP_MIN[APP_W-1:0] : APP_MAX[APP_W-1:0];
 
   reg [APP_W-1:0] app_p2_q;
+  reg decided_p2_q;
   reg old_hard_p2_q;
+  reg kept_p2_q;
+  reg decide_p2_q;
+  reg reenable_p2_q;
 
   always @(posedge clk) begin
     if (update_p1_i) begin
-      app_p2_q      <= saturate(app_full);
+      app_p2_q      <= (kept || decide) ? forced : saturate(app_full);
+      decided_p2_q  <= kept || decide;
       old_hard_p2_q <= p1_old_hard;
+      kept_p2_q     <= kept;
+      decide_p2_q   <= decide;
+      reenable_p2_q <= reenable;
     end
   end
 
   assign app_p2_o = app_p2_q;
+  assign decided_p2_o = decided_p2_q;
   assign changed_p2_o = app_p2_q[APP_W-1] ^ old_hard_p2_q;
+  assign kept_p2_o = kept_p2_q;
+  assign decide_p2_o = decide_p2_q;
+  assign reenable_p2_o = reenable_p2_q;
 
 endmodule

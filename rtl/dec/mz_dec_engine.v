@@ -18,13 +18,10 @@ module mz_dec_engine #(
     input  wire [ 1:0] mz_eng_cmd_crc_sel_i,
     input  wire [ 7:0] mz_eng_cmd_max_iter_i,
     input  wire        mz_eng_cmd_term_en_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Early decision is accepted and not yet acted on: the engine decodes as if it were off.
     input  wire        mz_eng_cmd_ed_en_i,
     input  wire [ 7:0] mz_eng_cmd_ed_limit_i,
     input  wire [ 9:0] mz_eng_cmd_t0_i,
     input  wire [ 7:0] mz_eng_cmd_td_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 2:0] mz_eng_cmd_offset_i,
     input  wire [ 6:0] mz_eng_cmd_cover_cols_i,
     input  wire        mz_eng_abort_i,
@@ -90,6 +87,11 @@ module mz_dec_engine #(
   wire              mz_dct_q_bypass;
   wire              mz_dct_wr_en;
   wire [APP_AW-1:0] mz_dct_wr_addr;
+  wire              mz_dct_wr_same;
+  wire              mz_dct_ed_on;
+  wire [      10:0] mz_dct_ed_thr;
+  wire [       9:0] mz_dct_ed_t0;
+  wire              mz_dct_ro_check;
   wire              mz_dct_ld_capture;
   wire              mz_dct_ld_en;
   wire [APP_AW-1:0] mz_dct_ld_addr;
@@ -103,6 +105,10 @@ module mz_dec_engine #(
 
   // DATAPATH TO CONTROL
   wire              mz_ddp_ro_credit;
+  wire [  SH_W-1:0] mz_ddp_kept_count;
+  wire [  SH_W-1:0] mz_ddp_decide_count;
+  wire [  SH_W-1:0] mz_ddp_reenable_count;
+  wire              mz_ddp_hb_take;
   wire              mz_ddp_unsat;
   wire              mz_ddp_changed;
   wire              mz_ddp_hb_valid;
@@ -123,6 +129,10 @@ module mz_dec_engine #(
       .mz_eng_cmd_crc_sel_i   (mz_eng_cmd_crc_sel_i),
       .mz_eng_cmd_max_iter_i  (mz_eng_cmd_max_iter_i),
       .mz_eng_cmd_term_en_i   (mz_eng_cmd_term_en_i),
+      .mz_eng_cmd_ed_en_i     (mz_eng_cmd_ed_en_i),
+      .mz_eng_cmd_ed_limit_i  (mz_eng_cmd_ed_limit_i),
+      .mz_eng_cmd_t0_i        (mz_eng_cmd_t0_i),
+      .mz_eng_cmd_td_i        (mz_eng_cmd_td_i),
       .mz_eng_cmd_offset_i    (mz_eng_cmd_offset_i),
       .mz_eng_cmd_cover_cols_i(mz_eng_cmd_cover_cols_i),
       .mz_eng_abort_i         (mz_eng_abort_i),
@@ -151,16 +161,25 @@ module mz_dec_engine #(
       .mz_dct_q_bypass_o      (mz_dct_q_bypass),
       .mz_dct_wr_en_o         (mz_dct_wr_en),
       .mz_dct_wr_addr_o       (mz_dct_wr_addr),
+      .mz_dct_wr_same_o       (mz_dct_wr_same),
+      .mz_dct_ed_on_o         (mz_dct_ed_on),
+      .mz_dct_ed_thr_o        (mz_dct_ed_thr),
+      .mz_dct_ed_t0_o         (mz_dct_ed_t0),
+      .mz_ddp_kept_count_i    (mz_ddp_kept_count),
+      .mz_ddp_decide_count_i  (mz_ddp_decide_count),
+      .mz_ddp_reenable_count_i(mz_ddp_reenable_count),
       .mz_dct_ld_capture_o    (mz_dct_ld_capture),
       .mz_dct_ld_en_o         (mz_dct_ld_en),
       .mz_dct_ld_addr_o       (mz_dct_ld_addr),
       .mz_dct_ld_zero_o       (mz_dct_ld_zero),
       .mz_dct_ro_start_o      (mz_dct_ro_start),
+      .mz_dct_ro_check_o      (mz_dct_ro_check),
       .mz_ddp_ro_credit_i     (mz_ddp_ro_credit),
       .mz_ddp_unsat_i         (mz_ddp_unsat),
       .mz_ddp_changed_i       (mz_ddp_changed),
       .mz_ddp_hb_valid_i      (mz_ddp_hb_valid),
       .mz_eng_hb_ready_i      (mz_eng_hb_ready_i),
+      .mz_ddp_hb_take_i       (mz_ddp_hb_take),
       .mz_ddp_hb_data_i       (mz_ddp_hb_data),
       .mz_ddp_hb_nbits_i      (mz_ddp_hb_nbits),
       .mz_ddp_hb_last_i       (mz_ddp_hb_last),
@@ -169,10 +188,13 @@ module mz_dec_engine #(
       .mz_dct_res_pass_o      (mz_eng_res_pass_o),
       .mz_dct_res_crc_ok_o    (mz_eng_res_crc_ok_o),
       .mz_dct_res_syn_zero_o  (mz_eng_res_syn_zero_o),
+      .mz_dct_res_fallback_o  (mz_eng_res_fallback_o),
       .mz_dct_res_aborted_o   (mz_eng_res_aborted_o),
       .mz_dct_res_iter_o      (mz_eng_res_iter_o),
+      .mz_dct_res_ed_iter_o   (mz_eng_res_ed_iter_o),
       .mz_dct_res_crc_o       (mz_eng_res_crc_o),
       .mz_dct_res_app_writes_o(mz_eng_res_app_writes_o),
+      .mz_dct_res_decided_sum_o(mz_eng_res_decided_sum_o),
       .mz_dct_iter_start_o    (mz_dct_iter_start),
       .mz_dct_iter_done_o     (mz_dct_iter_done),
       .mz_dct_busy_o          (mz_dct_busy)
@@ -207,17 +229,26 @@ module mz_dec_engine #(
       .mz_dct_q_bypass_i  (mz_dct_q_bypass),
       .mz_dct_wr_en_i     (mz_dct_wr_en),
       .mz_dct_wr_addr_i   (mz_dct_wr_addr),
+      .mz_dct_wr_same_i   (mz_dct_wr_same),
+      .mz_dct_ed_on_i     (mz_dct_ed_on),
+      .mz_dct_ed_thr_i    (mz_dct_ed_thr),
+      .mz_dct_ed_t0_i     (mz_dct_ed_t0),
+      .mz_ddp_kept_count_o(mz_ddp_kept_count),
+      .mz_ddp_decide_count_o(mz_ddp_decide_count),
+      .mz_ddp_reenable_count_o(mz_ddp_reenable_count),
       .mz_dct_ld_capture_i(mz_dct_ld_capture),
       .mz_dct_ld_en_i     (mz_dct_ld_en),
       .mz_dct_ld_addr_i   (mz_dct_ld_addr),
       .mz_dct_ld_zero_i   (mz_dct_ld_zero),
       .mz_eng_ib_rd_data_i(mz_eng_ib_rd_data_i),
       .mz_dct_ro_start_i  (mz_dct_ro_start),
+      .mz_dct_ro_check_i  (mz_dct_ro_check),
       .mz_ddp_ro_credit_o (mz_ddp_ro_credit),
       .mz_ddp_unsat_o     (mz_ddp_unsat),
       .mz_ddp_changed_o   (mz_ddp_changed),
       .mz_ddp_hb_valid_o  (mz_ddp_hb_valid),
       .mz_eng_hb_ready_i  (mz_eng_hb_ready_i),
+      .mz_ddp_hb_take_o   (mz_ddp_hb_take),
       .mz_ddp_hb_data_o   (mz_ddp_hb_data),
       .mz_ddp_hb_nbits_o  (mz_ddp_hb_nbits),
       .mz_ddp_hb_last_o   (mz_ddp_hb_last)
@@ -233,10 +264,5 @@ module mz_dec_engine #(
   assign mz_eng_hb_data_o = mz_ddp_hb_data;
   assign mz_eng_hb_nbits_o = mz_ddp_hb_nbits;
   assign mz_eng_hb_last_o = mz_ddp_hb_last;
-
-  // Early decision is not built yet, so its counters and flags are zero.
-  assign mz_eng_res_fallback_o = 1'b0;
-  assign mz_eng_res_ed_iter_o = 8'd0;
-  assign mz_eng_res_decided_sum_o = 32'd0;
 
 endmodule

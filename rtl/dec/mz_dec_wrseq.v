@@ -14,6 +14,7 @@ module mz_dec_wrseq #(
     input wire              issue_i,
     input wire [APP_AW-1:0] issue_addr_i,
     input wire [  SH_W-1:0] issue_rot_i,
+    input wire              issue_same_i,      // the word keeps its stored rotation
     input wire [       4:0] issue_slot_i,      // in-row edge read
     input wire [       4:0] issue_pos_i,       // read position in the sub-layer
     input wire [       4:0] issue_wslot_i,     // in-row edge written at that position
@@ -33,12 +34,13 @@ module mz_dec_wrseq #(
     output wire              wr_en_o,
     output wire [APP_AW-1:0] wr_addr_o,
     output wire [  SH_W-1:0] wr_rot_o,
+    output wire              wr_same_o,
     output wire              wr_last_o,       // last write of a sub-layer
     output wire              wr_iter_last_o,  // last write of an iteration
     output wire              wr_ipar_o
 );
 
-  localparam integer SINFO_W = APP_AW + SH_W;
+  localparam integer SINFO_W = 1 + APP_AW + SH_W;
 
   // SUB-LAYER FIELDS
   localparam integer B_ITER_LAST = 0;
@@ -72,7 +74,7 @@ module mz_dec_wrseq #(
 
       always @(posedge clk) begin
         if (issue_i && issue_bank_i == BANK) begin
-          sinfo_q[issue_slot_i] <= {issue_addr_i, issue_rot_i};
+          sinfo_q[issue_slot_i] <= {issue_same_i, issue_addr_i, issue_rot_i};
           order_q[issue_pos_i]  <= issue_wslot_i;
         end
       end
@@ -221,8 +223,9 @@ module mz_dec_wrseq #(
   assign q_rd_slot_o = sel_slot;
   assign q_bypass_o = bypass_q;
   assign wr_en_o = p2_valid_q;
-  assign wr_addr_o = p2_info_q[SINFO_W-1:SH_W];
+  assign wr_addr_o = p2_info_q[SINFO_W-2:SH_W];
   assign wr_rot_o = p2_info_q[SH_W-1:0];
+  assign wr_same_o = p2_info_q[SINFO_W-1];
   assign wr_last_o = p2_last_q;
   assign wr_iter_last_o = p2_iter_last_q;
   assign wr_ipar_o = p2_ipar_q;
