@@ -51,6 +51,7 @@ module tb_mz_dec_engine #(
   import "DPI-C" function int mz_dpi_dec_iter_start(input int i);
   import "DPI-C" function int mz_dpi_dec_iter_cycles(input int i);
   import "DPI-C" function int mz_dpi_dec_iter_last_write(input int i);
+  import "DPI-C" function int mz_dpi_dec_iter_passed(input int i);
 
   // CLOCK AND RESET
   reg     clk = 1'b0;
@@ -334,6 +335,9 @@ module tb_mz_dec_engine #(
   string  failed_names = "";
   string  known_names = "";
   reg     [31:0] case_rng;
+  integer        events_fallback;
+  integer        events_limit;
+  integer        events_crc;
   longint        abort_cycle;
 
   reg     [7:0] llr_file[0:MAX_BITS-1];
@@ -352,6 +356,8 @@ module tb_mz_dec_engine #(
   integer exp_decided_sum;
   integer exp_layers;
   integer exp_figures;
+  integer exp_limit_end;
+  integer exp_crc_end;
   reg     exp_hard[0:MAX_KP-1];
   integer fig_start[0:FIGURES-1];
   integer fig_last[0:FIGURES-1];
@@ -465,6 +471,15 @@ module tb_mz_dec_engine #(
       case_error($sformatf("model gives %0d iteration figures for %0d iterations", exp_figures, exp_iter));
     end
 
+    // How the model's early-decision pass ended: by a passing iteration with a CRC mismatch, or by the
+    // limit without a pass, each with a fallback or at the cap
+    exp_limit_end = 0;
+    exp_crc_end = 0;
+    if (ed_en && exp_ed_iter > 0 && (exp_fallback || exp_iter == exp_ed_iter)) begin
+      if (mz_dpi_dec_iter_passed(exp_ed_iter - 1)) exp_crc_end = exp_fallback || !exp_crc_ok;
+      else exp_limit_end = exp_fallback || exp_ed_iter == ed_limit;
+    end
+
     // A passing model decode must return the sent bits
     if (has_bits && exp_pass == 1) begin
       for (n = 0; n < kp; n = n + 1) begin
@@ -518,6 +533,13 @@ module tb_mz_dec_engine #(
       end
       u_ib.write_word(w, word);
     end
+  endtask
+
+  // Early-decision events of the control unit's checker, taken before a case and compared after it
+  task automatic snapshot_events;
+    events_fallback = u_dut.u_dct.u_dct_checker.ed_fallback_events;
+    events_limit = u_dut.u_dct.u_dct_checker.ed_limit_events;
+    events_crc = u_dut.u_dct.u_dct_checker.ed_crc_fallback_events;
   endtask
 
   task automatic present_command;
@@ -593,6 +615,12 @@ module tb_mz_dec_engine #(
 
     // CRC recomputed over the streamed bits
     if (n_beats * HB_W >= kp) check_field("crc remainder of the streamed bits", got_crc, crc_of_beats(crc_sel, kp));
+
+    // early-decision pass ends
+    check_field("fallback events", u_dut.u_dct.u_dct_checker.ed_fallback_events - events_fallback, exp_fallback);
+    check_field("pass ends by the limit", u_dut.u_dct.u_dct_checker.ed_limit_events - events_limit, exp_limit_end);
+    check_field("pass ends by a CRC mismatch", u_dut.u_dct.u_dct_checker.ed_crc_fallback_events - events_crc,
+                exp_crc_end);
 
     // iteration figures
     check_field("iteration start pulses", n_starts, exp_iter);
@@ -725,6 +753,7 @@ module tb_mz_dec_engine #(
       load_case;
       model_expect;
       fill_buffer;
+      snapshot_events;
 
       // command in the first cycle after reset, or after the gap behind the last result
       if (from_reset) begin
@@ -823,6 +852,10 @@ module tb_mz_dec_engine #(
     checker_fails = u_dut.u_checker.fail_count;
     ib_fails = u_ib.fail_count;
     total_errors = total_errors + checker_fails + ib_fails - monitor_errors;
+    $display("[engine] early-decision events: %0d bits decided, %0d re-enabled, %0d fallbacks, %0d passes ended by the limit, %0d by a CRC mismatch",
+             u_dut.u_dct.u_dct_checker.ed_decide_events, u_dut.u_dct.u_dct_checker.ed_reenable_events,
+             u_dut.u_dct.u_dct_checker.ed_fallback_events, u_dut.u_dct.u_dct_checker.ed_limit_events,
+             u_dut.u_dct.u_dct_checker.ed_crc_fallback_events);
     $display("[engine] %s LANES=%0d HARQ_W=%0d: %0d decodes, %0d errors outside known issues (%0d checker, %0d input buffer in all)",
              run_dir, LANES, HARQ_W, cases_run, total_errors, checker_fails, ib_fails);
     if (cases_failed) $display("[engine] failing cases:%s", failed_names);
