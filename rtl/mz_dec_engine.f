@@ -12,6 +12,9 @@ rtl/dec/mz_dec_popcount.v
 rtl/dec/mz_dec_hbpack.v
 rtl/dec/mz_ddp.v
 rtl/dec/mz_dec_wrseq.v
+rtl/dec/mz_dec_setup.v
+rtl/dec/mz_dec_count.v
+rtl/dec/mz_dec_sboard.v
 rtl/dec/mz_dct.v
 rtl/dec/mz_dec_engine.v
 rtl/dec/mz_dec_edgegen.v

@@ -136,12 +136,6 @@ module mz_dct #(
   localparam integer Q_BANKS = MZ_DEC_Q_BANKS;
   localparam integer OPEN_W = 3;
   localparam [OPEN_W-1:0] OPEN_MAX = Q_BANKS[OPEN_W-1:0];
-  localparam [9:0] ONE_PASS_MAX = LANES[9:0];
-  localparam [9:0] TWO_PASS_MAX = 10'd2 * LANES[9:0];
-  localparam [6:0] BG1_KB = 7'd22;
-  localparam [6:0] BG2_KB = 7'd10;
-  localparam [6:0] BG1_ROWS = 7'd46;
-  localparam [6:0] BG2_ROWS = 7'd42;
 
   // The first Q read of a sub-layer may come DEPTH - 2 cycles after its last read issue, when its
   // minima are final; the decision of an iteration is taken DRAIN_GAP - 1 cycles after its last
@@ -211,65 +205,14 @@ module mz_dct #(
   end
 
   // Termination and early decision both hold the next iteration until the pass decision is known.
-  wire gated = cmd_term_q || cmd_ed_q;
+  wire              gated = cmd_term_q || cmd_ed_q;
 
-  // SETUP
-  // The lifting-size set is the odd factor a of Zc = a 2^j, and set = (a - 1) / 2.
-  reg  [ 3:0] zc_zeros;
-  wire [11:0] zc_wide = {3'd0, cmd_zc_q};
-
-  always @(*) begin
-    casez (cmd_zc_q)
-      9'b????????1: zc_zeros = 4'd0;
-      9'b???????10: zc_zeros = 4'd1;
-      9'b??????100: zc_zeros = 4'd2;
-      9'b?????1000: zc_zeros = 4'd3;
-      9'b????10000: zc_zeros = 4'd4;
-      9'b???100000: zc_zeros = 4'd5;
-      9'b??1000000: zc_zeros = 4'd6;
-      9'b?10000000: zc_zeros = 4'd7;
-      default: zc_zeros = 4'd8;
-    endcase
-  end
-
-  wire [2:0] setup_set = zc_wide[zc_zeros+4'd1+:3];
-
-  wire [1:0] setup_log2p = ({1'b0, cmd_zc_q} <= ONE_PASS_MAX) ? 2'd0 : ({1'b0, cmd_zc_q} <= TWO_PASS_MAX) ? 2'd1 : 2'd2;
-  // Zc / P is at most LANES, so the top bits are zero below 384 lanes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] setup_zp = cmd_zc_q >> setup_log2p;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [6:0] setup_kb = cmd_bg_q ? BG2_KB : BG1_KB;
-  wire [6:0] setup_ext_max = cmd_bg_q ? (BG2_ROWS - 7'd4) : (BG1_ROWS - 7'd4);
-  wire [6:0] setup_core = setup_kb + 7'd4;
-  wire [6:0] setup_ext = (cmd_cover_q > setup_core) ? cmd_cover_q - setup_core : 7'd0;
-  wire [6:0] setup_layers = 7'd4 + ((setup_ext > setup_ext_max) ? setup_ext_max : setup_ext);
-  wire [8:0] setup_load = {2'd0, setup_kb + setup_layers} << setup_log2p;
-
-  reg [SH_W-1:0] cfg_zp_q;
-  reg [1:0] cfg_log2p_q;
-  reg [2:0] cfg_set_q;
-  reg [5:0] cfg_layers_q;
-  reg [8:0] cfg_load_q;
-  reg [8:0] cfg_punct_q;  // words of the two punctured columns
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_zp_q     <= {SH_W{1'b0}};
-      cfg_log2p_q  <= 2'd0;
-      cfg_set_q    <= 3'd0;
-      cfg_layers_q <= 6'd0;
-      cfg_load_q   <= 9'd0;
-      cfg_punct_q  <= 9'd0;
-    end else if (state_q == S_SETUP) begin
-      cfg_zp_q     <= setup_zp[SH_W-1:0];
-      cfg_log2p_q  <= setup_log2p;
-      cfg_set_q    <= setup_set;
-      cfg_layers_q <= setup_layers[5:0];
-      cfg_load_q   <= setup_load;
-      cfg_punct_q  <= 9'd2 << setup_log2p;
-    end
-  end
+  // SETUP AND APP LOAD
+  wire [  SH_W-1:0] cfg_zp;
+  wire [       1:0] cfg_log2p;
+  wire [       2:0] cfg_set;
+  wire [       5:0] cfg_layers;
+  wire              load_done;
 
   wire              clear_block = (state_q == S_SETUP);
   wire              clear_decode = clear_block || (state_q == S_RESTART);
@@ -305,11 +248,11 @@ module mz_dct #(
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_bg_i          (cmd_bg_q),
-      .cfg_set_i         (cfg_set_q),
+      .cfg_set_i         (cfg_set),
       .cfg_zc_i          (cmd_zc_q),
-      .cfg_zp_i          (cfg_zp_q),
-      .cfg_log2p_i       (cfg_log2p_q),
-      .cfg_layers_i      (cfg_layers_q),
+      .cfg_zp_i          (cfg_zp),
+      .cfg_log2p_i       (cfg_log2p),
+      .cfg_layers_i      (cfg_layers),
       .cfg_kp_i          (cmd_kp_q),
       .start_i           (gen_start),
       .mode_i            (gen_mode),
@@ -336,124 +279,68 @@ module mz_dct #(
       .next_addr_o       (next_addr)
   );
 
-  // APP LOAD
-  reg [8:0] load_next_q;
-  reg [3:1] load_valid_q;
-  reg [3:1] load_zero_q;
-  reg [APP_AW-1:0] load_addr_q[1:3];
-
-  wire load_issue = (state_q == S_LOAD) && (load_next_q < cfg_load_q);
-  wire load_zero = (load_next_q < cfg_punct_q);
-  wire load_done = load_valid_q[3] && ({{(9 - APP_AW) {1'b0}}, load_addr_q[3]} == cfg_load_q - 9'd1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_next_q  <= 9'd0;
-      load_valid_q <= 3'd0;
-      load_zero_q  <= 3'd0;
-    end else begin
-      if (clear_decode) begin
-        load_next_q <= 9'd0;
-      end else if (load_issue) begin
-        load_next_q <= load_next_q + 9'd1;
-      end
-      load_valid_q <= {load_valid_q[2:1], load_issue};
-      load_zero_q  <= {load_zero_q[2:1], load_zero};
-    end
-  end
-
-  always @(posedge clk) begin
-    load_addr_q[1] <= load_next_q[APP_AW-1:0];
-    load_addr_q[2] <= load_addr_q[1];
-    load_addr_q[3] <= load_addr_q[2];
-  end
-
-  assign mz_dct_ib_rd_en_o = load_issue && !load_zero;
-  assign mz_dct_ib_rd_addr_o = load_next_q;
-  assign mz_dct_ld_capture_o = load_valid_q[2] && !load_zero_q[2];
-  assign mz_dct_ld_en_o = load_valid_q[3];
-  assign mz_dct_ld_addr_o = load_addr_q[3];
-  assign mz_dct_ld_zero_o = load_zero_q[3];
+  mz_dec_setup #(
+      .LANES (LANES),
+      .APP_AW(APP_AW)
+  ) u_setup (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_bg_i    (cmd_bg_q),
+      .cmd_zc_i    (cmd_zc_q),
+      .cmd_cover_i (cmd_cover_q),
+      .setup_i     (clear_block),
+      .clear_i     (clear_decode),
+      .load_i      (state_q == S_LOAD),
+      .cfg_zp_o    (cfg_zp),
+      .cfg_log2p_o (cfg_log2p),
+      .cfg_set_o   (cfg_set),
+      .cfg_layers_o(cfg_layers),
+      .ib_rd_en_o  (mz_dct_ib_rd_en_o),
+      .ib_rd_addr_o(mz_dct_ib_rd_addr_o),
+      .ld_capture_o(mz_dct_ld_capture_o),
+      .ld_en_o     (mz_dct_ld_en_o),
+      .ld_addr_o   (mz_dct_ld_addr_o),
+      .ld_zero_o   (mz_dct_ld_zero_o),
+      .load_done_o (load_done)
+  );
 
   // SCOREBOARD AND STORED ROTATION
-  // A word is pending from its read issue to its write issue. The pending bit and stored rotation of the
-  // queue head are looked up a cycle early for both candidate heads, then corrected for the read and
-  // write issued since.
-  reg  [APP_DEPTH-1:0] pend_q;
-  reg  [     SH_W-1:0] rot_store_q       [0:APP_DEPTH-1];
-  reg                  look_head_q;
-  reg  [     SH_W-1:0] look_head_rot_q;
-  reg  [     SH_W-1:0] look_next_rot_q;
-  reg  [     SH_W-1:0] write_prev_rot_q;
-  reg                  look_next_q;
-  reg                  look_head_ok_q;
-  reg                  look_next_ok_q;
-  reg                  popped_q;
-  reg                  read_prev_q;
-  reg  [   APP_AW-1:0] read_prev_addr_q;
-  reg                  write_prev_q;
-  reg  [   APP_AW-1:0] write_prev_addr_q;
   wire                 write_issue;
   wire [   APP_AW-1:0] write_addr;
   wire [     SH_W-1:0] write_rot;
   wire                 decode_issue;
+  wire                 look_ok;
+  wire                 head_pend;
+  wire                 head_same;
+  wire [     SH_W-1:0] right_amount;
+  wire [     SH_W-1:0] left_amount;
+  wire [APP_DEPTH-1:0] pend_words;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_q <= {APP_DEPTH{1'b0}};
-      for (i = 0; i < APP_DEPTH; i = i + 1) begin
-        rot_store_q[i] <= {SH_W{1'b0}};
-      end
-    end else if (clear_decode) begin
-      pend_q <= {APP_DEPTH{1'b0}};
-      for (i = 0; i < APP_DEPTH; i = i + 1) begin
-        rot_store_q[i] <= {SH_W{1'b0}};
-      end
-    end else begin
-      if (decode_issue) begin
-        pend_q[head_addr] <= 1'b1;
-      end
-      if (write_issue) begin
-        pend_q[write_addr] <= 1'b0;
-        rot_store_q[write_addr] <= write_rot;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      look_head_q       <= 1'b0;
-      look_head_rot_q   <= {SH_W{1'b0}};
-      look_next_rot_q   <= {SH_W{1'b0}};
-      write_prev_rot_q  <= {SH_W{1'b0}};
-      look_next_q       <= 1'b0;
-      look_head_ok_q    <= 1'b0;
-      look_next_ok_q    <= 1'b0;
-      popped_q          <= 1'b0;
-      read_prev_q       <= 1'b0;
-      read_prev_addr_q  <= {APP_AW{1'b0}};
-      write_prev_q      <= 1'b0;
-      write_prev_addr_q <= {APP_AW{1'b0}};
-    end else begin
-      look_head_q       <= pend_q[head_addr];
-      look_head_rot_q   <= rot_store_q[head_addr];
-      look_next_rot_q   <= rot_store_q[next_addr];
-      write_prev_rot_q  <= write_rot;
-      look_next_q       <= pend_q[next_addr];
-      look_head_ok_q    <= head_valid && !gen_start;
-      look_next_ok_q    <= next_valid && !gen_start;
-      popped_q          <= issue;
-      read_prev_q       <= decode_issue;
-      read_prev_addr_q  <= head_addr;
-      write_prev_q      <= write_issue;
-      write_prev_addr_q <= write_addr;
-    end
-  end
-
-  wire look_pend = popped_q ? look_next_q : look_head_q;
-  wire look_ok = popped_q ? look_next_ok_q : look_head_ok_q;
-  wire head_pend = (look_pend && !(write_prev_q && write_prev_addr_q == head_addr)) ||
-      (read_prev_q && read_prev_addr_q == head_addr);
+  mz_dec_sboard #(
+      .LANES(LANES)
+  ) u_sboard (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear_i     (clear_decode),
+      .zp_i        (cfg_zp),
+      .start_i     (gen_start),
+      .head_valid_i(head_valid),
+      .head_addr_i (head_addr),
+      .head_rot_i  (head_rot),
+      .next_valid_i(next_valid),
+      .next_addr_i (next_addr),
+      .pop_i       (issue),
+      .read_i      (decode_issue),
+      .write_i     (write_issue),
+      .write_addr_i(write_addr),
+      .write_rot_i (write_rot),
+      .head_ok_o   (look_ok),
+      .head_pend_o (head_pend),
+      .head_same_o (head_same),
+      .right_o     (right_amount),
+      .left_o      (left_amount),
+      .pend_o      (pend_words)
+  );
 
   // ISSUE
   reg aborting_q;
@@ -469,13 +356,7 @@ module mz_dct #(
 
   assign issue = decode_issue || sweep_issue || readout_issue;
 
-  wire [SH_W-1:0] look_rot = popped_q ? look_next_rot_q : look_head_rot_q;
-  wire [SH_W-1:0] head_stored = (write_prev_q && write_prev_addr_q == head_addr) ? write_prev_rot_q : look_rot;
-  wire [  SH_W:0] right_diff = {1'b0, head_rot} - {1'b0, head_stored};
-  wire [  SH_W:0] left_diff = {1'b0, head_stored} - {1'b0, head_rot};
-  wire [SH_W-1:0] right_amount = right_diff[SH_W] ? right_diff[SH_W-1:0] + cfg_zp_q : right_diff[SH_W-1:0];
-  wire [SH_W-1:0] left_amount = left_diff[SH_W] ? left_diff[SH_W-1:0] + cfg_zp_q : left_diff[SH_W-1:0];
-  wire [     1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : reading_out ? MODE_READOUT : MODE_DECODE;
+  wire [1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : reading_out ? MODE_READOUT : MODE_DECODE;
 
   assign mz_dct_rd_en_o = issue;
   assign mz_dct_rd_mode_o = read_mode;
@@ -536,7 +417,7 @@ module mz_dct #(
       .issue_i          (decode_issue),
       .issue_addr_i     (head_addr),
       .issue_rot_i      (head_rot),
-      .issue_same_i     (head_rot == head_stored),
+      .issue_same_i     (head_same),
       .issue_slot_i     (head_slot),
       .issue_pos_i      (head_pos),
       .issue_wslot_i    (head_wslot),
@@ -663,54 +544,33 @@ module mz_dct #(
     end
   end
 
-  // LANE COUNTS
-  // Lanes of decided bits are not counted as APP writes. The decided total after the last write of an
-  // iteration is added to the sum, and it is zero outside the early-decision pass.
-  reg [COUNT_DELAY:1] count_valid_q;
-  reg [COUNT_DELAY:1] count_end_q;
-  reg [31:0] app_writes_q;
-  reg [15:0] decided_q;
-  reg [31:0] decided_sum_q;
+  // RESULT COUNTERS
+  wire [31:0] app_writes;
+  wire [31:0] decided_sum;
+  wire [15:0] decided_total;
+  wire        count_valid;
+  wire        count_busy;
 
-  wire [15:0] decided_next = decided_q + {{(16 - SH_W) {1'b0}}, mz_ddp_decide_count_i} -
-      {{(16 - SH_W) {1'b0}}, mz_ddp_reenable_count_i};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_valid_q <= {COUNT_DELAY{1'b0}};
-      count_end_q   <= {COUNT_DELAY{1'b0}};
-    end else begin
-      count_valid_q[1] <= write_issue;
-      count_end_q[1]   <= iter_end;
-      for (i = 2; i <= COUNT_DELAY; i = i + 1) begin
-        count_valid_q[i] <= count_valid_q[i-1];
-        count_end_q[i]   <= count_end_q[i-1];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      app_writes_q  <= 32'd0;
-      decided_q     <= 16'd0;
-      decided_sum_q <= 32'd0;
-    end else if (clear_block) begin
-      app_writes_q  <= 32'd0;
-      decided_q     <= 16'd0;
-      decided_sum_q <= 32'd0;
-    end else begin
-      if (count_valid_q[COUNT_DELAY]) begin
-        app_writes_q <= app_writes_q + {{(32 - SH_W) {1'b0}}, cfg_zp_q - mz_ddp_kept_count_i};
-        decided_q    <= decided_next;
-      end
-      if (count_valid_q[COUNT_DELAY] && count_end_q[COUNT_DELAY]) begin
-        decided_sum_q <= decided_sum_q + {16'd0, decided_next};
-      end
-      if (state_q == S_RESTART) begin
-        decided_q <= 16'd0;
-      end
-    end
-  end
+  mz_dec_count #(
+      .SH_W       (SH_W),
+      .COUNT_DELAY(COUNT_DELAY)
+  ) u_count (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_i         (clear_block),
+      .restart_i       (state_q == S_RESTART),
+      .zp_i            (cfg_zp),
+      .write_i         (write_issue),
+      .iter_end_i      (iter_end),
+      .kept_count_i    (mz_ddp_kept_count_i),
+      .decide_count_i  (mz_ddp_decide_count_i),
+      .reenable_count_i(mz_ddp_reenable_count_i),
+      .app_writes_o    (app_writes),
+      .decided_sum_o   (decided_sum),
+      .decided_o       (decided_total),
+      .count_valid_o   (count_valid),
+      .busy_o          (count_busy)
+  );
 
   // CONTROL
   reg  sweep_unsat_q;
@@ -723,7 +583,7 @@ module mz_dct #(
 
   wire hb_fire = mz_ddp_hb_take_i;
   // An abort can reach the result while the lane counts of the last writes are still on their way.
-  wire res_valid = (state_q == S_RESULT) && (count_valid_q == {COUNT_DELAY{1'b0}});
+  wire res_valid = (state_q == S_RESULT) && !count_busy;
   wire res_fire = res_valid && mz_eng_res_ready_i;
   wire abort_drained = aborting_q && (open_q == {OPEN_W{1'b0}}) && read_idle;
   wire abort_now = aborting_q || mz_eng_abort_i;
@@ -912,16 +772,16 @@ module mz_dct #(
   assign mz_dct_res_iter_o = iter_started_q;
   assign mz_dct_res_ed_iter_o = ed_iter_q;
   assign mz_dct_res_crc_o = aborted_q ? 24'd0 : crc_remainder;
-  assign mz_dct_res_app_writes_o = app_writes_q;
-  assign mz_dct_res_decided_sum_o = decided_sum_q;
+  assign mz_dct_res_app_writes_o = app_writes;
+  assign mz_dct_res_decided_sum_o = decided_sum;
 
   assign mz_dct_ro_check_o = (state_q == S_CHECK);
   assign mz_dct_ed_on_o = ed_pass_q;
   assign mz_dct_ed_thr_o = ed_thr_q;
   assign mz_dct_ed_t0_o = cmd_t0_q;
 
-  assign mz_dct_cfg_zp_o = cfg_zp_q;
-  assign mz_dct_cfg_log2p_o = cfg_log2p_q;
+  assign mz_dct_cfg_zp_o = cfg_zp;
+  assign mz_dct_cfg_log2p_o = cfg_log2p;
   assign mz_dct_cfg_offset_o = cmd_offset_q;
   assign mz_dct_cfg_zc_o = cmd_zc_q;
   assign mz_dct_cfg_kp_o = cmd_kp_q;

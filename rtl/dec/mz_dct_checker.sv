@@ -9,11 +9,11 @@ module mz_dct_checker #(
     input wire rst_n,
 
     // command and result
-    input wire        mz_eng_cmd_valid_i,
-    input wire        mz_dct_cmd_ready_o,
-    input wire [73:0] command,
-    input wire        mz_dct_res_valid_o,
-    input wire        mz_eng_res_ready_i,
+    input wire         mz_eng_cmd_valid_i,
+    input wire         mz_dct_cmd_ready_o,
+    input wire [ 73:0] command,
+    input wire         mz_dct_res_valid_o,
+    input wire         mz_eng_res_ready_i,
     input wire [108:0] result,
 
     // hard bits at the port
@@ -137,7 +137,8 @@ module mz_dct_checker #(
   a_ed_iter_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q != S_IDLE && state_q != S_SETUP |-> ed_iter_q <= iter_finished_q && (!cmd_ed_q || ed_iter_q <= cmd_ed_limit_q))
-  else $error("dct: %0d early-decision iterations, %0d finished, limit %0d", ed_iter_q, iter_finished_q, cmd_ed_limit_q);
+  else
+    $error("dct: %0d early-decision iterations, %0d finished, limit %0d", ed_iter_q, iter_finished_q, cmd_ed_limit_q);
 
   a_ed_off :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -233,7 +234,7 @@ bind mz_dct mz_dct_checker #(
     .mz_ddp_hb_data_i(mz_ddp_hb_data_i),
     .mz_ddp_hb_nbits_i(mz_ddp_hb_nbits_i),
     .mz_ddp_hb_last_i(mz_ddp_hb_last_i),
-    .pend_q(pend_q),
+    .pend_q(pend_words),
     .decode_issue(decode_issue),
     .issue(issue),
     .head_valid(head_valid),
@@ -259,8 +260,8 @@ bind mz_dct mz_dct_checker #(
     .check_end_q(check_end_q),
     .abort_now(abort_now),
     .crc_zero(crc_zero),
-    .count_valid(count_valid_q[COUNT_DELAY]),
+    .count_valid(count_valid),
     .decide_count(mz_ddp_decide_count_i),
     .reenable_count(mz_ddp_reenable_count_i),
-    .decided_q(decided_q)
+    .decided_q(decided_total)
 );

@@ -44,7 +44,7 @@ module mz_ddp #(
     input  wire            mz_dct_ed_on_i,
     input  wire [    10:0] mz_dct_ed_thr_i,
     input  wire [     9:0] mz_dct_ed_t0_i,
-    output wire [SH_W-1:0] mz_ddp_kept_count_o,      // two cycles after the write
+    output wire [SH_W-1:0] mz_ddp_kept_count_o,     // two cycles after the write
     output wire [SH_W-1:0] mz_ddp_decide_count_o,
     output wire [SH_W-1:0] mz_ddp_reenable_count_o,
 
@@ -57,7 +57,7 @@ module mz_ddp #(
 
     // readout
     input  wire mz_dct_ro_start_i,
-    input  wire mz_dct_ro_check_i,   // beats go to the CRC only
+    input  wire mz_dct_ro_check_i,  // beats go to the CRC only
     output wire mz_ddp_ro_credit_o,
 
     // status
@@ -238,11 +238,11 @@ module mz_ddp #(
   wire [LANES*LANE_W-1:0] app_p2;
   wire [LANES*LANE_W-1:0] app_load;
   wire [LANES*LANE_W-1:0] app_wdata;
-  wire [     LANES-1:0] kept_p2;
-  wire [     LANES-1:0] decide_p2;
-  wire [     LANES-1:0] reenable_p2;
-  wire [     LANES-1:0] app_lane_we;
-  wire [    APP_AW-1:0] app_waddr = mz_dct_wr_en_i ? mz_dct_wr_addr_i : mz_dct_ld_addr_i;
+  wire [       LANES-1:0] kept_p2;
+  wire [       LANES-1:0] decide_p2;
+  wire [       LANES-1:0] reenable_p2;
+  wire [       LANES-1:0] app_lane_we;
+  wire [      APP_AW-1:0] app_waddr = mz_dct_wr_en_i ? mz_dct_wr_addr_i : mz_dct_ld_addr_i;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_load

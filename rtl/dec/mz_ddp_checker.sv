@@ -30,15 +30,15 @@ module mz_ddp_checker #(
     input wire         column_issue,
 
     // early decision
-    input wire [      LANES-1:0] window_q,
-    input wire                   s3_valid_q,
+    input wire [       LANES-1:0] window_q,
+    input wire                    s3_valid_q,
     input wire [LANES*LANE_W-1:0] app_s3,
     input wire [LANES*LANE_W-1:0] app_wdata,
-    input wire [      LANES-1:0] app_lane_we,
-    input wire [      LANES-1:0] kept_p2,
-    input wire [      LANES-1:0] decide_p2,
-    input wire [      LANES-1:0] changed,
-    input wire                   ed_decide_en_q
+    input wire [       LANES-1:0] app_lane_we,
+    input wire [       LANES-1:0] kept_p2,
+    input wire [       LANES-1:0] decide_p2,
+    input wire [       LANES-1:0] changed,
+    input wire                    ed_decide_en_q
 );
 
   localparam [APP_W-1:0] APP_MAX = (1 << (APP_W - 1)) - 1;
@@ -97,8 +97,9 @@ module mz_ddp_checker #(
   else $error("ddp: decided lane written with a new value without a re-enable");
 
   a_decide_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mz_dct_wr_en_i && !$past(ed_decide_en_q) |-> (decide_p2 & window_q) == {LANES{1'b0}})
+  assert property (@(posedge clk) disable iff (!rst_n) mz_dct_wr_en_i && !$past(
+      ed_decide_en_q
+  ) |-> (decide_p2 & window_q) == {LANES{1'b0}})
   else $error("ddp: bit decided outside the early-decision pass");
 
   // HARD BITS

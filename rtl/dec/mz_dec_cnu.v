@@ -45,7 +45,7 @@ module mz_dec_cnu #(
     output wire [ APP_W-1:0] app_p2_o,
     output wire              decided_p2_o,
     output wire              changed_p2_o,
-    output wire              kept_p2_o,      // decided and left as it is
+    output wire              kept_p2_o,     // decided and left as it is
     output wire              decide_p2_o,
     output wire              reenable_p2_o
 );

@@ -7,7 +7,7 @@ module mz_dec_popcount #(
     parameter integer PART_W = $clog2(GROUP + 1)  // derived, never overridden
 ) (
     input  wire               clk,
-    input  wire [WIDTH-1:0]   bits_i,
+    input  wire [  WIDTH-1:0] bits_i,
     output wire [COUNT_W-1:0] count_o  // two cycles after bits_i
 );
 

@@ -1,0 +1,91 @@
+// Result counters of a decode: APP lane writes, decided bits and their sum over iterations.
+module mz_dec_count #(
+    parameter integer SH_W = 9,
+    parameter integer COUNT_DELAY = 2  // write issue to its lane counts from the datapath
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // decode events
+    input wire            clear_i,    // new code block
+    input wire            restart_i,  // fallback, no decided bits
+    input wire [SH_W-1:0] zp_i,
+    input wire            write_i,
+    input wire            iter_end_i,
+
+    // lane counts of a write, COUNT_DELAY cycles after it
+    input wire [SH_W-1:0] kept_count_i,
+    input wire [SH_W-1:0] decide_count_i,
+    input wire [SH_W-1:0] reenable_count_i,
+
+    // results
+    output wire [31:0] app_writes_o,
+    output wire [31:0] decided_sum_o,
+    output wire [15:0] decided_o,
+    output wire        count_valid_o,
+    output wire        busy_o
+);
+
+  integer i;
+
+  // WRITE TAGS
+  reg [COUNT_DELAY:1] valid_q;
+  reg [COUNT_DELAY:1] end_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {COUNT_DELAY{1'b0}};
+      end_q   <= {COUNT_DELAY{1'b0}};
+    end else begin
+      valid_q[1] <= write_i;
+      end_q[1]   <= iter_end_i;
+      for (i = 2; i <= COUNT_DELAY; i = i + 1) begin
+        valid_q[i] <= valid_q[i-1];
+        end_q[i]   <= end_q[i-1];
+      end
+    end
+  end
+
+  wire count_valid = valid_q[COUNT_DELAY];
+  wire count_end = end_q[COUNT_DELAY];
+
+  // TOTALS
+  // Lanes of decided bits are not APP writes. The decided total after the last write of an iteration
+  // goes into the sum, and it is zero outside the early-decision pass.
+  reg [31:0] app_writes_q;
+  reg [15:0] decided_q;
+  reg [31:0] decided_sum_q;
+
+  wire [15:0] decided_next = decided_q + {{(16 - SH_W) {1'b0}}, decide_count_i} -
+      {{(16 - SH_W) {1'b0}}, reenable_count_i};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      app_writes_q  <= 32'd0;
+      decided_q     <= 16'd0;
+      decided_sum_q <= 32'd0;
+    end else if (clear_i) begin
+      app_writes_q  <= 32'd0;
+      decided_q     <= 16'd0;
+      decided_sum_q <= 32'd0;
+    end else begin
+      if (count_valid) begin
+        app_writes_q <= app_writes_q + {{(32 - SH_W) {1'b0}}, zp_i - kept_count_i};
+        decided_q    <= decided_next;
+      end
+      if (count_valid && count_end) begin
+        decided_sum_q <= decided_sum_q + {16'd0, decided_next};
+      end
+      if (restart_i) begin
+        decided_q <= 16'd0;
+      end
+    end
+  end
+
+  assign app_writes_o = app_writes_q;
+  assign decided_sum_o = decided_sum_q;
+  assign decided_o = decided_q;
+  assign count_valid_o = count_valid;
+  assign busy_o = (valid_q != {COUNT_DELAY{1'b0}});
+
+endmodule

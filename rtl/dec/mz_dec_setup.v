@@ -1,0 +1,144 @@
+// Code-block setup of the decoder control and the APP load from the input buffer.
+module mz_dec_setup #(
+    parameter integer LANES  = 384,
+    parameter integer APP_AW = 7,
+    parameter integer SH_W   = $clog2(LANES + 1)  // derived, never overridden
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // command
+    input wire       cmd_bg_i,
+    input wire [8:0] cmd_zc_i,
+    input wire [6:0] cmd_cover_i,
+
+    // control
+    input wire setup_i,  // takes the configuration from the command
+    input wire clear_i,  // rewinds the load
+    input wire load_i,   // load state
+
+    // configuration
+    output wire [SH_W-1:0] cfg_zp_o,
+    output wire [     1:0] cfg_log2p_o,
+    output wire [     2:0] cfg_set_o,
+    output wire [     5:0] cfg_layers_o,
+
+    // input buffer and APP load
+    output wire              ib_rd_en_o,
+    output wire [       8:0] ib_rd_addr_o,
+    output wire              ld_capture_o,
+    output wire              ld_en_o,
+    output wire [APP_AW-1:0] ld_addr_o,
+    output wire              ld_zero_o,
+    output wire              load_done_o
+);
+
+  localparam [9:0] ONE_PASS_MAX = LANES[9:0];
+  localparam [9:0] TWO_PASS_MAX = 10'd2 * LANES[9:0];
+  localparam [6:0] BG1_KB = 7'd22;
+  localparam [6:0] BG2_KB = 7'd10;
+  localparam [6:0] BG1_ROWS = 7'd46;
+  localparam [6:0] BG2_ROWS = 7'd42;
+
+  // SETUP
+  // The lifting-size set is the odd factor a of Zc = a 2^j, and set = (a - 1) / 2.
+  reg  [ 3:0] zc_zeros;
+  wire [11:0] zc_wide = {3'd0, cmd_zc_i};
+
+  always @(*) begin
+    casez (cmd_zc_i)
+      9'b????????1: zc_zeros = 4'd0;
+      9'b???????10: zc_zeros = 4'd1;
+      9'b??????100: zc_zeros = 4'd2;
+      9'b?????1000: zc_zeros = 4'd3;
+      9'b????10000: zc_zeros = 4'd4;
+      9'b???100000: zc_zeros = 4'd5;
+      9'b??1000000: zc_zeros = 4'd6;
+      9'b?10000000: zc_zeros = 4'd7;
+      default: zc_zeros = 4'd8;
+    endcase
+  end
+
+  wire [2:0] setup_set = zc_wide[zc_zeros+4'd1+:3];
+
+  wire [1:0] setup_log2p = ({1'b0, cmd_zc_i} <= ONE_PASS_MAX) ? 2'd0 : ({1'b0, cmd_zc_i} <= TWO_PASS_MAX) ? 2'd1 : 2'd2;
+  // Zc / P is at most LANES, so the top bits are zero below 384 lanes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [8:0] setup_zp = cmd_zc_i >> setup_log2p;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [6:0] setup_kb = cmd_bg_i ? BG2_KB : BG1_KB;
+  wire [6:0] setup_ext_max = cmd_bg_i ? (BG2_ROWS - 7'd4) : (BG1_ROWS - 7'd4);
+  wire [6:0] setup_core = setup_kb + 7'd4;
+  wire [6:0] setup_ext = (cmd_cover_i > setup_core) ? cmd_cover_i - setup_core : 7'd0;
+  wire [6:0] setup_layers = 7'd4 + ((setup_ext > setup_ext_max) ? setup_ext_max : setup_ext);
+  wire [8:0] setup_load = {2'd0, setup_kb + setup_layers} << setup_log2p;
+
+  reg [SH_W-1:0] cfg_zp_q;
+  reg [1:0] cfg_log2p_q;
+  reg [2:0] cfg_set_q;
+  reg [5:0] cfg_layers_q;
+  reg [8:0] cfg_load_q;
+  reg [8:0] cfg_punct_q;  // words of the two punctured columns
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_zp_q     <= {SH_W{1'b0}};
+      cfg_log2p_q  <= 2'd0;
+      cfg_set_q    <= 3'd0;
+      cfg_layers_q <= 6'd0;
+      cfg_load_q   <= 9'd0;
+      cfg_punct_q  <= 9'd0;
+    end else if (setup_i) begin
+      cfg_zp_q     <= setup_zp[SH_W-1:0];
+      cfg_log2p_q  <= setup_log2p;
+      cfg_set_q    <= setup_set;
+      cfg_layers_q <= setup_layers[5:0];
+      cfg_load_q   <= setup_load;
+      cfg_punct_q  <= 9'd2 << setup_log2p;
+    end
+  end
+
+  // APP LOAD
+  reg [8:0] load_next_q;
+  reg [3:1] load_valid_q;
+  reg [3:1] load_zero_q;
+  reg [APP_AW-1:0] load_addr_q[1:3];
+
+  wire load_issue = load_i && (load_next_q < cfg_load_q);
+  wire load_zero = (load_next_q < cfg_punct_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_next_q  <= 9'd0;
+      load_valid_q <= 3'd0;
+      load_zero_q  <= 3'd0;
+    end else begin
+      if (clear_i) begin
+        load_next_q <= 9'd0;
+      end else if (load_issue) begin
+        load_next_q <= load_next_q + 9'd1;
+      end
+      load_valid_q <= {load_valid_q[2:1], load_issue};
+      load_zero_q  <= {load_zero_q[2:1], load_zero};
+    end
+  end
+
+  always @(posedge clk) begin
+    load_addr_q[1] <= load_next_q[APP_AW-1:0];
+    load_addr_q[2] <= load_addr_q[1];
+    load_addr_q[3] <= load_addr_q[2];
+  end
+
+  assign cfg_zp_o = cfg_zp_q;
+  assign cfg_log2p_o = cfg_log2p_q;
+  assign cfg_set_o = cfg_set_q;
+  assign cfg_layers_o = cfg_layers_q;
+  assign ib_rd_en_o = load_issue && !load_zero;
+  assign ib_rd_addr_o = load_next_q;
+  assign ld_capture_o = load_valid_q[2] && !load_zero_q[2];
+  assign ld_en_o = load_valid_q[3];
+  assign ld_addr_o = load_addr_q[3];
+  assign ld_zero_o = load_zero_q[3];
+  assign load_done_o = load_valid_q[3] && ({{(9 - APP_AW) {1'b0}}, load_addr_q[3]} == cfg_load_q - 9'd1);
+
+endmodule
