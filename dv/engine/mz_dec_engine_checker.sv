@@ -55,6 +55,8 @@ module mz_dec_engine_checker #(
   reg [15:0] kp;
   reg [ 7:0] max_iter;
   reg [ 8:0] zc;
+  reg        ed_en;
+  reg [ 7:0] ed_limit;
   integer    beats;
   integer    starts;
   integer    dones;
@@ -89,6 +91,8 @@ module mz_dec_engine_checker #(
       kp <= 16'd0;
       max_iter <= 8'd0;
       zc <= 9'd0;
+      ed_en <= 1'b0;
+      ed_limit <= 8'd0;
       beats <= 0;
       starts <= 0;
       dones <= 0;
@@ -98,6 +102,8 @@ module mz_dec_engine_checker #(
         kp <= mz_eng_cmd_kp_i;
         max_iter <= mz_eng_cmd_max_iter_i;
         zc <= mz_eng_cmd_zc_i;
+        ed_en <= mz_eng_cmd_ed_en_i;
+        ed_limit <= mz_eng_cmd_ed_limit_i;
         beats <= 0;
         starts <= 0;
         dones <= 0;
@@ -220,6 +226,24 @@ module mz_dec_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_eng_res_valid_o && mz_eng_res_pass_o |-> mz_eng_res_syn_zero_o && mz_eng_res_crc_ok_o)
   else fail("pass without zero syndrome and matching CRC");
+
+  a_result_ed_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_eng_res_valid_o && !ed_en |-> !mz_eng_res_fallback_o && mz_eng_res_ed_iter_o == 8'd0 &&
+      mz_eng_res_decided_sum_o == 32'd0)
+  else fail("early-decision counts with early decision off");
+
+  a_result_ed_iter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_eng_res_valid_o && ed_en && !mz_eng_res_aborted_o |->
+      mz_eng_res_ed_iter_o >= 8'd1 && mz_eng_res_ed_iter_o <= ed_limit && mz_eng_res_ed_iter_o <= mz_eng_res_iter_o)
+  else fail("early-decision iterations outside 1 to ED_LIMIT or above the iteration count");
+
+  a_result_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_eng_res_valid_o && mz_eng_res_fallback_o && !mz_eng_res_aborted_o |->
+      mz_eng_res_ed_iter_o < mz_eng_res_iter_o)
+  else fail("fallback without an iteration of its own");
 
   // ITERATION PULSES
   a_pulse_in_decode :
