@@ -346,7 +346,19 @@ module mz_dct #(
   reg aborting_q;
   reg cont_q;
   reg [OPEN_W-1:0] open_q;
-  wire abort_stop = head_layer_first && (mz_eng_abort_i || aborting_q);
+  // The abort input is registered first, because it arrives late in the cycle and the issue and the edge
+  // queue start behind it are deep.
+  reg abort_in_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_in_q <= 1'b0;
+    end else begin
+      abort_in_q <= mz_eng_abort_i;
+    end
+  end
+
+  wire abort_stop = head_layer_first && (abort_in_q || aborting_q);
 
   assign decode_issue = (state_q == S_DECODE) && head_valid && look_ok && !head_pend &&
       (!head_first || open_q < OPEN_MAX) && (!head_iter_first || cont_q) && !abort_stop;
@@ -586,7 +598,7 @@ module mz_dct #(
   wire res_valid = (state_q == S_RESULT) && !count_busy;
   wire res_fire = res_valid && mz_eng_res_ready_i;
   wire abort_drained = aborting_q && (open_q == {OPEN_W{1'b0}}) && read_idle;
-  wire abort_now = aborting_q || mz_eng_abort_i;
+  wire abort_now = aborting_q || abort_in_q;
   wire check_final = (iter_finished_q >= cmd_max_iter_q);
   wire check_restart = check_end_q && !abort_now && !crc_zero && !check_final;
   wire check_readout = check_end_q && !abort_now && !check_restart;
@@ -650,7 +662,7 @@ module mz_dct #(
       fallback_q    <= 1'b0;
       ed_pass_q     <= 1'b0;
     end else begin
-      if ((state_q == S_DECODE || state_q == S_SWEEP) && head_valid && head_layer_first && mz_eng_abort_i) begin
+      if ((state_q == S_DECODE || state_q == S_SWEEP) && head_valid && head_layer_first && abort_in_q) begin
         aborting_q <= 1'b1;
       end
       if (hb_fire) begin
