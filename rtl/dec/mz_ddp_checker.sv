@@ -97,9 +97,8 @@ module mz_ddp_checker #(
   else $error("ddp: decided lane written with a new value without a re-enable");
 
   a_decide_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) mz_dct_wr_en_i && !$past(
-      ed_decide_en_q
-  ) |-> (decide_p2 & window_q) == {LANES{1'b0}})
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_dct_wr_en_i && !ed_decide_en_q |-> (decide_p2 & window_q) == {LANES{1'b0}})
   else $error("ddp: bit decided outside the early-decision pass");
 
   // HARD BITS

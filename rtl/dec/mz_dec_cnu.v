@@ -187,15 +187,21 @@ module mz_dec_cnu #(
 
   // PHASE 2
   // Each lane keeps its own copy of the bank and slot, so the wide selection below starts at a local flop.
-  reg [       1:0] bank_p1_q;
-  reg [SLOT_W-1:0] slot_p1_q;
-  reg              bypass_p1_q;
-  reg [  QE_W-1:0] bypass_entry_q;
+  reg  [       1:0] bank_p1_q;
+  reg  [SLOT_W-1:0] slot_p1_q;
+  reg               bypass_p1_q;
+  reg  [  QE_W-1:0] bypass_entry_q;
+  reg               parity_p1_q;
+
+  // The parity of the sub-layer is taken with the Q read, from phase 1 itself when its last edge
+  // finishes in that cycle, so that the wide stage below does not select it by bank.
+  wire              parity_finish = update_s4_i && last_s4_i && (bank_s4_i == bank_t_i);
 
   always @(posedge clk) begin
     bank_p1_q   <= bank_t_i;
     slot_p1_q   <= slot_t_i;
     bypass_p1_q <= bypass_t_i;
+    parity_p1_q <= parity_finish ? parity_next : parity_done_q[bank_t_i];
     if (bypass_t_i) begin
       bypass_entry_q <= q_entry_s4_o;
     end
@@ -213,39 +219,42 @@ module mz_dec_cnu #(
   // EARLY DECISION
   // An unsatisfied check re-enables a decided bit from s T0 instead of its forced value, and that
   // write takes no decision. A decided bit of a satisfied check keeps its forced value.
-  wire reenable = p1_decided && parity_done_q[bank_p1_q];
-  wire kept = p1_decided && !parity_done_q[bank_p1_q];
+  wire reenable = p1_decided && parity_p1_q;
+  wire kept = p1_decided && !parity_p1_q;
   wire signed [APP_W:0] t0_abs = $signed({1'b0, t0_i});
   wire signed [APP_W:0] base = reenable ? (p1_old_hard ? -t0_abs : t0_abs) : $signed({p1_q[APP_W-1], p1_q});
   wire signed [APP_W:0] app_full = base + new_value;
-  wire signed [APP_W:0] threshold = $signed({1'b0, threshold_i});
-  wire decide = decide_en_i && !p1_decided && (app_full > threshold || app_full < -threshold);
-  wire forced_negative = kept ? p1_old_hard : app_full[APP_W];
-  wire [APP_W-1:0] forced = forced_negative ? APP_MIN[APP_W-1:0] : APP_MAX[APP_W-1:0];
 
   reg [APP_W-1:0] app_p2_q;
-  reg decided_p2_q;
   reg old_hard_p2_q;
   reg kept_p2_q;
-  reg decide_p2_q;
+  reg fresh_p2_q;  // not decided when read, so the write may decide it
   reg reenable_p2_q;
 
   always @(posedge clk) begin
     if (update_p1_i) begin
-      app_p2_q      <= (kept || decide) ? forced : saturate(app_full);
-      decided_p2_q  <= kept || decide;
+      app_p2_q      <= saturate(app_full);
       old_hard_p2_q <= p1_old_hard;
       kept_p2_q     <= kept;
-      decide_p2_q   <= decide;
+      fresh_p2_q    <= !p1_decided;
       reenable_p2_q <= reenable;
     end
   end
 
-  assign app_p2_o = app_p2_q;
-  assign decided_p2_o = decided_p2_q;
-  assign changed_p2_o = app_p2_q[APP_W-1] ^ old_hard_p2_q;
+  // The decision is taken on the saturated value in the write cycle, off the adder's stage. Below the
+  // largest magnitude the threshold gives the same decisions as on the full sum. The magnitude of a
+  // negative value is above the threshold when its complement is at or above it.
+  wire app_negative = app_p2_q[APP_W-1];
+  wire over = app_negative ? (~app_p2_q >= threshold_i) : (app_p2_q > threshold_i);
+  wire decide = decide_en_i && fresh_p2_q && over;
+  wire forced_negative = kept_p2_q ? old_hard_p2_q : app_negative;
+  wire [APP_W-1:0] forced = forced_negative ? APP_MIN[APP_W-1:0] : APP_MAX[APP_W-1:0];
+
+  assign app_p2_o = (kept_p2_q || decide) ? forced : app_p2_q;
+  assign decided_p2_o = kept_p2_q || decide;
+  assign changed_p2_o = !kept_p2_q && (app_negative ^ old_hard_p2_q);
   assign kept_p2_o = kept_p2_q;
-  assign decide_p2_o = decide_p2_q;
+  assign decide_p2_o = decide;
   assign reenable_p2_o = reenable_p2_q;
 
 endmodule
