@@ -1,4 +1,4 @@
-// Decoder control: command setup, APP load, layer schedule with scoreboard, iteration decision and readout.
+// Decoder control: command setup, APP load, layer schedule with scoreboard, iteration decision, early decision and readout.
 module mz_dct #(
     parameter integer LANES = 384,
     parameter integer MAXP = 384 / LANES,  // derived, never overridden
@@ -18,6 +18,10 @@ module mz_dct #(
     input  wire [ 1:0] mz_eng_cmd_crc_sel_i,
     input  wire [ 7:0] mz_eng_cmd_max_iter_i,
     input  wire        mz_eng_cmd_term_en_i,
+    input  wire        mz_eng_cmd_ed_en_i,
+    input  wire [ 7:0] mz_eng_cmd_ed_limit_i,
+    input  wire [ 9:0] mz_eng_cmd_t0_i,
+    input  wire [ 7:0] mz_eng_cmd_td_i,
     input  wire [ 2:0] mz_eng_cmd_offset_i,
     input  wire [ 6:0] mz_eng_cmd_cover_cols_i,
     input  wire        mz_eng_abort_i,
@@ -54,6 +58,15 @@ module mz_dct #(
     output wire              mz_dct_q_bypass_o,
     output wire              mz_dct_wr_en_o,
     output wire [APP_AW-1:0] mz_dct_wr_addr_o,
+    output wire              mz_dct_wr_same_o,
+
+    // early decision
+    output wire            mz_dct_ed_on_o,
+    output wire [    10:0] mz_dct_ed_thr_o,
+    output wire [     9:0] mz_dct_ed_t0_o,
+    input  wire [SH_W-1:0] mz_ddp_kept_count_i,
+    input  wire [SH_W-1:0] mz_ddp_decide_count_i,
+    input  wire [SH_W-1:0] mz_ddp_reenable_count_i,
 
     // APP load
     output wire              mz_dct_ld_capture_o,
@@ -63,6 +76,7 @@ module mz_dct #(
 
     // readout
     output wire mz_dct_ro_start_o,
+    output wire mz_dct_ro_check_o,
     input  wire mz_ddp_ro_credit_i,
 
     // datapath status
@@ -72,6 +86,7 @@ module mz_dct #(
     // hard bits at the port
     input wire         mz_ddp_hb_valid_i,
     input wire         mz_eng_hb_ready_i,
+    input wire         mz_ddp_hb_take_i,
     input wire [127:0] mz_ddp_hb_data_i,
     input wire [  7:0] mz_ddp_hb_nbits_i,
     input wire         mz_ddp_hb_last_i,
@@ -82,10 +97,13 @@ module mz_dct #(
     output wire        mz_dct_res_pass_o,
     output wire        mz_dct_res_crc_ok_o,
     output wire        mz_dct_res_syn_zero_o,
+    output wire        mz_dct_res_fallback_o,
     output wire        mz_dct_res_aborted_o,
     output wire [ 7:0] mz_dct_res_iter_o,
+    output wire [ 7:0] mz_dct_res_ed_iter_o,
     output wire [23:0] mz_dct_res_crc_o,
     output wire [31:0] mz_dct_res_app_writes_o,
+    output wire [31:0] mz_dct_res_decided_sum_o,
 
     // events
     output wire mz_dct_iter_start_o,
@@ -99,13 +117,15 @@ module mz_dct #(
   /* verilator lint_on UNUSEDPARAM */
 
   // STATES
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_SETUP = 3'd1;
-  localparam [2:0] S_LOAD = 3'd2;
-  localparam [2:0] S_DECODE = 3'd3;
-  localparam [2:0] S_SWEEP = 3'd4;
-  localparam [2:0] S_READOUT = 3'd5;
-  localparam [2:0] S_RESULT = 3'd6;
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_SETUP = 4'd1;
+  localparam [3:0] S_LOAD = 4'd2;
+  localparam [3:0] S_DECODE = 4'd3;
+  localparam [3:0] S_SWEEP = 4'd4;
+  localparam [3:0] S_READOUT = 4'd5;
+  localparam [3:0] S_RESULT = 4'd6;
+  localparam [3:0] S_CHECK = 4'd7;  // CRC of a passing early-decision iteration
+  localparam [3:0] S_RESTART = 4'd8;  // fallback from the decoder input
 
   localparam [1:0] MODE_DECODE = 2'd0;
   localparam [1:0] MODE_SWEEP = 2'd1;
@@ -116,18 +136,14 @@ module mz_dct #(
   localparam integer Q_BANKS = MZ_DEC_Q_BANKS;
   localparam integer OPEN_W = 3;
   localparam [OPEN_W-1:0] OPEN_MAX = Q_BANKS[OPEN_W-1:0];
-  localparam [9:0] ONE_PASS_MAX = LANES[9:0];
-  localparam [9:0] TWO_PASS_MAX = 10'd2 * LANES[9:0];
-  localparam [6:0] BG1_KB = 7'd22;
-  localparam [6:0] BG2_KB = 7'd10;
-  localparam [6:0] BG1_ROWS = 7'd46;
-  localparam [6:0] BG2_ROWS = 7'd42;
 
   // The first Q read of a sub-layer may come DEPTH - 2 cycles after its last read issue, when its
   // minima are final; the decision of an iteration is taken DRAIN_GAP - 1 cycles after its last
   // write issue, so the next iteration can issue DRAIN_GAP cycles after it.
   localparam integer ELIG_DELAY = MZ_DEC_DEPTH - 2;
   localparam integer DECIDE_DELAY = MZ_DEC_DRAIN_GAP - 1;
+  localparam integer COUNT_DELAY = 2;  // write issue to its lane counts
+  localparam [10:0] THR_MAX = 11'h7FF;
 
   generate
     if (MZ_DEC_DEPTH < 6) begin : g_depth_below_pipeline
@@ -140,7 +156,7 @@ module mz_dct #(
 
   integer        i;
 
-  reg     [ 2:0] state_q;
+  reg     [ 3:0] state_q;
 
   wire           cmd_fire = mz_eng_cmd_valid_i && mz_dct_cmd_ready_o;
 
@@ -151,6 +167,10 @@ module mz_dct #(
   reg     [ 1:0] cmd_crc_sel_q;
   reg     [ 7:0] cmd_max_iter_q;
   reg            cmd_term_q;
+  reg            cmd_ed_q;
+  reg     [ 7:0] cmd_ed_limit_q;
+  reg     [ 9:0] cmd_t0_q;
+  reg     [ 7:0] cmd_td_q;
   reg     [ 2:0] cmd_offset_q;
   reg     [ 6:0] cmd_cover_q;
 
@@ -162,6 +182,10 @@ module mz_dct #(
       cmd_crc_sel_q  <= 2'd0;
       cmd_max_iter_q <= 8'd0;
       cmd_term_q     <= 1'b0;
+      cmd_ed_q       <= 1'b0;
+      cmd_ed_limit_q <= 8'd0;
+      cmd_t0_q       <= 10'd0;
+      cmd_td_q       <= 8'd0;
       cmd_offset_q   <= 3'd0;
       cmd_cover_q    <= 7'd0;
     end else if (cmd_fire) begin
@@ -171,70 +195,27 @@ module mz_dct #(
       cmd_crc_sel_q  <= mz_eng_cmd_crc_sel_i;
       cmd_max_iter_q <= mz_eng_cmd_max_iter_i;
       cmd_term_q     <= mz_eng_cmd_term_en_i;
+      cmd_ed_q       <= mz_eng_cmd_ed_en_i;
+      cmd_ed_limit_q <= mz_eng_cmd_ed_limit_i;
+      cmd_t0_q       <= mz_eng_cmd_t0_i;
+      cmd_td_q       <= mz_eng_cmd_td_i;
       cmd_offset_q   <= mz_eng_cmd_offset_i;
       cmd_cover_q    <= mz_eng_cmd_cover_cols_i;
     end
   end
 
-  // SETUP
-  // The lifting-size set is the odd factor a of Zc = a 2^j, and set = (a - 1) / 2.
-  reg  [ 3:0] zc_zeros;
-  wire [11:0] zc_wide = {3'd0, cmd_zc_q};
+  // Termination and early decision both hold the next iteration until the pass decision is known.
+  wire              gated = cmd_term_q || cmd_ed_q;
 
-  always @(*) begin
-    casez (cmd_zc_q)
-      9'b????????1: zc_zeros = 4'd0;
-      9'b???????10: zc_zeros = 4'd1;
-      9'b??????100: zc_zeros = 4'd2;
-      9'b?????1000: zc_zeros = 4'd3;
-      9'b????10000: zc_zeros = 4'd4;
-      9'b???100000: zc_zeros = 4'd5;
-      9'b??1000000: zc_zeros = 4'd6;
-      9'b?10000000: zc_zeros = 4'd7;
-      default: zc_zeros = 4'd8;
-    endcase
-  end
+  // SETUP AND APP LOAD
+  wire [  SH_W-1:0] cfg_zp;
+  wire [       1:0] cfg_log2p;
+  wire [       2:0] cfg_set;
+  wire [       5:0] cfg_layers;
+  wire              load_done;
 
-  wire [2:0] setup_set = zc_wide[zc_zeros+4'd1+:3];
-
-  wire [1:0] setup_log2p = ({1'b0, cmd_zc_q} <= ONE_PASS_MAX) ? 2'd0 : ({1'b0, cmd_zc_q} <= TWO_PASS_MAX) ? 2'd1 : 2'd2;
-  // Zc / P is at most LANES, so the top bits are zero below 384 lanes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] setup_zp = cmd_zc_q >> setup_log2p;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [6:0] setup_kb = cmd_bg_q ? BG2_KB : BG1_KB;
-  wire [6:0] setup_ext_max = cmd_bg_q ? (BG2_ROWS - 7'd4) : (BG1_ROWS - 7'd4);
-  wire [6:0] setup_core = setup_kb + 7'd4;
-  wire [6:0] setup_ext = (cmd_cover_q > setup_core) ? cmd_cover_q - setup_core : 7'd0;
-  wire [6:0] setup_layers = 7'd4 + ((setup_ext > setup_ext_max) ? setup_ext_max : setup_ext);
-  wire [8:0] setup_load = {2'd0, setup_kb + setup_layers} << setup_log2p;
-
-  reg [SH_W-1:0] cfg_zp_q;
-  reg [1:0] cfg_log2p_q;
-  reg [2:0] cfg_set_q;
-  reg [5:0] cfg_layers_q;
-  reg [8:0] cfg_load_q;
-  reg [8:0] cfg_punct_q;  // words of the two punctured columns
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_zp_q     <= {SH_W{1'b0}};
-      cfg_log2p_q  <= 2'd0;
-      cfg_set_q    <= 3'd0;
-      cfg_layers_q <= 6'd0;
-      cfg_load_q   <= 9'd0;
-      cfg_punct_q  <= 9'd0;
-    end else if (state_q == S_SETUP) begin
-      cfg_zp_q     <= setup_zp[SH_W-1:0];
-      cfg_log2p_q  <= setup_log2p;
-      cfg_set_q    <= setup_set;
-      cfg_layers_q <= setup_layers[5:0];
-      cfg_load_q   <= setup_load;
-      cfg_punct_q  <= 9'd2 << setup_log2p;
-    end
-  end
-
-  wire              clear_decode = (state_q == S_SETUP);
+  wire              clear_block = (state_q == S_SETUP);
+  wire              clear_decode = clear_block || (state_q == S_RESTART);
 
   // EDGE SEQUENCE
   reg               gen_start;
@@ -267,11 +248,11 @@ module mz_dct #(
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg_bg_i          (cmd_bg_q),
-      .cfg_set_i         (cfg_set_q),
+      .cfg_set_i         (cfg_set),
       .cfg_zc_i          (cmd_zc_q),
-      .cfg_zp_i          (cfg_zp_q),
-      .cfg_log2p_i       (cfg_log2p_q),
-      .cfg_layers_i      (cfg_layers_q),
+      .cfg_zp_i          (cfg_zp),
+      .cfg_log2p_i       (cfg_log2p),
+      .cfg_layers_i      (cfg_layers),
       .cfg_kp_i          (cmd_kp_q),
       .start_i           (gen_start),
       .mode_i            (gen_mode),
@@ -298,145 +279,96 @@ module mz_dct #(
       .next_addr_o       (next_addr)
   );
 
-  // APP LOAD
-  reg [8:0] load_next_q;
-  reg [3:1] load_valid_q;
-  reg [3:1] load_zero_q;
-  reg [APP_AW-1:0] load_addr_q[1:3];
-
-  wire load_issue = (state_q == S_LOAD) && (load_next_q < cfg_load_q);
-  wire load_zero = (load_next_q < cfg_punct_q);
-  wire load_done = load_valid_q[3] && ({{(9 - APP_AW) {1'b0}}, load_addr_q[3]} == cfg_load_q - 9'd1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_next_q  <= 9'd0;
-      load_valid_q <= 3'd0;
-      load_zero_q  <= 3'd0;
-    end else begin
-      if (clear_decode) begin
-        load_next_q <= 9'd0;
-      end else if (load_issue) begin
-        load_next_q <= load_next_q + 9'd1;
-      end
-      load_valid_q <= {load_valid_q[2:1], load_issue};
-      load_zero_q  <= {load_zero_q[2:1], load_zero};
-    end
-  end
-
-  always @(posedge clk) begin
-    load_addr_q[1] <= load_next_q[APP_AW-1:0];
-    load_addr_q[2] <= load_addr_q[1];
-    load_addr_q[3] <= load_addr_q[2];
-  end
-
-  assign mz_dct_ib_rd_en_o = load_issue && !load_zero;
-  assign mz_dct_ib_rd_addr_o = load_next_q;
-  assign mz_dct_ld_capture_o = load_valid_q[2] && !load_zero_q[2];
-  assign mz_dct_ld_en_o = load_valid_q[3];
-  assign mz_dct_ld_addr_o = load_addr_q[3];
-  assign mz_dct_ld_zero_o = load_zero_q[3];
+  mz_dec_setup #(
+      .LANES (LANES),
+      .APP_AW(APP_AW)
+  ) u_setup (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_bg_i    (cmd_bg_q),
+      .cmd_zc_i    (cmd_zc_q),
+      .cmd_cover_i (cmd_cover_q),
+      .setup_i     (clear_block),
+      .clear_i     (clear_decode),
+      .load_i      (state_q == S_LOAD),
+      .cfg_zp_o    (cfg_zp),
+      .cfg_log2p_o (cfg_log2p),
+      .cfg_set_o   (cfg_set),
+      .cfg_layers_o(cfg_layers),
+      .ib_rd_en_o  (mz_dct_ib_rd_en_o),
+      .ib_rd_addr_o(mz_dct_ib_rd_addr_o),
+      .ld_capture_o(mz_dct_ld_capture_o),
+      .ld_en_o     (mz_dct_ld_en_o),
+      .ld_addr_o   (mz_dct_ld_addr_o),
+      .ld_zero_o   (mz_dct_ld_zero_o),
+      .load_done_o (load_done)
+  );
 
   // SCOREBOARD AND STORED ROTATION
-  // A word is pending from its read issue to its write issue. The pending bit and stored rotation of the
-  // queue head are looked up a cycle early for both candidate heads, then corrected for the read and
-  // write issued since.
-  reg  [APP_DEPTH-1:0] pend_q;
-  reg  [     SH_W-1:0] rot_store_q       [0:APP_DEPTH-1];
-  reg                  look_head_q;
-  reg  [     SH_W-1:0] look_head_rot_q;
-  reg  [     SH_W-1:0] look_next_rot_q;
-  reg  [     SH_W-1:0] write_prev_rot_q;
-  reg                  look_next_q;
-  reg                  look_head_ok_q;
-  reg                  look_next_ok_q;
-  reg                  popped_q;
-  reg                  read_prev_q;
-  reg  [   APP_AW-1:0] read_prev_addr_q;
-  reg                  write_prev_q;
-  reg  [   APP_AW-1:0] write_prev_addr_q;
   wire                 write_issue;
   wire [   APP_AW-1:0] write_addr;
   wire [     SH_W-1:0] write_rot;
   wire                 decode_issue;
+  wire                 look_ok;
+  wire                 head_pend;
+  wire                 head_same;
+  wire [     SH_W-1:0] right_amount;
+  wire [     SH_W-1:0] left_amount;
+  wire [APP_DEPTH-1:0] pend_words;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_q <= {APP_DEPTH{1'b0}};
-      for (i = 0; i < APP_DEPTH; i = i + 1) begin
-        rot_store_q[i] <= {SH_W{1'b0}};
-      end
-    end else if (clear_decode) begin
-      pend_q <= {APP_DEPTH{1'b0}};
-      for (i = 0; i < APP_DEPTH; i = i + 1) begin
-        rot_store_q[i] <= {SH_W{1'b0}};
-      end
-    end else begin
-      if (decode_issue) begin
-        pend_q[head_addr] <= 1'b1;
-      end
-      if (write_issue) begin
-        pend_q[write_addr] <= 1'b0;
-        rot_store_q[write_addr] <= write_rot;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      look_head_q       <= 1'b0;
-      look_head_rot_q   <= {SH_W{1'b0}};
-      look_next_rot_q   <= {SH_W{1'b0}};
-      write_prev_rot_q  <= {SH_W{1'b0}};
-      look_next_q       <= 1'b0;
-      look_head_ok_q    <= 1'b0;
-      look_next_ok_q    <= 1'b0;
-      popped_q          <= 1'b0;
-      read_prev_q       <= 1'b0;
-      read_prev_addr_q  <= {APP_AW{1'b0}};
-      write_prev_q      <= 1'b0;
-      write_prev_addr_q <= {APP_AW{1'b0}};
-    end else begin
-      look_head_q       <= pend_q[head_addr];
-      look_head_rot_q   <= rot_store_q[head_addr];
-      look_next_rot_q   <= rot_store_q[next_addr];
-      write_prev_rot_q  <= write_rot;
-      look_next_q       <= pend_q[next_addr];
-      look_head_ok_q    <= head_valid && !gen_start;
-      look_next_ok_q    <= next_valid && !gen_start;
-      popped_q          <= issue;
-      read_prev_q       <= decode_issue;
-      read_prev_addr_q  <= head_addr;
-      write_prev_q      <= write_issue;
-      write_prev_addr_q <= write_addr;
-    end
-  end
-
-  wire look_pend = popped_q ? look_next_q : look_head_q;
-  wire look_ok = popped_q ? look_next_ok_q : look_head_ok_q;
-  wire head_pend = (look_pend && !(write_prev_q && write_prev_addr_q == head_addr)) ||
-      (read_prev_q && read_prev_addr_q == head_addr);
+  mz_dec_sboard #(
+      .LANES(LANES)
+  ) u_sboard (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear_i     (clear_decode),
+      .zp_i        (cfg_zp),
+      .start_i     (gen_start),
+      .head_valid_i(head_valid),
+      .head_addr_i (head_addr),
+      .head_rot_i  (head_rot),
+      .next_valid_i(next_valid),
+      .next_addr_i (next_addr),
+      .pop_i       (issue),
+      .read_i      (decode_issue),
+      .write_i     (write_issue),
+      .write_addr_i(write_addr),
+      .write_rot_i (write_rot),
+      .head_ok_o   (look_ok),
+      .head_pend_o (head_pend),
+      .head_same_o (head_same),
+      .right_o     (right_amount),
+      .left_o      (left_amount),
+      .pend_o      (pend_words)
+  );
 
   // ISSUE
   reg aborting_q;
   reg cont_q;
   reg [OPEN_W-1:0] open_q;
-  wire abort_stop = head_layer_first && (mz_eng_abort_i || aborting_q);
+  // The abort input is registered first, because it arrives late in the cycle and the issue and the edge
+  // queue start behind it are deep.
+  reg abort_in_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_in_q <= 1'b0;
+    end else begin
+      abort_in_q <= mz_eng_abort_i;
+    end
+  end
+
+  wire abort_stop = head_layer_first && (abort_in_q || aborting_q);
 
   assign decode_issue = (state_q == S_DECODE) && head_valid && look_ok && !head_pend &&
       (!head_first || open_q < OPEN_MAX) && (!head_iter_first || cont_q) && !abort_stop;
   wire sweep_issue = (state_q == S_SWEEP) && head_valid && look_ok && !abort_stop;
-  wire readout_issue = (state_q == S_READOUT) && head_valid && look_ok && (!head_first || mz_ddp_ro_credit_i);
+  wire reading_out = (state_q == S_READOUT) || (state_q == S_CHECK);
+  wire readout_issue = reading_out && head_valid && look_ok && (!head_first || mz_ddp_ro_credit_i);
 
   assign issue = decode_issue || sweep_issue || readout_issue;
 
-  wire [SH_W-1:0] look_rot = popped_q ? look_next_rot_q : look_head_rot_q;
-  wire [SH_W-1:0] head_stored = (write_prev_q && write_prev_addr_q == head_addr) ? write_prev_rot_q : look_rot;
-  wire [  SH_W:0] right_diff = {1'b0, head_rot} - {1'b0, head_stored};
-  wire [  SH_W:0] left_diff = {1'b0, head_stored} - {1'b0, head_rot};
-  wire [SH_W-1:0] right_amount = right_diff[SH_W] ? right_diff[SH_W-1:0] + cfg_zp_q : right_diff[SH_W-1:0];
-  wire [SH_W-1:0] left_amount = left_diff[SH_W] ? left_diff[SH_W-1:0] + cfg_zp_q : left_diff[SH_W-1:0];
-  wire [     1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : (state_q == S_READOUT) ? MODE_READOUT : MODE_DECODE;
+  wire [1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : reading_out ? MODE_READOUT : MODE_DECODE;
 
   assign mz_dct_rd_en_o = issue;
   assign mz_dct_rd_mode_o = read_mode;
@@ -497,6 +429,7 @@ module mz_dct #(
       .issue_i          (decode_issue),
       .issue_addr_i     (head_addr),
       .issue_rot_i      (head_rot),
+      .issue_same_i     (head_same),
       .issue_slot_i     (head_slot),
       .issue_pos_i      (head_pos),
       .issue_wslot_i    (head_wslot),
@@ -512,6 +445,7 @@ module mz_dct #(
       .wr_en_o          (write_issue),
       .wr_addr_o        (write_addr),
       .wr_rot_o         (write_rot),
+      .wr_same_o        (mz_dct_wr_same_o),
       .wr_last_o        (write_last),
       .wr_iter_last_o   (write_iter_last),
       .wr_ipar_o        (write_ipar)
@@ -525,7 +459,6 @@ module mz_dct #(
   reg [7:0] iter_finished_q;
   reg [1:0] unsat_q;
   reg [1:0] changed_q;
-  reg [31:0] app_writes_q;
   reg [DECIDE_DELAY:1] decide_valid_q;
   reg [DECIDE_DELAY:1] decide_ipar_q;
 
@@ -536,7 +469,19 @@ module mz_dct #(
   wire decide_passed = !unsat_q[decide_ipar] && !changed_q[decide_ipar];
   wire [7:0] finished_next = iter_finished_q + 8'd1;
   wire decide_final = (finished_next >= cmd_max_iter_q);
-  wire decode_end = decide && (decide_final || (cmd_term_q && decide_passed));
+
+  // EARLY-DECISION PASS
+  // The pass checks every iteration. A passing one goes to the CRC check, and the limit ends the pass
+  // with a fallback while iterations remain.
+  reg ed_pass_q;
+  reg [7:0] ed_iter_q;
+  reg [10:0] ed_thr_q;
+  wire [7:0] ed_iter_next = ed_iter_q + 8'd1;
+  wire ed_limit_hit = ed_pass_q && (ed_iter_next == cmd_ed_limit_q);
+  wire ed_check = ed_pass_q && decide_passed;
+  wire ed_fallback = ed_limit_hit && !decide_passed && !decide_final;
+  wire [11:0] ed_thr_sum = {1'b0, ed_thr_q} + {4'd0, cmd_td_q};
+  wire decode_end = decide && (decide_final || ed_check || ed_limit_hit || (cmd_term_q && decide_passed));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,19 +501,38 @@ module mz_dct #(
     if (!rst_n) begin
       iter_started_q  <= 8'd0;
       iter_finished_q <= 8'd0;
-      unsat_q         <= 2'd0;
-      changed_q       <= 2'd0;
-      app_writes_q    <= 32'd0;
-      open_q          <= {OPEN_W{1'b0}};
-      cont_q          <= 1'b0;
-    end else if (clear_decode) begin
+      ed_iter_q       <= 8'd0;
+      ed_thr_q        <= 11'd0;
+    end else if (clear_block) begin
       iter_started_q  <= 8'd0;
       iter_finished_q <= 8'd0;
-      unsat_q         <= 2'd0;
-      changed_q       <= 2'd0;
-      app_writes_q    <= 32'd0;
-      open_q          <= {OPEN_W{1'b0}};
-      cont_q          <= 1'b1;
+      ed_iter_q       <= 8'd0;
+      ed_thr_q        <= {1'b0, cmd_t0_q};
+    end else begin
+      if (iter_begin) begin
+        iter_started_q <= iter_started_q + 8'd1;
+      end
+      if (decide) begin
+        iter_finished_q <= finished_next;
+      end
+      if (decide && ed_pass_q) begin
+        ed_iter_q <= ed_iter_next;
+        ed_thr_q  <= ed_thr_sum[11] ? THR_MAX : ed_thr_sum[10:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsat_q   <= 2'd0;
+      changed_q <= 2'd0;
+      open_q    <= {OPEN_W{1'b0}};
+      cont_q    <= 1'b0;
+    end else if (clear_decode) begin
+      unsat_q   <= 2'd0;
+      changed_q <= 2'd0;
+      open_q    <= {OPEN_W{1'b0}};
+      cont_q    <= 1'b1;
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
         if (iter_begin && head_ipar == i[0]) begin
@@ -583,34 +547,61 @@ module mz_dct #(
           end
         end
       end
-      if (iter_begin) begin
-        iter_started_q <= iter_started_q + 8'd1;
-      end
-      if (decide) begin
-        iter_finished_q <= finished_next;
-      end
-      if (write_issue) begin
-        app_writes_q <= app_writes_q + {{(32 - SH_W) {1'b0}}, cfg_zp_q};
-      end
       open_q <= open_q + (decode_issue && head_first) - (write_issue && write_last);
       if (iter_begin) begin
-        cont_q <= !cmd_term_q;
+        cont_q <= !gated;
       end else if (decide && !decode_end) begin
         cont_q <= 1'b1;
       end
     end
   end
 
+  // RESULT COUNTERS
+  wire [31:0] app_writes;
+  wire [31:0] decided_sum;
+  wire [15:0] decided_total;
+  wire        count_valid;
+  wire        count_busy;
+
+  mz_dec_count #(
+      .SH_W       (SH_W),
+      .COUNT_DELAY(COUNT_DELAY)
+  ) u_count (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear_i         (clear_block),
+      .restart_i       (state_q == S_RESTART),
+      .zp_i            (cfg_zp),
+      .write_i         (write_issue),
+      .iter_end_i      (iter_end),
+      .kept_count_i    (mz_ddp_kept_count_i),
+      .decide_count_i  (mz_ddp_decide_count_i),
+      .reenable_count_i(mz_ddp_reenable_count_i),
+      .app_writes_o    (app_writes),
+      .decided_sum_o   (decided_sum),
+      .decided_o       (decided_total),
+      .count_valid_o   (count_valid),
+      .busy_o          (count_busy)
+  );
+
   // CONTROL
   reg  sweep_unsat_q;
   reg  syn_zero_q;
   reg  aborted_q;
   reg  crc_first_q;
+  reg  check_end_q;
+  reg  fallback_q;
+  wire crc_zero;
 
-  wire hb_fire = mz_ddp_hb_valid_i && mz_eng_hb_ready_i;
-  wire res_fire = (state_q == S_RESULT) && mz_eng_res_ready_i;
+  wire hb_fire = mz_ddp_hb_take_i;
+  // An abort can reach the result while the lane counts of the last writes are still on their way.
+  wire res_valid = (state_q == S_RESULT) && !count_busy;
+  wire res_fire = res_valid && mz_eng_res_ready_i;
   wire abort_drained = aborting_q && (open_q == {OPEN_W{1'b0}}) && read_idle;
-  wire abort_now = aborting_q || mz_eng_abort_i;
+  wire abort_now = aborting_q || abort_in_q;
+  wire check_final = (iter_finished_q >= cmd_max_iter_q);
+  wire check_restart = check_end_q && !abort_now && !crc_zero && !check_final;
+  wire check_readout = check_end_q && !abort_now && !check_restart;
 
   always @(*) begin
     gen_start = 1'b0;
@@ -622,8 +613,14 @@ module mz_dct #(
         gen_start = 1'b1;
         gen_iters = cmd_max_iter_q;
       end
+      S_RESTART: begin
+        gen_start = 1'b1;
+        gen_iters = cmd_max_iter_q - iter_finished_q;
+      end
       S_DECODE: begin
         if (abort_drained || (decode_end && abort_now)) begin
+          gen_flush = 1'b1;
+        end else if (decode_end && ed_fallback) begin
           gen_flush = 1'b1;
         end else if (decode_end) begin
           gen_start = 1'b1;
@@ -636,6 +633,14 @@ module mz_dct #(
         end else if (eval_sweep && tag_iter_last_q[5]) begin
           gen_start = 1'b1;
           gen_mode  = MODE_READOUT;
+        end
+      end
+      S_CHECK: begin
+        if (check_readout) begin
+          gen_start = 1'b1;
+          gen_mode  = MODE_READOUT;
+        end else if (check_end_q) begin
+          gen_flush = 1'b1;
         end
       end
       default: begin
@@ -653,13 +658,17 @@ module mz_dct #(
       syn_zero_q    <= 1'b0;
       aborted_q     <= 1'b0;
       crc_first_q   <= 1'b0;
+      check_end_q   <= 1'b0;
+      fallback_q    <= 1'b0;
+      ed_pass_q     <= 1'b0;
     end else begin
-      if ((state_q == S_DECODE || state_q == S_SWEEP) && head_valid && head_layer_first && mz_eng_abort_i) begin
+      if ((state_q == S_DECODE || state_q == S_SWEEP) && head_valid && head_layer_first && abort_in_q) begin
         aborting_q <= 1'b1;
       end
       if (hb_fire) begin
         crc_first_q <= 1'b0;
       end
+      check_end_q <= (state_q == S_CHECK) && hb_fire && mz_ddp_hb_last_i;
       case (state_q)
         S_IDLE: begin
           if (cmd_fire) begin
@@ -672,6 +681,13 @@ module mz_dct #(
           sweep_unsat_q <= 1'b0;
           syn_zero_q    <= 1'b0;
           aborted_q     <= 1'b0;
+          fallback_q    <= 1'b0;
+          ed_pass_q     <= cmd_ed_q;
+        end
+        S_RESTART: begin
+          state_q    <= S_LOAD;
+          fallback_q <= 1'b1;
+          ed_pass_q  <= 1'b0;
         end
         S_LOAD: begin
           if (load_done) begin
@@ -682,6 +698,11 @@ module mz_dct #(
           if (abort_drained || (decode_end && abort_now)) begin
             state_q   <= S_RESULT;
             aborted_q <= 1'b1;
+          end else if (decode_end && ed_check) begin
+            state_q     <= S_CHECK;
+            crc_first_q <= 1'b1;
+          end else if (decode_end && ed_fallback) begin
+            state_q <= S_RESTART;
           end else if (decode_end && decide_passed) begin
             state_q     <= S_READOUT;
             syn_zero_q  <= 1'b1;
@@ -700,6 +721,18 @@ module mz_dct #(
             crc_first_q <= 1'b1;
           end else if (eval_sweep && mz_ddp_unsat_i) begin
             sweep_unsat_q <= 1'b1;
+          end
+        end
+        S_CHECK: begin
+          if (check_end_q && abort_now) begin
+            state_q   <= S_RESULT;
+            aborted_q <= 1'b1;
+          end else if (check_restart) begin
+            state_q <= S_RESTART;
+          end else if (check_readout) begin
+            state_q     <= S_READOUT;
+            syn_zero_q  <= 1'b1;
+            crc_first_q <= 1'b1;
           end
         end
         S_READOUT: begin
@@ -734,7 +767,7 @@ module mz_dct #(
   );
 
   wire [23:0] crc_remainder = (cmd_crc_sel_q == MZ_CRC_16) ? {8'd0, crc_value[15:0]} : crc_value;
-  wire        crc_zero = (crc_remainder == 24'd0);
+  assign crc_zero = (crc_remainder == 24'd0);
 
   // OUTPUTS
   // Ready is held low while reset is asserted, and is high from the first cycle after it.
@@ -742,17 +775,25 @@ module mz_dct #(
   assign mz_dct_busy_o = (state_q != S_IDLE);
   assign mz_dct_iter_start_o = iter_begin;
   assign mz_dct_iter_done_o = iter_end;
-  assign mz_dct_res_valid_o = (state_q == S_RESULT);
+  assign mz_dct_res_valid_o = res_valid;
   assign mz_dct_res_pass_o = !aborted_q && syn_zero_q && crc_zero;
   assign mz_dct_res_crc_ok_o = !aborted_q && crc_zero;
   assign mz_dct_res_syn_zero_o = !aborted_q && syn_zero_q;
+  assign mz_dct_res_fallback_o = fallback_q;
   assign mz_dct_res_aborted_o = aborted_q;
   assign mz_dct_res_iter_o = iter_started_q;
+  assign mz_dct_res_ed_iter_o = ed_iter_q;
   assign mz_dct_res_crc_o = aborted_q ? 24'd0 : crc_remainder;
-  assign mz_dct_res_app_writes_o = app_writes_q;
+  assign mz_dct_res_app_writes_o = app_writes;
+  assign mz_dct_res_decided_sum_o = decided_sum;
 
-  assign mz_dct_cfg_zp_o = cfg_zp_q;
-  assign mz_dct_cfg_log2p_o = cfg_log2p_q;
+  assign mz_dct_ro_check_o = (state_q == S_CHECK);
+  assign mz_dct_ed_on_o = ed_pass_q;
+  assign mz_dct_ed_thr_o = ed_thr_q;
+  assign mz_dct_ed_t0_o = cmd_t0_q;
+
+  assign mz_dct_cfg_zp_o = cfg_zp;
+  assign mz_dct_cfg_log2p_o = cfg_log2p;
   assign mz_dct_cfg_offset_o = cmd_offset_q;
   assign mz_dct_cfg_zc_o = cmd_zc_q;
   assign mz_dct_cfg_kp_o = cmd_kp_q;
