@@ -2,7 +2,8 @@
 """Code blocks and expected rate-matched output for tb_mz_rmt, from py3gpp's LDPC rate matching.
 
 The output is a build-time file: one line per job with its expected record and output bytes,
-then the code blocks in the order the encoder hands them over, each with its 68 code-word columns.
+then the code blocks in the order the encoder hands them over, each with the 68 columns of its
+buffer (column col holds d bits col Zc to col Zc + Zc - 1).
 """
 
 import argparse
@@ -99,9 +100,9 @@ def block_line(job, r, skip=False):
     word = job.words[r]
     for col in range(COLUMNS):
         value = 0
-        if (col + 1) * job.zc <= len(word):
+        if (col + 3) * job.zc <= len(word):
             for z in range(job.zc):
-                value |= int(word[col * job.zc + z]) << z
+                value |= int(word[(col + 2) * job.zc + z]) << z
         line += f"{value:096x}\n"
     return line
 

@@ -68,6 +68,7 @@ module mz_rmt_walk (
   wire             has_bits = (limit > col_n_q);
   wire [      8:0] col_len = !has_bits ? 9'd0 : (span >= zc16) ? zc_q : span[8:0];
   wire [     15:0] next_n = col_n_q + zc16;
+  wire [      7:0] buffer_col = {1'b0, col_q} - 8'd2;  // the buffers hold d, without columns 0 and 1
   wire             need_bits = (requested_q < e_q);
   wire             walk_step = active_q && need_bits && (reserved_q <= RESERVE_MAX);
   wire             read_col = walk_step && (col_len != 9'd0);
@@ -184,7 +185,7 @@ module mz_rmt_walk (
       mz_rmt_walk_cw_re_o <= read_col;
       read_q              <= read_col;
       if (read_col) begin
-        mz_rmt_walk_cw_raddr_o <= buf_q ? ({1'b0, col_q} + CW_HALF[7:0]) : {1'b0, col_q};
+        mz_rmt_walk_cw_raddr_o <= buf_q ? (buffer_col + CW_HALF[7:0]) : buffer_col;
         read_len_q             <= col_len;
         requested_q            <= requested_q + {{(REQ_W - 9) {1'b0}}, col_len};
       end
