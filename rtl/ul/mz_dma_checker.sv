@@ -16,18 +16,19 @@ module mz_dma_checker (
     input logic          rd_last,
 
     // WRITE CLIENTS
-    input logic [   1:0] wrreq_valid,
-    input logic [   1:0] wrreq_ready,
-    input logic [ 127:0] wrreq_addr,
-    input logic [  31:0] wrreq_beats,
-    input logic [   7:0] wrreq_id,
-    input logic [  31:0] wrreq_tag,
-    input logic [   1:0] wrreq_last,
-    input logic [   1:0] wr_valid,
-    input logic [   1:0] wr_ready,
-    input logic [1023:0] wr_data,
-    input logic [ 127:0] wr_strb,
-    input logic [   1:0] wrrsp_valid,
+    input logic [   2:0] wrreq_valid,
+    input logic [   2:0] wrreq_ready,
+    input logic [ 191:0] wrreq_addr,
+    input logic [  47:0] wrreq_beats,
+    input logic [  11:0] wrreq_id,
+    input logic [  47:0] wrreq_tag,
+    input logic [   2:0] wrreq_last,
+    input logic [   2:0] wrreq_issued,
+    input logic [   2:0] wr_valid,
+    input logic [   2:0] wr_ready,
+    input logic [1535:0] wr_data,
+    input logic [ 191:0] wr_strb,
+    input logic [   2:0] wrrsp_valid,
     input logic [  15:0] wrrsp_tag,
     input logic          wrrsp_err,
 
@@ -72,7 +73,7 @@ module mz_dma_checker (
 );
 
   localparam int RD_CLIENTS = 3;
-  localparam int WR_CLIENTS = 2;
+  localparam int WR_CLIENTS = 3;
   localparam int HARQ_CLIENT = 1;
   localparam int MAX_READS = 32;
   localparam int MAX_WRITES = 16;
@@ -282,6 +283,21 @@ module mz_dma_checker (
 
       a_wrrsp_matches :
       assert property (@(posedge clk) disable iff (!rst_n) !rsp_bad);
+
+      // Every issued pulse ends a request taken earlier, in order.
+      int unissued;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          unissued <= 0;
+        end else begin
+          unissued <= unissued + int'(wrreq_valid[client] && wrreq_ready[client]) -
+              int'(wrreq_issued[client]);
+        end
+      end
+
+      a_issued_after_request :
+      assert property (@(posedge clk) disable iff (!rst_n) wrreq_issued[client] |-> unissued > 0);
     end
   endgenerate
 
@@ -291,6 +307,14 @@ module mz_dma_checker (
 
   a_wrreq_queue_id :
   assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[1] |-> wrreq_id[7:4] < 4'd8);
+
+  a_wrreq_output_id :
+  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[2] |-> wrreq_id[11:8] < 4'd8);
+
+  // An issued pulse follows the AW push of the request's last burst, and that burst leaves AW
+  // before any burst pushed later, so a write taken after the pulse cannot overtake it.
+  a_issued_in_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) |wrreq_issued |-> awvalid || $past(aw_fire));
 
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wrrsp_valid));
@@ -416,6 +440,7 @@ bind mz_dma mz_dma_checker u_dma_checker (
     .wrreq_id   (mz_dma_wrreq_id_i),
     .wrreq_tag  (mz_dma_wrreq_tag_i),
     .wrreq_last (mz_dma_wrreq_last_i),
+    .wrreq_issued(mz_dma_wrreq_issued_o),
     .wr_valid   (mz_dma_wr_valid_i),
     .wr_ready   (mz_dma_wr_ready_o),
     .wr_data    (mz_dma_wr_data_i),

@@ -1,6 +1,6 @@
 // DMA write engine: staged client data to AW and W bursts, B responses folded per request.
 module mz_dma_wr #(
-    parameter CLIENTS = 2  // never overridden
+    parameter CLIENTS = 3  // never overridden
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -13,6 +13,7 @@ module mz_dma_wr #(
     input  wire [   CLIENTS*4-1:0] mz_dma_wrreq_id_i,
     input  wire [  CLIENTS*16-1:0] mz_dma_wrreq_tag_i,
     input  wire [     CLIENTS-1:0] mz_dma_wrreq_last_i,
+    output reg  [     CLIENTS-1:0] mz_dma_wrreq_issued_o,  // pulse: a request's last burst is in AW
 
     // CLIENT DATA
     input  wire [     CLIENTS-1:0] mz_dma_wr_valid_i,
@@ -55,7 +56,7 @@ module mz_dma_wr #(
 `include "mz_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam HZ_CLIENT = 0;  // HARQ write-back
+  localparam [1:0] HZ_CLIENT = 2'd0;  // HARQ write-back
   localparam TAG_W = 16;
   localparam ID_W = MZ_AXI_ID_W;
   localparam SIDE_W = ID_W + TAG_W + 1;
@@ -68,8 +69,10 @@ module mz_dma_wr #(
   localparam [OUT_W-1:0] OUT_MAX = MZ_MAX_WR_OUTSTANDING[OUT_W-1:0];
   localparam NUM_IDS = MZ_WID_HARQ + 1;  // queue IDs 0 to 7 and the HARQ ID
   localparam ID_SLOTS = 1 << MZ_AXI_ID_W;  // tables indexed by any ID, unused ones empty
-  localparam BURST_W = 1 + 1 + 1 + TAG_W;  // client, request last, hazard last, tag
-  localparam ORDER_W = 1 + 6;  // client, last beat index
+  localparam CLIENT_W = 2;
+  localparam [CLIENTS-1:0] CLIENT_ONE = 1;
+  localparam BURST_W = CLIENT_W + 1 + 1 + TAG_W;  // client, request last, hazard last, tag
+  localparam ORDER_W = CLIENT_W + 6;  // client, last beat index
   localparam AW_W = ID_W + MZ_AXI_ADDR_W + 8;
   localparam W_W = BEAT_DATA_W + 1;
 
@@ -164,17 +167,29 @@ module mz_dma_wr #(
   endgenerate
 
   // ARBITRATION
-  // Round robin per burst between HARQ write-back and the output packer.
+  // Round robin per burst between HARQ write-back, the output packer and the rate matcher.
   reg  [       OUT_W-1:0] outstanding_q;
-  reg                     prefer_q;  // client that wins a tie
+  reg  [    CLIENT_W-1:0] prefer_q;  // client that wins a tie
   wire                    aw_in_ready;
   wire                    order_push_ready;
   wire [      ID_SLOTS-1:0] id_push_ready;
   wire [      CLIENTS-1:0] id_room;
   wire                    room = (outstanding_q != OUT_MAX) && aw_in_ready && order_push_ready;
   wire [      CLIENTS-1:0] candidate = burst_valid & staged_enough & id_room & {CLIENTS{room}};
-  wire                    grant_client = candidate[prefer_q] ? prefer_q : !prefer_q;
   wire                    aw_push = |candidate;
+
+  function [CLIENT_W-1:0] next_client;
+    input [CLIENT_W-1:0] client_number;
+    begin
+      next_client = (client_number == CLIENTS[CLIENT_W-1:0] - 1'b1) ? {CLIENT_W{1'b0}} :
+          client_number + 1'b1;
+    end
+  endfunction
+
+  wire [CLIENT_W-1:0] second_client = next_client(prefer_q);
+  wire [CLIENT_W-1:0] third_client = next_client(second_client);
+  wire [CLIENT_W-1:0] grant_client = candidate[prefer_q] ? prefer_q :
+      candidate[second_client] ? second_client : third_client;
 
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_room
@@ -195,9 +210,13 @@ module mz_dma_wr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefer_q <= 1'b0;
-    end else if (aw_push) begin
-      prefer_q <= !grant_client;
+      prefer_q              <= {CLIENT_W{1'b0}};
+      mz_dma_wrreq_issued_o <= {CLIENTS{1'b0}};
+    end else begin
+      mz_dma_wrreq_issued_o <= burst_take & burst_last;
+      if (aw_push) begin
+        prefer_q <= next_client(grant_client);
+      end
     end
   end
 
@@ -245,7 +264,7 @@ module mz_dma_wr #(
   // W ENGINE
   reg  [5:0] w_beat_q;
   wire       w_in_ready;
-  wire       w_client = order_data[ORDER_W-1];
+  wire [CLIENT_W-1:0] w_client = order_data[ORDER_W-1-:CLIENT_W];
   wire       w_final = (w_beat_q == order_data[5:0]);
   wire       w_go = order_valid && w_in_ready && stage_pop_valid[w_client];
   wire [BEAT_DATA_W-1:0] w_beat = stage_pop_data[w_client*BEAT_DATA_W+:BEAT_DATA_W];
@@ -341,9 +360,9 @@ module mz_dma_wr #(
   endgenerate
 
   wire [BURST_W-1:0] b_burst = id_pop_data[b_id*BURST_W+:BURST_W];
-  wire               b_client = b_burst[BURST_W-1];
-  wire               b_req_last = b_burst[BURST_W-2];
-  wire               b_hz_last = b_burst[BURST_W-3];
+  wire [CLIENT_W-1:0] b_client = b_burst[BURST_W-1-:CLIENT_W];
+  wire               b_req_last = b_burst[TAG_W+1];
+  wire               b_hz_last = b_burst[TAG_W];
   wire [TAG_W-1:0]   b_tag = b_burst[TAG_W-1:0];
   wire               b_seen = b_known && err_seen_q[b_id];
   wire               b_done = b_valid && b_known && id_pop_valid[b_id] && b_req_last;
@@ -365,7 +384,7 @@ module mz_dma_wr #(
       if (b_valid && b_known) begin
         err_seen_q[b_id] <= b_req_last ? 1'b0 : (b_seen || b_err);
       end
-      rsp_valid_q   <= {b_done && b_client, b_done && !b_client};
+      rsp_valid_q   <= {CLIENTS{b_done}} & (CLIENT_ONE << b_client);
       close_valid_q <= b_done && b_hz_last && (b_client == HZ_CLIENT);
       if (b_done) begin
         rsp_tag_q <= b_tag;
