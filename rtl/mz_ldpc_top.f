@@ -31,4 +31,8 @@ rtl/ul/mz_dma_wr.v
 rtl/ul/mz_dma_hz.v
 rtl/ul/mz_dma_split.v
 rtl/ul/mz_dma_skid.v
+-f rtl/dl/mz_enc.f
+rtl/dl/mz_rmt.v
+rtl/dl/mz_rmt_walk.v
+rtl/dl/mz_rmt_out.v
 rtl/top/mz_ldpc_top.v

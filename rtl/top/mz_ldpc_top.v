@@ -83,7 +83,6 @@ module mz_ldpc_top #(
 
   localparam CBP_W = MZ_CBP_W;
   localparam IB_W = LANES * HARQ_W;
-  localparam ENC_PRESENT = 0;
 
   // JOB FRONT END OUTPUTS
   wire                         mz_jfe_rdreq_valid;
@@ -279,9 +278,10 @@ module mz_ldpc_top #(
   wire [                511:0] mz_dma_rd_data;
   wire                         mz_dma_rd_err;
   wire                         mz_dma_rd_last;
-  wire [                  1:0] mz_dma_wrreq_ready;
-  wire [                  1:0] mz_dma_wr_ready;
-  wire [                  1:0] mz_dma_wrrsp_valid;
+  wire [                  2:0] mz_dma_wrreq_ready;
+  wire [                  2:0] mz_dma_wrreq_issued;
+  wire [                  2:0] mz_dma_wr_ready;
+  wire [                  2:0] mz_dma_wrrsp_valid;
   wire [                 15:0] mz_dma_wrrsp_tag;
   wire                         mz_dma_wrrsp_err;
   wire                         mz_dma_hz_ready;
@@ -289,13 +289,54 @@ module mz_ldpc_top #(
   wire                         mz_dma_wr_resp_err;
   wire                         mz_dma_idle;
 
-  // ENCODER INPUT
-  // Read client 2 belongs to the encoder, which this build does not contain.
-  wire                         enc_rdreq_valid = 1'b0;
-  wire [                 63:0] enc_rdreq_addr = 64'd0;
-  wire [                 15:0] enc_rdreq_beats = 16'd0;
-  wire                         enc_rdreq_first = 1'b0;
-  wire                         enc_rd_ready = 1'b1;
+  // ENCODER OUTPUTS
+  wire                         mz_enc_rdreq_valid;
+  wire [                 63:0] mz_enc_rdreq_addr;
+  wire [                 15:0] mz_enc_rdreq_beats;
+  wire                         mz_enc_rdreq_first;
+  wire                         mz_enc_rd_ready;
+  wire                         mz_enc_cw_wr_en;
+  wire                         mz_enc_cw_wr_buf;
+  wire [                  6:0] mz_enc_cw_wr_col;
+  wire [                383:0] mz_enc_cw_wr_data;
+  wire                         mz_enc_cb_valid;
+  wire                         mz_enc_cb_buf;
+  wire [                  5:0] mz_enc_cb_job;
+  wire [                  7:0] mz_enc_cb_cb;
+  wire                         mz_enc_cb_first;
+  wire                         mz_enc_cb_last;
+  wire                         mz_enc_cb_bg;
+  wire [                  8:0] mz_enc_cb_zc;
+  wire [                 15:0] mz_enc_cb_kp;
+  wire [                 15:0] mz_enc_cb_k;
+  wire [                 15:0] mz_enc_cb_ncb;
+  wire [                 15:0] mz_enc_cb_e;
+  wire [                  3:0] mz_enc_cb_qm;
+  wire [                  1:0] mz_enc_cb_rv;
+  wire [                 63:0] mz_enc_cb_out_addr;
+  wire [                 31:0] mz_enc_cb_bit_offset;
+  wire                         mz_enc_cb_skip;
+  wire [                  7:0] mz_enc_cb_num_cb;
+  wire [                 23:0] mz_enc_cb_tb_crc;
+  wire                         mz_enc_cb_in_rd_err;
+  wire                         mz_enc_idle;
+
+  // RATE MATCHER OUTPUTS
+  wire [                  1:0] mz_rmt_cw_free;
+  wire                         mz_rmt_cb_ready;
+  wire                         mz_rmt_wrreq_valid;
+  wire [                 63:0] mz_rmt_wrreq_addr;
+  wire [                 15:0] mz_rmt_wrreq_beats;
+  wire [                  3:0] mz_rmt_wrreq_id;
+  wire [                 15:0] mz_rmt_wrreq_tag;
+  wire                         mz_rmt_wr_valid;
+  wire [                511:0] mz_rmt_wr_data;
+  wire [                 63:0] mz_rmt_wr_strb;
+  wire                         mz_rmt_done_valid;
+  wire [                  5:0] mz_rmt_done_job;
+  wire [                511:0] mz_rmt_done_rec;
+  wire                         mz_rmt_idle;
+  wire                         mz_jfe_enc_done_ready;
 
   // JOB FRONT END
   mz_jfe #(
@@ -303,8 +344,7 @@ module mz_ldpc_top #(
       .LANES         (LANES),
       .LLR_W         (LLR_W),
       .HARQ_W        (HARQ_W),
-      .JOBS_PER_QUEUE(JOBS_PER_QUEUE),
-      .ENC_PRESENT   (ENC_PRESENT)
+      .JOBS_PER_QUEUE(JOBS_PER_QUEUE)
   ) u_jfe (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -351,6 +391,10 @@ module mz_ldpc_top #(
       .mz_jfe_done_ready_o    (mz_jfe_done_ready),
       .mz_jfe_done_job_i      (mz_tbm_done_job),
       .mz_jfe_done_rec_i      (mz_tbm_done_rec),
+      .mz_jfe_enc_done_valid_i(mz_rmt_done_valid),
+      .mz_jfe_enc_done_ready_o(mz_jfe_enc_done_ready),
+      .mz_jfe_enc_done_job_i  (mz_rmt_done_job),
+      .mz_jfe_enc_done_rec_i  (mz_rmt_done_rec),
       .mz_jfe_cpl_valid_o     (mz_jfe_cpl_valid),
       .mz_jfe_cpl_ready_i     (mz_opk_cpl_ready),
       .mz_jfe_cpl_addr_o      (mz_jfe_cpl_addr),
@@ -380,7 +424,9 @@ module mz_ldpc_top #(
       .mz_jfe_hcb_idle_i      (mz_hcb_idle),
       .mz_jfe_tbm_idle_i      (mz_tbm_idle),
       .mz_jfe_opk_idle_i      (mz_opk_idle),
-      .mz_jfe_eng_idle_i      (!(|mz_eng_busy))
+      .mz_jfe_eng_idle_i      (!(|mz_eng_busy)),
+      .mz_jfe_enc_idle_i      (mz_enc_idle),
+      .mz_jfe_rmt_idle_i      (mz_rmt_idle)
   );
 
   // DISPATCHER
@@ -759,83 +805,183 @@ module mz_ldpc_top #(
       .mz_opk_wrrsp_valid_i    (mz_dma_wrrsp_valid[1]),
       .mz_opk_wrrsp_tag_i      (mz_dma_wrrsp_tag),
       .mz_opk_wrrsp_err_i      (mz_dma_wrrsp_err),
+      .mz_opk_enc_wrrsp_valid_i(mz_dma_wrrsp_valid[2]),
       .mz_opk_idle_o           (mz_opk_idle)
+  );
+
+  // ENCODER
+  mz_enc #(
+      .LANES(LANES)
+  ) u_enc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mz_jfe_job_valid_i    (mz_jfe_job_valid),
+      .mz_jfe_job_id_i       (mz_jfe_job_id),
+      .mz_jfe_job_err_i      (mz_jfe_job_err),
+      .mz_jfe_job_desc_i     (mz_jfe_job_desc),
+      .mz_jfe_abort_i        (mz_jfe_abort),
+      .mz_enc_rdreq_valid_o  (mz_enc_rdreq_valid),
+      .mz_dma_rdreq_ready_i  (mz_dma_rdreq_ready[2]),
+      .mz_enc_rdreq_addr_o   (mz_enc_rdreq_addr),
+      .mz_enc_rdreq_beats_o  (mz_enc_rdreq_beats),
+      .mz_enc_rdreq_first_o  (mz_enc_rdreq_first),
+      .mz_dma_rd_valid_i     (mz_dma_rd_valid[2]),
+      .mz_enc_rd_ready_o     (mz_enc_rd_ready),
+      .mz_dma_rd_data_i      (mz_dma_rd_data),
+      .mz_dma_rd_err_i       (mz_dma_rd_err),
+      .mz_dma_rd_last_i      (mz_dma_rd_last),
+      .mz_enc_cw_wr_en_o     (mz_enc_cw_wr_en),
+      .mz_enc_cw_wr_buf_o    (mz_enc_cw_wr_buf),
+      .mz_enc_cw_wr_col_o    (mz_enc_cw_wr_col),
+      .mz_enc_cw_wr_data_o   (mz_enc_cw_wr_data),
+      .mz_rmt_cw_free_i      (mz_rmt_cw_free),
+      .mz_enc_cb_valid_o     (mz_enc_cb_valid),
+      .mz_rmt_cb_ready_i     (mz_rmt_cb_ready),
+      .mz_enc_cb_buf_o       (mz_enc_cb_buf),
+      .mz_enc_cb_job_o       (mz_enc_cb_job),
+      .mz_enc_cb_cb_o        (mz_enc_cb_cb),
+      .mz_enc_cb_first_o     (mz_enc_cb_first),
+      .mz_enc_cb_last_o      (mz_enc_cb_last),
+      .mz_enc_cb_bg_o        (mz_enc_cb_bg),
+      .mz_enc_cb_zc_o        (mz_enc_cb_zc),
+      .mz_enc_cb_kp_o        (mz_enc_cb_kp),
+      .mz_enc_cb_k_o         (mz_enc_cb_k),
+      .mz_enc_cb_ncb_o       (mz_enc_cb_ncb),
+      .mz_enc_cb_e_o         (mz_enc_cb_e),
+      .mz_enc_cb_qm_o        (mz_enc_cb_qm),
+      .mz_enc_cb_rv_o        (mz_enc_cb_rv),
+      .mz_enc_cb_out_addr_o  (mz_enc_cb_out_addr),
+      .mz_enc_cb_bit_offset_o(mz_enc_cb_bit_offset),
+      .mz_enc_cb_skip_o      (mz_enc_cb_skip),
+      .mz_enc_cb_num_cb_o    (mz_enc_cb_num_cb),
+      .mz_enc_cb_tb_crc_o    (mz_enc_cb_tb_crc),
+      .mz_enc_cb_in_rd_err_o (mz_enc_cb_in_rd_err),
+      .mz_enc_idle_o         (mz_enc_idle)
+  );
+
+  // RATE MATCHER
+  mz_rmt u_rmt (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mz_enc_cw_wr_en_i     (mz_enc_cw_wr_en),
+      .mz_enc_cw_wr_buf_i    (mz_enc_cw_wr_buf),
+      .mz_enc_cw_wr_col_i    (mz_enc_cw_wr_col),
+      .mz_enc_cw_wr_data_i   (mz_enc_cw_wr_data),
+      .mz_rmt_cw_free_o      (mz_rmt_cw_free),
+      .mz_enc_cb_valid_i     (mz_enc_cb_valid),
+      .mz_rmt_cb_ready_o     (mz_rmt_cb_ready),
+      .mz_enc_cb_buf_i       (mz_enc_cb_buf),
+      .mz_enc_cb_job_i       (mz_enc_cb_job),
+      .mz_enc_cb_cb_i        (mz_enc_cb_cb),
+      .mz_enc_cb_first_i     (mz_enc_cb_first),
+      .mz_enc_cb_last_i      (mz_enc_cb_last),
+      .mz_enc_cb_bg_i        (mz_enc_cb_bg),
+      .mz_enc_cb_zc_i        (mz_enc_cb_zc),
+      .mz_enc_cb_kp_i        (mz_enc_cb_kp),
+      .mz_enc_cb_k_i         (mz_enc_cb_k),
+      .mz_enc_cb_ncb_i       (mz_enc_cb_ncb),
+      .mz_enc_cb_e_i         (mz_enc_cb_e),
+      .mz_enc_cb_qm_i        (mz_enc_cb_qm),
+      .mz_enc_cb_rv_i        (mz_enc_cb_rv),
+      .mz_enc_cb_out_addr_i  (mz_enc_cb_out_addr),
+      .mz_enc_cb_bit_offset_i(mz_enc_cb_bit_offset),
+      .mz_enc_cb_skip_i      (mz_enc_cb_skip),
+      .mz_enc_cb_num_cb_i    (mz_enc_cb_num_cb),
+      .mz_enc_cb_tb_crc_i    (mz_enc_cb_tb_crc),
+      .mz_enc_cb_in_rd_err_i (mz_enc_cb_in_rd_err),
+      .mz_rmt_wrreq_valid_o  (mz_rmt_wrreq_valid),
+      .mz_rmt_wrreq_ready_i  (mz_dma_wrreq_ready[2]),
+      .mz_rmt_wrreq_addr_o   (mz_rmt_wrreq_addr),
+      .mz_rmt_wrreq_beats_o  (mz_rmt_wrreq_beats),
+      .mz_rmt_wrreq_id_o     (mz_rmt_wrreq_id),
+      .mz_rmt_wrreq_tag_o    (mz_rmt_wrreq_tag),
+      .mz_rmt_wrreq_issued_i (mz_dma_wrreq_issued[2]),
+      .mz_rmt_wr_valid_o     (mz_rmt_wr_valid),
+      .mz_rmt_wr_ready_i     (mz_dma_wr_ready[2]),
+      .mz_rmt_wr_data_o      (mz_rmt_wr_data),
+      .mz_rmt_wr_strb_o      (mz_rmt_wr_strb),
+      .mz_rmt_done_valid_o   (mz_rmt_done_valid),
+      .mz_rmt_done_ready_i   (mz_jfe_enc_done_ready),
+      .mz_rmt_done_job_o     (mz_rmt_done_job),
+      .mz_rmt_done_rec_o     (mz_rmt_done_rec),
+      .mz_rmt_idle_o         (mz_rmt_idle)
   );
 
   // DMA
   mz_dma #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_dma (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .mz_dma_rdreq_valid_i({enc_rdreq_valid, mz_hcb_rdreq_valid, mz_jfe_rdreq_valid}),
-      .mz_dma_rdreq_ready_o(mz_dma_rdreq_ready),
-      .mz_dma_rdreq_addr_i ({enc_rdreq_addr, mz_hcb_rdreq_addr, mz_jfe_rdreq_addr}),
-      .mz_dma_rdreq_beats_i({enc_rdreq_beats, mz_hcb_rdreq_beats, mz_jfe_rdreq_beats}),
-      .mz_dma_rdreq_first_i({enc_rdreq_first, mz_hcb_rdreq_first, mz_jfe_rdreq_first}),
-      .mz_dma_rd_valid_o   (mz_dma_rd_valid),
-      .mz_dma_rd_ready_i   ({enc_rd_ready, mz_hcb_rd_ready, mz_jfe_rd_ready}),
-      .mz_dma_rd_data_o    (mz_dma_rd_data),
-      .mz_dma_rd_err_o     (mz_dma_rd_err),
-      .mz_dma_rd_last_o    (mz_dma_rd_last),
-      .mz_dma_wrreq_valid_i({mz_opk_wrreq_valid, mz_hcb_wrreq_valid}),
-      .mz_dma_wrreq_ready_o(mz_dma_wrreq_ready),
-      .mz_dma_wrreq_addr_i ({mz_opk_wrreq_addr, mz_hcb_wrreq_addr}),
-      .mz_dma_wrreq_beats_i({mz_opk_wrreq_beats, mz_hcb_wrreq_beats}),
-      .mz_dma_wrreq_id_i   ({mz_opk_wrreq_id, mz_hcb_wrreq_id}),
-      .mz_dma_wrreq_tag_i  ({mz_opk_wrreq_tag, mz_hcb_wrreq_tag}),
-      .mz_dma_wrreq_last_i ({1'b0, mz_hcb_wrreq_last}),
-      .mz_dma_wr_valid_i   ({mz_opk_wr_valid, mz_hcb_wr_valid}),
-      .mz_dma_wr_ready_o   (mz_dma_wr_ready),
-      .mz_dma_wr_data_i    ({mz_opk_wr_data, mz_hcb_wr_data}),
-      .mz_dma_wr_strb_i    ({mz_opk_wr_strb, mz_hcb_wr_strb}),
-      .mz_dma_wrrsp_valid_o(mz_dma_wrrsp_valid),
-      .mz_dma_wrrsp_tag_o  (mz_dma_wrrsp_tag),
-      .mz_dma_wrrsp_err_o  (mz_dma_wrrsp_err),
-      .mz_dma_hz_valid_i   (mz_hcb_hz_valid),
-      .mz_dma_hz_ready_o   (mz_dma_hz_ready),
-      .mz_dma_hz_addr_i    (mz_hcb_hz_addr),
-      .mz_dma_hz_bytes_i   (mz_hcb_hz_bytes),
-      .mz_dma_hz_tag_i     (mz_hcb_hz_tag),
-      .mz_dma_rd_resp_err_o(mz_dma_rd_resp_err),
-      .mz_dma_wr_resp_err_o(mz_dma_wr_resp_err),
-      .mz_dma_idle_o       (mz_dma_idle),
-      .m_axi_awvalid       (m_axi_awvalid),
-      .m_axi_awready       (m_axi_awready),
-      .m_axi_awid          (m_axi_awid),
-      .m_axi_awaddr        (m_axi_awaddr),
-      .m_axi_awlen         (m_axi_awlen),
-      .m_axi_awsize        (m_axi_awsize),
-      .m_axi_awburst       (m_axi_awburst),
-      .m_axi_awcache       (m_axi_awcache),
-      .m_axi_awprot        (m_axi_awprot),
-      .m_axi_wvalid        (m_axi_wvalid),
-      .m_axi_wready        (m_axi_wready),
-      .m_axi_wdata         (m_axi_wdata),
-      .m_axi_wstrb         (m_axi_wstrb),
-      .m_axi_wlast         (m_axi_wlast),
-      .m_axi_bvalid        (m_axi_bvalid),
-      .m_axi_bready        (m_axi_bready),
-      .m_axi_bid           (m_axi_bid),
-      .m_axi_bresp         (m_axi_bresp),
-      .m_axi_arvalid       (m_axi_arvalid),
-      .m_axi_arready       (m_axi_arready),
-      .m_axi_arid          (m_axi_arid),
-      .m_axi_araddr        (m_axi_araddr),
-      .m_axi_arlen         (m_axi_arlen),
-      .m_axi_arsize        (m_axi_arsize),
-      .m_axi_arburst       (m_axi_arburst),
-      .m_axi_arcache       (m_axi_arcache),
-      .m_axi_arprot        (m_axi_arprot),
-      .m_axi_rvalid        (m_axi_rvalid),
-      .m_axi_rready        (m_axi_rready),
-      .m_axi_rid           (m_axi_rid),
-      .m_axi_rdata         (m_axi_rdata),
-      .m_axi_rresp         (m_axi_rresp),
-      .m_axi_rlast         (m_axi_rlast)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mz_dma_rdreq_valid_i ({mz_enc_rdreq_valid, mz_hcb_rdreq_valid, mz_jfe_rdreq_valid}),
+      .mz_dma_rdreq_ready_o (mz_dma_rdreq_ready),
+      .mz_dma_rdreq_addr_i  ({mz_enc_rdreq_addr, mz_hcb_rdreq_addr, mz_jfe_rdreq_addr}),
+      .mz_dma_rdreq_beats_i ({mz_enc_rdreq_beats, mz_hcb_rdreq_beats, mz_jfe_rdreq_beats}),
+      .mz_dma_rdreq_first_i ({mz_enc_rdreq_first, mz_hcb_rdreq_first, mz_jfe_rdreq_first}),
+      .mz_dma_rd_valid_o    (mz_dma_rd_valid),
+      .mz_dma_rd_ready_i    ({mz_enc_rd_ready, mz_hcb_rd_ready, mz_jfe_rd_ready}),
+      .mz_dma_rd_data_o     (mz_dma_rd_data),
+      .mz_dma_rd_err_o      (mz_dma_rd_err),
+      .mz_dma_rd_last_o     (mz_dma_rd_last),
+      .mz_dma_wrreq_valid_i ({mz_rmt_wrreq_valid, mz_opk_wrreq_valid, mz_hcb_wrreq_valid}),
+      .mz_dma_wrreq_ready_o (mz_dma_wrreq_ready),
+      .mz_dma_wrreq_addr_i  ({mz_rmt_wrreq_addr, mz_opk_wrreq_addr, mz_hcb_wrreq_addr}),
+      .mz_dma_wrreq_beats_i ({mz_rmt_wrreq_beats, mz_opk_wrreq_beats, mz_hcb_wrreq_beats}),
+      .mz_dma_wrreq_id_i    ({mz_rmt_wrreq_id, mz_opk_wrreq_id, mz_hcb_wrreq_id}),
+      .mz_dma_wrreq_tag_i   ({mz_rmt_wrreq_tag, mz_opk_wrreq_tag, mz_hcb_wrreq_tag}),
+      .mz_dma_wrreq_last_i  ({2'b00, mz_hcb_wrreq_last}),
+      .mz_dma_wrreq_issued_o(mz_dma_wrreq_issued),
+      .mz_dma_wr_valid_i    ({mz_rmt_wr_valid, mz_opk_wr_valid, mz_hcb_wr_valid}),
+      .mz_dma_wr_ready_o    (mz_dma_wr_ready),
+      .mz_dma_wr_data_i     ({mz_rmt_wr_data, mz_opk_wr_data, mz_hcb_wr_data}),
+      .mz_dma_wr_strb_i     ({mz_rmt_wr_strb, mz_opk_wr_strb, mz_hcb_wr_strb}),
+      .mz_dma_wrrsp_valid_o (mz_dma_wrrsp_valid),
+      .mz_dma_wrrsp_tag_o   (mz_dma_wrrsp_tag),
+      .mz_dma_wrrsp_err_o   (mz_dma_wrrsp_err),
+      .mz_dma_hz_valid_i    (mz_hcb_hz_valid),
+      .mz_dma_hz_ready_o    (mz_dma_hz_ready),
+      .mz_dma_hz_addr_i     (mz_hcb_hz_addr),
+      .mz_dma_hz_bytes_i    (mz_hcb_hz_bytes),
+      .mz_dma_hz_tag_i      (mz_hcb_hz_tag),
+      .mz_dma_rd_resp_err_o (mz_dma_rd_resp_err),
+      .mz_dma_wr_resp_err_o (mz_dma_wr_resp_err),
+      .mz_dma_idle_o        (mz_dma_idle),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_awcache        (m_axi_awcache),
+      .m_axi_awprot         (m_axi_awprot),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_arid           (m_axi_arid),
+      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arlen          (m_axi_arlen),
+      .m_axi_arsize         (m_axi_arsize),
+      .m_axi_arburst        (m_axi_arburst),
+      .m_axi_arcache        (m_axi_arcache),
+      .m_axi_arprot         (m_axi_arprot),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast)
   );
 
   wire unused = |{unused_dsp_rx_drop, unused_opk_wr_last, unused_eng_iter_start,
-                  unused_eng_iter_done, mz_dma_rd_valid[2], mz_dma_rdreq_ready[2]};
+                  unused_eng_iter_done, mz_dma_wrreq_issued[1:0]};
 
 endmodule

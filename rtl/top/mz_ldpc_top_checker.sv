@@ -65,7 +65,16 @@ module mz_ldpc_top_checker (
     input logic         s_axil_rready,
     input logic [ 31:0] s_axil_rdata,
     input logic [  1:0] s_axil_rresp,
-    input logic [  7:0] irq
+    input logic [  7:0] irq,
+
+    // RATE MATCHER OUTPUT AND ITS COMPLETION (inside the block)
+    input logic         mz_rmt_wrreq_valid,
+    input logic [  2:0] mz_dma_wrreq_ready,
+    input logic [ 15:0] mz_rmt_wrreq_tag,
+    input logic [  2:0] mz_dma_wrreq_issued,
+    input logic         mz_rmt_done_valid,
+    input logic         mz_jfe_enc_done_ready,
+    input logic [  5:0] mz_rmt_done_job
 );
 
   localparam int MAX_READS = 32;
@@ -302,6 +311,36 @@ module mz_ldpc_top_checker (
   a_stream_tag_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
       stream_fire && in_packet |-> s_axis_llr_tuser == packet_tag);
+
+  // ENCODE RECORD AFTER ITS OUTPUT
+  // An encode job completes only once every output request of it has its last burst in AW, so
+  // the record, written later on the same ID, cannot pass the output.
+  localparam int OUTPUT_CLIENT = 2;
+  int output_jobs[$];
+  logic record_early;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      output_jobs.delete();
+      record_early <= 1'b0;
+    end else begin
+      record_early <= 1'b0;
+      if (mz_dma_wrreq_issued[OUTPUT_CLIENT] && output_jobs.size() > 0) begin
+        void'(output_jobs.pop_front());
+      end
+      if (mz_rmt_wrreq_valid && mz_dma_wrreq_ready[OUTPUT_CLIENT]) begin
+        output_jobs.push_back(int'(mz_rmt_wrreq_tag[5:0]));
+      end
+      if (mz_rmt_done_valid && mz_jfe_enc_done_ready) begin
+        foreach (output_jobs[i]) begin
+          if (output_jobs[i] == int'(mz_rmt_done_job)) record_early <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_encode_record_after_output :
+  assert property (@(posedge clk) disable iff (!rst_n) !record_early);
 
 endmodule
 

@@ -4,8 +4,7 @@ module mz_jfe #(
     parameter LANES = 384,
     parameter LLR_W = 8,
     parameter HARQ_W = 8,
-    parameter JOBS_PER_QUEUE = 4,
-    parameter ENC_PRESENT = 0
+    parameter JOBS_PER_QUEUE = 4
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -67,6 +66,14 @@ module mz_jfe #(
     input  wire [511:0] mz_jfe_done_rec_i,  // bits above ITER_SUM are reserved
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // ENCODE JOB DONE (RMT)
+    input  wire         mz_jfe_enc_done_valid_i,
+    output wire         mz_jfe_enc_done_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  5:0] mz_jfe_enc_done_job_i,
+    input  wire [511:0] mz_jfe_enc_done_rec_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // COMPLETION RECORDS (OPK)
     output reg          mz_jfe_cpl_valid_o,
     input  wire         mz_jfe_cpl_ready_i,
@@ -103,7 +110,9 @@ module mz_jfe #(
     input  wire         mz_jfe_hcb_idle_i,
     input  wire         mz_jfe_tbm_idle_i,
     input  wire         mz_jfe_opk_idle_i,
-    input  wire         mz_jfe_eng_idle_i
+    input  wire         mz_jfe_eng_idle_i,
+    input  wire         mz_jfe_enc_idle_i,
+    input  wire         mz_jfe_rmt_idle_i
 );
 
 `include "mz_defs.vh"
@@ -161,14 +170,14 @@ module mz_jfe #(
   wire [       NQ-1:0] busy;
   wire                 idle;
   reg                  job_written;
+  wire                 enc_done_fire;
 
   mz_jfe_regs #(
       .NUM_ENGINES   (NUM_ENGINES),
       .LANES         (LANES),
       .LLR_W         (LLR_W),
       .HARQ_W        (HARQ_W),
-      .JOBS_PER_QUEUE(JOBS_PER_QUEUE),
-      .ENC_PRESENT   (ENC_PRESENT)
+      .JOBS_PER_QUEUE(JOBS_PER_QUEUE)
   ) u_regs (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -229,7 +238,8 @@ module mz_jfe #(
       .mz_jfe_regs_axi_err_i     (mz_jfe_axi_err_i),
       .mz_jfe_regs_harq_rd_err_i (mz_jfe_wb_valid_i && mz_jfe_wb_rd_err_i),
       .mz_jfe_regs_harq_wr_err_i (mz_jfe_wb_valid_i && mz_jfe_wb_wr_err_i),
-      .mz_jfe_regs_data_err_i    (mz_jfe_werr_valid_i)
+      .mz_jfe_regs_data_err_i    (mz_jfe_werr_valid_i),
+      .mz_jfe_regs_in_rd_err_i   (enc_done_fire && mz_jfe_enc_done_rec_i[MZ_C_IN_RD_ERR])
   );
 
   assign mz_jfe_abort_o = abort;
@@ -333,9 +343,7 @@ module mz_jfe #(
 
   assign mz_jfe_rd_ready_o = !desc_busy_q && pending_valid;
 
-  mz_jfe_check #(
-      .ENC_PRESENT(ENC_PRESENT)
-  ) u_check (
+  mz_jfe_check u_check (
       .clk                 (clk),
       .rst_n               (rst_n),
       .mz_jfe_check_start_i(check_start_q),
@@ -429,9 +437,20 @@ module mz_jfe #(
     end
   end
 
+  // DONE ARBITER
+  // One completion a cycle, TBM first. An encode job's done waits a cycle at most.
+  wire [INDEX_W-1:0] tbm_index = {mz_jfe_done_job_i[5:3], mz_jfe_done_job_i[SLOT_W-1:0]};
+  wire [INDEX_W-1:0] rmt_index = {mz_jfe_enc_done_job_i[5:3], mz_jfe_enc_done_job_i[SLOT_W-1:0]};
+  wire [  RAM_W-1:0] done_data = mz_jfe_done_valid_i ?
+      {mz_jfe_done_rec_i[159:64], mz_jfe_done_rec_i[7:0]} :
+      {mz_jfe_enc_done_rec_i[159:64], mz_jfe_enc_done_rec_i[7:0]};
+
+  assign mz_jfe_enc_done_ready_o = !mz_jfe_done_valid_i;
+  assign enc_done_fire = mz_jfe_enc_done_valid_i && mz_jfe_enc_done_ready_o;
+
   // RECORD RAM
-  wire [INDEX_W-1:0] done_index = {mz_jfe_done_job_i[5:3], mz_jfe_done_job_i[SLOT_W-1:0]};
-  wire               done_fire = mz_jfe_done_valid_i && mz_jfe_done_ready_o;
+  wire [INDEX_W-1:0] done_index = mz_jfe_done_valid_i ? tbm_index : rmt_index;
+  wire               done_fire = (mz_jfe_done_valid_i && mz_jfe_done_ready_o) || enc_done_fire;
   reg                select_valid_q;
   reg  [        2:0] select_queue_q;
   wire               select_load;
@@ -453,7 +472,7 @@ module mz_jfe #(
       .rdata(ram_record),
       .we   (done_fire),
       .waddr(done_index),
-      .wdata({mz_jfe_done_rec_i[159:64], mz_jfe_done_rec_i[7:0]})
+      .wdata(done_data)
   );
 
   // COMPLETION CHOICE
@@ -680,6 +699,7 @@ module mz_jfe #(
   assign idle = !(|slot_occ) && !mz_jfe_rdreq_valid_o && (pending_count == {FETCH_COUNT_W{1'b0}}) &&
       !desc_busy_q && !mz_jfe_job_valid_o && !select_valid_q && !mz_jfe_cpl_valid_o &&
       mz_jfe_dma_idle_i && mz_jfe_dsp_idle_i && mz_jfe_rrc_idle_i && mz_jfe_hcb_idle_i &&
-      mz_jfe_tbm_idle_i && mz_jfe_opk_idle_i && mz_jfe_eng_idle_i;
+      mz_jfe_tbm_idle_i && mz_jfe_opk_idle_i && mz_jfe_eng_idle_i && mz_jfe_enc_idle_i &&
+      mz_jfe_rmt_idle_i;
 
 endmodule

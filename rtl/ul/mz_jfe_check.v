@@ -1,7 +1,5 @@
 // Descriptor consistency checks, all but the tag check, over a few cycles.
-module mz_jfe_check #(
-    parameter ENC_PRESENT = 0
-) (
+module mz_jfe_check (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         mz_jfe_check_start_i,  // pulse
@@ -14,7 +12,6 @@ module mz_jfe_check #(
 
   localparam STEPS = 8;  // two dividend bits per step
   localparam STEP_W = 4;
-  localparam [31:0] ENC_WORD = ENC_PRESENT;
 
   // One bit per lifting size Zc = a 2^j with a in {2, 3, 5, 7, 9, 11, 13, 15} and Zc <= 384.
   function [511:0] lifting_sizes;
@@ -174,7 +171,7 @@ module mz_jfe_check #(
   wire qm_bad = !((qm_q == 4'd1) || (qm_q == 4'd2) || (qm_q == 4'd4) || (qm_q == 4'd6) ||
                   (qm_q == 4'd8));
 
-  assign mz_jfe_check_fail_o[1] = (op_q > MZ_OP_ENCODE) || ((op_q == MZ_OP_ENCODE) && !ENC_WORD[0]);
+  assign mz_jfe_check_fail_o[1] = (op_q > MZ_OP_ENCODE);
   assign mz_jfe_check_fail_o[2] = !LIFTING[zc_q];
   assign mz_jfe_check_fail_o[3] = (k_q != k_expected);
   assign mz_jfe_check_fail_o[4] = (kp_q > k_q) || (f_q != k_q - kp_q);
@@ -186,6 +183,6 @@ module mz_jfe_check #(
   assign mz_jfe_check_fail_o[8] = align_bad_q;
   assign mz_jfe_check_fail_o[9] = 1'b0;
   assign mz_jfe_check_fail_o[10] = ({1'b0, ncb_q} < ncb_min) || ({1'b0, ncb_q} > n_value);
-  assign mz_jfe_check_fail_o[11] = iter_bad_q;
+  assign mz_jfe_check_fail_o[11] = iter_bad_q && (op_q == MZ_OP_DECODE);
 
 endmodule

@@ -4,8 +4,7 @@ module mz_jfe_regs #(
     parameter LANES = 384,
     parameter LLR_W = 8,
     parameter HARQ_W = 8,
-    parameter JOBS_PER_QUEUE = 4,
-    parameter ENC_PRESENT = 0
+    parameter JOBS_PER_QUEUE = 4
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -78,7 +77,8 @@ module mz_jfe_regs #(
     input  wire [   1:0] mz_jfe_regs_axi_err_i,
     input  wire          mz_jfe_regs_harq_rd_err_i,
     input  wire          mz_jfe_regs_harq_wr_err_i,
-    input  wire          mz_jfe_regs_data_err_i
+    input  wire          mz_jfe_regs_data_err_i,
+    input  wire          mz_jfe_regs_in_rd_err_i
 );
 
 `include "mz_defs.vh"
@@ -87,7 +87,7 @@ module mz_jfe_regs #(
   localparam integer LANE_UNITS = LANES / 96;
   localparam [31:0] CAPS_VALUE = {
     11'd0,
-    ENC_PRESENT[0],
+    1'b1,  // encoder present
     JOBS_PER_QUEUE[3:0],
     HARQ_W[3:0],
     LLR_W[3:0],
@@ -200,7 +200,7 @@ module mz_jfe_regs #(
   reg  [31:0] count_cbs_q;
   reg  [31:0] count_cb_fail_q;
   reg  [31:0] count_axi_err_q;
-  reg  [ 2:0] error_seen_q;
+  reg  [ 3:0] error_seen_q;
 
   wire [ 1:0] axi_err_sum = {1'b0, mz_jfe_regs_axi_err_i[0]} + {1'b0, mz_jfe_regs_axi_err_i[1]};
 
@@ -214,7 +214,7 @@ module mz_jfe_regs #(
       count_cbs_q               <= 32'd0;
       count_cb_fail_q           <= 32'd0;
       count_axi_err_q           <= 32'd0;
-      error_seen_q              <= 3'd0;
+      error_seen_q              <= 4'd0;
     end else begin
       mz_jfe_regs_discard_o     <= 1'b0;
       mz_jfe_regs_drain_clear_o <= 1'b0;
@@ -251,11 +251,17 @@ module mz_jfe_regs #(
         mz_jfe_regs_drain_index_o <= w_data_q[MZ_CMD_DRAIN_INDEX+:3];
       end
       error_seen_q <= error_seen_q | {
-        mz_jfe_regs_data_err_i, mz_jfe_regs_harq_wr_err_i, mz_jfe_regs_harq_rd_err_i
+        mz_jfe_regs_in_rd_err_i,
+        mz_jfe_regs_data_err_i,
+        mz_jfe_regs_harq_wr_err_i,
+        mz_jfe_regs_harq_rd_err_i
       };
       if (write_global && (aw_addr_q[7:0] == MZ_R_ERR[7:0]) && w_strb_q[1]) begin
-        error_seen_q <= (error_seen_q & ~w_data_q[10:8]) | {
-          mz_jfe_regs_data_err_i, mz_jfe_regs_harq_wr_err_i, mz_jfe_regs_harq_rd_err_i
+        error_seen_q <= (error_seen_q & ~w_data_q[11:8]) | {
+          mz_jfe_regs_in_rd_err_i,
+          mz_jfe_regs_data_err_i,
+          mz_jfe_regs_harq_wr_err_i,
+          mz_jfe_regs_harq_rd_err_i
         };
       end
     end
@@ -485,7 +491,7 @@ module mz_jfe_regs #(
           mz_jfe_regs_held_i,
           mz_jfe_regs_idle_i
         };
-        MZ_R_ERR[7:0]: read_value = {21'd0, error_seen_q, mz_jfe_regs_halted_o};
+        MZ_R_ERR[7:0]: read_value = {20'd0, error_seen_q, mz_jfe_regs_halted_o};
         MZ_R_DRAIN[7:0]: read_value = {24'd0, mz_jfe_regs_drain_valid_i};
         MZ_R_CNT_JOBS[7:0]: read_value = count_jobs_q;
         MZ_R_CNT_CBS[7:0]: read_value = count_cbs_q;

@@ -88,6 +88,7 @@ module mz_opk #(
     input  wire [                     15:0] mz_opk_wrrsp_tag_i,  // kind and job or queue only
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                             mz_opk_wrrsp_err_i,
+    input  wire                             mz_opk_enc_wrrsp_valid_i,  // rate matcher output, tag and error shared
     output wire                             mz_opk_idle_o
 );
 
@@ -517,13 +518,13 @@ module mz_opk #(
   assign mz_opk_cbw_tbcrc_o    = cbw_tbcrc_q;
 
   // WRITE RESPONSES
-  // Data and status errors mark the job. A record's response follows every response of its job
-  // on the same ID, so the mark is complete when the record's response arrives.
+  // Data, status and encoder output errors mark the job. A record's response follows every
+  // response of its job on the same ID, so the mark is complete when the record's response arrives.
   reg  [63:0] job_error_q;
   wire [ 1:0] rsp_kind = mz_opk_wrrsp_tag_i[15:14];
   wire [ 5:0] rsp_job = mz_opk_wrrsp_tag_i[5:0];
   wire [ 2:0] rsp_queue = mz_opk_wrrsp_tag_i[2:0];
-  wire        rsp_block = mz_opk_wrrsp_valid_i && (rsp_kind != KIND_RECORD);
+  wire        rsp_block = (mz_opk_wrrsp_valid_i && (rsp_kind != KIND_RECORD)) || mz_opk_enc_wrrsp_valid_i;
   wire        rsp_record = mz_opk_wrrsp_valid_i && (rsp_kind == KIND_RECORD);
   wire [ 5:0] rsp_record_job = record_job_q[rsp_queue];
   wire        rsp_rewrite = rsp_record && !mz_opk_wrrsp_err_i &&

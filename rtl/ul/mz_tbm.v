@@ -79,7 +79,9 @@ module mz_tbm #(
   endfunction
 
   // JOB EVENT FIELDS
-  wire        job_new = mz_tbm_job_valid_i && (mz_tbm_job_err_i == MZ_DE_NONE);
+  // Encode jobs without a descriptor error belong to the encoder and rate matcher alone.
+  wire        job_new = mz_tbm_job_valid_i && (mz_tbm_job_err_i == MZ_DE_NONE) &&
+      (mz_tbm_job_desc_i[MZ_D_OP+:2] == MZ_OP_DECODE);
   wire [ 7:0] new_c = mz_tbm_job_desc_i[MZ_D_C+:8];
   wire [15:0] new_kp = mz_tbm_job_desc_i[MZ_D_KP+:16];
   wire [23:0] new_tbs = mz_tbm_job_desc_i[MZ_D_TBS+:24];
