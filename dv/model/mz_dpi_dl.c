@@ -1,0 +1,181 @@
+#include "mz_model_dl.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+/* ENCODE JOBS */
+
+static mz_enc_job enc_job;
+static int enc_ready;
+static int enc_ran;
+
+static mz_enc_job *current_job(void)
+{
+    if (!enc_ready) {
+        mz_enc_job_init(&enc_job);
+        enc_ready = 1;
+    }
+    return &enc_job;
+}
+
+int mz_dpi_enc_reset(void)
+{
+    current_job();
+    mz_enc_job_free(&enc_job);
+    mz_enc_job_init(&enc_job);
+    enc_ran = 0;
+    return 0;
+}
+
+int mz_dpi_enc_set_desc(int i, int word)
+{
+    mz_enc_job *job = current_job();
+    if (i < 0 || i > 15)
+        return MZ_ERR_ARG;
+    for (int b = 0; b < 4; b++)
+        job->desc_bytes[4 * i + b] = (uint8_t)((unsigned)word >> (8 * b));
+    return 0;
+}
+
+int mz_dpi_enc_set_ring(int queue, int sq_index)
+{
+    mz_enc_job *job = current_job();
+    if (queue < 0 || queue > 7 || sq_index < 0 || sq_index > 65535)
+        return MZ_ERR_ARG;
+    job->queue = queue;
+    job->sq_index = sq_index;
+    return 0;
+}
+
+int mz_dpi_enc_set_tb(int offset, int value) { return mz_enc_job_set_tb(current_job(), offset, value); }
+
+int mz_dpi_enc_set_in_rd_err(void)
+{
+    current_job()->in_rd_err = 1;
+    return 0;
+}
+
+int mz_dpi_enc_set_data_wr_err(void)
+{
+    current_job()->data_wr_err = 1;
+    return 0;
+}
+
+int mz_dpi_enc_run(void)
+{
+    int status = mz_enc_job_run(current_job());
+    enc_ran = status >= 0;
+    return status;
+}
+
+int mz_dpi_enc_desc_err(void) { return enc_ran ? enc_job.desc_err : MZ_ERR_STATE; }
+
+int mz_dpi_enc_g(void) { return enc_ran ? (int)enc_job.g : MZ_ERR_STATE; }
+
+int mz_dpi_enc_out_len(void) { return enc_ran ? enc_job.out_len : MZ_ERR_STATE; }
+
+int mz_dpi_enc_out_byte(int i)
+{
+    if (!enc_ran)
+        return MZ_ERR_STATE;
+    return (i < 0 || i >= enc_job.out_len) ? MZ_ERR_ARG : enc_job.out[i];
+}
+
+int mz_dpi_enc_cover_cols(void) { return enc_ran ? enc_job.cover_cols : MZ_ERR_STATE; }
+
+int mz_dpi_enc_cpl_word(int w)
+{
+    uint32_t word = 0;
+    if (!enc_ran)
+        return MZ_ERR_STATE;
+    if (w < 0 || w > 15)
+        return MZ_ERR_ARG;
+    for (int b = 0; b < 4; b++)
+        word |= (uint32_t)enc_job.cpl[4 * w + b] << (8 * b);
+    return (int)word;
+}
+
+/* CODE-WORD SYNDROME */
+
+static uint8_t cw_bits[MZ_MAX_BITS];
+static int cw_bg;
+static int cw_zc;
+
+int mz_dpi_cw_begin(int bg, int zc)
+{
+    if (bg < 0 || bg > 1 || mz_lifting_set(zc) < 0)
+        return MZ_ERR_ARG;
+    cw_bg = bg + 1;
+    cw_zc = zc;
+    memset(cw_bits, 0, sizeof cw_bits);
+    return 0;
+}
+
+int mz_dpi_cw_put(int col, int chunk, int value)
+{
+    if (!cw_bg)
+        return MZ_ERR_STATE;
+    if (col < 0 || col >= mz_bg_cols(cw_bg) || chunk < 0 || 32 * chunk >= cw_zc)
+        return MZ_ERR_ARG;
+    for (int b = 0; b < 32 && 32 * chunk + b < cw_zc; b++)
+        cw_bits[col * cw_zc + 32 * chunk + b] = ((unsigned)value >> b) & 1;
+    return 0;
+}
+
+int mz_dpi_cw_syndrome(void)
+{
+    if (!cw_bg)
+        return MZ_ERR_STATE;
+    if (!mz_bg_loaded() && mz_bg_load(NULL))
+        return MZ_ERR_TABLE;
+    return mz_syndrome(cw_bg, cw_zc, mz_bg_rows(cw_bg), cw_bits);
+}
+
+/* CHANNEL */
+
+static uint8_t *chan_bits;
+static int8_t *chan_llr;
+static int chan_len;
+static int chan_cap;
+static int chan_ran;
+
+int mz_dpi_chan_reset(void)
+{
+    chan_len = 0;
+    chan_ran = 0;
+    return 0;
+}
+
+int mz_dpi_chan_push(int bit)
+{
+    if (chan_len == chan_cap) {
+        int cap = chan_cap ? 2 * chan_cap : 65536;
+        uint8_t *bits = realloc(chan_bits, cap);
+        if (!bits)
+            return MZ_ERR_MEMORY;
+        chan_bits = bits;
+        int8_t *llr = realloc(chan_llr, cap);
+        if (!llr)
+            return MZ_ERR_MEMORY;
+        chan_llr = llr;
+        chan_cap = cap;
+    }
+    chan_bits[chan_len++] = (uint8_t)(bit & 1);
+    chan_ran = 0;
+    return 0;
+}
+
+int mz_dpi_chan_run(int qm, int snr_centi_db, int amplitude, int seed)
+{
+    int status = mz_channel_llr(chan_bits, chan_len, qm, snr_centi_db / 100.0, amplitude,
+                                (uint32_t)seed, chan_llr);
+    chan_ran = status == 0;
+    return status;
+}
+
+int mz_dpi_chan_llr(int i)
+{
+    if (!chan_ran)
+        return MZ_ERR_STATE;
+    return (i < 0 || i >= chan_len) ? MZ_ERR_ARG : chan_llr[i];
+}

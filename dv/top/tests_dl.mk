@@ -1,0 +1,9 @@
+# ENCODE MODEL AGAINST PY3GPP
+CHECKS += model_dl_check
+MODEL_DL_BUILD := $(BUILD)/model_dl
+model_dl_check_CMD := mkdir -p $(MODEL_DL_BUILD) && \
+  python3 dv/py/mz_vectors.py tables --out $(MODEL_DL_BUILD)/mz_bg_tables.txt && \
+  gcc -O2 -std=c99 -Wall -Wextra -Werror -shared -fPIC -o $(MODEL_DL_BUILD)/libmz_model_dl.so \
+    dv/model/mz_model.c dv/model/mz_dpi.c dv/model/mz_model_dl.c dv/model/mz_dpi_dl.c -lm && \
+  OMP_NUM_THREADS=1 python3 dv/py/check_model_dl.py --lib $(MODEL_DL_BUILD)/libmz_model_dl.so \
+    --tables $(MODEL_DL_BUILD)/mz_bg_tables.txt --seed $(SEED)
