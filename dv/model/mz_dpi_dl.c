@@ -95,6 +95,22 @@ int mz_dpi_enc_cpl_word(int w)
     return (int)word;
 }
 
+int mz_dpi_segment(int tbs, int bg, int field)
+{
+    mz_seg seg;
+    int status = mz_segment(tbs, bg + 1, &seg);
+    if (status)
+        return status;
+    switch (field) {
+    case 0: return seg.c;
+    case 1: return seg.kp;
+    case 2: return seg.k;
+    case 3: return seg.zc;
+    case 4: return seg.f;
+    default: return MZ_ERR_ARG;
+    }
+}
+
 /* CODE-WORD SYNDROME */
 
 static uint8_t cw_bits[MZ_MAX_BITS];

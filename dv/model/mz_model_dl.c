@@ -16,6 +16,39 @@ static void put_field(uint8_t *bytes, int lsb, int width, uint64_t value)
     }
 }
 
+/* SEGMENTATION */
+
+int mz_segment(int tbs, int bg, mz_seg *seg)
+{
+    int crc_tb = tbs > 3824 ? 24 : 16;
+    int b = tbs + crc_tb, kcb = bg == 1 ? 8448 : 3840;
+    int crc_cb = 0, c = 1, kb, kp, zc = 0;
+    if (tbs <= 0 || bg < 1 || bg > 2)
+        return MZ_ERR_ARG;
+    if (b > kcb) {
+        crc_cb = 24;
+        c = (b + kcb - crc_cb - 1) / (kcb - crc_cb);
+    }
+    kp = (b + c * crc_cb + c - 1) / c;
+    if (bg == 1)
+        kb = 22;
+    else
+        kb = b > 640 ? 10 : b > 560 ? 9 : b > 192 ? 8 : 6;
+    for (int z = 2; z <= MZ_MAX_ZC; z++)
+        if (mz_lifting_set(z) >= 0 && kb * z >= kp) {
+            zc = z;
+            break;
+        }
+    if (!zc || c * (kp - crc_cb) != b || (kp - crc_cb) % 8)
+        return MZ_ERR_ARG;
+    seg->c = c;
+    seg->kp = kp;
+    seg->zc = zc;
+    seg->k = mz_bg_kb(bg) * zc;
+    seg->f = seg->k - kp;
+    return 0;
+}
+
 /* RATE MATCHING */
 
 static int rm_check(const mz_rm_cfg *cfg)

@@ -12,6 +12,19 @@ extern "C" {
 #define MZ_ST_ABORTED 3
 #define MZ_ST_IN_RD_ERR 6
 
+/* SEGMENTATION (TS 38.212 section 5.2.2)
+ * Gives MZ_ERR_ARG when the transport block does not split into equal code
+ * blocks of whole bytes, which the descriptor check requires. */
+typedef struct {
+    int c;
+    int kp;
+    int k;
+    int zc;
+    int f;
+} mz_seg;
+
+int mz_segment(int tbs, int bg, mz_seg *seg);
+
 /* RATE MATCHING (one code block)
  * cw holds the code word c of cols * Zc bits, one bit a byte, with d_n = c_(n+2Zc).
  * f receives the E rate-matched bits in transmission order. */
@@ -88,6 +101,9 @@ int mz_channel_llr(const uint8_t *bits, int n, int qm, double snr_db, int amplit
  *  mz_dpi_enc_cover_cols()            COVER_COLS a decode of the output would use
  *  mz_dpi_enc_cpl_word(w)             word w (< 16) of the completion record
  *
+ *  mz_dpi_segment(tbs, bg, field)    segmentation of TBS (bg 0 BG1, 1 BG2): field 0 C, 1 K', 2 K,
+ *                                     3 Zc, 4 F; negative when it does not split evenly
+ *
  * DPI-C, CODE-WORD SYNDROME (testbench monitor)
  *  mz_dpi_cw_begin(bg, zc)            clear the code word (bg 0 BG1, 1 BG2)
  *  mz_dpi_cw_put(col, chunk, value)   bits z = 32 chunk .. 32 chunk + 31 (z < Zc) of column col
@@ -112,6 +128,7 @@ int mz_dpi_enc_out_len(void);
 int mz_dpi_enc_out_byte(int i);
 int mz_dpi_enc_cover_cols(void);
 int mz_dpi_enc_cpl_word(int w);
+int mz_dpi_segment(int tbs, int bg, int field);
 int mz_dpi_cw_begin(int bg, int zc);
 int mz_dpi_cw_put(int col, int chunk, int value);
 int mz_dpi_cw_syndrome(void);

@@ -248,6 +248,22 @@ def random_cases(rng, count):
     return cases
 
 
+def check_segmentation(model, rng, report):
+    count = refused = 0
+    for tbs in [8, 24, 288, 504, 3824, 3840, 8424, 8440, 16824, 20016] + [8 * int(t) for t in rng.integers(1, 40000, 300)]:
+        for bg in (1, 2):
+            seg = segmentation(tbs, bg)
+            ours = [model.lib.mz_dpi_segment(tbs, bg - 1, i) for i in range(5)]
+            if seg is None:
+                expect(ours[0] < 0, f"TBS {tbs} BG{bg}: the model splits what getCBSInfo does not split evenly")
+                refused += 1
+            else:
+                expect(ours == [seg["C"], seg["KP"], seg["K"], seg["ZC"], seg["F"]],
+                       f"TBS {tbs} BG{bg}: model {ours}, getCBSInfo {seg}")
+                count += 1
+    report.append(f"segmentation: {count} transport blocks match getCBSInfo, {refused} uneven splits refused by both")
+
+
 def check_errors(model, rng, report):
     """Error flags, record fields of a failed or refused encode job, and the decode-only checks."""
     seg = segmentation(5000, 2)
@@ -338,6 +354,7 @@ def main():
             report.append(f"{name}: BG{bg} TBS {tbs} C {seg['C']} Zc {seg['ZC']} K' {seg['KP']} F {seg['F']} "
                           f"Ncb {ncb or seg['N']} Qm {qm} G {g} rv {list(rvs)}: output and record match")
         report.append("references used: " + ", ".join(sorted(used)))
+        check_segmentation(model, rng, report)
         check_errors(model, rng, report)
         check_channel(model, rng, report)
         check_loop(model, rng, report)

@@ -28,6 +28,19 @@ package mz_top_pkg;
   import "DPI-C" function int mz_dpi_job_harq_len();
   import "DPI-C" function int mz_dpi_job_harq_byte(input int i);
   import "DPI-C" function int mz_dpi_job_cpl_word(input int w);
+  import "DPI-C" function int mz_dpi_enc_reset();
+  import "DPI-C" function int mz_dpi_enc_set_desc(input int i, input int word);
+  import "DPI-C" function int mz_dpi_enc_set_ring(input int queue_number, input int sq_index);
+  import "DPI-C" function int mz_dpi_enc_set_tb(input int offset, input int value);
+  import "DPI-C" function int mz_dpi_enc_set_in_rd_err();
+  import "DPI-C" function int mz_dpi_enc_set_data_wr_err();
+  import "DPI-C" function int mz_dpi_enc_run();
+  import "DPI-C" function int mz_dpi_enc_desc_err();
+  import "DPI-C" function int mz_dpi_enc_g();
+  import "DPI-C" function int mz_dpi_enc_out_len();
+  import "DPI-C" function int mz_dpi_enc_out_byte(input int i);
+  import "DPI-C" function int mz_dpi_enc_cover_cols();
+  import "DPI-C" function int mz_dpi_enc_cpl_word(input int w);
 
   // RESULTS
   int unsigned error_count;
@@ -470,6 +483,8 @@ package mz_top_pkg;
     int packet_start[$];
     byte llr[$];
     byte sent_tb[$];  // transport block the vectors were built from
+    byte tb_in[$];  // encode: transport block placed at IN_ADDR
+    bit in_rd_err;  // encode: an input read is answered with an error
 
     // injections and outcome
     bit data_wr_err;
@@ -485,6 +500,10 @@ package mz_top_pkg;
     byte exp_harq[$];
     logic [511:0] exp_cpl;
     int exp_num_cbs;
+    byte exp_out[$];  // encode: output bytes at OUT_ADDR
+    int exp_g;
+    int exp_cover_cols;
+    logic [511:0] cpl_mask = '1;  // record bits compared
 
     // seen
     bit done;
@@ -538,6 +557,15 @@ package mz_top_pkg;
     endfunction
     function longint unsigned out_addr();
       return field(MZ_D_OUT_ADDR, 64);
+    endfunction
+    function longint unsigned in_addr();
+      return field(MZ_D_IN_ADDR, 64);
+    endfunction
+    function int g();
+      int ea_count = int'(field(MZ_D_EA_COUNT, 8));
+      int ea = int'(field(MZ_D_EA, 16));
+      int eb = int'(field(MZ_D_EB, 16));
+      return ea_count * ea + (cbs() - ea_count) * eb;
     endfunction
     function longint unsigned cbs_addr();
       return field(MZ_D_CBS_ADDR, 64);
@@ -884,6 +912,10 @@ package mz_top_pkg;
       int c;
       int stride;
       longint unsigned area;
+      if (job.op() == 1) begin
+        predict_encode(job);
+        return;
+      end
       void'(mz_dpi_job_reset());
       void'(mz_dpi_job_params(llr_w, harq_w, lanes, 0));
       for (int i = 0; i < 16; i++) void'(mz_dpi_job_set_desc(i, job.desc[32*i+:32]));
@@ -939,6 +971,36 @@ package mz_top_pkg;
       end
     endfunction
 
+    // Encode jobs from the encode model. The bytes and the TB CRC of a job whose input read failed are
+    // undefined, so only its other record fields are compared.
+    function void predict_encode(mz_job job);
+      int status;
+      void'(mz_dpi_enc_reset());
+      for (int i = 0; i < 16; i++) void'(mz_dpi_enc_set_desc(i, job.desc[32*i+:32]));
+      void'(mz_dpi_enc_set_ring(job.queue, job.sq_index));
+      foreach (job.tb_in[i]) void'(mz_dpi_enc_set_tb(i, job.tb_in[i]));
+      if (job.in_rd_err) void'(mz_dpi_enc_set_in_rd_err());
+      if (job.data_wr_err) void'(mz_dpi_enc_set_data_wr_err());
+      status = mz_dpi_enc_run();
+      if (status < 0) begin
+        fail($sformatf("encode model refused %s: %0d", job.describe(), status));
+        return;
+      end
+      job.exp_status = status;
+      job.exp_desc_err = mz_dpi_enc_desc_err();
+      job.exp_num_cbs = 0;
+      job.exp_tb.delete();
+      job.exp_cbs.delete();
+      job.exp_harq.delete();
+      job.exp_out.delete();
+      for (int i = 0; i < mz_dpi_enc_out_len(); i++) job.exp_out.push_back(8'(mz_dpi_enc_out_byte(i)));
+      job.exp_g = job.exp_desc_err == 0 ? mz_dpi_enc_g() : 0;
+      job.exp_cover_cols = job.exp_desc_err == 0 ? mz_dpi_enc_cover_cols() : 0;
+      for (int w = 0; w < 16; w++) job.exp_cpl[32*w+:32] = mz_dpi_enc_cpl_word(w);
+      job.cpl_mask = '1;
+      if (job.in_rd_err) job.cpl_mask[MZ_C_TB_CRC+:24] = '0;
+    endfunction
+
     // Aborted and fetch-error records hold only their first fields
     function logic [511:0] short_record(mz_job job, int status);
       logic [511:0] record = '0;
@@ -969,6 +1031,15 @@ package mz_top_pkg;
           harq_writer[job.harq_addr()] = job;
         end
         ddr.allow_read(job.harq_addr(), c * job.stride(), {job.name, " HARQ"});
+      end
+      // An encode job reads whole beats up to the one holding the last TB byte and writes bytes
+      // 0 to ceil(G/8) - 1 of its output, nothing else
+      if (job.op() == 1) begin
+        foreach (job.tb_in[i]) ddr.write_byte(job.in_addr() + i, job.tb_in[i]);
+        if (job.exp_desc_err == 0) begin
+          ddr.allow_read(job.in_addr(), (job.tbs() / 8 + 63) / 64 * 64, {job.name, " input"});
+          ddr.allow_write(job.out_addr(), (job.exp_g + 7) / 8, {job.name, " output"});
+        end
       end
       for (int i = 0; i < 64; i++)
       ddr.write_byte(sq_base[q] + 64 * sq_tail[q] + i, job.desc[8*i+:8]);
@@ -1027,7 +1098,7 @@ package mz_top_pkg;
       job.done_cycle = cycle;
       job.seen_cpl = record;
       aborted = short_record(job, MZ_ST_ABORTED);
-      as_model = record === job.exp_cpl;
+      as_model = (record & job.cpl_mask) === (job.exp_cpl & job.cpl_mask);
       as_abort = record === aborted;
       case (job.outcome)
         OUTCOME_MODEL: check(as_model, $sformatf("%s record\n  seen     %s\n  expected %s",
@@ -1044,6 +1115,8 @@ package mz_top_pkg;
         default: fail($sformatf("%s record seen, but its write should have failed", job.describe()));
       endcase
       if (as_abort) aborted_seen[q] = 1;
+      if (as_model && job.exp_desc_err == 0 && job.op() == 1 && !job.in_rd_err)
+        compare_bytes({job.name, " encoder output"}, job.out_addr(), job.exp_out, "encoder output");
       if (!as_model || job.exp_desc_err != 0 || job.op() != 0) return;
 
       // Data of a job with the model's record

@@ -1,8 +1,646 @@
 // Top-level tests of encode jobs
 
+import "DPI-C" function int mz_dpi_segment(input int tbs, input int bg, input int field);
+import "DPI-C" function int mz_dpi_chan_reset();
+import "DPI-C" function int mz_dpi_chan_push(input int bit_value);
+import "DPI-C" function int mz_dpi_chan_run(
+  input int qm,
+  input int snr_centi_db,
+  input int amplitude,
+  input int seed
+);
+import "DPI-C" function int mz_dpi_chan_llr(input int i);
+
+// ENCODE JOBS
+
+int unsigned dl_blocks_at_start;
+longint unsigned dl_start_cycle;
+bit dl_aw_watching;
+longint unsigned dl_aw_addr[$];
+longint unsigned dl_aw_cycle[$];
+longint unsigned dl_ar_addr[$];
+longint unsigned dl_ar_cycle[$];
+
+// An encode job over TBS random bits: BG 1 or 2, G output bits over NCB (0 for N). The rest of the
+// last input beat holds random bytes, which the encoder must not take as transport block bits.
+function automatic mz_job encode_job(string name, int bg, int tbs, int qm, int g, int rv,
+                                     int ncb = 0);
+  mz_job job = new();
+  int c = mz_dpi_segment(tbs, bg - 1, 0);
+  int zc = mz_dpi_segment(tbs, bg - 1, 3);
+  int symbols = g / qm;
+  int bytes = tbs / 8;
+  if (c < 1 || zc < 2 || g % qm != 0)
+    $fatal(1, "encode job %s: TBS %0d on BG%0d does not split, or G %0d is not a multiple of Qm",
+           name, tbs, bg, g);
+  job.name = name;
+  job.index = ++job_counter;
+  job.desc = '0;
+  job.set_field(MZ_D_OP, 2, 1);
+  job.set_field(MZ_D_BG, 1, bg - 1);
+  job.set_field(MZ_D_ZC, 9, zc);
+  job.set_field(MZ_D_C, 8, c);
+  job.set_field(MZ_D_KP, 16, mz_dpi_segment(tbs, bg - 1, 1));
+  job.set_field(MZ_D_K, 16, mz_dpi_segment(tbs, bg - 1, 2));
+  job.set_field(MZ_D_F, 16, mz_dpi_segment(tbs, bg - 1, 4));
+  job.set_field(MZ_D_NCB, 16, ncb != 0 ? ncb : (bg == 1 ? 66 : 50) * zc);
+  job.set_field(MZ_D_TBS, 24, tbs);
+  job.set_field(MZ_D_EA_COUNT, 8, c - symbols % c);
+  job.set_field(MZ_D_EA, 16, qm * (symbols / c));
+  job.set_field(MZ_D_EB, 16, qm * ((symbols + c - 1) / c));
+  job.set_field(MZ_D_QM, 4, qm);
+  job.set_field(MZ_D_RV, 2, rv);
+  for (int i = 0; i < (bytes + 63) / 64 * 64; i++) job.tb_in.push_back(8'($urandom()));
+  return job;
+endfunction
+
+// Queue, buffers, and random values in the fields an encode job does not use
+function automatic void place_encode(mz_job job, int queue);
+  job.queue = queue;
+  job.set_field(MZ_D_TAG, 8, $urandom_range(255, 0));
+  job.set_field(MZ_D_COOKIE, 16, $urandom_range(16'hFFFF, 0));
+  job.set_field(MZ_D_IN_ADDR, 64, alloc(job.tb_in.size()));
+  job.set_field(MZ_D_OUT_ADDR, 64, alloc((job.g() + 7) / 8));
+  job.set_field(MZ_D_HARQ_ADDR, 64, 64'h0000_0F00_0000_0000 + 64 * $urandom_range(1 << 20, 0));
+  job.set_field(MZ_D_CBS_ADDR, 64, 64'h0000_0F80_0000_0000 + 64 * $urandom_range(1 << 20, 0));
+  job.set_field(MZ_D_NEW_DATA, 1, $urandom_range(1, 0));
+  job.set_field(MZ_D_HARQ_EN, 1, $urandom_range(1, 0));
+  job.set_field(MZ_D_TERM_EN, 1, $urandom_range(1, 0));
+  job.set_field(MZ_D_ED_EN, 1, $urandom_range(1, 0));
+  job.set_field(MZ_D_MAX_ITER, 8, $urandom_range(255, 0));
+  job.set_field(MZ_D_ED_LIMIT, 8, $urandom_range(255, 0));
+  job.set_field(MZ_D_COVER_COLS, 7, $urandom_range(127, 0));
+  job.set_field(MZ_D_OFFSET, 3, $urandom_range(7, 0));
+  job.set_field(MZ_D_T0, 10, $urandom_range(1023, 0));
+  job.set_field(MZ_D_TD, 8, $urandom_range(255, 0));
+endfunction
+
+task automatic run_encode(mz_job job, int queue, bit ring_doorbell = 1);
+  place_encode(job, queue);
+  host.submit(job, ring_doorbell);
+endtask
+
+function automatic int unsigned enc_blocks_checked();
+`ifdef MZ_LOOPBACK
+  return 0;
+`else
+  return u_dut.u_enc_monitor.blocks_checked;
+`endif
+endfunction
+
+// Code-block headers the encoder handed over, as job ids in order
+function automatic void enc_headers(output int jobs[$], output int blocks[$],
+                                    output longint unsigned cycles[$]);
+`ifdef MZ_LOOPBACK
+  jobs.delete();
+  blocks.delete();
+  cycles.delete();
+`else
+  jobs = u_dut.u_enc_monitor.order_job;
+  blocks = u_dut.u_enc_monitor.order_cb;
+  cycles = u_dut.u_enc_monitor.order_cycle;
+`endif
+endfunction
+
+// Job id {queue, slot} is not visible from outside, so a header is matched to a job by queue and
+// by the order of the queue's encode jobs
+function automatic int header_queue(int job_id);
+  return job_id >> 3;
+endfunction
+
+// Port log of AW and AR handshakes, started once per test
+task automatic dl_start();
+  dl_blocks_at_start = enc_blocks_checked();
+  dl_start_cycle = cycle;
+  if (dl_aw_watching) return;
+  dl_aw_watching = 1;
+  fork
+    forever begin
+      @(posedge clk);
+      if (rst_n === 1'b1 && axi.awvalid === 1'b1 && axi.awready === 1'b1) begin
+        dl_aw_addr.push_back(axi.awaddr);
+        dl_aw_cycle.push_back(cycle);
+      end
+      if (rst_n === 1'b1 && axi.arvalid === 1'b1 && axi.arready === 1'b1) begin
+        dl_ar_addr.push_back(axi.araddr);
+        dl_ar_cycle.push_back(cycle);
+      end
+    end
+  join_none
+endtask
+
+function automatic bit in_output(mz_job job, longint unsigned addr);
+  return addr >= job.out_addr() && addr < job.out_addr() + (job.g() + 7) / 8;
+endfunction
+
+// Cycles of the first and last AW into the job's output, 0 when none
+function automatic void output_span(mz_job job, output longint unsigned first,
+                                    output longint unsigned last, output int bursts);
+  first = 0;
+  last = 0;
+  bursts = 0;
+  foreach (dl_aw_addr[i]) begin
+    if (!in_output(job, dl_aw_addr[i])) continue;
+    if (bursts == 0) first = dl_aw_cycle[i];
+    last = dl_aw_cycle[i];
+    bursts++;
+  end
+endfunction
+
+function automatic int output_bursts(mz_job job);
+  longint unsigned first;
+  longint unsigned last;
+  int bursts;
+  output_span(job, first, last, bursts);
+  return bursts;
+endfunction
+
+task automatic wait_output_started(mz_job job, int limit = 200000);
+  int waited = 0;
+  while (output_bursts(job) == 0 && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(output_bursts(job) != 0, $sformatf("%s wrote no output after %0d cycles", job.describe(),
+                                           limit));
+endtask
+
+// Every code block of every encode job completed with the model's record since dl_start passed
+// the monitor
+task automatic dl_finish();
+  int expected = 0;
+  int unsigned checked = enc_blocks_checked() - dl_blocks_at_start;
+  foreach (host.jobs[j]) begin
+    mz_job job = host.jobs[j];
+    if (job.op() == 1 && job.done && job.done_cycle >= dl_start_cycle && job.exp_desc_err == 0 &&
+        job.outcome == OUTCOME_MODEL &&
+        job.seen_cpl[MZ_C_STATUS+:8] != MZ_ST_ABORTED)
+      expected += job.cbs();
+  end
+  $display("ENCODE: %0d code words with zero syndrome checked by the monitor, %0d code blocks in completed jobs",
+           checked, expected);
+`ifndef MZ_LOOPBACK
+  check(checked > 0, "the encoder monitor checked no code word");
+  check(checked >= expected, $sformatf("the encoder monitor checked %0d code words, %0d expected",
+                                       checked, expected));
+`endif
+endtask
+
+// TESTS
+
+// Both base graphs, Zc = 2 with filler, Zc = 384, CRC16 with C = 1, CRC24A with C > 1 (the TB CRC
+// in the last block), unequal EA and EB, and E above Ncb
+task automatic test_enc_graphs();
+  dl_start();
+  setup_queue(0);
+  setup_queue(3);
+  run_encode(encode_job("bg1 zc2 f4", 1, 24, 2, 120, 0), 0);
+  run_encode(encode_job("bg1 zc2 f20", 1, 8, 1, 100, 2), 3);
+  run_encode(encode_job("bg1 zc384 crc24a c1", 1, 8424, 8, 20000, 1), 0);
+  run_encode(encode_job("bg2 zc384 crc16 c1", 2, 3824, 6, 9000, 0), 3);
+  run_encode(encode_job("bg1 crc16 c1", 1, 3824, 4, 8000, 3), 0);
+  run_encode(encode_job("bg1 crc24a c3", 1, 20016, 4, 24004, 0), 3);
+  run_encode(encode_job("bg2 crc24a c2", 2, 5000, 2, 13002, 2), 0);
+  run_encode(encode_job("bg2 e above ncb", 2, 288, 2, 4400, 3), 3);
+  wait_all();
+  dl_finish();
+endtask
+
+// Every Qm with every rv, and limited-buffer Ncb with rv 3 wrapping past Ncb
+task automatic test_enc_qm_rv();
+  int qms[5] = '{1, 2, 4, 6, 8};
+  dl_start();
+  setup_queue(1);
+  setup_queue(2);
+  foreach (qms[i])
+  for (int rv = 0; rv < 4; rv++)
+  run_encode(encode_job($sformatf("qm%0d rv%0d", qms[i], rv), 2, 504, qms[i], 1200 + 24 * rv, rv),
+             1 + rv % 2);
+  run_encode(encode_job("bg1 lbrm rv3", 1, 8424, 2, 16000, 3, 12000), 1);
+  run_encode(encode_job("bg2 lbrm rv3", 2, 5000, 2, 12000, 3, 5000), 2);
+  run_encode(encode_job("bg1 lbrm k-2zc rv3", 1, 8424, 4, 12000, 3, 8448 - 768), 1);
+  run_encode(encode_job("bg1 lbrm e above ncb", 1, 1000, 6, 9000, 3, 1200), 2);
+  wait_all();
+  dl_finish();
+endtask
+
+// A queue-0 encode job posted while a long queue-1 encode job runs starts at the next code-block
+// boundary, and a queue-0 decode job posted then completes while the encode job is still running
+task automatic test_enc_preempt();
+  mz_job long_job;
+  mz_job urgent;
+  mz_job decode;
+  int jobs[$];
+  int blocks[$];
+  longint unsigned cycles[$];
+  longint unsigned long_first;
+  longint unsigned long_last;
+  longint unsigned urgent_first;
+  longint unsigned urgent_last;
+  longint unsigned posted;
+  int long_bursts;
+  int urgent_bursts;
+  int first_urgent;
+  int last_urgent;
+  int long_before;
+  int long_after;
+  int between;
+
+  dl_start();
+  setup_queue(0);
+  setup_queue(1);
+  long_job = encode_job("long q1", 1, 50520, 2, 6 * 9000, 0);
+  run_encode(long_job, 1);
+  wait_output_started(long_job);
+
+  // Queue-0 encode job
+  urgent = encode_job("urgent q0", 2, 3824, 4, 8000, 1);
+  run_encode(urgent, 0);
+  posted = cycle;
+  wait_done(urgent);
+  check(!long_job.done, "the long queue-1 job completed before the queue-0 job");
+
+  // Queue-0 decode job while the long job still runs
+  decode = load("top_small", 0);
+  place(decode, 0);
+  run_job(decode);
+  wait_done(decode);
+  check(!long_job.done, "the long queue-1 job completed before the queue-0 decode job");
+  wait_done(long_job);
+  wait_all();
+
+  // Order at the AW port
+  output_span(long_job, long_first, long_last, long_bursts);
+  output_span(urgent, urgent_first, urgent_last, urgent_bursts);
+  $display("PREEMPT ENC: long job output bursts from %0d to %0d, queue-0 job from %0d to %0d",
+           long_first, long_last, urgent_first, urgent_last);
+  check(long_first < urgent_first && urgent_last < long_last,
+        "the queue-0 encode job's output was not written inside the long job's");
+  check(decode.done_cycle < long_job.done_cycle, "the queue-0 decode job did not complete first");
+
+  // Order of the code-block headers
+  enc_headers(jobs, blocks, cycles);
+  first_urgent = -1;
+  last_urgent = -1;
+  foreach (jobs[i]) begin
+    if (header_queue(jobs[i]) == 0) begin
+      if (first_urgent < 0) first_urgent = i;
+      last_urgent = i;
+    end
+  end
+  long_before = 0;
+  long_after = 0;
+  between = 0;
+  foreach (jobs[i]) begin
+    if (header_queue(jobs[i]) != 1) continue;
+    if (first_urgent >= 0 && i < first_urgent) long_before++;
+    if (last_urgent >= 0 && i > last_urgent) long_after++;
+    if (first_urgent >= 0 && i < first_urgent && cycles[i] > posted) between++;
+  end
+`ifndef MZ_LOOPBACK
+  $display("PREEMPT ENC: %0d long-job blocks before the queue-0 job, %0d after it, %0d handed over between its doorbell and its first block",
+           long_before, long_after, between);
+  check(first_urgent >= 0 && last_urgent - first_urgent + 1 == urgent.cbs(), $sformatf(
+        "queue-0 encode headers from %0d to %0d, expected %0d together", first_urgent,
+        last_urgent, urgent.cbs()));
+  check(long_before > 0 && long_after > 0, "the long job's blocks do not surround the queue-0 job");
+  // The block being encoded and one waiting in the other code-word buffer may still go first
+  check(between <= 2, $sformatf("%0d long-job blocks handed over after the queue-0 doorbell",
+                                between));
+`endif
+  dl_finish();
+endtask
+
+// Records of one queue in descriptor order across encode and decode jobs, with a short decode job
+// behind a long encode job whose record it must wait for
+task automatic test_enc_order();
+  mz_job long_job;
+  mz_job short_decode;
+  mz_job jobs[$];
+  longint unsigned status_written;
+  dl_start();
+  setup_queue(2);
+  setup_queue(5);
+  long_job = encode_job("long q2", 1, 33672, 2, 4 * 12000, 1);
+  run_encode(long_job, 2);
+  short_decode = load("top_small", 0);
+  place(short_decode, 2);
+  run_job(short_decode);
+  run_encode(encode_job("short q2", 2, 288, 2, 600, 0), 2);
+  jobs.push_back(load("top_c2_bg2", 0));
+  jobs.push_back(load("top_qm4", 0));
+  foreach (jobs[n]) begin
+    place(jobs[n], n == 0 ? 2 : 5);
+    run_job(jobs[n]);
+  end
+  run_encode(encode_job("q5 a", 1, 3824, 2, 7000, 2), 5);
+  run_encode(encode_job("q5 b", 2, 1512, 4, 2400, 0), 5);
+  run_encode(encode_job("q2 tail", 1, 8, 2, 60, 3), 2);
+  wait_all();
+  status_written = ddr.granule_written[short_decode.cbs_addr() >> 4];
+  $display("ORDER: short decode's CB status written at %0d, long encode record at %0d, decode record at %0d",
+           status_written, long_job.done_cycle, short_decode.done_cycle);
+  check(short_decode.done_cycle > long_job.done_cycle, "decode record ahead of the encode record");
+  dl_finish();
+endtask
+
+// Abort of queue 1 with a running encode job and one not started; queue 0 runs on, then queue 1
+// restarts
+task automatic test_enc_abort();
+  mz_job running;
+  mz_job waiting;
+  mz_job other;
+  mz_job job;
+  bit [31:0] data;
+  int written;
+  dl_start();
+  setup_queue(0);
+  setup_queue(1);
+  running = encode_job("running q1", 1, 50520, 2, 6 * 9000, 0);
+  running.outcome = OUTCOME_ABORT;
+  run_encode(running, 1);
+  waiting = encode_job("waiting q1", 2, 5000, 2, 13000, 0);
+  waiting.outcome = OUTCOME_ABORT;
+  run_encode(waiting, 1);
+  other = encode_job("q0 during abort", 2, 1512, 4, 2400, 2);
+  wait_output_started(running);
+  set_queue_enable(1, 1, 1);
+  run_encode(other, 0);
+  wait_done(running);
+  wait_done(waiting);
+  wait_done(other);
+  poll(host.qreg(1, MZ_RQ_STATUS), 32'h2, 32'h2, 20000, data);
+  written = 0;
+  for (longint unsigned g = running.out_addr() >> 4; g < (running.out_addr() + running.g() / 8) >> 4;
+       g++)
+  if (ddr.granule_written.exists(g)) written++;
+  $display("ABORT ENC: %0d of %0d output granules of the running job written", written,
+           (running.g() / 8 + 15) / 16);
+  check(written < (running.g() / 8) / 16, "the aborted job wrote its whole output");
+  check(output_bursts(waiting) == 0, "the job not started wrote output");
+  restart_queue(1);
+  job = encode_job("after restart", 1, 3824, 2, 8000, 0);
+  run_encode(job, 1);
+  wait_done(job);
+  dl_finish();
+endtask
+
+// SLVERR on encoder input reads or on an output write, then a clean job
+task automatic enc_slverr(string kind);
+  mz_job job;
+  mz_job after;
+  bit [31:0] data;
+  dl_start();
+  setup_queue(4);
+  job = encode_job({"slverr ", kind}, 2, 5000, 2, 13000, 0);
+  place_encode(job, 4);
+  if (kind == "in") begin
+    ddr.inject(job.in_addr() + 128, 64, 0, -1, kind);
+    job.in_rd_err = 1;
+  end else begin
+    ddr.inject(job.out_addr() + 64, 64, 1, -1, kind);
+    job.data_wr_err = 1;
+  end
+  host.submit(job);
+  wait_done(job);
+  check(ddr.injection_hits(kind) > 0, $sformatf("injected %s error never hit", kind));
+  host.read32(MZ_R_ERR, data);
+  if (kind == "in") check(data[11] && !data[10], $sformatf("ERR %h after an input read error", data));
+  else check(data[10] && !data[11], $sformatf("ERR %h after an output write error", data));
+  host.read32(MZ_R_CNT_AXI_ERR, data);
+  if (kind == "in")
+    check(data >= ddr.rd_error_bursts && data > 0, $sformatf(
+          "CNT_AXI_ERR %0d after %0d failed read bursts", data, ddr.rd_error_bursts));
+  else
+    check(data == ddr.wr_error_bursts, $sformatf("CNT_AXI_ERR %0d after %0d failed write bursts",
+                                                 data, ddr.wr_error_bursts));
+  host.write32(MZ_R_ERR, 32'hC00);
+  expect_reg(MZ_R_ERR, 32'hC00, 0, "ERR bits after a write of ones");
+  after = encode_job("after", 1, 3824, 4, 8000, 0);
+  run_encode(after, 4);
+  wait_done(after);
+  dl_finish();
+endtask
+
+// STOP while an encode job runs and another is fetched: both run to completion, IDLE follows,
+// then reset and a new job
+task automatic test_enc_stop_idle();
+  mz_job running;
+  mz_job fetched;
+  mz_job job;
+  bit [31:0] data;
+  dl_start();
+  setup_queue(1);
+  setup_queue(2);
+  running = encode_job("running", 1, 33672, 2, 4 * 12000, 2);
+  run_encode(running, 1);
+  fetched = encode_job("fetched", 2, 5000, 2, 13000, 1);
+  run_encode(fetched, 2);
+  poll(host.qreg(2, MZ_RQ_STATUS), 32'h4, 32'h4, 5000, data);
+  wait_output_started(running);
+  host.write32(MZ_R_CTRL, 1 << MZ_CTRL_STOP);
+  poll(MZ_R_STATUS, 32'h4, 32'h4, 5000, data);
+  check(!running.done, "the encode job completed before STOP closed the ingress");
+  wait_done(running);
+  wait_done(fetched);
+  poll(MZ_R_STATUS, 32'h1, 32'h1, 20000, data);
+  check(ddr.outstanding() == 0, $sformatf("IDLE with %0d bursts outstanding", ddr.outstanding()));
+  dl_finish();
+
+  apply_reset(5);
+  queues_used.delete();
+  check_after_reset();
+  setup_queue(0);
+  job = encode_job("after reset", 2, 1512, 6, 2400, 3);
+  dl_start();
+  run_encode(job, 0);
+  wait_done(job);
+  dl_finish();
+endtask
+
+// Reset in mid-encode with the models, then encode and decode jobs from a clean start
+task automatic test_enc_reset_mid();
+  mz_job running;
+  mz_job job;
+  dl_start();
+  setup_queue(0);
+  setup_queue(1);
+  running = encode_job("running", 1, 50520, 2, 6 * 9000, 0);
+  run_encode(running, 1);
+  job = load("top_c2_bg2", 0);
+  place(job, 0);
+  run_job(job);
+  wait_output_started(running);
+  wait_cycles(200);
+  check(!running.done && ddr.outstanding() != 0, "no encode traffic in flight at the reset");
+
+  @(posedge clk);
+  rst_n <= 1'b0;
+  host.reset();
+  wait_cycles(5);
+  forget_jobs();
+  queues_used.delete();
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+
+  check_after_reset();
+  setup_queue(0);
+  setup_queue(1);
+  dl_start();
+  run_encode(encode_job("after reset q1", 1, 20016, 4, 24004, 1), 1);
+  job = load("top_small", 0);
+  place(job, 0);
+  run_job(job);
+  run_encode(encode_job("after reset q0", 2, 288, 2, 4400, 3), 0);
+  wait_all();
+  dl_finish();
+endtask
+
+// A few encode jobs and one decode job, for the builds of other sizes
+task automatic test_enc_small();
+  mz_job job;
+  dl_start();
+  setup_queue(0);
+  setup_queue(1);
+  run_encode(encode_job("bg1 zc384 c2", 1, 16824, 4, 20000, 2), 1);
+  run_encode(encode_job("bg1 zc2", 1, 24, 2, 120, 1), 0);
+  run_encode(encode_job("bg2 qm6", 2, 504, 6, 1200, 3, 2000), 1);
+  job = load("top_small", 0);
+  place(job, 0);
+  run_job(job);
+  wait_all();
+  dl_finish();
+endtask
+
+// Random encode and decode jobs over four queues
+task automatic test_enc_random_mix();
+  string names[$] = '{"top_small", "top_c2_bg2", "top_qm1", "top_qm6", "top_zc2_bg1", "top_crc16",
+                      "top_lbrm_odd"};
+  int qms[5] = '{1, 2, 4, 6, 8};
+  int rounds = 16;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  dl_start();
+  for (int q = 0; q < 4; q++) setup_queue(q, 8, 4);
+  for (int n = 0; n < rounds; n++) begin
+    int q = $urandom_range(3, 0);
+    if ($urandom_range(1, 0)) begin
+      mz_job job = load(names[$urandom_range(names.size() - 1, 0)], 0);
+      place(job, q);
+      run_job(job);
+    end else begin
+      int bg = $urandom_range(2, 1);
+      int tbs;
+      int qm = qms[$urandom_range(4, 0)];
+      int c;
+      int zc;
+      int n_bits;
+      int ncb;
+      int g;
+      do tbs = 8 * $urandom_range(bg == 1 ? 3000 : 600, 1); while (mz_dpi_segment(tbs, bg - 1, 0) < 0);
+      c = mz_dpi_segment(tbs, bg - 1, 0);
+      zc = mz_dpi_segment(tbs, bg - 1, 3);
+      n_bits = (bg == 1 ? 66 : 50) * zc;
+      ncb = $urandom_range(1, 0) ? n_bits : $urandom_range(n_bits, mz_dpi_segment(tbs, bg - 1, 2) - 2 * zc);
+      g = qm * $urandom_range(c * (ncb + ncb / 2 < 32768 ? ncb + ncb / 2 : 32768) / qm, c);
+      run_encode(encode_job($sformatf("random %0d", n), bg, tbs, qm, g, $urandom_range(3, 0), ncb), q);
+    end
+    if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(3000, 0));
+  end
+  wait_all();
+  dl_finish();
+endtask
+
+// LLRs of the block's own output, through a noiseless or an AWGN channel, as the decode job of the
+// same transport block
+function automatic mz_job decode_of(mz_job enc, int qm, int snr_centi_db, string name);
+  mz_job job = new();
+  int offset = 0;
+  int c = enc.cbs();
+  int ea_count = int'(enc.field(MZ_D_EA_COUNT, 8));
+  int ea = int'(enc.field(MZ_D_EA, 16));
+  int eb = int'(enc.field(MZ_D_EB, 16));
+  job.name = name;
+  job.index = ++job_counter;
+  job.desc = enc.desc;
+  job.set_field(MZ_D_OP, 2, 0);
+  job.set_field(MZ_D_NEW_DATA, 1, 1);
+  job.set_field(MZ_D_HARQ_EN, 1, 0);
+  job.set_field(MZ_D_TERM_EN, 1, 1);
+  job.set_field(MZ_D_ED_EN, 1, 0);
+  job.set_field(MZ_D_MAX_ITER, 8, 12);
+  job.set_field(MZ_D_ED_LIMIT, 8, 0);
+  job.set_field(MZ_D_OFFSET, 3, 1);
+  job.set_field(MZ_D_T0, 10, 0);
+  job.set_field(MZ_D_TD, 8, 0);
+  job.set_field(MZ_D_COVER_COLS, 7, enc.exp_cover_cols);
+  void'(mz_dpi_chan_reset());
+  for (int j = 0; j < enc.g(); j++) begin
+    byte value = ddr.read_byte(enc.out_addr() + j / 8);
+    void'(mz_dpi_chan_push((value >> (j % 8)) & 1));
+  end
+  if (mz_dpi_chan_run(qm, snr_centi_db, 24, $urandom()) != 0) $fatal(1, "channel refused %s", name);
+  for (int r = 0; r < c; r++) begin
+    int e = r < ea_count ? ea : eb;
+    job.add_packet(e);
+    for (int i = 0; i < e; i++) job.llr.push_back(8'(mz_dpi_chan_llr(offset + i)));
+    offset += e;
+  end
+  for (int i = 0; i < enc.tbs() / 8; i++) job.sent_tb.push_back(enc.tb_in[i]);
+  return job;
+endfunction
+
+// Encode by the block, channel, decode by the block: the transport block comes back
+task automatic test_enc_loop();
+  mz_job enc[3];
+  int qms[3] = '{2, 1, 2};
+  int snrs[3] = '{800, 400, 600};
+  dl_start();
+  setup_queue(0);
+  setup_queue(1);
+  enc[0] = encode_job("loop bg2 c2 qpsk", 2, 5000, 2, 13000, 0);
+  enc[1] = encode_job("loop bg1 bpsk", 1, 1000, 1, 3000, 1);
+  enc[2] = encode_job("loop bg1 c2 lbrm", 1, 8440, 2, 2 * 9000, 0, 10000);
+  foreach (enc[i]) run_encode(enc[i], 1);
+  foreach (enc[i]) wait_done(enc[i]);
+  foreach (enc[i]) begin
+    for (int noisy = 0; noisy < 2; noisy++) begin
+      mz_job dec = decode_of(enc[i], qms[i], noisy ? snrs[i] : -1, $sformatf(
+                             "%s %s", enc[i].name, noisy ? "awgn" : "noiseless"));
+      place(dec, 0);
+      run_job(dec);
+      check(dec.exp_status == MZ_ST_OK && dec.exp_tb == dec.sent_tb, $sformatf(
+            "%s: the model does not decode the block's output (status %0d)", dec.name,
+            dec.exp_status));
+      wait_done(dec);
+      for (int b = 0; b < dec.sent_tb.size(); b++) begin
+        if (ddr.read_byte(dec.out_addr() + b) !== dec.sent_tb[b]) begin
+          fail($sformatf("%s: decoded byte %0d differs from the transport block encoded", dec.name,
+                         b));
+          break;
+        end
+      end
+    end
+  end
+  wait_all();
+  dl_finish();
+endtask
+
 task automatic run_test_dl(string name, output bit found);
   found = 1;
   case (name)
+    "enc_graphs": test_enc_graphs();
+    "enc_qm_rv": test_enc_qm_rv();
+    "enc_preempt": test_enc_preempt();
+    "enc_order": test_enc_order();
+    "enc_abort": test_enc_abort();
+    "enc_slverr_in": enc_slverr("in");
+    "enc_slverr_out": enc_slverr("out");
+    "enc_stop_idle": test_enc_stop_idle();
+    "enc_reset_mid": test_enc_reset_mid();
+    "enc_small": test_enc_small();
+    "enc_random_mix": test_enc_random_mix();
+    "enc_loop": test_enc_loop();
     default: found = 0;
   endcase
 endtask
