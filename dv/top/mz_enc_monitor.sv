@@ -28,15 +28,9 @@ module mz_enc_monitor (
   logic [383:0] columns[BUFFERS][MAX_COLS];
   bit written[BUFFERS][MAX_COLS];
 
-  int unsigned blocks_checked;
   int unsigned blocks_failed;
   int unsigned columns_written;
   int unsigned skips_seen;
-
-  // Header handshakes in order, for the tests' preemption and order checks
-  int order_job[$];
-  int order_cb[$];
-  longint unsigned order_cycle[$];
 
   function automatic void clear_buffer(int b);
     for (int c = 0; c < MAX_COLS; c++) written[b][c] = 0;
@@ -60,7 +54,7 @@ module mz_enc_monitor (
       void'(mz_dpi_cw_put(c, chunk, columns[b][c][32*chunk+:32]));
     end
     unsatisfied = mz_dpi_cw_syndrome();
-    blocks_checked++;
+    mz_host::enc_blocks_checked++;
     if (missing != 0 || high_bits != 0 || unsatisfied != 0) begin
       blocks_failed++;
       fail($sformatf(
@@ -82,9 +76,9 @@ module mz_enc_monitor (
         columns_written++;
       end
       if (cb_valid === 1'b1 && cb_ready === 1'b1) begin
-        order_job.push_back(cb_job);
-        order_cb.push_back(cb_cb);
-        order_cycle.push_back(cycle);
+        mz_host::enc_header_job.push_back(cb_job);
+        mz_host::enc_header_cb.push_back(cb_cb);
+        mz_host::enc_header_cycle.push_back(cycle);
         if (cb_skip === 1'b1) skips_seen++;
         else begin
           check_block(cb_buf, cb_bg, cb_zc, cb_job, cb_cb);

@@ -738,6 +738,12 @@ package mz_top_pkg;
     int cbs_failed;
     int bytes_compared[string];
 
+    // Encoder monitor results, kept here so that tests read them without a path into the design
+    static int unsigned enc_blocks_checked;
+    static int enc_header_job[$];
+    static int enc_header_cb[$];
+    static longint unsigned enc_header_cycle[$];
+
     function new(virtual mz_axil_if vif, mz_ddr ddr, mz_demapper source, int llr_w, int harq_w,
                  int lanes);
       this.vif = vif;

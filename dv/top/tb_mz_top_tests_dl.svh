@@ -81,25 +81,15 @@ task automatic run_encode(mz_job job, int queue, bit ring_doorbell = 1);
 endtask
 
 function automatic int unsigned enc_blocks_checked();
-`ifdef MZ_LOOPBACK
-  return 0;
-`else
-  return u_dut.u_enc_monitor.blocks_checked;
-`endif
+  return mz_host::enc_blocks_checked;
 endfunction
 
 // Code-block headers the encoder handed over, as job ids in order
 function automatic void enc_headers(output int jobs[$], output int blocks[$],
                                     output longint unsigned cycles[$]);
-`ifdef MZ_LOOPBACK
-  jobs.delete();
-  blocks.delete();
-  cycles.delete();
-`else
-  jobs = u_dut.u_enc_monitor.order_job;
-  blocks = u_dut.u_enc_monitor.order_cb;
-  cycles = u_dut.u_enc_monitor.order_cycle;
-`endif
+  jobs = mz_host::enc_header_job;
+  blocks = mz_host::enc_header_cb;
+  cycles = mz_host::enc_header_cycle;
 endfunction
 
 // Job id {queue, slot} is not visible from outside, so a header is matched to a job by queue and
@@ -179,11 +169,9 @@ task automatic dl_finish();
   end
   $display("ENCODE: %0d code words with zero syndrome checked by the monitor, %0d code blocks in completed jobs",
            checked, expected);
-`ifndef MZ_LOOPBACK
   check(checked > 0, "the encoder monitor checked no code word");
   check(checked >= expected, $sformatf("the encoder monitor checked %0d code words, %0d expected",
                                        checked, expected));
-`endif
 endtask
 
 // TESTS
@@ -297,7 +285,6 @@ task automatic test_enc_preempt();
     if (last_urgent >= 0 && i > last_urgent) long_after++;
     if (first_urgent >= 0 && i < first_urgent && cycles[i] > posted) between++;
   end
-`ifndef MZ_LOOPBACK
   $display("PREEMPT ENC: %0d long-job blocks before the queue-0 job, %0d after it, %0d handed over between its doorbell and its first block",
            long_before, long_after, between);
   check(first_urgent >= 0 && last_urgent - first_urgent + 1 == urgent.cbs(), $sformatf(
@@ -307,7 +294,6 @@ task automatic test_enc_preempt();
   // The block being encoded and one waiting in the other code-word buffer may still go first
   check(between <= 2, $sformatf("%0d long-job blocks handed over after the queue-0 doorbell",
                                 between));
-`endif
   dl_finish();
 endtask
 
