@@ -113,17 +113,62 @@ int mz_dpi_segment(int tbs, int bg, int field)
 
 /* CODE-WORD SYNDROME */
 
+static mz_enc_job cw_job;
+static int cw_job_ready;
 static uint8_t cw_bits[MZ_MAX_BITS];
+static uint8_t cw_model[MZ_MAX_BITS];
 static int cw_bg;
 static int cw_zc;
 
-int mz_dpi_cw_begin(int bg, int zc)
+int mz_dpi_cw_job_reset(void)
 {
-    if (bg < 0 || bg > 1 || mz_lifting_set(zc) < 0)
+    if (cw_job_ready)
+        mz_enc_job_free(&cw_job);
+    mz_enc_job_init(&cw_job);
+    cw_job_ready = 1;
+    cw_bg = 0;
+    return 0;
+}
+
+int mz_dpi_cw_job_desc(int i, int word)
+{
+    if (!cw_job_ready)
+        return MZ_ERR_STATE;
+    if (i < 0 || i > 15)
         return MZ_ERR_ARG;
-    cw_bg = bg + 1;
-    cw_zc = zc;
+    for (int b = 0; b < 4; b++)
+        cw_job.desc_bytes[4 * i + b] = (uint8_t)((unsigned)word >> (8 * b));
+    return 0;
+}
+
+int mz_dpi_cw_job_tb(int offset, int value)
+{
+    if (!cw_job_ready)
+        return MZ_ERR_STATE;
+    return mz_enc_job_set_tb(&cw_job, offset, value);
+}
+
+int mz_dpi_cw_begin(int r)
+{
+    mz_desc *d = &cw_job.desc;
+    int status, code;
+    if (!cw_job_ready)
+        return MZ_ERR_STATE;
+    if (!mz_bg_loaded() && mz_bg_load(NULL))
+        return MZ_ERR_TABLE;
+    mz_desc_parse(cw_job.desc_bytes, d);
+    code = mz_desc_check(d, &cw_job.params, 0);
+    if (d->op != 1 || (code != 0 && code != 11))
+        return MZ_ERR_ARG;
+    if (cw_job.tb_len < d->tbs / 8 && mz_enc_job_set_tb(&cw_job, d->tbs / 8 - 1, 0))
+        return MZ_ERR_MEMORY;
+    status = mz_enc_codeword(d, cw_job.tb, r, cw_model);
+    if (status)
+        return status;
+    cw_bg = d->bg;
+    cw_zc = d->zc;
     memset(cw_bits, 0, sizeof cw_bits);
+    memcpy(cw_bits, cw_model, (size_t)2 * cw_zc);
     return 0;
 }
 
@@ -131,10 +176,10 @@ int mz_dpi_cw_put(int col, int chunk, int value)
 {
     if (!cw_bg)
         return MZ_ERR_STATE;
-    if (col < 0 || col >= mz_bg_cols(cw_bg) || chunk < 0 || 32 * chunk >= cw_zc)
+    if (col < 0 || col >= mz_bg_cols(cw_bg) - 2 || chunk < 0 || 32 * chunk >= cw_zc)
         return MZ_ERR_ARG;
     for (int b = 0; b < 32 && 32 * chunk + b < cw_zc; b++)
-        cw_bits[col * cw_zc + 32 * chunk + b] = ((unsigned)value >> b) & 1;
+        cw_bits[(col + 2) * cw_zc + 32 * chunk + b] = ((unsigned)value >> b) & 1;
     return 0;
 }
 
@@ -142,9 +187,17 @@ int mz_dpi_cw_syndrome(void)
 {
     if (!cw_bg)
         return MZ_ERR_STATE;
-    if (!mz_bg_loaded() && mz_bg_load(NULL))
-        return MZ_ERR_TABLE;
     return mz_syndrome(cw_bg, cw_zc, mz_bg_rows(cw_bg), cw_bits);
+}
+
+int mz_dpi_cw_differences(void)
+{
+    int count = 0;
+    if (!cw_bg)
+        return MZ_ERR_STATE;
+    for (int n = 2 * cw_zc; n < mz_bg_cols(cw_bg) * cw_zc; n++)
+        count += cw_bits[n] != cw_model[n];
+    return count;
 }
 
 /* CHANNEL */

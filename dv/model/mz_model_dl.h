@@ -105,9 +105,16 @@ int mz_channel_llr(const uint8_t *bits, int n, int qm, double snr_db, int amplit
  *                                     3 Zc, 4 F; negative when it does not split evenly
  *
  * DPI-C, CODE-WORD SYNDROME (testbench monitor)
- *  mz_dpi_cw_begin(bg, zc)            clear the code word (bg 0 BG1, 1 BG2)
- *  mz_dpi_cw_put(col, chunk, value)   bits z = 32 chunk .. 32 chunk + 31 (z < Zc) of column col
- *  mz_dpi_cw_syndrome()               unsatisfied checks over every row, or a negative error
+ * The encoder writes the columns of d, so the punctured columns c_0 to c_(2Zc-1)
+ * come from the model's code word of the same block.
+ *  mz_dpi_cw_job_reset()              drop the job the code words are taken from
+ *  mz_dpi_cw_job_desc(i, word)        its descriptor bytes 4i to 4i+3, i < 16
+ *  mz_dpi_cw_job_tb(offset, value)    its transport block byte at IN_ADDR + offset
+ *  mz_dpi_cw_begin(r)                 clear the written code word and encode block r of the job
+ *  mz_dpi_cw_put(col, chunk, value)   bits z = 32 chunk .. 32 chunk + 31 (z < Zc) of column col of d
+ *  mz_dpi_cw_syndrome()               unsatisfied checks over every row of the punctured columns
+ *                                     followed by the written d, or a negative error
+ *  mz_dpi_cw_differences()            bits of the written d that differ from the model's
  *
  * DPI-C, CHANNEL
  *  mz_dpi_chan_reset()                drop the bits
@@ -129,9 +136,13 @@ int mz_dpi_enc_out_byte(int i);
 int mz_dpi_enc_cover_cols(void);
 int mz_dpi_enc_cpl_word(int w);
 int mz_dpi_segment(int tbs, int bg, int field);
-int mz_dpi_cw_begin(int bg, int zc);
+int mz_dpi_cw_job_reset(void);
+int mz_dpi_cw_job_desc(int i, int word);
+int mz_dpi_cw_job_tb(int offset, int value);
+int mz_dpi_cw_begin(int r);
 int mz_dpi_cw_put(int col, int chunk, int value);
 int mz_dpi_cw_syndrome(void);
+int mz_dpi_cw_differences(void);
 int mz_dpi_chan_reset(void);
 int mz_dpi_chan_push(int bit);
 int mz_dpi_chan_run(int qm, int snr_centi_db, int amplitude, int seed);

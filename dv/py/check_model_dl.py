@@ -107,16 +107,23 @@ class Model:
         expect(lib.mz_dpi_chan_run(qm, snr, amplitude, seed) == 0, "mz_dpi_chan_run")
         return np.array([lib.mz_dpi_chan_llr(i) for i in range(len(bits))])
 
-    def syndrome(self, bg, zc, codeword):
+    def syndrome(self, descriptor, tb, r, d_bits, zc):
+        """Syndrome of block r with the model's punctured columns and the given d, and the bits of d
+        that differ from the model's."""
         lib = self.lib
-        expect(lib.mz_dpi_cw_begin(bg - 1, zc) == 0, "mz_dpi_cw_begin")
-        for col in range(COLS[bg]):
-            column = codeword[col * zc:(col + 1) * zc]
+        lib.mz_dpi_cw_job_reset()
+        for i in range(16):
+            lib.mz_dpi_cw_job_desc(i, int.from_bytes(descriptor[4 * i:4 * i + 4], "little", signed=True))
+        for offset, value in enumerate(tb):
+            lib.mz_dpi_cw_job_tb(offset, value)
+        expect(lib.mz_dpi_cw_begin(r) == 0, "mz_dpi_cw_begin")
+        for col in range(len(d_bits) // zc):
+            column = d_bits[col * zc:(col + 1) * zc]
             for chunk in range(-(-zc // 32)):
                 bits = column[32 * chunk:32 * chunk + 32]
                 value = int(sum(int(b) << i for i, b in enumerate(bits)))
                 lib.mz_dpi_cw_put(col, chunk, value - (1 << 32) if value >= 1 << 31 else value)
-        return lib.mz_dpi_cw_syndrome()
+        return lib.mz_dpi_cw_syndrome(), lib.mz_dpi_cw_differences()
 
 
 def field(record, lsb, width):
@@ -219,14 +226,17 @@ def check_case(model, rng, name, bg, tbs, qm, g, rv, ncb):
     expect(field(record, 96, 24) == tb_crc, f"{name}: TB_CRC {field(record, 96, 24):x}, py3gpp {tb_crc:x}")
     expect(field(record, 80, 16) == 0 and field(record, 120, 392) == 0, f"{name}: fields an encode job leaves zero")
 
-    # every code word of the model, with the punctured columns from py3gpp's message, has zero syndrome
+    # py3gpp's d of every block after the model's punctured columns has zero syndrome and equals the
+    # model's d, and a flipped bit shows
     zc = seg["ZC"]
     for r in range(seg["C"]):
-        codeword = np.concatenate((np.where(blocks[:2 * zc, r] < 0, 0, blocks[:2 * zc, r]),
-                                   np.where(coded[:, r] < 0, 0, coded[:, r])))
-        expect(model.syndrome(bg, zc, codeword) == 0, f"{name}: syndrome of py3gpp code word {r}")
-        codeword[rng.integers(0, len(codeword))] ^= 1
-        expect(model.syndrome(bg, zc, codeword) > 0, f"{name}: syndrome missed a flipped bit")
+        d_bits = np.where(coded[:, r] < 0, 0, coded[:, r])
+        syndrome, differences = model.syndrome(vec.pack_descriptor(fields), pack_bits(tb_bits), r, d_bits, zc)
+        expect(syndrome == 0 and differences == 0,
+               f"{name}: block {r} has syndrome {syndrome} and {differences} bits from the model's")
+        d_bits[rng.integers(0, len(d_bits))] ^= 1
+        syndrome, differences = model.syndrome(vec.pack_descriptor(fields), pack_bits(tb_bits), r, d_bits, zc)
+        expect(syndrome > 0 and differences == 1, f"{name}: a flipped bit of block {r} unseen")
     return seg, encoder, matcher
 
 

@@ -743,6 +743,7 @@ package mz_top_pkg;
     static int enc_header_job[$];
     static int enc_header_cb[$];
     static longint unsigned enc_header_cycle[$];
+    static mz_job enc_by_output[longint unsigned];  // encode jobs by OUT_ADDR
 
     function new(virtual mz_axil_if vif, mz_ddr ddr, mz_demapper source, int llr_w, int harq_w,
                  int lanes);
@@ -1041,6 +1042,7 @@ package mz_top_pkg;
       // An encode job reads whole beats up to the one holding the last TB byte and writes bytes
       // 0 to ceil(G/8) - 1 of its output, nothing else
       if (job.op() == 1) begin
+        enc_by_output[job.out_addr()] = job;
         foreach (job.tb_in[i]) ddr.write_byte(job.in_addr() + i, job.tb_in[i]);
         if (job.exp_desc_err == 0) begin
           ddr.allow_read(job.in_addr(), (job.tbs() / 8 + 63) / 64 * 64, {job.name, " input"});
