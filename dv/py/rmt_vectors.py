@@ -177,6 +177,9 @@ def suite_small(rng):
         symbols = int(rng.integers(200, 2000)) // qm * 4
         energies = split_e(rng, qm, c, symbols)
         jobs.append(Job(rng, number * 8 + 2, bg, zc, kp, ncb, c, energies, qm, rv))
+    # A last beat with 509 bits, whose strobe covers all 64 bytes
+    kp = pick_kp(rng, 8, 1, 1)
+    jobs.append(Job(rng, 7 * 8 + 3, 1, 8, kp, max_ncb(1, 8), 1, [3 * 512 + 509], 1, 2))
     return [(job, list(range(job.c))) for job in jobs]
 
 
