@@ -154,19 +154,19 @@ module mz_rmt (
   wire           walk_start = start && !in_skip_q;
 
   // TRANSPOSER BUFFER PARAMETERS
-  reg            blk_skip_q                                                           [0:1];
-  reg     [ 5:0] blk_job_q                                                            [0:1];
-  reg            blk_first_q                                                          [0:1];
-  reg            blk_last_q                                                           [0:1];
-  reg     [ 3:0] blk_qm_q                                                             [0:1];
-  reg     [15:0] blk_e_q                                                              [0:1];
-  reg     [15:0] blk_row_bits_q                                                       [0:1];
-  reg     [ 6:0] blk_row_stride_q                                                     [0:1];
-  reg     [63:0] blk_out_addr_q                                                       [0:1];
-  reg     [31:0] blk_bit_offset_q                                                     [0:1];
-  reg     [ 7:0] blk_num_cb_q                                                         [0:1];
-  reg     [23:0] blk_tb_crc_q                                                         [0:1];
-  reg            blk_in_rd_err_q                                                      [0:1];
+  reg            blk_skip_q [0:1];
+  reg     [ 5:0] blk_job_q [0:1];
+  reg            blk_first_q [0:1];
+  reg            blk_last_q [0:1];
+  reg     [ 3:0] blk_qm_q [0:1];
+  reg     [15:0] blk_e_q [0:1];
+  reg     [15:0] blk_row_bits_q [0:1];
+  reg     [ 6:0] blk_row_stride_q [0:1];
+  reg     [63:0] blk_out_addr_q [0:1];
+  reg     [31:0] blk_bit_offset_q [0:1];
+  reg     [ 7:0] blk_num_cb_q [0:1];
+  reg     [23:0] blk_tb_crc_q [0:1];
+  reg            blk_in_rd_err_q [0:1];
 
   wire           blk_take;
   wire           blk_release;

@@ -97,9 +97,9 @@ module mz_rmt_out (
   // CARRY SLOTS
   // The running job and one job that a queue-0 job preempted each keep their partial beat.
   reg  [       1:0] slot_valid_q;
-  reg  [       5:0] slot_job_q                                              [0:1];
-  reg  [BEAT_W-1:0] slot_data_q                                             [0:1];
-  reg  [       7:0] slot_passed_q                                           [0:1];
+  reg  [       5:0] slot_job_q [0:1];
+  reg  [BEAT_W-1:0] slot_data_q [0:1];
+  reg  [       7:0] slot_passed_q [0:1];
 
   wire [       1:0] slot_hit;
   assign slot_hit[0] = slot_valid_q[0] && (slot_job_q[0] == job_q);
@@ -114,17 +114,14 @@ module mz_rmt_out (
   // TRANSPOSER READ
   wire    [       3:0] fifo_count;
   reg                  s0_valid_q;
-  reg                  s0_last_q;
   reg     [       6:0] s0_bits_q;
   reg     [       6:0] s0_bits_next_q;  // second word of a one-row block
   reg     [       2:0] s0_rotate_q;
   reg                  s1_valid_q;
-  reg                  s1_last_q;
   reg     [       6:0] s1_bits_q;
   reg     [       6:0] s1_bits_next_q;
   reg     [       2:0] s1_rotate_q;
   reg                  s2_valid_q;
-  reg                  s2_last_q;
   reg     [BEAT_W-1:0] s2_chunk_q;
   reg     [       9:0] s2_count_q;
 
@@ -236,6 +233,9 @@ module mz_rmt_out (
   wire tail_needed = last_q && !skip_q && (pack_count_q != 9'd0);
 
   // DONE
+  // The DMA grants a burst only once all its beats are staged, so a record of the output packer,
+  // one beat long, could pass the job's last output burst. Done waits until every request taken
+  // before the job ended has its last burst in AW.
   reg done_pend_q;
   reg [UNISSUED_W-1:0] unissued_q;  // requests taken by the DMA with bursts not all on AW
   reg [UNISSUED_W-1:0] wait_q;  // of those, the ones ahead of the pending record
@@ -301,17 +301,14 @@ module mz_rmt_out (
       pack_q                   <= {BEAT_W{1'b0}};
       pack_count_q             <= 9'd0;
       s0_valid_q               <= 1'b0;
-      s0_last_q                <= 1'b0;
       s0_bits_q                <= 7'd0;
       s0_bits_next_q           <= 7'd0;
       s1_bits_next_q           <= 7'd0;
       s0_rotate_q              <= 3'd0;
       s1_valid_q               <= 1'b0;
-      s1_last_q                <= 1'b0;
       s1_bits_q                <= 7'd0;
       s1_rotate_q              <= 3'd0;
       s2_valid_q               <= 1'b0;
-      s2_last_q                <= 1'b0;
       s2_chunk_q               <= {BEAT_W{1'b0}};
       s2_count_q               <= 10'd0;
       done_pend_q              <= 1'b0;
@@ -440,14 +437,12 @@ module mz_rmt_out (
       s0_valid_q          <= issue;
       if (issue) begin
         mz_rmt_out_tps_raddr_o <= bank_addr;
-        s0_last_q <= issue_last;
         s0_bits_q <= (word_next == words_q) ? last_bits : 7'd64;
         s0_bits_next_q <= !has_next ? 7'd0 : (word_next + 10'd1 == words_q) ? last_bits : 7'd64;
         s0_rotate_q <= word_q[2:0];
       end
       s1_valid_q <= s0_valid_q;
       if (s0_valid_q) begin
-        s1_last_q <= s0_last_q;
         s1_bits_q <= s0_bits_q;
         s1_bits_next_q <= s0_bits_next_q;
         s1_rotate_q <= s0_rotate_q;
@@ -458,7 +453,6 @@ module mz_rmt_out (
       if (s1_valid_q) begin
         s2_chunk_q <= chunk;
         s2_count_q <= chunk_count;
-        s2_last_q  <= s1_last_q;
       end
 
       // PACK STAGE
@@ -478,6 +472,6 @@ module mz_rmt_out (
   assign mz_rmt_out_idle_o = (state_q == ST_IDLE) && !done_pend_q && !mz_rmt_out_wrreq_valid_o &&
       !mz_rmt_out_wr_valid_o && (unissued_q == {UNISSUED_W{1'b0}});
 
-  wire unused = s2_last_q || unused_push_ready || (|end_bit[31:25]);
+  wire unused = unused_push_ready || (|end_bit[31:25]);
 
 endmodule
