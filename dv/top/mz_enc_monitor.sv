@@ -14,7 +14,10 @@ module mz_enc_monitor (
     input logic         cb_bg,
     input logic [  8:0] cb_zc,
     input logic [ 63:0] cb_out_addr,
-    input logic         cb_skip
+    input logic         cb_skip,
+    input logic         job_valid,
+    input logic [  7:0] job_err,
+    input logic [511:0] job_desc
 );
 
   import mz_top_pkg::*;
@@ -32,6 +35,7 @@ module mz_enc_monitor (
 
   logic [383:0] columns[BUFFERS][MAX_COLS];
   bit written[BUFFERS][MAX_COLS];
+  longint unsigned first_write[BUFFERS];
 
   int unsigned blocks_failed;
   int unsigned columns_written;
@@ -39,6 +43,7 @@ module mz_enc_monitor (
 
   function automatic void clear_buffer(int b);
     for (int c = 0; c < MAX_COLS; c++) written[b][c] = 0;
+    first_write[b] = 0;
   endfunction
 
   // The buffer holds the columns of d. The punctured columns come from the model's code word of
@@ -93,6 +98,7 @@ module mz_enc_monitor (
         if (cw_free[cw_buf] !== 1'b1)
           fail($sformatf("encoder monitor: column %0d written into buffer %0d while it is not free",
                          cw_col, cw_buf));
+        if (first_write[cw_buf] == 0) first_write[cw_buf] = cycle;
         columns[cw_buf][cw_col] = cw_data;
         written[cw_buf][cw_col] = 1;
         columns_written++;
@@ -101,12 +107,15 @@ module mz_enc_monitor (
         mz_host::enc_header_job.push_back(cb_job);
         mz_host::enc_header_cb.push_back(cb_cb);
         mz_host::enc_header_cycle.push_back(cycle);
+        mz_host::enc_header_start.push_back(cb_skip === 1'b1 ? 0 : first_write[cb_buf]);
         if (cb_skip === 1'b1) skips_seen++;
         else begin
           check_block(cb_buf, cb_bg, cb_zc, cb_out_addr, cb_job, cb_cb);
           clear_buffer(cb_buf);
         end
       end
+      if (job_valid === 1'b1 && job_err === 8'd0 && job_desc[MZ_D_OP+:2] == 2'd1)
+        mz_host::enc_job_event[job_desc[MZ_D_OUT_ADDR+:64]] = cycle;
     end
   end
 
@@ -118,9 +127,9 @@ bind mz_ldpc_top mz_enc_monitor u_enc_monitor (
     .clk        (clk),
     .rst_n      (rst_n),
     .cw_wr_en   (mz_enc_cw_wr_en),
-    .cw_buf     (mz_enc_cw_buf),
-    .cw_col     (mz_enc_cw_col),
-    .cw_data    (mz_enc_cw_data),
+    .cw_buf     (mz_enc_cw_wr_buf),
+    .cw_col     (mz_enc_cw_wr_col),
+    .cw_data    (mz_enc_cw_wr_data),
     .cw_free    (mz_rmt_cw_free),
     .cb_valid   (mz_enc_cb_valid),
     .cb_ready   (mz_rmt_cb_ready),
@@ -130,6 +139,9 @@ bind mz_ldpc_top mz_enc_monitor u_enc_monitor (
     .cb_bg      (mz_enc_cb_bg),
     .cb_zc      (mz_enc_cb_zc),
     .cb_out_addr(mz_enc_cb_out_addr),
-    .cb_skip    (mz_enc_cb_skip)
+    .cb_skip    (mz_enc_cb_skip),
+    .job_valid  (mz_jfe_job_valid),
+    .job_err    (mz_jfe_job_err),
+    .job_desc   (mz_jfe_job_desc)
 );
 `default_nettype wire

@@ -744,6 +744,8 @@ package mz_top_pkg;
     static int enc_header_cb[$];
     static longint unsigned enc_header_cycle[$];
     static mz_job enc_by_output[longint unsigned];  // encode jobs by OUT_ADDR
+    static longint unsigned enc_header_start[$];  // first column write of each block
+    static longint unsigned enc_job_event[longint unsigned];  // job event cycle by OUT_ADDR
 
     function new(virtual mz_axil_if vif, mz_ddr ddr, mz_demapper source, int llr_w, int harq_w,
                  int lanes);
@@ -924,7 +926,7 @@ package mz_top_pkg;
         return;
       end
       void'(mz_dpi_job_reset());
-      void'(mz_dpi_job_params(llr_w, harq_w, lanes, 0));
+      void'(mz_dpi_job_params(llr_w, harq_w, lanes, 1));
       for (int i = 0; i < 16; i++) void'(mz_dpi_job_set_desc(i, job.desc[32*i+:32]));
       void'(mz_dpi_job_set_ring(job.queue, job.sq_index));
       void'(mz_dpi_job_set_tag_in_use(job.tag_in_use));

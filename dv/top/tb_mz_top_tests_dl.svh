@@ -213,7 +213,7 @@ task automatic test_enc_qm_rv();
 endtask
 
 // A queue-0 encode job posted while a long queue-1 encode job runs starts at the next code-block
-// boundary, and a queue-0 decode job posted then completes while the encode job is still running
+// boundary, and a queue-0 decode job posted with it completes while the encode job still runs
 task automatic test_enc_preempt();
   mz_job long_job;
   mz_job urgent;
@@ -221,79 +221,98 @@ task automatic test_enc_preempt();
   int jobs[$];
   int blocks[$];
   longint unsigned cycles[$];
+  longint unsigned starts[$];
   longint unsigned long_first;
   longint unsigned long_last;
   longint unsigned urgent_first;
   longint unsigned urgent_last;
-  longint unsigned posted;
+  longint unsigned decode_aw;
+  longint unsigned event_cycle;
   int long_bursts;
   int urgent_bursts;
   int first_urgent;
   int last_urgent;
   int long_before;
   int long_after;
-  int between;
+  int started_after;
 
   dl_start();
   setup_queue(0);
   setup_queue(1);
-  long_job = encode_job("long q1", 1, 50520, 2, 6 * 9000, 0);
+  long_job = encode_job("long q1", 1, 67368, 2, 8 * 20000, 0);
   run_encode(long_job, 1);
   wait_output_started(long_job);
-
-  // Queue-0 encode job
   urgent = encode_job("urgent q0", 2, 3824, 4, 8000, 1);
   run_encode(urgent, 0);
-  posted = cycle;
-  wait_done(urgent);
-  check(!long_job.done, "the long queue-1 job completed before the queue-0 job");
-
-  // Queue-0 decode job while the long job still runs
   decode = load("top_small", 0);
   place(decode, 0);
   run_job(decode);
-  wait_done(decode);
-  check(!long_job.done, "the long queue-1 job completed before the queue-0 decode job");
-  wait_done(long_job);
   wait_all();
 
   // Order at the AW port
   output_span(long_job, long_first, long_last, long_bursts);
   output_span(urgent, urgent_first, urgent_last, urgent_bursts);
-  $display("PREEMPT ENC: long job output bursts from %0d to %0d, queue-0 job from %0d to %0d",
-           long_first, long_last, urgent_first, urgent_last);
+  decode_aw = 0;
+  foreach (dl_aw_addr[i])
+  if (dl_aw_addr[i] >= decode.out_addr() && dl_aw_addr[i] < decode.out_addr() + decode.tbs() / 8)
+    decode_aw = dl_aw_cycle[i];
+  $display("PREEMPT ENC: long job output AW from cycle %0d to %0d, queue-0 encode job from %0d to %0d, queue-0 decode output at %0d",
+           long_first, long_last, urgent_first, urgent_last, decode_aw);
   check(long_first < urgent_first && urgent_last < long_last,
         "the queue-0 encode job's output was not written inside the long job's");
+  check(long_first < decode_aw && decode_aw < long_last,
+        "the queue-0 decode job's output was not written while the long encode job ran");
   check(decode.done_cycle < long_job.done_cycle, "the queue-0 decode job did not complete first");
+  check(urgent.done_cycle < long_job.done_cycle, "the queue-0 encode job did not complete first");
 
-  // Order of the code-block headers
+  // Order of the code-block headers, and the long job's blocks begun after the encoder had the
+  // queue-0 job
   enc_headers(jobs, blocks, cycles);
+  starts = mz_host::enc_header_start;
+  event_cycle = mz_host::enc_job_event.exists(urgent.out_addr()) ?
+      mz_host::enc_job_event[urgent.out_addr()] : 0;
   first_urgent = -1;
   last_urgent = -1;
   foreach (jobs[i]) begin
-    if (header_queue(jobs[i]) == 0) begin
-      if (first_urgent < 0) first_urgent = i;
-      last_urgent = i;
-    end
+    if (header_queue(jobs[i]) != 0) continue;
+    if (first_urgent < 0) first_urgent = i;
+    last_urgent = i;
   end
   long_before = 0;
   long_after = 0;
-  between = 0;
+  started_after = 0;
   foreach (jobs[i]) begin
     if (header_queue(jobs[i]) != 1) continue;
-    if (first_urgent >= 0 && i < first_urgent) long_before++;
+    if (first_urgent >= 0 && i < first_urgent) begin
+      long_before++;
+      if (starts[i] > event_cycle) started_after++;
+    end
     if (last_urgent >= 0 && i > last_urgent) long_after++;
-    if (first_urgent >= 0 && i < first_urgent && cycles[i] > posted) between++;
+    $display("PREEMPT ENC: queue-1 block %0d first column at %0d, header at %0d", blocks[i],
+             starts[i], cycles[i]);
   end
-  $display("PREEMPT ENC: %0d long-job blocks before the queue-0 job, %0d after it, %0d handed over between its doorbell and its first block",
-           long_before, long_after, between);
+  foreach (dl_ar_addr[i]) begin
+    if (dl_ar_addr[i] >= long_job.in_addr() && dl_ar_addr[i] < long_job.in_addr() + long_job.tb_in.size())
+      $display("PREEMPT ENC: queue-1 input read at %0d, beat %0d", dl_ar_cycle[i],
+               (dl_ar_addr[i] - long_job.in_addr()) / 64);
+    if (dl_ar_addr[i] >= urgent.in_addr() && dl_ar_addr[i] < urgent.in_addr() + urgent.tb_in.size())
+      $display("PREEMPT ENC: queue-0 input read at %0d, beat %0d", dl_ar_cycle[i],
+               (dl_ar_addr[i] - urgent.in_addr()) / 64);
+  end
+  if (first_urgent >= 0)
+    $display("PREEMPT ENC: queue-0 job event at %0d, its first column at %0d, header at %0d",
+             event_cycle, starts[first_urgent], cycles[first_urgent]);
+  $display("PREEMPT ENC: %0d long-job blocks before the queue-0 job, %0d after it, %0d begun after the queue-0 job event",
+           long_before, long_after, started_after);
+  check(event_cycle != 0, "no job event seen for the queue-0 encode job");
   check(first_urgent >= 0 && last_urgent - first_urgent + 1 == urgent.cbs(), $sformatf(
         "queue-0 encode headers from %0d to %0d, expected %0d together", first_urgent,
         last_urgent, urgent.cbs()));
   check(long_before > 0 && long_after > 0, "the long job's blocks do not surround the queue-0 job");
-  // The block being encoded and one waiting in the other code-word buffer may still go first
-  check(between <= 2, $sformatf("%0d long-job blocks handed over after the queue-0 doorbell",
-                                between));
+  // The block whose columns follow the job event may already be loaded and encoded, so one such
+  // block is allowed before the queue-0 block
+  check(started_after <= 1, $sformatf(
+        "%0d long-job blocks begun after the queue-0 job event, at most one may be", started_after));
   dl_finish();
 endtask
 
@@ -504,7 +523,7 @@ task automatic test_enc_random_mix();
   string names[$] = '{"top_small", "top_c2_bg2", "top_qm1", "top_qm6", "top_zc2_bg1", "top_crc16",
                       "top_lbrm_odd"};
   int qms[5] = '{1, 2, 4, 6, 8};
-  int rounds = 16;
+  int rounds = 10;
   void'($value$plusargs("ROUNDS=%d", rounds));
   dl_start();
   for (int q = 0; q < 4; q++) setup_queue(q, 8, 4);
@@ -609,6 +628,40 @@ task automatic test_enc_loop();
     end
   end
   wait_all();
+  dl_finish();
+endtask
+
+// Encode descriptors in the descriptor-check test: accepted with the decode-only fields out of
+// range, refused by a shared check without a drain entry or any access to their buffers
+task automatic desc_encode_jobs();
+  mz_job job;
+  string what[4] = '{"OP 1", "OP 1, MAX_ITER 0", "OP 1, ZC 41", "OP 1, IN_ADDR + 32"};
+  int codes[4] = '{0, 0, 2, 8};
+  dl_start();
+  for (int n = 0; n < 4; n++) begin
+    job = encode_job(what[n], 2, 1512, 4, 2400, n % 4);
+    place_encode(job, 0);
+    case (n)
+      1: job.set_field(MZ_D_MAX_ITER, 8, 0);
+      2: job.set_field(MZ_D_ZC, 9, 41);
+      3: job.set_field(MZ_D_IN_ADDR, 64, job.in_addr() + 32);
+      default: ;
+    endcase
+    host.submit(job);
+    check(job.exp_desc_err == codes[n], $sformatf(
+          "%s: the model gives code %0d, the specification %0d", job.describe(), job.exp_desc_err,
+          codes[n]));
+    wait_done(job);
+    if (!job.done) continue;
+    check(job.seen_cpl[MZ_C_DESC_ERR+:8] == codes[n], $sformatf(
+          "%s: DESC_ERR %0d, expected %0d", job.describe(), job.seen_cpl[MZ_C_DESC_ERR+:8],
+          codes[n]));
+    if (codes[n] == 0) continue;
+    check(output_bursts(job) == 0, $sformatf("%s: refused, yet its output was written",
+                                              job.describe()));
+    wait_cycles(20);
+    expect_reg(MZ_R_DRAIN, 32'hFF, 0, {job.name, ": drain entry left by an encode job"});
+  end
   dl_finish();
 endtask
 

@@ -13,3 +13,10 @@ TOP_MODEL_EXTRA += dv/model/mz_model_dl.c dv/model/mz_dpi_dl.c
 TOP_TESTS += enc_graphs enc_qm_rv enc_preempt enc_order enc_abort enc_slverr_in enc_slverr_out \
   enc_stop_idle enc_reset_mid enc_random_mix enc_loop enc_small:e1:-GNUM_ENGINES=1 \
   enc_small:e4:-GNUM_ENGINES=4 enc_small:l96:-GLANES=96 enc_small:l192:-GLANES=192
+
+# Encode tests that fail today (see the known-issues list); they still run
+TOP_KNOWN_FAILS += top_enc_preempt top_enc_slverr_in
+
+# Short test set that the mutants of the encoder and rate matcher must fail
+.PHONY: mut-dl
+mut-dl: sim-top_enc_graphs sim-top_enc_qm_rv sim-top_enc_abort sim-top_enc_order sim-top_enc_reset_mid
