@@ -778,6 +778,7 @@ void mz_job_init(mz_job *job)
     job->params.llr_w = 8;
     job->params.harq_w = 8;
     job->params.lanes = 384;
+    job->params.encoder_present = 1;
     job->harq_rd_err = calloc(256, 1);
     job->harq_wr_err = calloc(256, 1);
 }

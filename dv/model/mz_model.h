@@ -242,7 +242,7 @@ int mz_dpi_dec_iter_passed(int i);
 
 /* DPI-C, JOB LEVEL
  *  mz_dpi_job_reset()                      drop every input and output of the job
- *  mz_dpi_job_params(llr_w, harq_w, lanes, encoder_present)  build parameters (defaults 8, 8, 384, 0)
+ *  mz_dpi_job_params(llr_w, harq_w, lanes, encoder_present)  build parameters (defaults 8, 8, 384, 1)
  *  mz_dpi_job_set_desc(i, word)            descriptor bytes 4i to 4i+3, little-endian, i < 16
  *  mz_dpi_job_set_ring(queue, sq_index)    QUEUE and SQ_INDEX of the completion record
  *  mz_dpi_job_set_tag_in_use(flag)         TAG is held by a live uplink job or drain entry

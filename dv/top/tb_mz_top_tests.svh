@@ -1384,8 +1384,8 @@ task automatic test_desc_checks();
   post(edit(load("top_small", 0), MZ_D_OP, 2, 2), 1, "OP 2");
   post(edit(load("top_small", 0), MZ_D_OP, 2, 3), 1, "OP 3");
   host.read32(MZ_R_CAPS, data);
-  if (!data[20]) post(edit(load("top_small", 0), MZ_D_OP, 2, 1), 1, "OP 1, no encoder");
-  else note("encoder present: OP 1 not posted, because the model does not encode");
+  check(data[20], $sformatf("CAPS %h: encoder not present", data));
+  desc_encode_jobs();
 
   // ZC (code 2)
   post(edit(load("top_small", 0), MZ_D_ZC, 9, 39), 2, "ZC 39");
