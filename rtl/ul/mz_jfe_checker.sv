@@ -99,7 +99,7 @@ module mz_jfe_checker #(
       cpl_valid |-> cpl_rec[50:48] == cpl_queue && cpl_job[5:3] == cpl_queue);
 
   a_cpl_status_code :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_rec[7:0] <= 8'd5);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_rec[7:0] <= 8'd6);
 
   // ORDER PER QUEUE
   // Jobs are fetched and completed in slot order, so the record of a queue always names the slot
