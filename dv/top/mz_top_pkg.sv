@@ -102,6 +102,8 @@ package mz_top_pkg;
     int b_valid_pct = 80;
     bit interleave = 1;
     bit reorder = 1;
+    int b_min_latency = 0;  // write responses of b_min_ids wait at least this long after WLAST
+    bit [15:0] b_min_ids = 16'hFFFF;
 
     burst_t rq[16][$];
     burst_t wq[$];
@@ -133,6 +135,7 @@ package mz_top_pkg;
     function new(virtual mz_axi_if vif);
       this.vif = vif;
       r_current = -1;
+      void'($value$plusargs("DDR_B_MIN=%d", b_min_latency));
     endfunction
 
     // Backdoor
@@ -242,8 +245,10 @@ package mz_top_pkg;
       return fixed_latency ? fixed_rd_lat : $urandom_range(rd_lat_max, rd_lat_min);
     endfunction
 
-    function int write_latency();
-      return fixed_latency ? fixed_wr_lat : $urandom_range(wr_lat_max, wr_lat_min);
+    function int write_latency(int id);
+      int latency = fixed_latency ? fixed_wr_lat : $urandom_range(wr_lat_max, wr_lat_min);
+      if (b_min_ids[id] && latency < b_min_latency) latency = b_min_latency;
+      return latency;
     endfunction
 
     function int outstanding();
@@ -359,7 +364,7 @@ package mz_top_pkg;
       wq[0].beat++;
       if (wlast || wq[0].beat == item.len) begin
         item = wq.pop_front();
-        item.ready_at = cycle + write_latency();
+        item.ready_at = cycle + write_latency(item.id);
         bq[item.id].push_back(item);
       end
     endfunction
