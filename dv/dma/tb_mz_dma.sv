@@ -1,0 +1,441 @@
+`timescale 1ns / 1ps
+
+module tb_mz_dma;
+
+  import mz_top_pkg::*;
+
+  localparam int RD_CLIENTS = 3;
+  localparam int WR_CLIENTS = 2;  // 0 HARQ write-back, 1 output packer, then encoder output
+  localparam real HALF_PERIOD = 1.302;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Reset falls before the first clock edge so that the DMA starts in reset
+  initial #(HALF_PERIOD / 2) rst_n = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+  always @(negedge clk) cycle++;
+
+  mz_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // CLIENT PORTS
+  logic [    RD_CLIENTS-1:0] rdreq_valid;
+  logic [    RD_CLIENTS-1:0] rdreq_ready;
+  logic [ 64*RD_CLIENTS-1:0] rdreq_addr;
+  logic [ 16*RD_CLIENTS-1:0] rdreq_beats;
+  logic [    RD_CLIENTS-1:0] rdreq_first;
+  logic [    RD_CLIENTS-1:0] rd_valid;
+  logic [    RD_CLIENTS-1:0] rd_ready;
+  logic [             511:0] rd_data;
+  logic                      rd_err;
+  logic                      rd_last;
+  logic [    WR_CLIENTS-1:0] wrreq_valid;
+  logic [    WR_CLIENTS-1:0] wrreq_ready;
+  logic [ 64*WR_CLIENTS-1:0] wrreq_addr;
+  logic [ 16*WR_CLIENTS-1:0] wrreq_beats;
+  logic [  4*WR_CLIENTS-1:0] wrreq_id;
+  logic [ 16*WR_CLIENTS-1:0] wrreq_tag;
+  logic [    WR_CLIENTS-1:0] wrreq_last;
+  logic [    WR_CLIENTS-1:0] wr_valid;
+  logic [    WR_CLIENTS-1:0] wr_ready;
+  logic [512*WR_CLIENTS-1:0] wr_data;
+  logic [ 64*WR_CLIENTS-1:0] wr_strb;
+  logic [    WR_CLIENTS-1:0] wrrsp_valid;
+  logic [              15:0] wrrsp_tag;
+  logic                      wrrsp_err;
+  logic                      rd_resp_err;
+  logic                      wr_resp_err;
+  logic                      idle;
+
+  mz_dma u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .mz_dma_rdreq_valid_i(rdreq_valid),
+      .mz_dma_rdreq_ready_o(rdreq_ready),
+      .mz_dma_rdreq_addr_i (rdreq_addr),
+      .mz_dma_rdreq_beats_i(rdreq_beats),
+      .mz_dma_rdreq_first_i(rdreq_first),
+      .mz_dma_rd_valid_o   (rd_valid),
+      .mz_dma_rd_ready_i   (rd_ready),
+      .mz_dma_rd_data_o    (rd_data),
+      .mz_dma_rd_err_o     (rd_err),
+      .mz_dma_rd_last_o    (rd_last),
+      .mz_dma_wrreq_valid_i(wrreq_valid),
+      .mz_dma_wrreq_ready_o(wrreq_ready),
+      .mz_dma_wrreq_addr_i (wrreq_addr),
+      .mz_dma_wrreq_beats_i(wrreq_beats),
+      .mz_dma_wrreq_id_i   (wrreq_id),
+      .mz_dma_wrreq_tag_i  (wrreq_tag),
+      .mz_dma_wrreq_last_i (wrreq_last),
+      .mz_dma_wr_valid_i   (wr_valid),
+      .mz_dma_wr_ready_o   (wr_ready),
+      .mz_dma_wr_data_i    (wr_data),
+      .mz_dma_wr_strb_i    (wr_strb),
+      .mz_dma_wrrsp_valid_o(wrrsp_valid),
+      .mz_dma_wrrsp_tag_o  (wrrsp_tag),
+      .mz_dma_wrrsp_err_o  (wrrsp_err),
+      .mz_dma_hz_valid_i   (1'b0),
+      .mz_dma_hz_ready_o   (),
+      .mz_dma_hz_addr_i    (64'd0),
+      .mz_dma_hz_bytes_i   (16'd0),
+      .mz_dma_hz_tag_i     (16'd0),
+      .mz_dma_rd_resp_err_o(rd_resp_err),
+      .mz_dma_wr_resp_err_o(wr_resp_err),
+      .mz_dma_idle_o       (idle),
+      .m_axi_awvalid       (axi.awvalid),
+      .m_axi_awready       (axi.awready),
+      .m_axi_awid          (axi.awid),
+      .m_axi_awaddr        (axi.awaddr),
+      .m_axi_awlen         (axi.awlen),
+      .m_axi_awsize        (axi.awsize),
+      .m_axi_awburst       (axi.awburst),
+      .m_axi_awcache       (axi.awcache),
+      .m_axi_awprot        (axi.awprot),
+      .m_axi_wvalid        (axi.wvalid),
+      .m_axi_wready        (axi.wready),
+      .m_axi_wdata         (axi.wdata),
+      .m_axi_wstrb         (axi.wstrb),
+      .m_axi_wlast         (axi.wlast),
+      .m_axi_bvalid        (axi.bvalid),
+      .m_axi_bready        (axi.bready),
+      .m_axi_bid           (axi.bid),
+      .m_axi_bresp         (axi.bresp),
+      .m_axi_arvalid       (axi.arvalid),
+      .m_axi_arready       (axi.arready),
+      .m_axi_arid          (axi.arid),
+      .m_axi_araddr        (axi.araddr),
+      .m_axi_arlen         (axi.arlen),
+      .m_axi_arsize        (axi.arsize),
+      .m_axi_arburst       (axi.arburst),
+      .m_axi_arcache       (axi.arcache),
+      .m_axi_arprot        (axi.arprot),
+      .m_axi_rvalid        (axi.rvalid),
+      .m_axi_rready        (axi.rready),
+      .m_axi_rid           (axi.rid),
+      .m_axi_rdata         (axi.rdata),
+      .m_axi_rresp         (axi.rresp),
+      .m_axi_rlast         (axi.rlast)
+  );
+
+  // MEMORY
+  localparam longint unsigned READ_BASE = 64'h0000_0002_0000_0000;
+  localparam longint unsigned READ_BYTES = 64'h0010_0000;
+  localparam longint unsigned WRITE_BASE = 64'h0000_0004_0000_0000;
+  localparam longint unsigned WRITE_SPAN = 64'h0100_0000;  // per write client
+
+  mz_ddr ddr;
+  logic [511:0] expected_lines[longint unsigned];  // write areas as they must end
+
+  // REQUESTS
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    bit first;
+  } read_request_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    int id;
+    int tag;
+    bit last;
+  } write_request_t;
+
+  read_request_t rd_todo[RD_CLIENTS][$];
+  longint unsigned rd_due_line[RD_CLIENTS][$];  // line of every beat still due, in order
+  bit rd_due_last[RD_CLIENTS][$];
+  write_request_t wr_todo[WR_CLIENTS][$];
+  logic [511:0] wr_due_data[WR_CLIENTS][$];  // beats of accepted requests not yet taken
+  logic [63:0] wr_due_strobe[WR_CLIENTS][$];
+  int wr_released[WR_CLIENTS];  // beats of accepted requests not yet offered
+  bit tag_open[WR_CLIENTS][int];
+  longint unsigned next_write[WR_CLIENTS];
+  int next_tag[WR_CLIENTS];
+  int ready_pct = 90;
+
+  int read_beats_checked;
+  int write_requests_answered;
+  int reads_out;
+  int writes_out;
+  int max_reads;
+  int max_writes;
+  longint unsigned full_read_cycles;
+  longint unsigned full_write_cycles;
+
+  function automatic int write_id(int client);
+    return client == 0 ? MZ_WID_HARQ : $urandom_range(7, 0);
+  endfunction
+
+  // Lengths from one beat to past a 4 KB page, some starting near a page end
+  function automatic int random_beats(int longest);
+    case ($urandom_range(3, 0))
+      0: return $urandom_range(4, 1);
+      1: return $urandom_range(64, 5);
+      default: return $urandom_range(longest, 1);
+    endcase
+  endfunction
+
+  function automatic void add_read(int client, int longest);
+    read_request_t request;
+    request.beats = random_beats(longest);
+    if (chance(25)) request.addr = READ_BASE + 4096 * $urandom_range(200, 1) - 64 * $urandom_range(8, 1);
+    else request.addr = READ_BASE + 64 * $urandom_range(READ_BYTES / 64 - 1024, 0);
+    request.first = client == 1 && chance(50);
+    rd_todo[client].push_back(request);
+  endfunction
+
+  function automatic void add_write(int client, int longest);
+    write_request_t request;
+    logic [511:0] data;
+    logic [63:0] strobe;
+    request.beats = random_beats(longest);
+    if (chance(25)) begin
+      longint unsigned near_end = (next_write[client] + 4095) / 4096 * 4096 - 64 * $urandom_range(8, 1);
+      if (near_end >= next_write[client]) next_write[client] = near_end;
+    end
+    request.addr = next_write[client];
+    next_write[client] += 64 * request.beats + 64 * $urandom_range(2, 0);
+    request.id = write_id(client);
+    request.tag = (client << 12) | next_tag[client];
+    next_tag[client] = (next_tag[client] + 1) % 4096;
+    request.last = chance(50);
+    wr_todo[client].push_back(request);
+    ddr.allow_write(request.addr, 64 * request.beats, $sformatf("client %0d tag %0d", client, request.tag));
+    for (int b = 0; b < request.beats; b++) begin
+      longint unsigned line = (request.addr >> 6) + b;
+      logic [511:0] old = expected_lines.exists(line) ? expected_lines[line] : '0;
+      for (int w = 0; w < 16; w++) data[32*w+:32] = $urandom();
+      strobe = chance(80) ? '1 : {$urandom(), $urandom()};
+      for (int i = 0; i < 64; i++) if (strobe[i]) old[8*i+:8] = data[8*i+:8];
+      expected_lines[line] = old;
+      wr_due_data[client].push_back(data);
+      wr_due_strobe[client].push_back(strobe);
+    end
+  endfunction
+
+  function automatic int requests_left();
+    int count = 0;
+    foreach (rd_todo[c]) count += rd_todo[c].size() + rd_due_line[c].size();
+    foreach (wr_todo[c]) count += wr_todo[c].size() + tag_open[c].num();
+    return count;
+  endfunction
+
+  // CLIENTS
+  // Requests and write beats are offered in order, the beats of a write once its request is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdreq_valid <= '0;
+      wrreq_valid <= '0;
+      wr_valid <= '0;
+      rd_ready <= '0;
+    end else begin
+      for (int c = 0; c < RD_CLIENTS; c++) begin
+        if (rdreq_valid[c] && rdreq_ready[c]) begin
+          automatic read_request_t request = rd_todo[c].pop_front();
+          for (int b = 0; b < request.beats; b++) begin
+            rd_due_line[c].push_back((request.addr >> 6) + b);
+            rd_due_last[c].push_back(b == request.beats - 1);
+          end
+        end
+        if (rd_valid[c] && rd_ready[c]) begin
+          if (rd_due_line[c].size() == 0) begin
+            fail($sformatf("read client %0d: beat with no request due", c));
+          end else begin
+            automatic longint unsigned line = rd_due_line[c].pop_front();
+            automatic bit last = rd_due_last[c].pop_front();
+            check(rd_data === ddr.lines[line], $sformatf(
+                  "read client %0d line %h: data differs from memory", c, line << 6));
+            check(rd_last === last, $sformatf("read client %0d line %h: last %b, expected %b", c,
+                                              line << 6, rd_last, last));
+            check(rd_err === 1'b0, $sformatf("read client %0d line %h: error flag", c, line << 6));
+            read_beats_checked++;
+          end
+        end
+        rdreq_valid[c] <= rd_todo[c].size() != 0;
+        if (rd_todo[c].size() != 0) begin
+          rdreq_addr[64*c+:64] <= rd_todo[c][0].addr;
+          rdreq_beats[16*c+:16] <= 16'(rd_todo[c][0].beats);
+          rdreq_first[c] <= rd_todo[c][0].first;
+        end
+        rd_ready[c] <= chance(ready_pct);
+      end
+
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (wrreq_valid[c] && wrreq_ready[c]) begin
+          automatic write_request_t request = wr_todo[c].pop_front();
+          tag_open[c][request.tag] = 1;
+          wr_released[c] += request.beats;
+        end
+        if (wr_valid[c] && wr_ready[c]) begin
+          wr_released[c]--;
+          void'(wr_due_data[c].pop_front());
+          void'(wr_due_strobe[c].pop_front());
+        end
+        if (wrrsp_valid[c]) begin
+          check(tag_open[c].exists(int'(wrrsp_tag)), $sformatf(
+                "write client %0d: response with tag %h, which is not open", c, wrrsp_tag));
+          check(wrrsp_err === 1'b0, $sformatf("write client %0d tag %h: error flag", c, wrrsp_tag));
+          if (tag_open[c].exists(int'(wrrsp_tag))) tag_open[c].delete(int'(wrrsp_tag));
+          write_requests_answered++;
+        end
+        wrreq_valid[c] <= wr_todo[c].size() != 0;
+        if (wr_todo[c].size() != 0) begin
+          wrreq_addr[64*c+:64] <= wr_todo[c][0].addr;
+          wrreq_beats[16*c+:16] <= 16'(wr_todo[c][0].beats);
+          wrreq_id[4*c+:4] <= 4'(wr_todo[c][0].id);
+          wrreq_tag[16*c+:16] <= 16'(wr_todo[c][0].tag);
+          wrreq_last[c] <= wr_todo[c][0].last;
+        end
+        if (wr_valid[c] && !wr_ready[c] || wr_released[c] > (wr_valid[c] ? 1 : 0) && chance(ready_pct)) begin
+          wr_valid[c] <= 1'b1;
+          wr_data[512*c+:512] <= wr_due_data[c][0];
+          wr_strb[64*c+:64] <= wr_due_strobe[c][0];
+        end else begin
+          wr_valid[c] <= 1'b0;
+        end
+      end
+      check(rd_resp_err !== 1'b1 && wr_resp_err !== 1'b1, "response error flag with no error response");
+    end
+  end
+
+  // PORT MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (axi.arvalid === 1'b1 && axi.arready === 1'b1) reads_out++;
+      if (axi.rvalid === 1'b1 && axi.rready === 1'b1 && axi.rlast === 1'b1) reads_out--;
+      if (axi.awvalid === 1'b1 && axi.awready === 1'b1) writes_out++;
+      if (axi.bvalid === 1'b1 && axi.bready === 1'b1) writes_out--;
+      if (reads_out > max_reads) max_reads = reads_out;
+      if (writes_out > max_writes) max_writes = writes_out;
+      if (reads_out == MZ_MAX_RD_OUTSTANDING) full_read_cycles++;
+      if (writes_out == MZ_MAX_WR_OUTSTANDING) full_write_cycles++;
+      if (reads_out > MZ_MAX_RD_OUTSTANDING)
+        fail($sformatf("%0d read bursts outstanding at the port", reads_out));
+      if (writes_out > MZ_MAX_WR_OUTSTANDING)
+        fail($sformatf("%0d write bursts outstanding at the port", writes_out));
+    end
+  end
+
+  // PHASES
+  task automatic wait_drained(string phase, int limit);
+    int waited = 0;
+    while ((requests_left() != 0 || ddr.outstanding() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(requests_left() == 0, $sformatf("%s: %0d requests not finished after %0d cycles", phase,
+                                          requests_left(), limit));
+    check(ddr.outstanding() == 0, $sformatf("%s: %0d bursts still at the memory", phase,
+                                            ddr.outstanding()));
+    $display("%s: done in cycle %0d, at most %0d reads and %0d writes outstanding so far", phase,
+             cycle, max_reads, max_writes);
+  endtask
+
+  task automatic run_phase(string phase, int rd_min, int rd_max, int wr_min, int wr_max,
+                           int requests, int longest);
+    ddr.rd_lat_min = rd_min;
+    ddr.rd_lat_max = rd_max;
+    ddr.wr_lat_min = wr_min;
+    ddr.wr_lat_max = wr_max;
+    for (int n = 0; n < requests; n++) begin
+      for (int c = 0; c < RD_CLIENTS; c++) add_read(c, longest);
+      for (int c = 0; c < WR_CLIENTS; c++) add_write(c, longest);
+    end
+    wait_drained(phase, 400000);
+  endtask
+
+  // END OF TEST
+  function automatic void compare_writes();
+    int mismatches = 0;
+    int compared = 0;
+    foreach (expected_lines[line]) begin
+      logic [511:0] seen = ddr.lines.exists(line) ? ddr.lines[line] : '0;
+      compared++;
+      if (seen !== expected_lines[line]) begin
+        if (mismatches < 8) fail($sformatf("written line %h differs from the requests", line << 6));
+        mismatches++;
+      end
+    end
+    check_count += compared;
+    $display("compared: %0d written lines (%0d bytes) against the requests, %0d differ", compared,
+             64 * compared, mismatches);
+  endfunction
+
+  initial begin
+    automatic int requests = 60;
+    void'($value$plusargs("REQUESTS=%d", requests));
+    ddr = new(axi);
+    ddr.drive_idle();
+    ddr.allow_read(READ_BASE, READ_BYTES, "read area");
+    for (longint unsigned line = READ_BASE >> 6; line < (READ_BASE + READ_BYTES) >> 6; line++)
+      ddr.lines[line] = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                         $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                         $urandom(), $urandom()};
+    for (int c = 0; c < WR_CLIENTS; c++) begin
+      next_write[c] = WRITE_BASE + c * WRITE_SPAN;
+      next_tag[c] = 0;
+      wr_released[c] = 0;
+    end
+    rdreq_valid = '0;
+    rdreq_addr = '0;
+    rdreq_beats = '0;
+    rdreq_first = '0;
+    rd_ready = '0;
+    wrreq_valid = '0;
+    wrreq_addr = '0;
+    wrreq_beats = '0;
+    wrreq_id = '0;
+    wrreq_tag = '0;
+    wrreq_last = '0;
+    wr_valid = '0;
+    wr_data = '0;
+    wr_strb = '0;
+    fork
+      ddr.run();
+    join_none
+    $display("test dma_outstanding: %0d read clients, %0d write clients", RD_CLIENTS, WR_CLIENTS);
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    check(idle === 1'b1, "DMA not idle after reset");
+
+    // Long latency with responses in any ID order, so that both limits are reached
+    run_phase("saturate", 600, 1500, 600, 1500, requests, 96);
+
+    // Short random latency, long requests
+    ddr.ar_ready_pct = 60;
+    ddr.aw_ready_pct = 60;
+    ddr.w_ready_pct = 70;
+    run_phase("random", 2, 80, 2, 60, requests / 2, 300);
+    repeat (20) @(posedge clk);
+    check(idle === 1'b1, "DMA not idle with nothing outstanding");
+
+    compare_writes();
+    $display("DMA: at most %0d reads and %0d writes outstanding at the port (limits %0d and %0d), %0d and %0d cycles at the limits",
+             max_reads, max_writes, MZ_MAX_RD_OUTSTANDING, MZ_MAX_WR_OUTSTANDING, full_read_cycles,
+             full_write_cycles);
+    $display("DMA: %0d read beats checked, %0d write requests answered, memory saw %0d read and %0d write bursts",
+             read_beats_checked, write_requests_answered, ddr.rd_bursts, ddr.wr_bursts);
+    check(max_reads == MZ_MAX_RD_OUTSTANDING, $sformatf("at most %0d reads outstanding, %0d expected",
+                                                        max_reads, MZ_MAX_RD_OUTSTANDING));
+    check(max_writes == MZ_MAX_WR_OUTSTANDING, $sformatf("at most %0d writes outstanding, %0d expected",
+                                                         max_writes, MZ_MAX_WR_OUTSTANDING));
+    check(max_reads == ddr.max_reads_out && max_writes == ddr.max_writes_out,
+          "the port monitor and the memory model disagree on the outstanding counts");
+    check(read_beats_checked > 0 && write_requests_answered > 0, "nothing was transferred");
+    if (error_count == 0) $display("PASS dma_outstanding");
+    else $error("FAIL dma_outstanding: %0d errors", error_count);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    wait (cycle >= 1_500_000);
+    fail("watchdog: still running after 1,500,000 cycles");
+    $finish;
+  end
+
+endmodule
