@@ -8,3 +8,7 @@ TOP_TESTS += harq_hazard_hold harq_hazard_shift abort_decode_seen:l384:+LAYER_SP
 
 # A HARQ read that overlaps part of two open write-back areas is issued before one of them closes
 TOP_KNOWN_FAILS += top_harq_hazard_shift
+
+# Engine counts other than the default, for the output packer's engine choice
+.PHONY: mut-engine-counts
+mut-engine-counts: sim-top_multi_cb_e1 sim-top_single_cb_e4
