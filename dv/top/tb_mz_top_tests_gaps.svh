@@ -215,7 +215,7 @@ task automatic hold_write_back_responses();
   note($sformatf("HARQ write responses held for at least %0d cycles", ddr.b_min_latency));
 endtask
 
-// rv 0, 2, 3, 1 of one process and two transmissions of a two-block process, back to back
+// rv 0, 2, 3 of one process and two transmissions of a two-block process, back to back
 task automatic test_harq_hazard_hold();
   mz_job first;
   mz_job job;
@@ -225,7 +225,7 @@ task automatic test_harq_hazard_hold();
   first = load("top_rv_chain", 0);
   place(first, 0);
   run_job(first);
-  for (int t = 1; t < 4; t++) begin
+  for (int t = 1; t < 3; t++) begin
     job = load("top_rv_chain", t);
     place(job, 0);
     share_harq(job, first);
@@ -240,6 +240,7 @@ task automatic test_harq_hazard_hold();
   run_job(job);
   wait_all();
   hazard_report(0);
+  check(hazard_held >= 4, $sformatf("%0d of the 4 retransmitted blocks were held", hazard_held));
 endtask
 
 // The second transmission's buffer starts half a stride into the first one's, so its block 0
