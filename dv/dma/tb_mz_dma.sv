@@ -5,7 +5,7 @@ module tb_mz_dma;
   import mz_top_pkg::*;
 
   localparam int RD_CLIENTS = 3;
-  localparam int WR_CLIENTS = 2;  // 0 HARQ write-back, 1 output packer, then encoder output
+  localparam int WR_CLIENTS = 3;  // 0 HARQ write-back, 1 output packer, 2 encoder output
   localparam real HALF_PERIOD = 1.302;
 
   logic clk = 1'b0;
@@ -39,6 +39,7 @@ module tb_mz_dma;
   logic [  4*WR_CLIENTS-1:0] wrreq_id;
   logic [ 16*WR_CLIENTS-1:0] wrreq_tag;
   logic [    WR_CLIENTS-1:0] wrreq_last;
+  logic [    WR_CLIENTS-1:0] wrreq_issued;
   logic [    WR_CLIENTS-1:0] wr_valid;
   logic [    WR_CLIENTS-1:0] wr_ready;
   logic [512*WR_CLIENTS-1:0] wr_data;
@@ -70,6 +71,7 @@ module tb_mz_dma;
       .mz_dma_wrreq_id_i   (wrreq_id),
       .mz_dma_wrreq_tag_i  (wrreq_tag),
       .mz_dma_wrreq_last_i (wrreq_last),
+      .mz_dma_wrreq_issued_o(wrreq_issued),
       .mz_dma_wr_valid_i   (wr_valid),
       .mz_dma_wr_ready_o   (wr_ready),
       .mz_dma_wr_data_i    (wr_data),
@@ -151,6 +153,7 @@ module tb_mz_dma;
   logic [511:0] wr_due_data[WR_CLIENTS][$];  // beats of accepted requests not yet taken
   logic [63:0] wr_due_strobe[WR_CLIENTS][$];
   int wr_released[WR_CLIENTS];  // beats of accepted requests not yet offered
+  int wr_unissued[WR_CLIENTS];  // accepted requests whose last burst has not gone to AW
   bit tag_open[WR_CLIENTS][int];
   longint unsigned next_write[WR_CLIENTS];
   int next_tag[WR_CLIENTS];
@@ -158,6 +161,7 @@ module tb_mz_dma;
 
   int read_beats_checked;
   int write_requests_answered;
+  int write_requests_issued;
   int reads_out;
   int writes_out;
   int max_reads;
@@ -219,7 +223,7 @@ module tb_mz_dma;
   function automatic int requests_left();
     int count = 0;
     foreach (rd_todo[c]) count += rd_todo[c].size() + rd_due_line[c].size();
-    foreach (wr_todo[c]) count += wr_todo[c].size() + tag_open[c].num();
+    foreach (wr_todo[c]) count += wr_todo[c].size() + tag_open[c].num() + wr_unissued[c];
     return count;
   endfunction
 
@@ -268,6 +272,12 @@ module tb_mz_dma;
           automatic write_request_t request = wr_todo[c].pop_front();
           tag_open[c][request.tag] = 1;
           wr_released[c] += request.beats;
+          wr_unissued[c]++;
+        end
+        if (wrreq_issued[c] === 1'b1) begin
+          check(wr_unissued[c] > 0, $sformatf("write client %0d: issued pulse with no request taken", c));
+          wr_unissued[c]--;
+          write_requests_issued++;
         end
         if (wr_valid[c] && wr_ready[c]) begin
           wr_released[c]--;
@@ -378,6 +388,7 @@ module tb_mz_dma;
       next_write[c] = WRITE_BASE + c * WRITE_SPAN;
       next_tag[c] = 0;
       wr_released[c] = 0;
+      wr_unissued[c] = 0;
     end
     rdreq_valid = '0;
     rdreq_addr = '0;
@@ -417,8 +428,11 @@ module tb_mz_dma;
     $display("DMA: at most %0d reads and %0d writes outstanding at the port (limits %0d and %0d), %0d and %0d cycles at the limits",
              max_reads, max_writes, MZ_MAX_RD_OUTSTANDING, MZ_MAX_WR_OUTSTANDING, full_read_cycles,
              full_write_cycles);
-    $display("DMA: %0d read beats checked, %0d write requests answered, memory saw %0d read and %0d write bursts",
-             read_beats_checked, write_requests_answered, ddr.rd_bursts, ddr.wr_bursts);
+    $display("DMA: %0d read beats checked, %0d write requests issued and %0d answered, memory saw %0d read and %0d write bursts",
+             read_beats_checked, write_requests_issued, write_requests_answered, ddr.rd_bursts,
+             ddr.wr_bursts);
+    check(write_requests_issued == write_requests_answered, $sformatf(
+          "%0d write requests issued, %0d answered", write_requests_issued, write_requests_answered));
     check(max_reads == MZ_MAX_RD_OUTSTANDING, $sformatf("at most %0d reads outstanding, %0d expected",
                                                         max_reads, MZ_MAX_RD_OUTSTANDING));
     check(max_writes == MZ_MAX_WR_OUTSTANDING, $sformatf("at most %0d writes outstanding, %0d expected",
