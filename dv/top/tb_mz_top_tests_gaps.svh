@@ -29,10 +29,12 @@ hazard_area_t hazard_areas[$];
 hazard_read_t hazard_reads[$];
 int hazard_burst_area[$];  // area of each ID-8 burst still due its response, in issue order
 longint unsigned hazard_burst_bytes[$];
+longint unsigned hazard_burst_lo[$];
 bit hazard_watching;
 int hazard_held;  // first reads requested while an overlapping entry was open, issued after it closed
 int hazard_early;  // bursts issued on the bytes of an entry open at their block's request, before it closed
 int hazard_block_early;  // other bursts of such a block issued before that entry closed
+int hazard_port_early;  // HARQ reads on the bytes of an ID-8 burst due its response
 int hazard_partial;  // held reads that overlap only part of one of the open areas
 int hazard_two_areas;  // held reads that overlap two or more open areas
 int hazard_unmatched;  // ID-8 bursts outside every open entry
@@ -64,9 +66,11 @@ task automatic hazard_monitor();
   hazard_reads.delete();
   hazard_burst_area.delete();
   hazard_burst_bytes.delete();
+  hazard_burst_lo.delete();
   hazard_held = 0;
   hazard_early = 0;
   hazard_block_early = 0;
+  hazard_port_early = 0;
   hazard_partial = 0;
   hazard_two_areas = 0;
   hazard_unmatched = 0;
@@ -123,11 +127,13 @@ task automatic hazard_monitor();
         end
         hazard_burst_area.push_back(owner);
         hazard_burst_bytes.push_back(bytes);
+        hazard_burst_lo.push_back(lo);
       end
       if (axi.bvalid === 1'b1 && axi.bready === 1'b1 && axi.bid == MZ_WID_HARQ &&
           hazard_burst_area.size() != 0) begin
         int owner = hazard_burst_area.pop_front();
         longint unsigned bytes = hazard_burst_bytes.pop_front();
+        void'(hazard_burst_lo.pop_front());
         if (owner >= 0) begin
           hazard_areas[owner].answered += bytes;
           if (hazard_areas[owner].answered >= hazard_areas[owner].hi - hazard_areas[owner].lo) begin
@@ -142,6 +148,14 @@ task automatic hazard_monitor();
         longint unsigned lo = axi.araddr;
         longint unsigned hi = lo + 64 * (longint'(axi.arlen) + 1);
         int owner = -1;
+
+        // At the ports alone: no HARQ read on the bytes of a write-back burst still due its response
+        foreach (hazard_burst_lo[i])
+        if (overlaps(hazard_burst_lo[i], hazard_burst_lo[i] + hazard_burst_bytes[i], lo, hi)) begin
+          hazard_port_early++;
+          fail($sformatf("HARQ read %h to %h issued on the bytes of the write-back burst at %h, due its response",
+                         lo, hi, hazard_burst_lo[i]));
+        end
         foreach (hazard_reads[i])
         if (owner < 0 && lo >= hazard_reads[i].lo && hi <= hazard_reads[i].hi &&
             hazard_reads[i].issued < hazard_reads[i].hi - hazard_reads[i].lo)
@@ -196,8 +210,10 @@ function automatic void hazard_report(bit need_partial);
   $display("HAZARD: %0d entries, %0d first reads (%0d shorter than their block's area), %0d held until every overlapping entry closed, %0d requested against part of an open area, %0d against two or more",
            hazard_areas.size(), hazard_reads.size(), hazard_short_first, hazard_held, hazard_partial,
            hazard_two_areas);
-  $display("HAZARD: %0d read bursts issued on the bytes of an entry with responses due, %0d other bursts of such blocks, %0d write-back bursts outside every entry",
-           hazard_early, hazard_block_early, hazard_unmatched);
+  $display("HAZARD: %0d read bursts issued on the bytes of an entry with responses due, %0d other bursts of such blocks, %0d on the bytes of a write burst due its response, %0d write-back bursts outside every entry",
+           hazard_early, hazard_block_early, hazard_port_early, hazard_unmatched);
+  check(hazard_port_early == 0, $sformatf("%0d HARQ reads on the bytes of a write-back burst due its response",
+                                          hazard_port_early));
   check(hazard_held > 0, "no HARQ read was requested while an overlapping write-back was open");
   check(hazard_early == 0 && hazard_block_early == 0, $sformatf(
         "%0d HARQ read bursts issued on the bytes of an open write-back and %0d more of their blocks",
