@@ -4,8 +4,8 @@
 
 // HAZARD MONITOR
 // A hazard entry opens at the DMA's hz handshake and closes when the ID-8 responses cover its
-// bytes. A HARQ read of a block (ARID 1) must wait for every entry that was open when the
-// block's first read request reached the DMA and that overlaps the request.
+// bytes. Every HARQ read of a block (ARID 1) must wait for every entry that was open when the
+// block's first read request reached the DMA and that overlaps the block's area.
 typedef struct {
   longint unsigned lo;
   longint unsigned hi;
@@ -31,12 +31,12 @@ int hazard_burst_area[$];  // area of each ID-8 burst still due its response, in
 longint unsigned hazard_burst_bytes[$];
 longint unsigned hazard_burst_lo[$];
 bit hazard_watching;
-int hazard_held;  // first reads requested while an overlapping entry was open, issued after it closed
+int hazard_held;  // blocks requested while an overlapping entry was open, read after it closed
 int hazard_early;  // bursts issued on the bytes of an entry open at their block's request, before it closed
 int hazard_block_early;  // other bursts of such a block issued before that entry closed
 int hazard_port_early;  // HARQ reads on the bytes of an ID-8 burst due its response
-int hazard_partial;  // held reads that overlap only part of one of the open areas
-int hazard_two_areas;  // held reads that overlap two or more open areas
+int hazard_partial;  // blocks requested while an open entry covered only part of their area
+int hazard_two_areas;  // blocks requested while two or more open entries overlapped them
 int hazard_unmatched;  // ID-8 bursts outside every open entry
 int hazard_short_first;  // first requests shorter than their block's area
 
