@@ -47,6 +47,11 @@ module tb_mz_dma;
   logic [    WR_CLIENTS-1:0] wrrsp_valid;
   logic [              15:0] wrrsp_tag;
   logic                      wrrsp_err;
+  logic                      hz_valid;
+  logic                      hz_ready;
+  logic [              63:0] hz_addr;
+  logic [              15:0] hz_bytes;
+  logic [              15:0] hz_tag;
   logic                      rd_resp_err;
   logic                      wr_resp_err;
   logic                      idle;
@@ -79,11 +84,11 @@ module tb_mz_dma;
       .mz_dma_wrrsp_valid_o(wrrsp_valid),
       .mz_dma_wrrsp_tag_o  (wrrsp_tag),
       .mz_dma_wrrsp_err_o  (wrrsp_err),
-      .mz_dma_hz_valid_i   (1'b0),
-      .mz_dma_hz_ready_o   (),
-      .mz_dma_hz_addr_i    (64'd0),
-      .mz_dma_hz_bytes_i   (16'd0),
-      .mz_dma_hz_tag_i     (16'd0),
+      .mz_dma_hz_valid_i   (hz_valid),
+      .mz_dma_hz_ready_o   (hz_ready),
+      .mz_dma_hz_addr_i    (hz_addr),
+      .mz_dma_hz_bytes_i   (hz_bytes),
+      .mz_dma_hz_tag_i     (hz_tag),
       .mz_dma_rd_resp_err_o(rd_resp_err),
       .mz_dma_wr_resp_err_o(wr_resp_err),
       .mz_dma_idle_o       (idle),
@@ -127,6 +132,7 @@ module tb_mz_dma;
   localparam longint unsigned READ_BYTES = 64'h0010_0000;
   localparam longint unsigned WRITE_BASE = 64'h0000_0004_0000_0000;
   localparam longint unsigned WRITE_SPAN = 64'h0100_0000;  // per write client
+  localparam longint unsigned HAZARD_BASE = 64'h0000_0006_0000_0000;
 
   mz_ddr ddr;
   logic [511:0] expected_lines[longint unsigned];  // write areas as they must end
@@ -192,20 +198,27 @@ module tb_mz_dma;
   endfunction
 
   function automatic void add_write(int client, int longest);
-    write_request_t request;
-    logic [511:0] data;
-    logic [63:0] strobe;
-    request.beats = random_beats(longest);
+    int beats = random_beats(longest);
+    longint unsigned addr;
     if (chance(25)) begin
       longint unsigned near_end = (next_write[client] + 4095) / 4096 * 4096 - 64 * $urandom_range(8, 1);
       if (near_end >= next_write[client]) next_write[client] = near_end;
     end
-    request.addr = next_write[client];
-    next_write[client] += 64 * request.beats + 64 * $urandom_range(2, 0);
-    request.id = write_id(client);
-    request.tag = (client << 12) | next_tag[client];
+    addr = next_write[client];
+    next_write[client] += 64 * beats + 64 * $urandom_range(2, 0);
+    add_write_at(client, addr, beats, (client << 12) | next_tag[client], chance(50));
     next_tag[client] = (next_tag[client] + 1) % 4096;
-    request.last = chance(50);
+  endfunction
+
+  function automatic void add_write_at(int client, longint unsigned addr, int beats, int tag, bit last);
+    write_request_t request;
+    logic [511:0] data;
+    logic [63:0] strobe;
+    request.addr = addr;
+    request.beats = beats;
+    request.id = write_id(client);
+    request.tag = tag;
+    request.last = last;
     wr_todo[client].push_back(request);
     ddr.allow_write(request.addr, 64 * request.beats, $sformatf("client %0d tag %0d", client, request.tag));
     for (int b = 0; b < request.beats; b++) begin
@@ -218,6 +231,12 @@ module tb_mz_dma;
       wr_due_data[client].push_back(data);
       wr_due_strobe[client].push_back(strobe);
     end
+  endfunction
+
+  // A line a client wrote must read back as written
+  function automatic logic [511:0] expected_line(longint unsigned line);
+    if (expected_lines.exists(line)) return expected_lines[line];
+    return ddr.lines.exists(line) ? ddr.lines[line] : '0;
   endfunction
 
   function automatic int requests_left();
@@ -250,7 +269,7 @@ module tb_mz_dma;
           end else begin
             automatic longint unsigned line = rd_due_line[c].pop_front();
             automatic bit last = rd_due_last[c].pop_front();
-            check(rd_data === ddr.lines[line], $sformatf(
+            check(rd_data === expected_line(line), $sformatf(
                   "read client %0d line %h: data differs from memory", c, line << 6));
             check(rd_last === last, $sformatf("read client %0d line %h: last %b, expected %b", c,
                                               line << 6, rd_last, last));
@@ -310,6 +329,145 @@ module tb_mz_dma;
       check(rd_resp_err !== 1'b1 && wr_resp_err !== 1'b1, "response error flag with no error response");
     end
   end
+
+  // HAZARD ENTRIES
+  // A first read of client 1 must not reach AR before every entry that was open at its request
+  // and overlaps it has closed.
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    int tag;
+    longint unsigned opened;
+    longint unsigned closed;  // 0 while open
+  } entry_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned requested;
+    bit counted;
+  } first_read_t;
+
+  entry_t entries[$];
+  first_read_t first_reads[$];
+  int hazard_held;
+  int hazard_partial;
+  int hazard_two;
+  int hazard_early;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (hz_valid === 1'b1 && hz_ready === 1'b1) begin
+        entry_t entry;
+        entry.lo = hz_addr;
+        entry.hi = hz_addr + hz_bytes;
+        entry.tag = hz_tag;
+        entry.opened = cycle;
+        entry.closed = 0;
+        entries.push_back(entry);
+        note($sformatf("entry %h to %h opened", entry.lo, entry.hi));
+      end
+      if (wrrsp_valid[0] === 1'b1)
+        foreach (entries[i]) if (entries[i].closed == 0 && entries[i].tag == int'(wrrsp_tag)) begin
+          entries[i].closed = cycle;
+          note($sformatf("entry %h to %h closed", entries[i].lo, entries[i].hi));
+        end
+      if (rdreq_valid[1] && rdreq_ready[1] && rdreq_first[1]) begin
+        first_read_t request;
+        request.lo = rdreq_addr[127:64];
+        request.hi = request.lo + 64 * longint'(rdreq_beats[31:16]);
+        request.requested = cycle;
+        request.counted = 0;
+        first_reads.push_back(request);
+        if (request.lo >= HAZARD_BASE) note($sformatf("first read %h to %h taken", request.lo, request.hi));
+      end
+      if (axi.arvalid === 1'b1 && axi.arready === 1'b1 && axi.arid == MZ_RID_HARQ) begin
+        automatic longint unsigned lo = axi.araddr;
+        automatic int owner = -1;
+        foreach (first_reads[i]) if (lo >= first_reads[i].lo && lo < first_reads[i].hi) owner = i;
+        if (owner >= 0) begin
+          automatic first_read_t request = first_reads[owner];
+          automatic int open_count = 0;
+          automatic bit partial = 0;
+          foreach (entries[i]) begin
+            automatic entry_t entry = entries[i];
+            if (!(entry.lo < request.hi && request.lo < entry.hi)) continue;
+            if (entry.opened > request.requested || entry.closed != 0 && entry.closed <= request.requested)
+              continue;
+            open_count++;
+            if (entry.lo < request.lo || entry.hi > request.hi) partial = 1;
+            if (entry.closed == 0) begin
+              hazard_early++;
+              fail($sformatf("read at %h issued while the entry %h to %h, open at its request, is open", lo,
+                             entry.lo, entry.hi));
+            end
+          end
+          if (!request.counted && open_count != 0) begin
+            hazard_held++;
+            if (partial) hazard_partial++;
+            if (open_count >= 2) hazard_two++;
+          end
+          first_reads[owner].counted = 1;
+        end
+      end
+    end
+  end
+
+  task automatic open_entry(longint unsigned addr, int bytes, int tag);
+    hz_valid <= 1'b1;
+    hz_addr <= addr;
+    hz_bytes <= 16'(bytes);
+    hz_tag <= 16'(tag);
+    do @(posedge clk); while (!(hz_valid === 1'b1 && hz_ready === 1'b1));
+    hz_valid <= 1'b0;
+  endtask
+
+  function automatic void add_first_read(longint unsigned addr, int beats);
+    read_request_t request;
+    request.addr = addr;
+    request.beats = beats;
+    request.first = 1;
+    rd_todo[1].push_back(request);
+  endfunction
+
+  // Write-backs with held responses, and first reads onto one area, across two areas and beside one
+  task automatic run_hazard_phase();
+    int bytes = 2048;
+    longint unsigned same = HAZARD_BASE;
+    longint unsigned pair = HAZARD_BASE + 16384;
+    longint unsigned beside = HAZARD_BASE + 32768;
+    ddr.rd_lat_min = 2;
+    ddr.rd_lat_max = 20;
+    ddr.wr_lat_min = 2;
+    ddr.wr_lat_max = 20;
+    ddr.b_min_ids = 16'h0100;
+    ddr.b_min_latency = 800;
+    ddr.allow_read(HAZARD_BASE, 65536, "hazard areas");
+
+    open_entry(same, bytes, 'hF000);
+    add_write_at(0, same, bytes / 64, 'hF000, 1);
+    add_first_read(same, bytes / 64);
+
+    open_entry(pair, bytes, 'hF001);
+    add_write_at(0, pair, bytes / 64, 'hF001, 1);
+    open_entry(pair + bytes, bytes, 'hF002);
+    add_write_at(0, pair + bytes, bytes / 64, 'hF002, 1);
+    add_first_read(pair + bytes / 2, bytes / 64);
+
+    open_entry(beside, bytes, 'hF003);
+    add_write_at(0, beside, bytes / 64, 'hF003, 1);
+    add_first_read(beside + bytes, 4);
+    wait_drained("hazard", 100000);
+    ddr.b_min_latency = 0;
+
+    $display("HAZARD: %0d entries, %0d first reads held behind an open entry, %0d against part of one, %0d against two, %0d bursts issued early",
+             entries.size(), hazard_held, hazard_partial, hazard_two, hazard_early);
+    check(hazard_held == 2 && hazard_partial == 1 && hazard_two == 1, $sformatf(
+          "%0d first reads held, %0d against part of an entry and %0d against two, expected 2, 1 and 1",
+          hazard_held, hazard_partial, hazard_two));
+    check(hazard_early == 0, $sformatf("%0d reads issued before an entry open at their request closed",
+                                       hazard_early));
+  endtask
 
   // PORT MONITOR
   always @(posedge clk) begin
@@ -404,6 +562,10 @@ module tb_mz_dma;
     wr_valid = '0;
     wr_data = '0;
     wr_strb = '0;
+    hz_valid = 1'b0;
+    hz_addr = '0;
+    hz_bytes = '0;
+    hz_tag = '0;
     fork
       ddr.run();
     join_none
@@ -421,6 +583,7 @@ module tb_mz_dma;
     ddr.aw_ready_pct = 60;
     ddr.w_ready_pct = 70;
     run_phase("random", 2, 80, 2, 60, requests / 2, 300);
+    run_hazard_phase();
     repeat (20) @(posedge clk);
     check(idle === 1'b1, "DMA not idle with nothing outstanding");
 
