@@ -9,7 +9,10 @@ turn it into decoder input in a pool buffer, DSP starts it on a free decoder
 engine, and the output packer (OPK) writes the hard bits and the CB status
 record. The transport-block manager (TBM) keeps per-job bookkeeping and tells
 JFE when a job is complete. JFE writes completion records in descriptor order
-through OPK.
+through OPK. Encode jobs go from JFE to the encoder (ENC), which reads the
+transport block, attaches the CRCs and encodes one code block at a time, and
+the rate matcher (RMT) selects, interleaves and writes the bits and tells JFE
+when the job is complete.
 
 .. code-block:: text
 
@@ -29,8 +32,11 @@ through OPK.
        +--v--+ +-+---+     +-----------------+             |
        | RRC |-| HCB |     | engine 0..E-1   |-------------+
        +-----+ +--+--+     | DCT + DDP       |
-                  |        +-----------------+
-       +----------v-------------------------------------------+
+                  |        +-----------------+   encode jobs from JFE
+                  |                  +-----+ code  +-----+   job done to JFE
+                  |                  | ENC |------>| RMT |
+                  |                  +--+--+ words +--+--+
+       +----------v---------------------v-------------v-------+
        | DMA  read and write engines, IDs, hazard tracker      |
        +-------------------------+-----------------------------+
                                  | AXI4 512b
@@ -71,6 +77,12 @@ Units and files
    * - DMA
      - ``mz_dma``
      - ``rtl/ul/mz_dma*.v``
+   * - Encoder
+     - ``mz_enc``
+     - ``rtl/dl/mz_enc*.v``
+   * - Rate matcher
+     - ``mz_rmt``
+     - ``rtl/dl/mz_rmt*.v``
    * - Top level
      - ``mz_ldpc_top``
      - ``rtl/top``
@@ -142,8 +154,21 @@ Datapath notes
 * Abort stops issue at the next layer boundary during the load, the
   iterations or the sweep. Once the hard-bit stream has started, the decode
   completes normally and the result is not marked aborted.
-* The decided flag and the old hard bit travel in the Q entry, ready for early
-  decision, which is not built yet.
+* Each APP lane holds a decided flag beside its value, so an APP word is
+  ``LANES`` x (``HARQ_W`` + 3) bits. Phase 1 carries the flag and the old hard
+  bit in the Q entry, and phase 2 decides, keeps or re-enables the bit at the
+  write, so each phase makes one read and one write per cycle.
+* A word is stored in the rotation of the row that wrote it last, so a decided
+  lane is rewritten with its forced value when its word moves to another
+  rotation. Its lane enable is dropped only when the rotation stays. The
+  logical APP value never changes and ``APP_WRITES`` does not count the lane.
+* A passing iteration of the early-decision pass is followed by a readout into
+  the CRC alone. A matching CRC starts the real readout. The fallback clears
+  the scoreboard, the check messages and the decided count, and reloads the
+  APP memory from the input buffer. The early-decision schedule is the gated
+  one, 363 cycles per BG1 iteration at Zc = 384 and 384 lanes.
+* The abort input is registered before the issue logic, so an abort stops one
+  cycle later than the port shows it.
 
 Unit interfaces
 ---------------
@@ -437,11 +462,14 @@ that failed its checks.
      - Meaning
    * - ``mz_enc_cw_wr_en``, ``_buf``, ``_col``, ``_data``
      - 1, 1, 7, 384
-     - write code-word column ``col`` of buffer ``buf``; bit z is code-word
-       bit col Zc + z, bits from Zc up are zero
+     - write column ``col`` of the code word d into buffer ``buf``: bit z is
+       d_(col Zc + z), for col 0 to N/Zc - 1. Filler positions hold 0 and
+       bits from Zc up are zero
    * - ``mz_rmt_cw_free``
      - 2
-     - level: the buffer may be written
+     - level: the buffer may be written. It rises when RMT has read the
+       buffer and falls only in the cycle after a header for that buffer is
+       accepted
    * - ``mz_enc_cb_valid`` / ``mz_rmt_cb_ready``
      - 1
      - a code block is in its buffer, or a job ends without one
@@ -458,7 +486,8 @@ that failed its checks.
        the output
    * - ``mz_enc_cb_skip``
      - 1
-     - no code word: the job ends here as aborted (with ``last``)
+     - no code word: the job ends here as aborted (with ``last``). Only job,
+       index, ``first``, ``last`` and ``in_rd_err`` are defined
    * - ``mz_enc_cb_num_cb``, ``_tb_crc``, ``_in_rd_err``
      - 8, 24, 1
      - for the record, valid with ``last``
@@ -467,11 +496,33 @@ that failed its checks.
      - completion of an encode job, raised only after its last output burst
        has been issued on AW, so the record follows it on the same ID
 
-RMT keeps the partial output beat of two jobs, the running one and one that
-a queue-0 job has preempted, so the output of both stays one bit-packed
-stream. JFE takes one completion per cycle from TBM or RMT, with TBM first.
-Responses of write client 2 carry the job id, and OPK takes them with its own
-to mark a job's write error and rewrite its record.
+ENC keeps two job slots, each with its own transport-block CRC, so a
+preempted job keeps its CRC state and position. It reads input ahead through
+a 32-beat FIFO and stores the systematic words of two code blocks. A sequencer
+issues one rotated word per cycle into the core parity and then the extension
+rows, 326 cycles per BG1 block at Zc = 384 and 384 lanes. ``mz_enc_idle``
+tells JFE that no encode job is held.
+
+RMT keeps both code-word buffers in one 1R1W RAM of 136 x 384 bits. For each
+block it computes k0 with a divider of the TBM's kind, then k0/Zc and E/Qm by
+shift-subtract steps. The walker reads one column per cycle from the column of
+k0, wraps after Ncb and skips the filler range, which ends on a column
+boundary. Up to 128 bits per cycle go into a transposer of eight banks, where
+row i and word w sit in bank (i + w) mod 8, so the reader takes word w of
+every row in one cycle and interleaves them into 64 Qm output bits. These are
+packed at the block's bit offset into 512-bit beats with one write request per
+block. RMT keeps the partial output beat of two jobs, the running one and one
+that a queue-0 job has preempted, so the output of both stays one bit-packed
+stream. The job's last beat is written with ``WSTRB`` covering ceil(G/8)
+bytes.
+
+JFE takes one completion per cycle from TBM or RMT, with TBM first. RMT
+raises its completion only when every write request of the job has had its
+``wrreq_issued`` pulse from the DMA, which marks the request's last burst
+entering the AW queue, so the record that OPK writes later on the same ID
+cannot overtake the output. Responses of write client 2 carry the job id, and
+OPK takes them with its own to mark a job's write error and rewrite its
+record.
 
 Memories
 --------
@@ -495,13 +546,9 @@ Memories
      - DSP
      - 2 ``NUM_ENGINES`` x 68 P words of LANES x HARQ_W
      - 1RW each
-   * - APP
+   * - APP with decided flags
      - engine
-     - 68 P x LANES x (HARQ_W + 2)
-     - 1R1W
-   * - hard shadow and decided flags
-     - engine
-     - 68 P x LANES x 2
+     - 68 P x LANES x (HARQ_W + 3)
      - 1R1W
    * - check messages
      - engine
@@ -514,4 +561,24 @@ Memories
    * - job RAM
      - TBM
      - 32 x 512
+     - 1R1W
+   * - encode job descriptors
+     - ENC
+     - 64 x 262
+     - 1R1W
+   * - input FIFO
+     - ENC
+     - 32 x 513
+     - 1R1W
+   * - systematic and parity words
+     - ENC
+     - 64 P x LANES
+     - 1R1W
+   * - code-word buffers
+     - RMT
+     - 136 x 384
+     - 1R1W
+   * - transposer
+     - RMT
+     - 8 banks of 144 x 64
      - 1R1W
