@@ -1,0 +1,1 @@
+-f dv/engine/tb_mz_dec_engine.f
