@@ -52,5 +52,5 @@ ed-sample: $(FER_BUILD)/ed_sample/run.txt $(ENGINE_TABLES) | $(BUILD)/sim
 	  $(SIM_FILES) dv/fer/tb_mz_dec_engine.f $(SIM_TOP) tb_mz_dec_engine $(SIM_SEED) $(SEED) \
 	  $(ENGINE_MODEL) +run=$(FER_BUILD)/ed_sample -G LANES=384 -G HARQ_W=8 > $(BUILD)/sim/ed_sample.log 2>&1 || status=$$?; \
 	if [ $$status = 0 ] && grep -q '^PASS' $(BUILD)/sim/ed_sample.log; then grep '^PASS' $(BUILD)/sim/ed_sample.log; \
-	else grep -m 5 -E 'Error|error' $(BUILD)/sim/ed_sample.log; tail -n 5 $(BUILD)/sim/ed_sample.log; \
+	else grep -m 5 -i 'error' $(BUILD)/sim/ed_sample.log; tail -n 5 $(BUILD)/sim/ed_sample.log; \
 	  echo "FAIL ed_sample (log $(BUILD)/sim/ed_sample.log)"; exit 1; fi
