@@ -90,7 +90,7 @@ def main():
     parser.add_argument("--batch", type=int, default=250)
     parser.add_argument("--search-seed", type=int, default=11)
     parser.add_argument("--tune-seed", type=int, default=21)
-    parser.add_argument("--tune-blocks", type=int, default=3000)
+    parser.add_argument("--tune-blocks", type=int, default=4000)
     parser.add_argument("--measure-seed", type=int, default=31)
     parser.add_argument("--measure-blocks", type=int, default=5000)
     parser.add_argument("--snr", type=float, default=None, help="skip the search")
