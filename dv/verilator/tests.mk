@@ -6,6 +6,10 @@ VL_WARN := -Wno-WIDTH -Wno-TIMESCALEMOD
 VL_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) $(VL_WARN) $(VL_OPT)
 
+# A Verilator binary stops at its first $error by default. The benches count their errors and report them
+# at the end, as they do in the simulator, so the limit is raised.
+VL_RUN := +verilator+error+limit+100000 +verilator+seed+$(SEED)
+
 # Verilator compiles a .c source as C++, which the model is not, so the model is linked as a library.
 VL_MODEL := $(abspath $(VL_BUILD)/model/libmz_model.a)
 
@@ -31,10 +35,10 @@ vl-top: $(VL_MODEL)
 # eng_corner's vectors, with every register of the bench and the engine from random values
 CHECKS += vl_eng_corner
 vl_eng_corner_PRE := vl-engine $(ENGINE_VECTORS)/eng_corner/run.txt $(ENGINE_TABLES)
-vl_eng_corner_CMD := MZ_BG_TABLES=$(ENGINE_TABLES) $(VL_BUILD)/engine/Vtb_mz_dec_engine \
-  +run=$(ENGINE_VECTORS)/eng_corner +verilator+seed+$(SEED) +verilator+rand+reset+2
+vl_eng_corner_CMD := MZ_BG_TABLES=$(ENGINE_TABLES) timeout $(SIM_TIMEOUT) $(VL_BUILD)/engine/Vtb_mz_dec_engine \
+  +run=$(ENGINE_VECTORS)/eng_corner $(VL_RUN) +verilator+rand+reset+2
 
 CHECKS += vl_top_single_cb
 vl_top_single_cb_PRE := vl-top $(TOP_VECTORS)/done
-vl_top_single_cb_CMD := $(VL_BUILD)/top/Vtb_mz_ldpc_top +VEC=$(TOP_VECTORS) +BG_TABLES=$(TOP_VECTORS)/bg_tables.txt \
-  +TEST=single_cb +verilator+seed+$(SEED)
+vl_top_single_cb_CMD := timeout $(SIM_TIMEOUT) $(VL_BUILD)/top/Vtb_mz_ldpc_top +VEC=$(TOP_VECTORS) +BG_TABLES=$(TOP_VECTORS)/bg_tables.txt \
+  +TEST=single_cb $(VL_RUN)
