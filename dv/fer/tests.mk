@@ -38,9 +38,8 @@ $(FER_BUILD)/ed_sample/run.txt: dv/py/ed_sample_vectors.py dv/fer/mz_link.py
 $(FER_BUILD)/ed_sample_ci/run.txt: dv/py/ed_sample_vectors.py dv/fer/mz_link.py
 	$(call ed_sample_vectors,$(dir $@),8)
 
-# The 8-block sample runs in make test. Until early decision is built in the engine it is a known failure.
+# The 8-block sample runs in make test
 TESTS += fer/ed_sample_ci
-KNOWN_FAILS += ed_sample_ci
 ed_sample_ci_BENCH := mz_dec_engine
 ed_sample_ci_PRE := $(FER_BUILD)/ed_sample_ci/run.txt $(ENGINE_TABLES)
 ed_sample_ci_ARGS := $(ENGINE_MODEL) +run=$(FER_BUILD)/ed_sample_ci -G LANES=384 -G HARQ_W=8
