@@ -266,7 +266,7 @@ def prove(row):
     # Every RTL file is read, so that a module keeps its submodules
     def sources(side):
         return " ".join(sorted(os.path.join(folder, side, "rtl", part, name)
-                               for part in ("common", "dec", "ul")
+                               for part in ("common", "dec", "ul", "dl")
                                for name in os.listdir(os.path.join(folder, side, "rtl", part))
                                if name.endswith(".v") and "asap7" not in name))
     with open(os.path.join(folder, "check.eqy"), "w") as handle:

@@ -765,7 +765,7 @@ int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use)
         return 9;
     if (d->ncb < d->k - 2 * d->zc || d->ncb > n)
         return 10;
-    if (d->max_iter < 1 || (d->ed_en && d->ed_limit < 1))
+    if (d->op == 0 && (d->max_iter < 1 || (d->ed_en && d->ed_limit < 1)))
         return 11;
     return 0;
 }
