@@ -98,6 +98,9 @@ int mz_dpi_dec_result(int field)
     case 8: return (int)r->decided_sum;
     case 9: return r->sched_iters;
     case 10: return r->layers;
+    case 11: return (int)r->reenables;
+    case 12: return (int)r->overturned;
+    case 13: return r->ed_end;
     default: return MZ_ERR_ARG;
     }
 }

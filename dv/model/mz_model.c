@@ -340,6 +340,8 @@ typedef struct {
     int msg_base[MZ_MAX_ROWS + 1];
     int16_t app[MZ_MAX_BITS];
     uint8_t decided[MZ_MAX_BITS];
+    int8_t reenabled_sign[MZ_MAX_BITS]; /* statistics only: sign a re-enabled bit was decided with */
+    uint32_t reenables;
     int16_t *msg;
 } decoder;
 
@@ -353,6 +355,7 @@ static void decoder_restart(decoder *d, const int16_t *llr)
     for (int n = 0; n < d->cols * d->zc; n++)
         d->app[n] = llr[n];
     memset(d->decided, 0, sizeof d->decided);
+    memset(d->reenabled_sign, 0, sizeof d->reenabled_sign);
     memset(d->msg, 0, sizeof(int16_t) * (size_t)d->msg_base[d->layers] * d->zc);
 }
 
@@ -402,6 +405,8 @@ static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *wri
                     if (!parity)
                         continue;
                     d->decided[bit[e]] = 0;
+                    d->reenabled_sign[bit[e]] = read[e] < 0 ? -1 : 1;
+                    d->reenables++;
                     value = sat_app(d, (read[e] < 0 ? -cfg->t0 : cfg->t0) + r_new);
                 } else {
                     value = sat_app(d, q[e] + r_new);
@@ -426,6 +431,16 @@ static uint32_t decided_count(const decoder *d)
     for (int n = 0; n < d->cols * d->zc; n++)
         count += d->decided[n];
     return count;
+}
+
+/* Statistics of the early-decision pass, taken before a restart clears them */
+static void ed_statistics(const decoder *d, mz_dec_result *res)
+{
+    res->reenables = d->reenables;
+    res->overturned = 0;
+    for (int n = 0; n < d->cols * d->zc; n++)
+        if (d->reenabled_sign[n] && (d->reenabled_sign[n] < 0) != (d->app[n] < 0))
+            res->overturned++;
 }
 
 static void hard_bits(const decoder *d, uint8_t *hard)
@@ -465,6 +480,7 @@ int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
     if (!d.msg)
         return MZ_ERR_MEMORY;
     decoder_restart(&d, llr);
+    d.reenables = 0;
 
     /* iterations */
     early = cfg->ed_en;
@@ -483,12 +499,18 @@ int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
             res->decided_sum += res->iter_decided[iteration - 1];
             if (passed) {
                 hard_bits(&d, res->hard);
-                if (mz_crc(cfg->crc_sel, res->hard, cfg->kp) == 0)
+                if (mz_crc(cfg->crc_sel, res->hard, cfg->kp) == 0) {
+                    ed_statistics(&d, res);
                     break;
+                }
                 end_pass = 1;
+                res->ed_end = 1;
             } else if (ed_iterations == cfg->ed_limit) {
-                end_pass = 1;
+                end_pass = 2;
+                res->ed_end = 2;
             }
+            if (end_pass || iteration == cfg->max_iter)
+                ed_statistics(&d, res);
             if (end_pass) {
                 if (iteration == cfg->max_iter)
                     break;

@@ -131,6 +131,11 @@ typedef struct {
     int iter_passed[MZ_MAX_ITER];     /* iteration rule met */
     uint32_t iter_writes[MZ_MAX_ITER]; /* APP lane writes of the iteration */
     uint32_t iter_decided[MZ_MAX_ITER];/* decided bits at its end (early-decision pass) */
+    /* statistics of the early-decision pass, read only by the testbenches */
+    uint32_t reenables;     /* decided bits re-enabled by an unsatisfied check */
+    uint32_t overturned;    /* re-enabled bits whose hard decision at the end of the pass
+                               differs from the value they were decided with */
+    int ed_end;             /* how the pass ended: 0 pass or cap, 1 CRC mismatch, 2 ED_LIMIT */
 } mz_dec_result;
 
 int mz_dec_layers(int bg, int cover_cols);
@@ -220,7 +225,9 @@ int mz_job_run(mz_job *job);  /* completion STATUS, or a negative error */
  *  mz_dpi_dec_result(field)                0 pass, 1 crc_ok, 2 syn_zero, 3 fallback,
  *                                          4 iterations, 5 ed_iterations, 6 CRC remainder,
  *                                          7 app_writes, 8 decided_sum, 9 iterations with
- *                                          cycle figures, 10 decoded rows
+ *                                          cycle figures, 10 decoded rows, 11 re-enables,
+ *                                          12 overturned decisions, 13 end of the early-decision
+ *                                          pass (0 pass or cap, 1 CRC mismatch, 2 ED_LIMIT)
  *  mz_dpi_dec_iter_start(i)                first read issue of iteration i from S_0 of its pass
  *  mz_dpi_dec_iter_cycles(i)               cycle count of iteration i
  *  mz_dpi_dec_iter_last_write(i)           last write issue of iteration i from S_0 of its pass
