@@ -1,0 +1,17 @@
+# Early-decision tests of the block
+TOP_ED_TESTS := ed_queues ed_queues:e1:-GNUM_ENGINES=1 ed_crc_fallback ed_limit ed_abort_pass ed_abort_fallback \
+  ed_random_mix ed_random_mix:e1:-GNUM_ENGINES=1 ed_random_mix:e4:-GNUM_ENGINES=4 ed_random_mix:l96:-GLANES=96 \
+  ed_random_mix:l192:-GLANES=192 ed_random_mix:w6:-GLLR_W=6,-GHARQ_W=6 ed_random_mix:w7:-GLLR_W=7,-GHARQ_W=7 \
+  perf_latency_ed
+TOP_TESTS += $(TOP_ED_TESTS)
+
+# Codewords with a wrong CRC, written next to the other vectors
+TOP_ED_VECTORS := $(TOP_VECTORS)/crcbad.done
+
+$(TOP_ED_VECTORS): $(TOP_VECTORS)/done dv/py/top_ed_vectors.py dv/tests/cases/top_cases.txt
+	python3 dv/py/top_ed_vectors.py --out $(TOP_VECTORS) > $(TOP_VECTORS)/crcbad.log
+	touch $@
+
+top_ed_word = $(subst :, ,$(1))
+top_ed_name = top_$(firstword $(call top_ed_word,$(1)))$(if $(word 2,$(call top_ed_word,$(1))),_$(word 2,$(call top_ed_word,$(1))))
+$(foreach test,$(TOP_ED_TESTS),$(eval $(BUILD)/sim/$(call top_ed_name,$(test)).rc: $(TOP_ED_VECTORS)))
