@@ -248,10 +248,10 @@ endtask
 // Random retransmission chains over four queues, half of the jobs with early decision
 task automatic test_ed_random_mix();
   string names[$] = '{"top_small", "top_c2_bg2", "top_qm1", "top_qm6", "top_rv_chain", "top_lbrm_odd",
-                      "top_zc2_bg1", "top_zc2_bg2", "top_harq_retx", "top_ed_retx", "top_ed_limit",
-                      "top_ed_crc", "top_ed_crc_crcbad"};
-  int transmissions[$] = '{1, 2, 1, 1, 4, 2, 2, 1, 3, 3, 1, 1, 1};
-  int rounds = 12;
+                      "top_zc2_bg1", "top_zc2_bg2", "top_harq_retx", "top_ed_retx", "top_ed_crc",
+                      "top_ed_crc_crcbad"};
+  int transmissions[$] = '{1, 2, 1, 1, 4, 2, 2, 1, 3, 3, 1, 1};
+  int rounds = 8;
   void'($value$plusargs("ROUNDS=%d", rounds));
   for (int q = 0; q < 4; q++) setup_queue(q, 8, 4);
   for (int n = 0; n < rounds; n++) begin

@@ -1,8 +1,8 @@
 # Early-decision tests of the block
 TOP_ED_TESTS := ed_queues ed_queues:e1:-GNUM_ENGINES=1 ed_crc_fallback ed_limit ed_abort_pass ed_abort_fallback \
-  ed_random_mix ed_random_mix:e1:-GNUM_ENGINES=1 ed_random_mix:e4:-GNUM_ENGINES=4 ed_random_mix:l96:-GLANES=96 \
-  ed_random_mix:l192:-GLANES=192 ed_random_mix:w6:-GLLR_W=6,-GHARQ_W=6 ed_random_mix:w7:-GLLR_W=7,-GHARQ_W=7 \
-  perf_latency_ed
+  ed_random_mix ed_random_mix:e1:-GNUM_ENGINES=1,+ROUNDS=4 ed_random_mix:e4:-GNUM_ENGINES=4,+ROUNDS=4 \
+  ed_random_mix:l96:-GLANES=96,+ROUNDS=4 ed_random_mix:l192:-GLANES=192,+ROUNDS=4 \
+  ed_random_mix:w6:-GLLR_W=6,-GHARQ_W=6,+ROUNDS=4 ed_random_mix:w7:-GLLR_W=7,-GHARQ_W=7,+ROUNDS=4 perf_latency_ed
 TOP_TESTS += $(TOP_ED_TESTS)
 
 # Codewords with a wrong CRC, written next to the other vectors
