@@ -312,6 +312,7 @@ module tb_mz_dec_engine #(
   integer ed_limit;
   integer t0;
   integer td;
+  string  expect_list;
   integer offset;
   integer cover_cols;
   integer app_per_iter;
@@ -355,6 +356,7 @@ module tb_mz_dec_engine #(
   integer exp_app_writes;
   integer exp_decided_sum;
   integer exp_layers;
+  integer exp_overturned;
   integer exp_figures;
   integer exp_limit_end;
   integer exp_crc_end;
@@ -421,6 +423,7 @@ module tb_mz_dec_engine #(
     exp_decided_sum = mz_dpi_dec_result(8);
     exp_figures = mz_dpi_dec_result(9);
     exp_layers = mz_dpi_dec_result(10);
+    exp_overturned = mz_dpi_dec_result(12);
   endtask
 
   task automatic model_expect;
@@ -653,6 +656,74 @@ module tb_mz_dec_engine #(
     end
   endtask
 
+  // EXPECTED EVENTS
+  // Checker event counts at the command, taken again at the end of the case
+  integer events_at_start[0:4];
+
+  function automatic integer checker_events(input integer kind);
+    case (kind)
+      0: checker_events = u_dut.u_dct.u_dct_checker.ed_decide_events;
+      1: checker_events = u_dut.u_dct.u_dct_checker.ed_reenable_events;
+      2: checker_events = u_dut.u_dct.u_dct_checker.ed_fallback_events;
+      3: checker_events = u_dut.u_dct.u_dct_checker.ed_limit_events;
+      default: checker_events = u_dut.u_dct.u_dct_checker.ed_crc_fallback_events;
+    endcase
+  endfunction
+
+  task automatic mark_events;
+    integer kind;
+    for (kind = 0; kind < 5; kind = kind + 1) events_at_start[kind] = checker_events(kind);
+  endtask
+
+  // The amount behind one expect word: a checker event count, a result field or a model figure
+  function automatic integer expect_amount(input string word, output bit known_word);
+    known_word = 1'b1;
+    case (word)
+      "decide": expect_amount = checker_events(0) - events_at_start[0];
+      "reenable": expect_amount = checker_events(1) - events_at_start[1];
+      "fallback": expect_amount = checker_events(2) - events_at_start[2];
+      "limit": expect_amount = checker_events(3) - events_at_start[3];
+      "crcfallback": expect_amount = checker_events(4) - events_at_start[4];
+      "edpass": expect_amount = got_ed_iter;
+      "fbflag": expect_amount = got_fallback;
+      "decided": expect_amount = got_decided_sum;
+      "overturned": expect_amount = exp_overturned;
+      "capfail": expect_amount = (got_iter == max_iter && !got_pass);
+      default: begin
+        expect_amount = 0;
+        known_word = 1'b0;
+      end
+    endcase
+  endfunction
+
+  // Every word of the list must be nonzero, or zero with a leading !
+  task automatic check_expect;
+    string  word;
+    string  shown;
+    integer amount;
+    integer position;
+    integer finish;
+    bit     negate;
+    bit     known_word;
+    if (expect_list == "none") return;
+    shown = "";
+    position = 0;
+    while (position <= expect_list.len()) begin
+      finish = position;
+      while (finish < expect_list.len() && expect_list[finish] != ",") finish = finish + 1;
+      word = (finish > position) ? expect_list.substr(position, finish - 1) : "";
+      position = finish + 1;
+      negate = word.len() > 0 && word[0] == "!";
+      if (negate) word = word.substr(1, word.len() - 1);
+      amount = expect_amount(word, known_word);
+      if (!known_word) case_error($sformatf("unknown expect word '%s'", word));
+      else if (negate && amount != 0) case_error($sformatf("expected no %s, counted %0d", word, amount));
+      else if (!negate && amount == 0) case_error($sformatf("expected %s, counted none", word));
+      shown = $sformatf("%s %s%s=%0d", shown, negate ? "!" : "", word, amount);
+    end
+    $display("[engine] %s expect:%s", name, shown);
+  endtask
+
   // Checker and input-buffer errors count against the case that is running
   task automatic close_case;
     integer seen;
@@ -742,10 +813,10 @@ module tb_mz_dec_engine #(
     release_cycle = 0;
 
     for (index = 0; index < total; index = index + 1) begin
-      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", name, bg, zc, kp,
+      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s", name, bg, zc, kp,
                       crc_sel, max_iter, term, offset, cover_cols, app_per_iter, hb_bp, res_bp, action, gap, conv,
-                      has_bits, known, seed, ed_en, ed_limit, t0, td);
-      if (count != 22) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
+                      has_bits, known, seed, ed_en, ed_limit, t0, td, expect_list);
+      if (count != 23) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
       case_errors = 0;
       case_rng = seed;
       hung = 1'b0;
@@ -756,6 +827,7 @@ module tb_mz_dec_engine #(
       snapshot_events;
 
       // command in the first cycle after reset, or after the gap behind the last result
+      mark_events;
       if (from_reset) begin
         present_command;
         rst_n = 1'b1;
@@ -828,6 +900,7 @@ module tb_mz_dec_engine #(
         from_reset = 1'b1;
       end else begin
         check_result;
+        check_expect;
         from_reset = 1'b0;
       end
 

@@ -32,6 +32,7 @@ Case fields (key=value, defaults in DEFAULTS):
   conv       last: the testbench sets the cap one below the iteration in
              which the block passes with termination (final syndrome sweep)
   known      1 for a listed known issue: its failure is reported, not counted
+  expect     what the case must show, comma separated (see engine_ed_cases.txt), or none
   seed       case seed, combined with the seed of the command line
 """
 import argparse
@@ -52,8 +53,10 @@ DEFAULTS = {
     "bg": "1", "zc": "384", "kp": "full", "crc": "auto", "crcok": "1", "llr": "clean:24", "tx": "all",
     "cover": "auto", "iter": "2", "term": "0", "offset": "1", "hbbp": "20", "resbp": "20",
     "action": "none", "gap": "0", "conv": "none", "known": "0", "seed": "1",
-    "ed": "0", "edlimit": "4", "t0": "256", "td": "16",
+    "ed": "0", "edlimit": "4", "t0": "256", "td": "16", "expect": "none",
 }
+EXPECT_WORDS = ("decide", "reenable", "fallback", "limit", "crcfallback", "edpass", "fbflag", "decided",
+                "overturned", "capfail")
 
 
 # CASE LIST
@@ -232,6 +235,12 @@ def resolve(name, fields, harq_w, rng):
     if ed not in (0, 1) or not 1 <= ed_limit <= 255 or not 0 <= t0 <= 1023 or not 0 <= td <= 255:
         raise ValueError(f"{name}: early-decision fields out of range")
     row += [ed, ed_limit, t0, td]
+
+    if fields["expect"] != "none":
+        for word in fields["expect"].split(","):
+            if word.lstrip("!") not in EXPECT_WORDS:
+                raise ValueError(f"{name}: unknown expect word {word}")
+    row.append(fields["expect"])
     return row, llr, bits
 
 
