@@ -7,6 +7,9 @@ given, decodes it with the model and prints the settings whose results meet
 every condition of --want. The case line printed can be pasted into a case
 file. Only the model decides; no RTL is run.
 
+With --cases and --suite it instead decodes every case of that suite as the
+testbench will and reports whether the model meets its expect words.
+
 Example:
   ed_search.py --lib LIB --tables TABLES --case "bg=2 zc=64 kp=616 tx=1848 llr=snr:0 iter=10 term=1" \
     --seeds 1:200 --t0 20:60:10 --td 0:8:4 --edlimit 4 --want "pass=1,fallback=0,reenables>0,overturned>0"
@@ -83,11 +86,51 @@ class Model:
         return result
 
 
+# Model side of each expect word; the checker events are stood in for by the model's statistics
+MODEL_SIDE = {
+    "decide": lambda r: r["decided_sum"] > 0 or r["reenables"] > 0,
+    "reenable": lambda r: r["reenables"] > 0,
+    "fallback": lambda r: r["fallback"] == 1,
+    "limit": lambda r: r["ed_end"] == 2,
+    "crcfallback": lambda r: r["ed_end"] == 1,
+    "edpass": lambda r: r["ed_iterations"] > 0,
+    "fbflag": lambda r: r["fallback"] == 1,
+    "decided": lambda r: r["decided_sum"] > 0,
+    "overturned": lambda r: r["overturned"] > 0,
+    "capfail": lambda r: r["iterations"] == r["cap"] and r["pass"] == 0,
+}
+
+
+def check_suite(model, path, suite, run_seed):
+    suites, cases = engine_vectors.read_cases(path)
+    harq_w, lanes = suites[suite]["harq_w"], suites[suite]["lanes"]
+    failed = 0
+    for name, fields in cases:
+        if fields["suite"] != suite or fields["zc"] == "all":
+            continue
+        rng = np.random.default_rng([run_seed, int(fields["seed"]), int(fields["zc"])])
+        row, llr, _ = engine_vectors.resolve(name, fields, harq_w, rng)
+        ed, edlimit, t0, td, expect = row[18:23]
+        result = model.decode(row, llr, harq_w, lanes, ed, edlimit, t0, td)
+        missed = []
+        for word in ([] if expect == "none" else expect.split(",")):
+            if MODEL_SIDE[word.lstrip("!")](result) == word.startswith("!"):
+                missed.append(word)
+        note = " (aborted in the testbench)" if row[12] else ""
+        shown = " ".join(f"{k}={result[k]}" for k in RESULTS if k not in ("crc", "figures"))
+        print(f"{name}: ed={ed} limit={edlimit} t0={t0} td={td} | {shown} | "
+              f"{'missed ' + ','.join(missed) if missed else 'ok'}{note}")
+        failed += bool(missed)
+    return failed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--lib", required=True, help="shared object of dv/model/mz_model.c and mz_dpi.c")
     parser.add_argument("--tables", required=True, help="base-graph table of mz_vectors.py tables")
-    parser.add_argument("--case", required=True, help="case fields as in an engine case file")
+    parser.add_argument("--case", help="case fields as in an engine case file")
+    parser.add_argument("--cases", help="case file to check against the model, with --suite")
+    parser.add_argument("--suite")
     parser.add_argument("--harq-w", type=int, default=8)
     parser.add_argument("--lanes", type=int, default=384)
     parser.add_argument("--run-seed", type=int, default=1, help="seed of the run (SEED of the Makefile)")
@@ -100,6 +143,8 @@ def main():
     args = parser.parse_args()
 
     model = Model(args.lib, args.tables)
+    if args.cases:
+        return 1 if check_suite(model, args.cases, args.suite, args.run_seed) else 0
     tests = conditions(args.want)
     base = dict(word.split("=", 1) for word in args.case.split())
     hits = 0
