@@ -29,7 +29,7 @@ TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM
   perf_throughput q0_preempt stop_pending desc_checks desc_tiny_tbs desc_ed_limit read_stall
 
 # Tests of the block that fail today (see the known-issues list); they still run
-TOP_KNOWN_FAILS := top_desc_ed_limit
+TOP_KNOWN_FAILS :=
 
 # Further tests of the block by area, each adding to TOP_TESTS, TOP_KNOWN_FAILS and TOP_MODEL
 include $(sort $(wildcard dv/top/tests_*.mk))
