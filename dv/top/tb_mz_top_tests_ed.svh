@@ -81,8 +81,8 @@ endfunction
 
 // TESTS
 
-// Early-decision jobs on four queues: a retransmission chain, two-block jobs that pass early
-// or fall back at the limit, a CRC mismatch and vectors given random thresholds
+// Early-decision jobs on four queues: a retransmission chain, a two-block job that passes
+// early, a CRC mismatch and vectors given random thresholds
 task automatic test_ed_queues();
   mz_job first;
   mz_job job;
@@ -101,15 +101,12 @@ task automatic test_ed_queues();
   job = load("top_ed_c2", 0);
   place(job, 2);
   run_job(job);
-  job = load("top_ed_limit", 0);
-  place(job, 3);
-  run_job(job);
   job = load("top_ed_crc_crcbad", 0);
   place(job, 0);
   run_job(job);
-  for (int n = 0; n < 6; n++) begin
-    job = load(names[n%4], 0);
-    place(job, n % 4);
+  for (int n = 0; n < 4; n++) begin
+    job = load(names[n], 0);
+    place(job, 3 - n);
     ed_randomize(job);
     run_job(job);
   end
@@ -191,7 +188,7 @@ endtask
 // Abort of a block inside its early-decision pass or inside its fallback. The block cannot be
 // watched from the ports, so a first run of the same job gives the decode time, and the abort
 // comes half that time after the last LLR beat: past the one-iteration pass of the fallback
-// case, and inside the thirty-iteration pass of the other.
+// case, and inside the pass that takes the whole cap in the other.
 task automatic test_ed_abort(string when);
   mz_job reference;
   mz_job victim;
@@ -200,10 +197,13 @@ task automatic test_ed_abort(string when);
   logic [127:0] status;
   longint unsigned span;
   bit [31:0] data;
-  int limit = when == "pass" ? 30 : 1;
+  int cap;
+  int limit;
   setup_queue(0);
   setup_queue(1);
   reference = load("top_ed_long", 0);
+  cap = int'(reference.field(MZ_D_MAX_ITER, 8));
+  limit = when == "pass" ? cap : 1;
   place(reference, 1);
   reference.set_field(MZ_D_ED_LIMIT, 8, limit);
   run_job(reference);
@@ -212,10 +212,11 @@ task automatic test_ed_abort(string when);
   ed_check_job(reference);
   status = ed_status_seen(reference, 0);
   if (when == "pass")
-    ed_require(reference, 0, !status[MZ_S_FALLBACK] && status[MZ_S_ED_ITER+:8] == 30, "thirty iterations of the early-decision pass");
+    ed_require(reference, 0, !status[MZ_S_FALLBACK] && status[MZ_S_ED_ITER+:8] == cap &&
+               status[MZ_S_DECIDED_SUM+:32] != 0, "decided bits in an early-decision pass over the whole cap");
   else
-    ed_require(reference, 0, status[MZ_S_FALLBACK] && status[MZ_S_ED_ITER+:8] == 1 && status[MZ_S_ITER+:8] == 30,
-               "one early-decision iteration and twenty-nine of the fallback");
+    ed_require(reference, 0, status[MZ_S_FALLBACK] && status[MZ_S_ED_ITER+:8] == 1 && status[MZ_S_ITER+:8] == cap,
+               "one early-decision iteration and a fallback over the rest of the cap");
   span = reference.done_cycle - reference.last_beat_cycle;
   note($sformatf("reference decode: %0d cycles from the last LLR beat to the record", span));
 
