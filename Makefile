@@ -157,8 +157,8 @@ FORCE:
 
 # PERFORMANCE AND MUTANTS
 .PHONY: latency throughput mutants compile-check mut-engine mut-top
-latency: sim-top_perf_latency
-	@grep '^PERF' $(BUILD)/sim/top_perf_latency.log
+latency: sim-top_perf_latency sim-top_perf_latency_ed
+	@grep -h '^PERF' $(BUILD)/sim/top_perf_latency.log $(BUILD)/sim/top_perf_latency_ed.log
 
 throughput: sim-top_perf_throughput
 	@grep '^PERF' $(BUILD)/sim/top_perf_throughput.log
