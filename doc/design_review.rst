@@ -79,7 +79,7 @@ Plan review
        block is received, walked and written back, then released.
      - top tests: abort at ingress beat 100 of 264, mid-walk and mid-decode,
        each followed by a queue-0 job
-     - passes: ``top_abort_ingress``, ``top_abort_walk``, ``top_abort_decode``. The mid-walk and mid-decode points are timed from the last beat, not seen inside the block
+     - passes: ``top_abort_ingress``, ``top_abort_walk``, ``top_abort_decode``, and ``top_abort_decode_seen_l384`` and ``top_abort_walk_seen``, which see the abort reach a decoding engine (aborted result 39 cycles later, against the longest layer's 59) and a walk in progress (the block walked to its end and released without decoding)
    * - DR7
      - A HARQ write-back error was reported nowhere.
      - medium
@@ -121,7 +121,7 @@ Plan review
        the limit triggers the fallback while the cap allows.
      - early-decision engine test with a forced wrong decision, termination
        off
-     - not written, because early decision is not built in the RTL. The model's fallback on a CRC mismatch is checked by ``model_check``
+     - passes: ``eng_ed_directed`` cases ``ed_crc_fallback_term0`` and ``ed_crc_fallback_term1`` (a code word with a wrong CRC, each required to show the checker's CRC-mismatch and fallback events), ``ed_crc_at_cap`` (a mismatch at the cap, no fallback), and ``top_ed_crc_fallback`` at the ports. A wrong decision forced by the inputs is not written
    * - DR12
      - A block that converged in its last iteration was reported failed,
        because the rule needs an iteration without changes.
@@ -136,7 +136,7 @@ Plan review
      - low
      - The last block reads (K' - L - L_TB)/8 bytes and gets the TB CRC.
      - encode tests against nrCRCEncode and nrLDPCEncode
-     - not written, because the encoder is not built
+     - passes: ``model_dl_check`` (model against py3gpp), the encoder's unit tests ``enc_*`` (C = 1 with CRC16, C > 1 with CRC24A, a transport-block CRC that starts in an earlier block), and ``top_enc_graphs`` (C = 3 with CRC24A, reads limited to the transport block's last beat)
    * - DR14
      - A per-column scoreboard stalled sub-layers that touch disjoint words,
        about 970 cycles per iteration at 96 lanes.
@@ -150,7 +150,7 @@ Plan review
      - low
      - Decided flag and old hard bit carried in the Q entry.
      - engine test with early decision and termination at full edge rate
-     - not written, because early decision is not built. The Q entry already carries the decided flag and old hard bit
+     - passes in every ``eng_ed_*`` suite, with each iteration's cycles checked against the schedule model, termination on and off: 363 cycles per BG1 iteration at Zc = 384 and 384 lanes (``eng_ed_384``)
 
 Second reading and schedule generator
 -------------------------------------
@@ -192,7 +192,7 @@ Second reading and schedule generator
      - The re-enabled bit is written as s T0 + R_new, without a decision
        test on that write. Specified for the model too.
      - early-decision engine test against the model
-     - not written for the RTL, because early decision is not built. The model follows the rule and ``model_check`` compares it with a NumPy transcription
+     - passes: ``eng_ed_directed`` cases ``ed_wrong_reenabled``, ``ed_wrong_reenabled_bg2`` and ``ed_reenable_then_cap`` (re-enables counted by the checker, decisions the model overturns, hard bits and counts bit-exact). The value written at a re-enable is seen only through these results
    * - R4
      - A lower-priority block waiting in the single receive buffer for a
        pool buffer kept a queue-0 packet out of the reserved buffer and the
