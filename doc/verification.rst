@@ -26,30 +26,92 @@ Checks outside the simulator
        cases decoded back to the transport blocks sent
    * - ``regs_header_check``
      - ``sw/mz_ldpc_regs.h`` against ``mz_defs.vh``
+   * - ``model_dl_check``
+     - the model's encoding (CRC attachment, segmentation, LDPC encoding, rate
+       matching, output packing) against py3gpp over both base graphs, Zc = 2
+       to 384, every Qm and rv, limited-buffer Ncb and E above Ncb
 
 Engine testbench
 ----------------
 
 ``dv/engine`` drives one engine with an input-buffer model and checks hard
-bits, pass, CRC remainder, syndrome flag, iterations and the APP write count
-against the model, and the cycle of every iteration's first read and last
-write against the schedule model. Suites: ``eng_sizes`` (all 51 lifting
-sizes on both base graphs at 384 lanes), ``eng_lanes96`` and
-``eng_lanes192`` (multi-pass layout), ``eng_noisy`` (codewords from py3gpp
-at several SNRs, random LLRs, cap of 1, convergence in the last iteration),
-``eng_harq6`` and ``eng_harq7`` (narrow widths), and ``eng_corner`` (filler
-at Zc = 2, the second-reading case R1, resets in mid-decode, aborts, random
-start state, backpressure).
+bits, pass, CRC remainder, syndrome flag, iterations, fallback, early-decision
+iterations, ``DECIDED_SUM`` and the APP write count against the model, and
+the cycle of every iteration's first read and last write against the schedule
+model. A case can also require a count to be nonzero (the ``expect`` field):
+the bound checker's early-decision events (decisions, re-enables, fallbacks,
+passes ended by the limit or by a CRC mismatch), result fields, or figures of
+the model such as overturned decisions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Suites
+     - Cover
+   * - ``eng_sizes``, ``eng_lanes96``, ``eng_lanes192``
+     - all 51 lifting sizes on both base graphs at 384 lanes, and the
+       multi-pass layout
+   * - ``eng_noisy``, ``eng_harq6``, ``eng_harq7``
+     - codewords from py3gpp at several SNRs, random LLRs, a cap of 1,
+       convergence in the last iteration, narrow widths
+   * - ``eng_corner``
+     - filler at Zc = 2, the second-reading case R1, resets in mid-decode,
+       aborts, random start state, backpressure
+   * - ``eng_ed_sizes``, ``eng_ed_384``, ``eng_ed_lanes96``,
+       ``eng_ed_lanes192``, ``eng_ed_harq6``, ``eng_ed_harq7``, ``eng_ed_dev``
+     - early decision on both base graphs from Zc = 2 to 384 at 96, 192 and
+       384 lanes and ``HARQ_W`` 6 to 8, random ``T0``, ``TD`` and
+       ``ED_LIMIT``, termination on and off
+   * - ``eng_ed_directed``
+     - a wrong decision corrected by re-enable, a CRC mismatch at zero
+       syndrome that falls back, the limit reached, re-enables and then a
+       fallback that uses up the cap, a fallback with no iterations left,
+       ``MAX_ITER`` = 1, aborts in the pass and in the fallback
+   * - ``ed_sample_ci``
+     - eight blocks of the early-decision experiment at its operating point
+       (``make ed-sample`` runs fifty)
+   * - ``macros_eng_lanes96``, ``macros_eng_sizes``
+     - the same bench on the ASAP7 macro models
+
+The directed inputs were found with the model at seed 1. With another seed a
+case may no longer show its event, and the suite then fails.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Cover
+   * - ``dv/common``
+     - RAM wrappers (behavioural and on the macro models), FIFO, CRC against
+       known answers
+   * - ``dv/enc`` (``enc_*``)
+     - the encoder against py3gpp code words: every lifting size of both base
+       graphs at 96, 192 and 384 lanes, Zc = 2 with filler, C = 1 with CRC16,
+       C > 1 with CRC24A, a CRC that starts in an earlier block, preemption,
+       aborts, an input read error, a slow rate matcher, random start state
+   * - ``dv/rmt`` (``rmt_*``)
+     - the rate matcher against py3gpp's rate matching: every Qm, rv 0 to 3,
+       limited-buffer Ncb with rv 3 wrapping, Zc = 2 with filler, E above Ncb,
+       a preempted job's carry, every tail strobe
+   * - ``dv/dma`` (``dma_outstanding``)
+     - the DMA alone against a memory with random latency and ID reordering:
+       32 reads and 16 writes outstanding and never more, every beat checked,
+       hazard holds against one and two open entries
 
 Top-level testbench
 -------------------
 
 ``dv/top`` has a demapper with gaps and backpressure, a memory with random or
-fixed latency, reordering between IDs and injected SLVERR, and a host that
-writes rings and serves interrupts. Bound checkers hold every AXI, AXI4-Lite
-and stream handshake, the burst rules and outstanding limits, per-queue
-completion order and the interrupt levels. The unit checkers in ``rtl`` are
-bound in the same runs.
+fixed latency, reordering between IDs, held write responses and injected
+SLVERR, and a host that writes rings and serves interrupts. Bound checkers
+hold every AXI, AXI4-Lite and stream handshake, the burst rules and
+outstanding limits, per-queue completion order and the interrupt levels. The
+unit checkers in ``rtl`` are bound in the same runs. A monitor computes the
+syndrome of every code word the encoder writes, over every row of the base
+graph, and compares it with the model's block.
 
 .. list-table::
    :header-rows: 1
@@ -58,38 +120,61 @@ bound in the same runs.
      - Cover
    * - ``single_cb``, ``multi_cb``, ``qm_all``, ``rv_all``, ``crc_types``,
        ``zc2_filler``, ``repetition``, ``lbrm_rv3``, ``harq_new_data``
-     - the normal path, with variants for 1 and 4 engines, 96 and 192
+     - the normal path, with variants for 1, 3 and 4 engines, 96 and 192
        lanes, widths of 6 and 7
    * - ``mixed_queues``, ``random_mix``, ``cq_full``, ``q0_preempt``,
        ``read_stall``
      - queue order, priority, full rings, the reserved buffer and engine, a
        saturated read channel
    * - ``bad_desc_drain``, ``desc_checks``, ``desc_tiny_tbs``,
-       ``unknown_tag``, ``dup_tag``, ``drain_reuse``, ``unaligned_cb``
-     - every descriptor check at its limits, drain entries and held packets
+       ``desc_ed_limit``, ``unknown_tag``, ``dup_tag``, ``drain_reuse``,
+       ``unaligned_cb``
+     - every descriptor check at its limits, encode descriptors, drain
+       entries and held packets
    * - ``slverr_data``, ``slverr_cbs``, ``slverr_cpl``, ``slverr_harq_wr``,
        ``slverr_harq_rd``
      - error responses as the host sees them
-   * - ``abort_ingress``, ``abort_walk``, ``abort_decode``, ``stop_idle``,
+   * - ``harq_hazard_hold``, ``harq_hazard_shift``
+     - HARQ reads requested while an overlapping write-back has responses
+       due, seen at the ports, for the same area and for an area that
+       overlaps part of two
+   * - ``abort_ingress``, ``abort_walk``, ``abort_decode``,
+       ``abort_walk_seen``, ``abort_decode_seen``, ``stop_idle``,
        ``stop_pending``, ``reset_mid``, ``registers``
      - abort, stop, idle, reset in mid-traffic and the first access after it
-   * - ``perf_latency``, ``perf_throughput``
+   * - ``ed_queues``, ``ed_crc_fallback``, ``ed_limit``, ``ed_abort_pass``,
+       ``ed_abort_fallback``, ``ed_random_mix``
+     - early-decision jobs on several queues and in the one- and four-engine,
+       96- and 192-lane and 6- and 7-bit builds
+   * - ``enc_graphs``, ``enc_qm_rv``, ``enc_small``
+     - encode jobs on both base graphs, Zc = 2 with filler, Zc = 384, every
+       Qm, rv 0 to 3, limited-buffer Ncb with rv 3 wrapping, CRC16 and
+       CRC24A, E above Ncb, in every build
+   * - ``enc_preempt``, ``enc_order``, ``enc_abort``, ``enc_slverr_in``,
+       ``enc_slverr_out``, ``enc_stop_idle``, ``enc_reset_mid``,
+       ``enc_random_mix``, ``enc_loop``
+     - queue-0 preemption of an encode job, record order across encode and
+       decode jobs, abort, errors, stop, reset, random mixes, and a
+       transport block encoded and decoded by the block through a noiseless
+       and a noisy channel
+   * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)
 
-Tests for parts not built
--------------------------
+Checks in Verilator
+-------------------
 
-These are planned and not written, because the RTL they test does not exist.
+``vl_eng_corner`` and ``vl_top_single_cb`` build the engine and top
+testbenches with Verilator, which will measure line and branch coverage, and
+run one test of each. Line and branch coverage itself is not yet measured.
 
-- Early decision: a forced wrong decision with a zero syndrome and a bad CRC
-  that must fall back (DR11), termination off, a decided bit re-enabled by an
-  unsatisfied check and written as s T0 + R_new without a new decision (R3),
-  a fallback that uses up the cap, and the APP write count against the model
-  over 50 blocks.
-- Encoder and rate matcher: C = 1 with CRC16 and C > 1 with CRC24A against
-  nrCRCEncode and nrLDPCEncode (DR13), and the rate-matched stream against
-  the model.
+Measurements outside CI
+-----------------------
+
+``make accuracy`` compares the model's FER with a floating-point sum-product
+decoder in NumPy (``dv/fer``). ``make ed`` runs the early-decision experiment
+on the model, and ``make ed-sample`` takes fifty of its blocks through the
+engine.
 
 Mutants
 -------
