@@ -383,6 +383,10 @@ bursts of at most 64 beats that never cross 4 KB.
      - 64, 16, 1
      - 64-byte aligned address and length; ``first`` marks the first
        request of a HARQ code block, which takes the hazard snapshot
+   * - ``rdreq_area``
+     - 16
+     - HCB only: length in beats of the code block's HARQ area (the stride
+       S in beats), read with ``rdreq_first``
    * - ``rd_valid`` / ``rd_ready``, ``rd_data``, ``rd_err``, ``rd_last``
      - 1, 512, 1, 1
      - data in request order, error per beat, last beat of a request
@@ -407,9 +411,16 @@ bursts of at most 64 beats that never cross 4 KB.
 A client raises ``rd_ready`` only for data it can take at once, because the
 read data path is shared by every client and a stalled client would hold the
 R channel for all. A write request carries ``wrreq_last`` to close a hazard
-entry (OPK ties it low). The hazard snapshot compares the range of the read
-request that carries ``rdreq_first``, which is the block's whole HARQ area for
-every legal retransmission.
+entry (OPK ties it low).
+
+The hazard snapshot is taken when a request with ``rdreq_first`` is accepted.
+It compares the open entries against the block's whole HARQ area, from
+``rdreq_addr`` for ``rdreq_area`` beats, and not against the request itself.
+HCB prefetches in requests of 32 beats, so the first request alone covers only
+the start of the area. The overlapping entries form a mask that holds the first
+request, and each entry leaves the mask when it closes. Requests of one client
+are issued in order, so the later requests of the block wait behind the first
+for the same entries.
 
 Read clients are 0 descriptor fetch (JFE, ID 0), 1 HARQ prefetch (HCB, ID 1)
 and 2 encoder input (ENC, ID 2). Write clients are 0 HARQ write-back (HCB,

@@ -27,6 +27,7 @@ module tb_mz_dma;
   logic [ 64*RD_CLIENTS-1:0] rdreq_addr;
   logic [ 16*RD_CLIENTS-1:0] rdreq_beats;
   logic [    RD_CLIENTS-1:0] rdreq_first;
+  logic [              15:0] rdreq_area;
   logic [    RD_CLIENTS-1:0] rd_valid;
   logic [    RD_CLIENTS-1:0] rd_ready;
   logic [             511:0] rd_data;
@@ -64,6 +65,7 @@ module tb_mz_dma;
       .mz_dma_rdreq_addr_i (rdreq_addr),
       .mz_dma_rdreq_beats_i(rdreq_beats),
       .mz_dma_rdreq_first_i(rdreq_first),
+      .mz_dma_rdreq_area_i (rdreq_area),
       .mz_dma_rd_valid_o   (rd_valid),
       .mz_dma_rd_ready_i   (rd_ready),
       .mz_dma_rd_data_o    (rd_data),
@@ -142,6 +144,7 @@ module tb_mz_dma;
     longint unsigned addr;
     int beats;
     bit first;
+    int area;  // beats of the HARQ area, client 1 only
   } read_request_t;
 
   typedef struct {
@@ -194,6 +197,7 @@ module tb_mz_dma;
     if (chance(25)) request.addr = READ_BASE + 4096 * $urandom_range(200, 1) - 64 * $urandom_range(8, 1);
     else request.addr = READ_BASE + 64 * $urandom_range(READ_BYTES / 64 - 1024, 0);
     request.first = client == 1 && chance(50);
+    request.area = request.beats + $urandom_range(64, 0);
     rd_todo[client].push_back(request);
   endfunction
 
@@ -282,6 +286,7 @@ module tb_mz_dma;
           rdreq_addr[64*c+:64] <= rd_todo[c][0].addr;
           rdreq_beats[16*c+:16] <= 16'(rd_todo[c][0].beats);
           rdreq_first[c] <= rd_todo[c][0].first;
+          if (c == 1) rdreq_area <= 16'(rd_todo[c][0].area);
         end
         rd_ready[c] <= chance(ready_pct);
       end
@@ -331,8 +336,8 @@ module tb_mz_dma;
   end
 
   // HAZARD ENTRIES
-  // A first read of client 1 must not reach AR before every entry that was open at its request
-  // and overlaps it has closed.
+  // No read of client 1 in the area given with a first read may reach AR before every entry that
+  // was open at that first read and overlaps the area has closed.
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
@@ -343,7 +348,8 @@ module tb_mz_dma;
 
   typedef struct {
     longint unsigned lo;
-    longint unsigned hi;
+    longint unsigned hi;  // end of the area
+    longint unsigned own_hi;  // end of the first read itself
     longint unsigned requested;
     bit counted;
   } first_read_t;
@@ -354,6 +360,7 @@ module tb_mz_dma;
   int hazard_partial;
   int hazard_two;
   int hazard_early;
+  int hazard_beyond;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -375,7 +382,8 @@ module tb_mz_dma;
       if (rdreq_valid[1] && rdreq_ready[1] && rdreq_first[1]) begin
         first_read_t request;
         request.lo = rdreq_addr[127:64];
-        request.hi = request.lo + 64 * longint'(rdreq_beats[31:16]);
+        request.hi = request.lo + 64 * longint'(rdreq_area);
+        request.own_hi = request.lo + 64 * longint'(rdreq_beats[31:16]);
         request.requested = cycle;
         request.counted = 0;
         first_reads.push_back(request);
@@ -389,6 +397,7 @@ module tb_mz_dma;
           automatic first_read_t request = first_reads[owner];
           automatic int open_count = 0;
           automatic bit partial = 0;
+          automatic bit beyond = 1;
           foreach (entries[i]) begin
             automatic entry_t entry = entries[i];
             if (!(entry.lo < request.hi && request.lo < entry.hi)) continue;
@@ -396,6 +405,7 @@ module tb_mz_dma;
               continue;
             open_count++;
             if (entry.lo < request.lo || entry.hi > request.hi) partial = 1;
+            if (entry.lo < request.own_hi) beyond = 0;
             if (entry.closed == 0) begin
               hazard_early++;
               fail($sformatf("read at %h issued while the entry %h to %h, open at its request, is open", lo,
@@ -406,6 +416,7 @@ module tb_mz_dma;
             hazard_held++;
             if (partial) hazard_partial++;
             if (open_count >= 2) hazard_two++;
+            if (beyond) hazard_beyond++;
           end
           first_reads[owner].counted = 1;
         end
@@ -422,20 +433,36 @@ module tb_mz_dma;
     hz_valid <= 1'b0;
   endtask
 
-  function automatic void add_first_read(longint unsigned addr, int beats);
+  function automatic void add_block_read(longint unsigned addr, int beats, int area);
     read_request_t request;
     request.addr = addr;
     request.beats = beats;
     request.first = 1;
+    request.area = area;
     rd_todo[1].push_back(request);
   endfunction
 
-  // Write-backs with held responses, and first reads onto one area, across two areas and beside one
+  function automatic void add_first_read(longint unsigned addr, int beats);
+    add_block_read(addr, beats, beats);
+  endfunction
+
+  function automatic void add_later_read(longint unsigned addr, int beats);
+    read_request_t request;
+    request.addr = addr;
+    request.beats = beats;
+    request.first = 0;
+    request.area = 0;
+    rd_todo[1].push_back(request);
+  endfunction
+
+  // Write-backs with held responses, and first reads onto one area, across two areas, beside one
+  // and onto one that only the later half of the read's area overlaps
   task automatic run_hazard_phase();
     int bytes = 2048;
     longint unsigned same = HAZARD_BASE;
     longint unsigned pair = HAZARD_BASE + 16384;
     longint unsigned beside = HAZARD_BASE + 32768;
+    longint unsigned far = HAZARD_BASE + 49152;
     ddr.rd_lat_min = 2;
     ddr.rd_lat_max = 20;
     ddr.wr_lat_min = 2;
@@ -457,14 +484,19 @@ module tb_mz_dma;
     open_entry(beside, bytes, 'hF003);
     add_write_at(0, beside, bytes / 64, 'hF003, 1);
     add_first_read(beside + bytes, 4);
+
+    open_entry(far + bytes, bytes, 'hF004);
+    add_write_at(0, far + bytes, bytes / 64, 'hF004, 1);
+    add_block_read(far, bytes / 64, 2 * bytes / 64);
+    add_later_read(far + bytes, bytes / 64);
     wait_drained("hazard", 100000);
     ddr.b_min_latency = 0;
 
-    $display("HAZARD: %0d entries, %0d first reads held behind an open entry, %0d against part of one, %0d against two, %0d bursts issued early",
-             entries.size(), hazard_held, hazard_partial, hazard_two, hazard_early);
-    check(hazard_held == 2 && hazard_partial == 1 && hazard_two == 1, $sformatf(
-          "%0d first reads held, %0d against part of an entry and %0d against two, expected 2, 1 and 1",
-          hazard_held, hazard_partial, hazard_two));
+    $display("HAZARD: %0d entries, %0d first reads held behind an open entry, %0d against part of one, %0d against two, %0d beyond the first read, %0d bursts issued early",
+             entries.size(), hazard_held, hazard_partial, hazard_two, hazard_beyond, hazard_early);
+    check(hazard_held == 3 && hazard_partial == 1 && hazard_two == 1 && hazard_beyond == 1, $sformatf(
+          "%0d first reads held, %0d against part of an entry, %0d against two and %0d beyond the first read, expected 3, 1, 1 and 1",
+          hazard_held, hazard_partial, hazard_two, hazard_beyond));
     check(hazard_early == 0, $sformatf("%0d reads issued before an entry open at their request closed",
                                        hazard_early));
   endtask
@@ -552,6 +584,7 @@ module tb_mz_dma;
     rdreq_addr = '0;
     rdreq_beats = '0;
     rdreq_first = '0;
+    rdreq_area = '0;
     rd_ready = '0;
     wrreq_valid = '0;
     wrreq_addr = '0;

@@ -200,6 +200,7 @@ module mz_ldpc_top #(
   wire [                 63:0] mz_hcb_rdreq_addr;
   wire [                 15:0] mz_hcb_rdreq_beats;
   wire                         mz_hcb_rdreq_first;
+  wire [                 15:0] mz_hcb_rdreq_area;
   wire                         mz_hcb_rd_ready;
   wire                         mz_hcb_wrreq_valid;
   wire [                 63:0] mz_hcb_wrreq_addr;
@@ -649,6 +650,7 @@ module mz_ldpc_top #(
       .mz_hcb_rdreq_addr_o     (mz_hcb_rdreq_addr),
       .mz_hcb_rdreq_beats_o    (mz_hcb_rdreq_beats),
       .mz_hcb_rdreq_first_o    (mz_hcb_rdreq_first),
+      .mz_hcb_rdreq_area_o     (mz_hcb_rdreq_area),
       .mz_hcb_rd_valid_i       (mz_dma_rd_valid[1]),
       .mz_hcb_rd_ready_o       (mz_hcb_rd_ready),
       .mz_hcb_rd_data_i        (mz_dma_rd_data),
@@ -918,6 +920,7 @@ module mz_ldpc_top #(
       .mz_dma_rdreq_addr_i  ({mz_enc_rdreq_addr, mz_hcb_rdreq_addr, mz_jfe_rdreq_addr}),
       .mz_dma_rdreq_beats_i ({mz_enc_rdreq_beats, mz_hcb_rdreq_beats, mz_jfe_rdreq_beats}),
       .mz_dma_rdreq_first_i ({mz_enc_rdreq_first, mz_hcb_rdreq_first, mz_jfe_rdreq_first}),
+      .mz_dma_rdreq_area_i  (mz_hcb_rdreq_area),
       .mz_dma_rd_valid_o    (mz_dma_rd_valid),
       .mz_dma_rd_ready_i    ({mz_enc_rd_ready, mz_hcb_rd_ready, mz_jfe_rd_ready}),
       .mz_dma_rd_data_o     (mz_dma_rd_data),

@@ -11,6 +11,7 @@ module mz_dma #(
     input  wire [ 191:0] mz_dma_rdreq_addr_i,
     input  wire [  47:0] mz_dma_rdreq_beats_i,
     input  wire [   2:0] mz_dma_rdreq_first_i,
+    input  wire [  15:0] mz_dma_rdreq_area_i,  // client 1: HARQ area in beats, with rdreq_first
     output wire [   2:0] mz_dma_rd_valid_o,
     input  wire [   2:0] mz_dma_rd_ready_i,
     output wire [ 511:0] mz_dma_rd_data_o,
@@ -131,6 +132,7 @@ module mz_dma #(
       .mz_dma_rdreq_addr_i (mz_dma_rdreq_addr_i),
       .mz_dma_rdreq_beats_i(mz_dma_rdreq_beats_i),
       .mz_dma_rdreq_first_i(mz_dma_rdreq_first_i),
+      .mz_dma_rdreq_area_i (mz_dma_rdreq_area_i),
       .mz_dma_rd_valid_o   (mz_dma_rd_valid_o),
       .mz_dma_rd_ready_i   (mz_dma_rd_ready_i),
       .mz_dma_rd_data_o    (mz_dma_rd_data_o),

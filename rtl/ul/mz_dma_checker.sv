@@ -9,6 +9,7 @@ module mz_dma_checker (
     input logic [ 191:0] rdreq_addr,
     input logic [  47:0] rdreq_beats,
     input logic [   2:0] rdreq_first,
+    input logic [  15:0] rdreq_area,
     input logic [   2:0] rd_valid,
     input logic [   2:0] rd_ready,
     input logic [ 511:0] rd_data,
@@ -323,9 +324,19 @@ module mz_dma_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}));
 
+  a_rdreq_area_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid[HARQ_CLIENT] && !rdreq_ready[HARQ_CLIENT] |=> $stable(rdreq_area));
+
+  a_rdreq_area_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid[HARQ_CLIENT] && rdreq_first[HARQ_CLIENT] |->
+      rdreq_area >= rdreq_beats[HARQ_CLIENT*16+:16]);
+
   // HARQ ORDERING
-  // A shadow of the hazard entries by serial number. The first burst of a HARQ read request
-  // that took a snapshot must find every entry of its snapshot closed.
+  // A shadow of the hazard entries by serial number. A HARQ read request with rdreq_first takes a
+  // snapshot of the entries that overlap its area, and the first burst of that request and of every
+  // later request up to the next snapshot must find each of them closed.
   typedef struct {
     int serial;
     int tag;
@@ -340,6 +351,7 @@ module mz_dma_checker (
   area_t areas[$];
   int closing_tags[$];
   read_t reads[$];
+  int block_held[$];
   int serial_next;
   int read_beats_done;
   logic order_bad;
@@ -354,6 +366,7 @@ module mz_dma_checker (
       areas.delete();
       closing_tags.delete();
       reads.delete();
+      block_held.delete();
       serial_next     <= 0;
       read_beats_done <= 0;
       order_bad       <= 1'b0;
@@ -379,15 +392,17 @@ module mz_dma_checker (
         longint unsigned first;
         longint unsigned last;
         first = rdreq_addr[HARQ_CLIENT*64+:64] >> 6;
-        last = first + rdreq_beats[HARQ_CLIENT*16+:16];
+        last = first + rdreq_area;
         request.beats = int'(rdreq_beats[HARQ_CLIENT*16+:16]);
         if (rdreq_first[HARQ_CLIENT]) begin
+          block_held.delete();
           foreach (areas[i]) begin
             if (areas[i].first < last && first < areas[i].last) begin
-              request.held.push_back(areas[i].serial);
+              block_held.push_back(areas[i].serial);
             end
           end
         end
+        request.held = block_held;
         reads.push_back(request);
       end
 
@@ -428,6 +443,7 @@ bind mz_dma mz_dma_checker u_dma_checker (
     .rdreq_addr (mz_dma_rdreq_addr_i),
     .rdreq_beats(mz_dma_rdreq_beats_i),
     .rdreq_first(mz_dma_rdreq_first_i),
+    .rdreq_area (mz_dma_rdreq_area_i),
     .rd_valid   (mz_dma_rd_valid_o),
     .rd_ready   (mz_dma_rd_ready_i),
     .rd_data    (mz_dma_rd_data_o),

@@ -13,6 +13,7 @@ module mz_dma_rd #(
     input  wire [    CLIENTS*64-1:0] mz_dma_rdreq_addr_i,
     input  wire [    CLIENTS*16-1:0] mz_dma_rdreq_beats_i,
     input  wire [       CLIENTS-1:0] mz_dma_rdreq_first_i,
+    input  wire [              15:0] mz_dma_rdreq_area_i,  // HARQ prefetch only
 
     // CLIENT DATA
     output wire [       CLIENTS-1:0] mz_dma_rd_valid_o,
@@ -89,6 +90,7 @@ module mz_dma_rd #(
           .mz_dma_req_addr_i   (mz_dma_rdreq_addr_i[client*64+:64]),
           .mz_dma_req_beats_i  (mz_dma_rdreq_beats_i[client*16+:16]),
           .mz_dma_req_first_i  (mz_dma_rdreq_first_i[client]),
+          .mz_dma_req_area_i   ((client == HZ_CLIENT) ? mz_dma_rdreq_area_i : 16'd0),
           .mz_dma_req_side_i   (1'b0),
           .mz_dma_hz_open_i    (mz_dma_hz_open_i),
           .mz_dma_hz_base_i    (mz_dma_hz_base_i),

@@ -14,6 +14,7 @@ module mz_dma_split #(
     input  wire [           63:0] mz_dma_req_addr_i,
     input  wire [           15:0] mz_dma_req_beats_i,
     input  wire                   mz_dma_req_first_i,
+    input  wire [           15:0] mz_dma_req_area_i,  // beats the hazard snapshot covers
     input  wire [     SIDE_W-1:0] mz_dma_req_side_i,
 
     // HAZARD ENTRIES
@@ -78,11 +79,15 @@ module mz_dma_split #(
   wire                act_load = pend_valid_q && (pend_step_q == STEP_NONE) && act_free;
 
   // HAZARD SNAPSHOT
+  // The range compared is the area given with the first request, which is the whole HARQ area of
+  // the block and usually longer than the request itself. Later requests of the block need no mask
+  // of their own, because they cannot load until the held first request has issued its last burst.
   wire [    HZ_N-1:0] overlap;
 
   generate
     if (HZ_EN != 0) begin : g_hz
       reg  [HZ_N-1:0] pend_open_q;  // entries open when the request was taken
+      reg  [BEATS_W-1:0] pend_area_q;
       reg  [HALF_W:0] pend_end_low_q;
       reg  [BEAT_W-1:0] pend_end_q;
       genvar entry;
@@ -96,17 +101,19 @@ module mz_dma_split #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pend_open_q    <= {HZ_N{1'b0}};
+          pend_area_q    <= {BEATS_W{1'b0}};
           pend_end_low_q <= {(HALF_W + 1) {1'b0}};
           pend_end_q     <= {BEAT_W{1'b0}};
         end else begin
           if (req_fire) begin
             pend_open_q <= snapshot ? (mz_dma_hz_open_i & ~mz_dma_hz_close_i) : {HZ_N{1'b0}};
+            pend_area_q <= mz_dma_req_area_i;
           end else begin
             pend_open_q <= pend_open_q & ~mz_dma_hz_close_i;
           end
           if (pend_step_q == STEP_END_LOW) begin
             pend_end_low_q <= {1'b0, pend_addr_q[HALF_W-1:0]} +
-                {{(HALF_W + 1 - BEATS_W) {1'b0}}, pend_beats_q};
+                {{(HALF_W + 1 - BEATS_W) {1'b0}}, pend_area_q};
           end
           if (pend_step_q == STEP_END_HIGH) begin
             pend_end_q <= {
@@ -117,7 +124,7 @@ module mz_dma_split #(
         end
       end
     end else begin : g_no_hz
-      wire unused_hz = |{mz_dma_hz_open_i, mz_dma_hz_base_i, mz_dma_hz_end_i};
+      wire unused_hz = |{mz_dma_hz_open_i, mz_dma_hz_base_i, mz_dma_hz_end_i, mz_dma_req_area_i};
       assign overlap = {HZ_N{1'b0}};
     end
   endgenerate

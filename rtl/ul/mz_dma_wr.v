@@ -111,6 +111,7 @@ module mz_dma_wr #(
           .mz_dma_req_addr_i   (mz_dma_wrreq_addr_i[client*64+:64]),
           .mz_dma_req_beats_i  (mz_dma_wrreq_beats_i[client*16+:16]),
           .mz_dma_req_first_i  (1'b0),
+          .mz_dma_req_area_i   (16'd0),
           .mz_dma_req_side_i   ({
             mz_dma_wrreq_id_i[client*ID_W+:ID_W],
             mz_dma_wrreq_tag_i[client*TAG_W+:TAG_W],

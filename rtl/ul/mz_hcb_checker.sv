@@ -8,6 +8,7 @@ module mz_hcb_checker (
     input logic [63:0] rdreq_addr,
     input logic [15:0] rdreq_beats,
     input logic        rdreq_first,
+    input logic [15:0] rdreq_area,
     input logic        rd_valid,
     input logic        rd_ready,
     input logic        wrreq_valid,
@@ -64,7 +65,7 @@ module mz_hcb_checker (
   a_rdreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable({rdreq_addr, rdreq_beats,
-                                                                 rdreq_first}));
+                                                                 rdreq_first, rdreq_area}));
 
   a_wrreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,6 +85,11 @@ module mz_hcb_checker (
   a_read_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdreq_valid |-> rdreq_beats >= 16'd1 && rdreq_beats <= 16'd32 && rdreq_addr[5:0] == 6'd0);
+
+  // The first request of a block gives the whole area, which its own beats never exceed
+  a_read_area :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid && rdreq_first |-> rdreq_area >= rdreq_beats && rdreq_area <= 16'd1024);
 
   a_write_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,6 +147,7 @@ bind mz_hcb mz_hcb_checker u_hcb_checker (
     .rdreq_addr   (mz_hcb_rdreq_addr_o),
     .rdreq_beats  (mz_hcb_rdreq_beats_o),
     .rdreq_first  (mz_hcb_rdreq_first_o),
+    .rdreq_area   (mz_hcb_rdreq_area_o),
     .rd_valid     (mz_hcb_rd_valid_i),
     .rd_ready     (mz_hcb_rd_ready_o),
     .wrreq_valid  (mz_hcb_wrreq_valid_o),

@@ -13,6 +13,7 @@ module mz_hcb_pf (
     output reg  [ 63:0] mz_hcb_pf_rdreq_addr_o,
     output reg  [ 15:0] mz_hcb_pf_rdreq_beats_o,
     output reg          mz_hcb_pf_rdreq_first_o,
+    output reg  [ 15:0] mz_hcb_pf_rdreq_area_o,
     input  wire         mz_hcb_pf_rd_valid_i,
     output wire         mz_hcb_pf_rd_ready_o,
     input  wire [511:0] mz_hcb_pf_rd_data_i,
@@ -40,6 +41,7 @@ module mz_hcb_pf (
   reg  [63:0] req_addr_q;
   reg  [ 9:0] left_q;
   reg         first_q;
+  reg  [ 9:0] area_q;  // beats of the whole block, for the DMA hazard snapshot
   reg  [ 8:0] inflight_q;
   wire [ 8:0] fifo_count;
 
@@ -66,11 +68,13 @@ module mz_hcb_pf (
       req_addr_q              <= 64'd0;
       left_q                  <= 10'd0;
       first_q                 <= 1'b0;
+      area_q                  <= 10'd0;
       inflight_q              <= 9'd0;
       mz_hcb_pf_rdreq_valid_o <= 1'b0;
       mz_hcb_pf_rdreq_addr_o  <= 64'd0;
       mz_hcb_pf_rdreq_beats_o <= 16'd0;
       mz_hcb_pf_rdreq_first_o <= 1'b0;
+      mz_hcb_pf_rdreq_area_o  <= 16'd0;
     end else begin
       // Offsets stay below 2^15, so the upper bits only take a carry, prepared at the start.
       req_addr_q <= {low_sum[16] ? base_next_q : base_q[63:16], low_sum[15:0]};
@@ -83,6 +87,7 @@ module mz_hcb_pf (
         offset_q <= 16'd0;
         left_q   <= mz_hcb_pf_start_beats_i;
         first_q  <= 1'b1;
+        area_q   <= mz_hcb_pf_start_beats_i;
       end else if (issue) begin
         active_q <= (left_q != ask);
         offset_q <= offset_q + {ask, 6'd0};
@@ -95,6 +100,7 @@ module mz_hcb_pf (
         mz_hcb_pf_rdreq_addr_o  <= req_addr_q;
         mz_hcb_pf_rdreq_beats_o <= {6'd0, ask};
         mz_hcb_pf_rdreq_first_o <= first_q;
+        mz_hcb_pf_rdreq_area_o  <= {6'd0, area_q};
       end else if (mz_hcb_pf_rdreq_ready_i) begin
         mz_hcb_pf_rdreq_valid_o <= 1'b0;
       end
