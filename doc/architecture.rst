@@ -427,6 +427,10 @@ bursts of at most 64 beats that never cross 4 KB.
    * - ``wrrsp_valid``, ``wrrsp_tag``, ``wrrsp_err``
      - 1, 16, 1
      - pulse: every burst of the request has its response
+   * - ``wrreq_issued``
+     - 1
+     - pulse: the last burst of the request has entered the AW queue, which
+       issues bursts in order
    * - ``hz_valid`` / ``hz_ready``, ``hz_addr``, ``hz_bytes``, ``hz_tag``
      - 1, 64, 16, 16
      - HCB only: open a hazard entry for a code block's HARQ area at its
@@ -449,10 +453,8 @@ for the same entries.
 
 Read clients are 0 descriptor fetch (JFE, ID 0), 1 HARQ prefetch (HCB, ID 1)
 and 2 encoder input (ENC, ID 2). Write clients are 0 HARQ write-back (HCB,
-ID 8), 1 OPK (IDs 0 to 7) and 2 encoder output (RMT, IDs 0 to 7). A read request of client 1 with ``first`` set is
-held, with every later request of that client, until every hazard entry
-open at that moment whose range overlaps the request's code block area has
-closed.
+ID 8), 1 OPK (IDs 0 to 7) and 2 encoder output (RMT, IDs 0 to 7), served in
+turn.
 
 Downlink (ENC, RMT)
 ~~~~~~~~~~~~~~~~~~~
