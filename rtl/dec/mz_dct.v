@@ -57,8 +57,8 @@ module mz_dct #(
     output wire [       4:0] mz_dct_q_rd_slot_o,
     output wire              mz_dct_q_bypass_o,
     output wire              mz_dct_wr_en_o,
-    output wire [APP_AW-1:0] mz_dct_wr_addr_o,
     output wire              mz_dct_wr_same_o,
+    output wire [APP_AW-1:0] mz_dct_app_waddr_o,  // write or load address
 
     // early decision
     output wire            mz_dct_ed_on_o,
@@ -69,10 +69,9 @@ module mz_dct #(
     input  wire [SH_W-1:0] mz_ddp_reenable_count_i,
 
     // APP load
-    output wire              mz_dct_ld_capture_o,
-    output wire              mz_dct_ld_en_o,
-    output wire [APP_AW-1:0] mz_dct_ld_addr_o,
-    output wire              mz_dct_ld_zero_o,
+    output wire mz_dct_ld_capture_o,
+    output wire mz_dct_ld_en_o,
+    output wire mz_dct_ld_zero_o,
 
     // readout
     output wire mz_dct_ro_start_o,
@@ -213,6 +212,7 @@ module mz_dct #(
   wire [       2:0] cfg_set;
   wire [       5:0] cfg_layers;
   wire              load_done;
+  wire [APP_AW-1:0] load_next_addr;
 
   wire              clear_block = (state_q == S_SETUP);
   wire              clear_decode = clear_block || (state_q == S_RESTART);
@@ -283,30 +283,32 @@ module mz_dct #(
       .LANES (LANES),
       .APP_AW(APP_AW)
   ) u_setup (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd_bg_i    (cmd_bg_q),
-      .cmd_zc_i    (cmd_zc_q),
-      .cmd_cover_i (cmd_cover_q),
-      .setup_i     (clear_block),
-      .clear_i     (clear_decode),
-      .load_i      (state_q == S_LOAD),
-      .cfg_zp_o    (cfg_zp),
-      .cfg_log2p_o (cfg_log2p),
-      .cfg_set_o   (cfg_set),
-      .cfg_layers_o(cfg_layers),
-      .ib_rd_en_o  (mz_dct_ib_rd_en_o),
-      .ib_rd_addr_o(mz_dct_ib_rd_addr_o),
-      .ld_capture_o(mz_dct_ld_capture_o),
-      .ld_en_o     (mz_dct_ld_en_o),
-      .ld_addr_o   (mz_dct_ld_addr_o),
-      .ld_zero_o   (mz_dct_ld_zero_o),
-      .load_done_o (load_done)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_bg_i      (cmd_bg_q),
+      .cmd_zc_i      (cmd_zc_q),
+      .cmd_cover_i   (cmd_cover_q),
+      .setup_i       (clear_block),
+      .clear_i       (clear_decode),
+      .load_i        (state_q == S_LOAD),
+      .cfg_zp_o      (cfg_zp),
+      .cfg_log2p_o   (cfg_log2p),
+      .cfg_set_o     (cfg_set),
+      .cfg_layers_o  (cfg_layers),
+      .ib_rd_en_o    (mz_dct_ib_rd_en_o),
+      .ib_rd_addr_o  (mz_dct_ib_rd_addr_o),
+      .ld_capture_o  (mz_dct_ld_capture_o),
+      .ld_en_o       (mz_dct_ld_en_o),
+      .ld_next_addr_o(load_next_addr),
+      .ld_zero_o     (mz_dct_ld_zero_o),
+      .load_done_o   (load_done)
   );
 
   // SCOREBOARD AND STORED ROTATION
   wire                 write_issue;
   wire [   APP_AW-1:0] write_addr;
+  wire                 write_next;
+  wire [   APP_AW-1:0] write_next_addr;
   wire [     SH_W-1:0] write_rot;
   wire                 decode_issue;
   wire                 look_ok;
@@ -444,6 +446,8 @@ module mz_dct #(
       .q_bypass_o       (mz_dct_q_bypass_o),
       .wr_en_o          (write_issue),
       .wr_addr_o        (write_addr),
+      .wr_next_en_o     (write_next),
+      .wr_next_addr_o   (write_next_addr),
       .wr_rot_o         (write_rot),
       .wr_same_o        (mz_dct_wr_same_o),
       .wr_last_o        (write_last),
@@ -451,8 +455,18 @@ module mz_dct #(
       .wr_ipar_o        (write_ipar)
   );
 
-  assign mz_dct_wr_en_o   = write_issue;
-  assign mz_dct_wr_addr_o = write_addr;
+  assign mz_dct_wr_en_o = write_issue;
+
+  // APP WRITE ADDRESS
+  // The address pins of every APP macro are driven from this register, chosen a cycle ahead from the
+  // stages before the write and the load, because a select there loaded the whole row.
+  reg [APP_AW-1:0] app_waddr_q;
+
+  always @(posedge clk) begin
+    app_waddr_q <= write_next ? write_next_addr : load_next_addr;
+  end
+
+  assign mz_dct_app_waddr_o = app_waddr_q;
 
   // ITERATION BOOKKEEPING
   reg [7:0] iter_started_q;

@@ -37,8 +37,8 @@ module mz_ddp #(
     input wire [       4:0] mz_dct_q_rd_slot_i,
     input wire              mz_dct_q_bypass_i,
     input wire              mz_dct_wr_en_i,
-    input wire [APP_AW-1:0] mz_dct_wr_addr_i,
     input wire              mz_dct_wr_same_i,
+    input wire [APP_AW-1:0] mz_dct_app_waddr_i,  // write or load address
 
     // early decision
     input  wire            mz_dct_ed_on_i,
@@ -51,7 +51,6 @@ module mz_ddp #(
     // APP load
     input wire                    mz_dct_ld_capture_i,
     input wire                    mz_dct_ld_en_i,
-    input wire [      APP_AW-1:0] mz_dct_ld_addr_i,
     input wire                    mz_dct_ld_zero_i,
     input wire [LANES*HARQ_W-1:0] mz_eng_ib_rd_data_i,
 
@@ -242,7 +241,6 @@ module mz_ddp #(
   wire [       LANES-1:0] decide_p2;
   wire [       LANES-1:0] reenable_p2;
   wire [       LANES-1:0] app_lane_we;
-  wire [      APP_AW-1:0] app_waddr = mz_dct_wr_en_i ? mz_dct_wr_addr_i : mz_dct_ld_addr_i;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_load
@@ -265,7 +263,7 @@ module mz_ddp #(
       .raddr(mz_dct_rd_addr_i),
       .rdata(app_rdata),
       .we   (app_lane_we),
-      .waddr(app_waddr),
+      .waddr(mz_dct_app_waddr_i),
       .wdata(app_wdata)
   );
 

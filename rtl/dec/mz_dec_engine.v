@@ -86,15 +86,14 @@ module mz_dec_engine #(
   wire [       4:0] mz_dct_q_rd_slot;
   wire              mz_dct_q_bypass;
   wire              mz_dct_wr_en;
-  wire [APP_AW-1:0] mz_dct_wr_addr;
   wire              mz_dct_wr_same;
+  wire [APP_AW-1:0] mz_dct_app_waddr;
   wire              mz_dct_ed_on;
   wire [      10:0] mz_dct_ed_thr;
   wire [       9:0] mz_dct_ed_t0;
   wire              mz_dct_ro_check;
   wire              mz_dct_ld_capture;
   wire              mz_dct_ld_en;
-  wire [APP_AW-1:0] mz_dct_ld_addr;
   wire              mz_dct_ld_zero;
   wire              mz_dct_ro_start;
   wire              mz_dct_ib_rd_en;
@@ -160,8 +159,8 @@ module mz_dec_engine #(
       .mz_dct_q_rd_slot_o      (mz_dct_q_rd_slot),
       .mz_dct_q_bypass_o       (mz_dct_q_bypass),
       .mz_dct_wr_en_o          (mz_dct_wr_en),
-      .mz_dct_wr_addr_o        (mz_dct_wr_addr),
       .mz_dct_wr_same_o        (mz_dct_wr_same),
+      .mz_dct_app_waddr_o      (mz_dct_app_waddr),
       .mz_dct_ed_on_o          (mz_dct_ed_on),
       .mz_dct_ed_thr_o         (mz_dct_ed_thr),
       .mz_dct_ed_t0_o          (mz_dct_ed_t0),
@@ -170,7 +169,6 @@ module mz_dec_engine #(
       .mz_ddp_reenable_count_i (mz_ddp_reenable_count),
       .mz_dct_ld_capture_o     (mz_dct_ld_capture),
       .mz_dct_ld_en_o          (mz_dct_ld_en),
-      .mz_dct_ld_addr_o        (mz_dct_ld_addr),
       .mz_dct_ld_zero_o        (mz_dct_ld_zero),
       .mz_dct_ro_start_o       (mz_dct_ro_start),
       .mz_dct_ro_check_o       (mz_dct_ro_check),
@@ -228,8 +226,8 @@ module mz_dec_engine #(
       .mz_dct_q_rd_slot_i     (mz_dct_q_rd_slot),
       .mz_dct_q_bypass_i      (mz_dct_q_bypass),
       .mz_dct_wr_en_i         (mz_dct_wr_en),
-      .mz_dct_wr_addr_i       (mz_dct_wr_addr),
       .mz_dct_wr_same_i       (mz_dct_wr_same),
+      .mz_dct_app_waddr_i     (mz_dct_app_waddr),
       .mz_dct_ed_on_i         (mz_dct_ed_on),
       .mz_dct_ed_thr_i        (mz_dct_ed_thr),
       .mz_dct_ed_t0_i         (mz_dct_ed_t0),
@@ -238,7 +236,6 @@ module mz_dec_engine #(
       .mz_ddp_reenable_count_o(mz_ddp_reenable_count),
       .mz_dct_ld_capture_i    (mz_dct_ld_capture),
       .mz_dct_ld_en_i         (mz_dct_ld_en),
-      .mz_dct_ld_addr_i       (mz_dct_ld_addr),
       .mz_dct_ld_zero_i       (mz_dct_ld_zero),
       .mz_eng_ib_rd_data_i    (mz_eng_ib_rd_data_i),
       .mz_dct_ro_start_i      (mz_dct_ro_start),

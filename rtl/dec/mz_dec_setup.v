@@ -28,7 +28,7 @@ module mz_dec_setup #(
     output wire [       8:0] ib_rd_addr_o,
     output wire              ld_capture_o,
     output wire              ld_en_o,
-    output wire [APP_AW-1:0] ld_addr_o,
+    output wire [APP_AW-1:0] ld_next_addr_o,  // address of the next cycle's load
     output wire              ld_zero_o,
     output wire              load_done_o
 );
@@ -137,7 +137,7 @@ module mz_dec_setup #(
   assign ib_rd_addr_o = load_next_q;
   assign ld_capture_o = load_valid_q[2] && !load_zero_q[2];
   assign ld_en_o = load_valid_q[3];
-  assign ld_addr_o = load_addr_q[3];
+  assign ld_next_addr_o = load_addr_q[2];
   assign ld_zero_o = load_zero_q[3];
   assign load_done_o = load_valid_q[3] && ({{(9 - APP_AW) {1'b0}}, load_addr_q[3]} == cfg_load_q - 9'd1);
 

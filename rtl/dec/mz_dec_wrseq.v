@@ -33,6 +33,8 @@ module mz_dec_wrseq #(
     // APP write, two cycles after its Q read
     output wire              wr_en_o,
     output wire [APP_AW-1:0] wr_addr_o,
+    output wire              wr_next_en_o,    // write of the next cycle
+    output wire [APP_AW-1:0] wr_next_addr_o,
     output wire [  SH_W-1:0] wr_rot_o,
     output wire              wr_same_o,
     output wire              wr_last_o,       // last write of a sub-layer
@@ -224,6 +226,8 @@ module mz_dec_wrseq #(
   assign q_bypass_o = bypass_q;
   assign wr_en_o = p2_valid_q;
   assign wr_addr_o = p2_info_q[SINFO_W-2:SH_W];
+  assign wr_next_en_o = p1_valid_q;
+  assign wr_next_addr_o = p1_info_q[SINFO_W-2:SH_W];
   assign wr_rot_o = p2_info_q[SH_W-1:0];
   assign wr_same_o = p2_info_q[SINFO_W-1];
   assign wr_last_o = p2_last_q;
