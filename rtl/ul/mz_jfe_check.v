@@ -56,6 +56,7 @@ module mz_jfe_check (
   reg  [STEP_W-1:0] step_q;
   reg  [   3:0] ea_rem_q;
   reg  [   3:0] eb_rem_q;
+  reg  [  16:0] segment_q;
   reg  [  24:0] product_q;
 
   wire [ 511:0] d = mz_jfe_check_desc_i;
@@ -79,6 +80,8 @@ module mz_jfe_check (
   wire [ 3:0] eb_next = reduce({eb_half, eb_bits[0]}, qm_q);
 
   // C (K' - L), with K' - L taken as signed
+  // The segment is registered in every busy step before the product, because C also sets its offset.
+  // The product of the last step is exact because C and K' hold for the whole check.
   wire        multi = (c_q > 8'd1);
   wire [16:0] segment = {1'b0, kp_q} - (multi ? 17'd24 : 17'd0);
 
@@ -105,6 +108,7 @@ module mz_jfe_check (
       ea_shift_q          <= 16'd0;
       eb_shift_q          <= 16'd0;
       eb_rem_q            <= 4'd0;
+      segment_q           <= 17'd0;
       product_q           <= 25'd0;
       mz_jfe_check_done_o <= 1'b0;
     end else begin
@@ -138,7 +142,8 @@ module mz_jfe_check (
         ea_shift_q <= ea_shift_q << 2;
         eb_shift_q <= eb_shift_q << 2;
         eb_rem_q  <= eb_next;
-        product_q <= c_q * segment;
+        segment_q <= segment;
+        product_q <= c_q * segment_q;
         step_q    <= step_q + 1'b1;
         if (step_q == STEPS[STEP_W-1:0] - 1'b1) begin
           busy_q              <= 1'b0;

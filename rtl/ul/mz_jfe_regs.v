@@ -290,7 +290,10 @@ module mz_jfe_regs #(
       reg  [15:0] cq_tail_q;
       reg  [41:0] sq_base_up_q;
       reg  [41:0] cq_base_up_q;
+      reg  [63:0] cq_ring_base_q;  // CQ_BASE a cycle late, paired with cq_base_up_q
       reg  [63:0] sq_addr_q;
+      reg  [15:0] sq_head_step_q;  // SQ_HEAD + 1
+      reg         sq_head_wrap_q;  // SQ_HEAD + 1 equals SQ_SIZE
       reg         cq_room_q;
       reg         enable_q;
       reg         abort_q;
@@ -303,7 +306,7 @@ module mz_jfe_regs #(
       wire [31:0] ctrl_value = merge({30'd0, abort_q, enable_q}, w_data_q, strb_mask);
       wire        enabling = hit && (write_offset == MZ_RQ_CTRL[5:0]) && ctrl_value[MZ_QCTRL_ENABLE] &&
           !enable_q;
-      wire [15:0] sq_head_next = (sq_head_q + 16'd1 == sq_size_q) ? 16'd0 : sq_head_q + 16'd1;
+      wire [15:0] sq_head_next = sq_head_wrap_q ? 16'd0 : sq_head_step_q;
       wire [15:0] cq_tail_next = (cq_tail_q + 16'd1 == cq_size_q) ? 16'd0 : cq_tail_q + 16'd1;
 
       always @(posedge clk or negedge rst_n) begin
@@ -377,27 +380,45 @@ module mz_jfe_regs #(
         end
       end
 
-      // RING ADDRESSES
-      // The base_up registers are loaded from the bases' next values, so that they hold in every cycle.
-      wire [31:22] sq_base_lo_d = (hit && ring_open && write_offset == MZ_RQ_SQ_BASE_LO[5:0]) ?
-          (sq_base_q[31:22] & ~strb_mask[31:22]) | (w_data_q[31:22] & strb_mask[31:22]) : sq_base_q[31:22];
-      wire [31:0]  sq_base_hi_d = (hit && ring_open && write_offset == MZ_RQ_SQ_BASE_HI[5:0]) ?
-          merge(sq_base_q[63:32], w_data_q, strb_mask) : sq_base_q[63:32];
-      wire [31:22] cq_base_lo_d = (hit && ring_open && write_offset == MZ_RQ_CQ_BASE_LO[5:0]) ?
-          (cq_base_q[31:22] & ~strb_mask[31:22]) | (w_data_q[31:22] & strb_mask[31:22]) : cq_base_q[31:22];
-      wire [31:0]  cq_base_hi_d = (hit && ring_open && write_offset == MZ_RQ_CQ_BASE_HI[5:0]) ?
-          merge(cq_base_q[63:32], w_data_q, strb_mask) : cq_base_q[63:32];
+      // NEXT HEAD
+      // The step and wrap flag of SQ_HEAD are loaded from its next value, with the advance applied last.
+      wire [15:0] sq_size_d = (hit && ring_open && write_offset == MZ_RQ_SQ_SIZE[5:0]) ?
+          merge16(sq_size_q) : sq_size_q;
+      wire [15:0] sq_head_held = (hit && ring_open && write_offset == MZ_RQ_SQ_HEAD[5:0]) ?
+          merge16(sq_head_q) : sq_head_q;
+      wire [15:0] sq_head_held_step = sq_head_held + 16'd1;
+      wire [15:0] sq_head_next_step = sq_head_wrap_q ? 16'd1 : sq_head_step_q + 16'd1;
 
-      // sq_addr_q follows a software write of SQ_BASE or SQ_HEAD one cycle late. Both are written only
-      // while the queue is disabled, and enabling takes another write, so no fetch sees the stale value.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sq_base_up_q <= 42'd1;
-          cq_base_up_q <= 42'd1;
-          sq_addr_q    <= 64'd0;
+          sq_head_step_q <= 16'd1;
+          sq_head_wrap_q <= 1'b0;
+        end else if (mz_jfe_regs_sq_advance_i[queue]) begin
+          sq_head_step_q <= sq_head_next_step;
+          sq_head_wrap_q <= (sq_head_next_step == sq_size_d);
         end else begin
-          sq_base_up_q <= {sq_base_hi_d, sq_base_lo_d} + 42'd1;
-          cq_base_up_q <= {cq_base_hi_d, cq_base_lo_d} + 42'd1;
+          sq_head_step_q <= sq_head_held_step;
+          sq_head_wrap_q <= (sq_head_held_step == sq_size_d);
+        end
+      end
+
+      // RING ADDRESSES
+      // The base_up registers follow a base write one cycle late, and sq_addr_q follows SQ_BASE two
+      // cycles late and SQ_HEAD one. Both are written only while the queue is disabled, and enabling takes
+      // another write at least three cycles later, so no fetch sees a stale value. A queue halted by a
+      // fetch error still writes completions while software may move its ring, so the completion address
+      // takes its base from cq_ring_base_q, of the same cycle as cq_base_up_q, and goes whole to the old
+      // ring or to the new one.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sq_base_up_q   <= 42'd1;
+          cq_base_up_q   <= 42'd1;
+          cq_ring_base_q <= 64'd0;
+          sq_addr_q      <= 64'd0;
+        end else begin
+          sq_base_up_q   <= sq_base_q[63:22] + 42'd1;
+          cq_base_up_q   <= cq_base_q[63:22] + 42'd1;
+          cq_ring_base_q <= cq_base_q;
           if (mz_jfe_regs_sq_advance_i[queue]) begin
             sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_head_next);
           end else begin
@@ -433,7 +454,7 @@ module mz_jfe_regs #(
       assign mz_jfe_regs_cq_head_o[queue*16+:16] = cq_head_q;
       assign mz_jfe_regs_cq_tail_o[queue*16+:16] = cq_tail_q;
       assign mz_jfe_regs_sq_addr_o[queue*64+:64] = sq_addr_q;
-      assign mz_jfe_regs_cq_addr_o[queue*64+:64] = ring_addr(cq_base_q, cq_base_up_q, cq_tail_q);
+      assign mz_jfe_regs_cq_addr_o[queue*64+:64] = ring_addr(cq_ring_base_q, cq_base_up_q, cq_tail_q);
       assign mz_jfe_regs_cq_room_o[queue] = cq_room_q;
       assign mz_jfe_regs_enable_o[queue] = enable_q;
       assign mz_jfe_regs_abort_o[queue] = abort_q;
