@@ -90,8 +90,8 @@ bit mask.
      - check messages (184 by 3,648)
      - 15 ``fakeram7_256x256`` (1 row of 15)
    * -
-     - APP (272 by 960)
-     - 45 ``fakeregfile_128x64`` (3 rows of 15)
+     - APP (272 by 1,056)
+     - 51 ``fakeregfile_128x64`` (3 rows of 17)
    * -
      - Q (64 by 1,152)
      - 18 ``fakeregfile_64x64``
@@ -99,14 +99,14 @@ bit mask.
      - check messages (46 by 14,592)
      - 57 ``fakeram7_64x256``
    * -
-     - APP (68 by 3,840)
-     - 60 ``fakeregfile_128x64``
+     - APP (68 by 4,224)
+     - 66 ``fakeregfile_128x64``
    * -
      - Q (64 by 4,608)
      - 72 ``fakeregfile_64x64``
    * - Top, default build
      - two engines at 384 lanes
-     - 378, as above
+     - 390, as above
    * -
      - DSP buffers, 4 of 68 by 3,072
      - 48 ``fakeram7_256x256``
@@ -114,8 +114,8 @@ bit mask.
      - receive buffer lanes, 64 of 512 by 8
      - 64 ``fakeram_512x8``
    * -
-     - DMA write staging, 2 of 128 by 576
-     - 18 ``fakeregfile_128x64``
+     - DMA write staging, 3 of 128 by 576
+     - 27 ``fakeregfile_128x64``
    * -
      - HARQ prefetch FIFO (256 by 513)
      - 18 ``fakeregfile_128x64``
@@ -128,9 +128,21 @@ bit mask.
    * -
      - TBM job RAM (32 by 512)
      - 8 ``fakeregfile_64x64``
+   * -
+     - encoder (``u_core.u_store``, ``u_jobs.u_desc``, ``u_rd.u_beats``)
+     - 20 ``fakeregfile_64x64`` (6, 5 and 9)
+   * -
+     - rate matcher code word (``u_cw``)
+     - 12 ``fakeregfile_128x64``
+   * -
+     - rate matcher bank buffers, 8 of ``u_tps``
+     - 16 ``fakeregfile_128x64``
+   * -
+     - rate matcher output beats (``u_out.u_beats``)
+     - 9 ``fakeregfile_64x64``
 
-The engine at 96 lanes thus holds 78 macros, the engine at 384 lanes 189 and
-the top 554. The synthesized top has 553, because one column of the TBM job
+The engine at 96 lanes thus holds 84 macros, the engine at 384 lanes 195 and
+the top 632. The synthesized top has 631, because one column of the TBM job
 RAM holds descriptor bits that nothing reads. The layout of the 96-lane
 engine needs ``fakeram7_256x256``, ``fakeregfile_128x64`` and
 ``fakeregfile_64x64`` in ``ADDITIONAL_LEFS``. The rule replaced one that took the least unused bits first, which gave
@@ -159,9 +171,12 @@ only when both are positive:
 Results
 -------
 
-Figures of the RTL as committed. The engine at 384 lanes and the top were
-measured by ``make synth``, and the engine at 96 lanes by ``make synth
-ENGINE_LANES=96``. Cells exclude the macros.
+Figures of the RTL as committed. The engine at 384 lanes was measured by
+``make synth``, the top by its top design target
+(``$(BUILD)/synth/top/summary.txt``, the second half of ``make synth``) and the
+engine at 96 lanes by its engine target with ``ENGINE_LANES=96``
+(``$(BUILD)/synth/engine_96/summary.txt``, the first half of ``make synth
+ENGINE_LANES=96``). Cells exclude the macros.
 
 .. list-table::
    :header-rows: 1
@@ -173,27 +188,31 @@ ENGINE_LANES=96``. Cells exclude the macros.
      - Estimate slack (ps)
      - Failing endpoints
    * - Engine, 96 lanes
-     - 145,387
-     - 78
-     - +179.2
-     - +37.6
+     - 156,720
+     - 84
+     - +158.8
+     - +15.5
      - 0
    * - Engine, 384 lanes
-     - 468,131
-     - 189
-     - −37.5
-     - +143.0
-     - 420
+     - 509,950
+     - 195
+     - +277.5
+     - +20.3
+     - 0
    * - Top, default build
-     - 1,234,462
-     - 553
-     - −21.1
-     - +2.4
-     - 47
+     - 1,425,138
+     - 631
+     - −284.1
+     - +1.6
+     - 48
 
-The clock is missed after two attempts. Before them the top missed it by
-99.7 ps and the engine at 384 lanes by 87.7 ps. The first attempt changed the
-RTL, and its changes are kept:
+Both engines meet the clock. The top misses it only in the rate matcher's
+column walk, and ``make synth`` fails for that reason. The estimate of every
+design is set by the CNU's phase-2 sum of the APP value (``app_p2_q``).
+
+Before the first attempt the top missed the clock by 99.7 ps and the engine
+at 384 lanes by 87.7 ps. The first attempt made these changes to the RTL,
+which are kept:
 
 - The TBM adds each code-block offset to the low 32 bits of its 64-bit address
   and takes the high half from the base or from the base plus one, which
@@ -205,38 +224,55 @@ RTL, and its changes are kept:
   low bits of n, with n = 128 passed straight, so the bit count reaches the
   shifter without a subtractor.
 
-None of these changes a cycle count. The engine suites check every iteration
-against the model's schedule, and ``make latency`` and ``make throughput``
-print the same figures as before.
+That left the top at −21.1 ps on the queue registers of the JFE and the
+engine at 384 lanes at −37.5 ps on the APP write address. The second attempt
+had synthesis build the buffer trees of signals read by 32 or more data pins
+of registers and macros. It cleared the APP write address, but the read
+address tree then loaded the edge queue's head, and the engine fell to
+−63.2 ps and the top to −78.8 ps, so the setting was dropped.
 
-The paths left after the first attempt are these:
+The third attempt closed the paths of the JFE and the engine:
 
-- In the top, only the queue registers of the JFE fail. The submission ring
-  address ``sq_addr_q`` of each queue (−21.1 ps) takes the next head pointer,
-  with its 16-bit increment and its compare with the ring size, into the
-  16-bit offset sum, whose carry then selects 42 high bits. The
-  ``sq_base_up_q`` registers (up to −15.4 ps) take a 42-bit increment behind
-  the register write decode and the byte merge, and ``cq_base_up_q``, of the
-  same form, has 37.1 ps to spare. A product of the descriptor checks
-  (``product_q`` of ``u_check``) misses by 2.4 ps.
-- In the engine at 384 lanes, every failing endpoint is an address pin of the
-  APP array's row of 60 macros. The write address is chosen between the
-  decoder's writes and the input load by one gate, which drives all 60 pins
-  without buffers. The estimate, which counts the buffers that layout will
-  add, times no path of the engine below +143.0 ps.
+- The APP write address is chosen a cycle ahead, between the second stage of
+  the write-back sequencer and the third stage of the load pipeline, and
+  registered in the engine's control. The macro address pins are then driven
+  by a flop and not by a select behind the write enable. The write itself
+  keeps its cycle.
+- The JFE keeps ``SQ_HEAD`` + 1 and its wrap flag in registers loaded from
+  the head's next value, so the next head that enters the ring address sum is
+  a select of flops.
+- The ``sq_base_up_q`` and ``cq_base_up_q`` registers take base[63:22] + 1
+  from the base register, a cycle after a base write, and no longer from the
+  write decode and byte merge. A ring base can be written only while its
+  queue is disabled, and enabling takes a later write, so no descriptor fetch
+  sees the old value. A queue halted by a fetch error can still write
+  completions while its ring is moved. Its completion address therefore takes
+  the base from a copy of ``CQ_BASE`` of the same cycle as ``cq_base_up_q``,
+  and a completion in the cycle after the write goes whole to the old ring.
+- The descriptor check registers the segment K' − L in every busy step and
+  multiplies C by that register. The product of the last step is unchanged
+  because C and K' hold for the whole check, so the check still takes eight
+  steps.
 
-The second attempt had synthesis build the buffer trees of signals read by 32
-or more data pins of registers and macros, so that the netlist held the
-address trees of the macro rows. It cleared the APP write address, but the
-read address tree then loaded the edge queue's head. The head's APP address
-also selects the stored rotation and the pending bit of its word among 68,
-is compared with the last write address, and feeds two ripple sums into the
-right rotation amount of the shifter (``s1_right_q`` of the datapath). The
-engine at 384 lanes fell to −63.2 ps there (estimate +134.5 ps, 2 endpoints)
-and the top to −78.8 ps on the same JFE registers (estimate +18.3 ps, 133
-endpoints), so the setting was dropped. The engine at 96 lanes gave +247.0 ps
-(estimate +55.2 ps) with it. These figures were measured by ``make synth`` and
-``make synth ENGINE_LANES=96`` with the setting in place.
+No cycle count of the engine or the JFE changes. The engine suites check every
+iteration against the model's schedule, and the top tests of single and
+multiple code blocks, registers, descriptor checks, a full completion ring and
+latency pass as before.
+
+The paths left are in the rate matcher's column walk (``u_rmt.u_walk``):
+
+- ``requested_q`` and ``reserved_q`` (down to −284.1 ps, 20 endpoints). The
+  column start ``col_n_q`` is compared with K, which selects the limit, and
+  the span to the limit is compared with Zc to give the column length, which
+  is then added to both accumulators. The column length and its non-zero flag
+  could be computed for the next column and kept in registers, as the next
+  column start is already known when ``col_n_q`` is loaded.
+- ``mz_rmt_walk_tps_wdata_o`` and ``mz_rmt_walk_tps_waddr_o`` (down to
+  −139.8 ps, 28 endpoints). The bits left in the row (``row_left_q``) are
+  compared with 128 to give the bits taken, which are compared with the
+  accumulator count to give the emit enable of 576 output flops. The bits
+  taken could be kept in a register loaded from the next value of
+  ``row_left_q``, so that only the compare with the count stays in the cycle.
 
 The synthesis of the top took 5 to 21 minutes of wall time on a shared
 machine, as its load varied, and that of the engine at 384 lanes up to 10.
