@@ -172,11 +172,8 @@ Results
 -------
 
 Figures of the RTL as committed. The engine at 384 lanes was measured by
-``make synth``, the top by its top design target
-(``$(BUILD)/synth/top/summary.txt``, the second half of ``make synth``) and the
-engine at 96 lanes by its engine target with ``ENGINE_LANES=96``
-(``$(BUILD)/synth/engine_96/summary.txt``, the first half of ``make synth
-ENGINE_LANES=96``). Cells exclude the macros.
+``make synth``, and the engine at 96 lanes and the top by ``make synth
+ENGINE_LANES=96``, which builds the same top. Cells exclude the macros.
 
 .. list-table::
    :header-rows: 1
