@@ -230,9 +230,9 @@ address tree then loaded the edge queue's head, and the engine fell to
 
 The third attempt closed the paths of the JFE and the engine:
 
-- The APP write address is chosen a cycle ahead, between the second stage of
-  the write-back sequencer and the third stage of the load pipeline, and
-  registered in the engine's control. The macro address pins are then driven
+- The APP write address is chosen a cycle ahead, between the stage before
+  the write in the write-back sequencer (``p1``) and in the load pipeline
+  (its second stage), and registered in the engine's control. The macro address pins are then driven
   by a flop and not by a select behind the write enable. The write itself
   keeps its cycle.
 - The JFE keeps ``SQ_HEAD`` + 1 and its wrap flag in registers loaded from
