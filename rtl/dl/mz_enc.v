@@ -92,6 +92,10 @@ module mz_enc #(
   wire [63:0] req_base;
   wire [17:0] req_offset;
   wire [ 4:0] req_beats;
+  wire        load_begin;
+  wire        drop_valid;
+  wire [ 2:0] drop_count;
+  wire        drop_busy;
   wire        jobs_idle;
 
   mz_enc_jobs u_jobs (
@@ -132,6 +136,10 @@ module mz_enc #(
       .mz_enc_req_base_o      (req_base),
       .mz_enc_req_offset_o    (req_offset),
       .mz_enc_req_beats_o     (req_beats),
+      .mz_enc_load_begin_i    (load_begin),
+      .mz_enc_drop_valid_o    (drop_valid),
+      .mz_enc_drop_count_o    (drop_count),
+      .mz_enc_drop_busy_i     (drop_busy),
       .mz_enc_jobs_idle_o     (jobs_idle)
   );
 
@@ -199,6 +207,7 @@ module mz_enc #(
   wire [     23:0] meta_tb_crc;
   wire             meta_rd_err;
   wire             load_idle;
+  wire             core_held;
 
   mz_enc_load #(
       .LANES(LANES)
@@ -230,6 +239,11 @@ module mz_enc #(
       .mz_enc_cmd_bytes_i      (cmd_bytes),
       .mz_enc_cmd_crc_start_i  (cmd_crc_start),
       .mz_enc_cmd_crc_bytes_i  (cmd_crc_bytes),
+      .mz_enc_drop_valid_i     (drop_valid),
+      .mz_enc_drop_count_i     (drop_count),
+      .mz_enc_drop_busy_o      (drop_busy),
+      .mz_enc_load_begin_o     (load_begin),
+      .mz_enc_core_held_i      (core_held),
       .mz_enc_beat_valid_i     (beat_valid),
       .mz_enc_beat_ready_o     (beat_ready),
       .mz_enc_beat_data_i      (beat_data),
@@ -329,6 +343,7 @@ module mz_enc #(
       .mz_enc_cb_num_cb_o      (mz_enc_cb_num_cb_o),
       .mz_enc_cb_tb_crc_o      (mz_enc_cb_tb_crc_o),
       .mz_enc_cb_in_rd_err_o   (mz_enc_cb_in_rd_err_o),
+      .mz_enc_core_held_o      (core_held),
       .mz_enc_core_idle_o      (core_idle)
   );
 

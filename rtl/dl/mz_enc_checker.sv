@@ -1,4 +1,4 @@
-// Handshake, read-room and code-word buffer assertions for mz_enc.
+// Handshake, read-room, preemption and code-word buffer assertions for mz_enc.
 module mz_enc_checker (
     input logic         clk,
     input logic         rst_n,
@@ -24,8 +24,17 @@ module mz_enc_checker (
     input logic         cb_last,
     input logic         cb_bg,
     input logic [221:0] cb_fields,
+    // JOB EVENTS
+    input logic         job_encode,
+    input logic [  5:0] job_id,
+    input logic [  7:0] abort,
     // INTERNALS
-    input logic [  5:0] read_reserved
+    input logic [  5:0] read_reserved,
+    input logic [  1:0] running,
+    input logic [  5:0] running_job,
+    input logic [  2:0] flight_count,
+    input logic         load_take,
+    input logic [224:0] load_cmd
 );
 
   logic hdr_fire;
@@ -61,6 +70,57 @@ module mz_enc_checker (
 
   a_read_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_reserved <= 6'd32);
+
+  // PREEMPTION
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 3'd4);
+
+  // From a queue-0 job event to the first block of that job, the loader begins at most one block
+  // of the job in slot 0. An abort of either job ends the count, since an aborted job runs its
+  // issued blocks out to its skip.
+  logic       watch_q;
+  logic [5:0] watch_running_q;
+  logic [5:0] watch_urgent_q;
+  logic [2:0] watch_begun_q;
+  logic       watch_end;
+  logic       load_skip;
+  logic       load_slot;
+  logic [5:0] load_job;
+
+  localparam int C_SLOT = 203;  // fields of a loader command word
+  localparam int C_JOB = 214;
+  localparam int C_SKIP = 220;
+
+  assign load_skip = load_cmd[C_SKIP];
+  assign load_slot = load_cmd[C_SLOT];
+  assign load_job  = load_cmd[C_JOB+:6];
+
+  assign watch_end = (load_take && (load_job == watch_urgent_q)) ||
+      abort[watch_running_q[5:3]] || abort[watch_urgent_q[5:3]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_q         <= 1'b0;
+      watch_running_q <= 6'd0;
+      watch_urgent_q  <= 6'd0;
+      watch_begun_q   <= 3'd0;
+    end else if (!watch_q) begin
+      if (job_encode && (job_id[5:3] == 3'd0) && !running[1]) begin
+        watch_q         <= 1'b1;
+        watch_running_q <= running_job;
+        watch_urgent_q  <= job_id;
+        watch_begun_q   <= 3'd0;
+      end
+    end else if (watch_end) begin
+      watch_q <= 1'b0;
+    end else if (load_take && !load_skip && !load_slot && (load_job == watch_running_q) &&
+                 (watch_begun_q != 3'd7)) begin
+      watch_begun_q <= watch_begun_q + 3'd1;
+    end
+  end
+
+  a_preempt_one_block :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_q |-> watch_begun_q <= 3'd1);
 
   // HEADERS
   a_cb_hold :
@@ -161,5 +221,13 @@ bind mz_enc mz_enc_checker u_enc_checker (
       mz_enc_cb_tb_crc_o,
       mz_enc_cb_in_rd_err_o
     }),
-    .read_reserved(u_rd.reserved_q)
+    .job_encode(u_jobs.is_encode),
+    .job_id(mz_jfe_job_id_i),
+    .abort(mz_jfe_abort_i),
+    .read_reserved(u_rd.reserved_q),
+    .running(u_jobs.active_q),
+    .running_job(u_jobs.slot_job_q[0]),
+    .flight_count(u_jobs.flight_count_q),
+    .load_take(u_load.block_take || (u_load.cmd_take && u_load.cmd_skip)),
+    .load_cmd(u_load.cmd)
 );

@@ -68,6 +68,9 @@ module mz_enc_core #(
     output wire [23:0] mz_enc_cb_tb_crc_o,
     output wire        mz_enc_cb_in_rd_err_o,
 
+    // A block of queues 1 to 7 was taken and has not written its first column
+    output wire mz_enc_core_held_o,
+
     output wire mz_enc_core_idle_o
 );
 
@@ -531,6 +534,32 @@ module mz_enc_core #(
   // An op issued now reads the store six cycles on, after the write of any op already in stage 4.
   assign settled = !(s0_valid || valid_q[1] || valid_q[2] || valid_q[3]);
   assign drained = !(s0_valid || (|valid_q) || cw_valid_q);
+
+  // HELD BLOCKS
+  reg  [1:0] held_q;
+  reg        no_column_q;  // the running block has written no column
+  reg        low_queue_q;  // the running block is of queues 1 to 7
+  wire       meta_taken = mz_enc_meta_valid_i && mz_enc_meta_ready_o;
+  wire       held_push = meta_taken && !mz_enc_meta_skip_i && (mz_enc_meta_job_i[5:3] != 3'd0);
+  wire       held_pop = cw_valid_q && no_column_q && low_queue_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q      <= 2'd0;
+      no_column_q <= 1'b0;
+      low_queue_q <= 1'b0;
+    end else begin
+      held_q <= held_q + {1'b0, held_push} - {1'b0, held_pop};
+      if (start) begin
+        no_column_q <= 1'b1;
+        low_queue_q <= (meta_job[5:3] != 3'd0);
+      end else if (cw_valid_q) begin
+        no_column_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mz_enc_core_held_o = (held_q != 2'd0);
 
   // HEADERS
   reg  [63:0] rd_err_seen_q;

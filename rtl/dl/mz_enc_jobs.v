@@ -43,6 +43,14 @@ module mz_enc_jobs (
     output reg  [17:0] mz_enc_req_offset_o,
     output reg  [ 4:0] mz_enc_req_beats_o,
 
+    // PREEMPTION
+    // Blocks of the running job that the loader has not begun are dropped when a queue-0 job
+    // arrives, and the job is wound back to the first of them.
+    input  wire       mz_enc_load_begin_i,  // the loader began a queue 1 to 7 block
+    output wire       mz_enc_drop_valid_o,
+    output wire [2:0] mz_enc_drop_count_o,
+    input  wire       mz_enc_drop_busy_i,   // dropped blocks not yet drained
+
     output wire mz_enc_jobs_idle_o
 );
 
@@ -188,6 +196,10 @@ module mz_enc_jobs (
   reg loaded_q;
   reg loaded_slot_q;
 
+  // Position of the block in the command register
+  reg [24:0] cmd_left_q;
+  reg slot0_aborted_q;  // slot 0 has issued its skip
+
   // Descriptor of the selected job
   reg [63:0] in_addr_q;
   reg [63:0] out_addr_q;
@@ -208,17 +220,77 @@ module mz_enc_jobs (
   // A skip reads nothing, and neither does a last block whose payload is all transport-block CRC.
   reg cmd_valid_q;
   reg cmd_no_read_q;
-  wire fire = cmd_valid_q && mz_enc_cmd_ready_i && (cmd_no_read_q || mz_enc_req_ready_i);
+  wire drop;
+  wire fire = cmd_valid_q && !drop && mz_enc_cmd_ready_i && (cmd_no_read_q || mz_enc_req_ready_i);
   wire cmd_free = !cmd_valid_q || fire;
 
-  assign mz_enc_cmd_valid_o = cmd_valid_q && (cmd_no_read_q || mz_enc_req_ready_i);
-  assign mz_enc_req_valid_o = cmd_valid_q && !cmd_no_read_q && mz_enc_cmd_ready_i;
+  assign mz_enc_cmd_valid_o = cmd_valid_q && !drop && (cmd_no_read_q || mz_enc_req_ready_i);
+  assign mz_enc_req_valid_o = cmd_valid_q && !drop && !cmd_no_read_q && mz_enc_cmd_ready_i;
+
+  // BLOCKS IN FLIGHT
+  // Position of every queue 1 to 7 block that waits in the loader, oldest at the head. A job of
+  // queues 1 to 7 starts only once the loader has begun every block of the one before, so all of
+  // them belong to the job in slot 0.
+  localparam integer FLIGHT = 4;  // command FIFO of the loader
+  localparam integer P_BIT = 0;  // fields of a block position
+  localparam integer P_LEFT = 32;
+  localparam integer P_BYTE = 57;
+  localparam integer P_CB = 81;
+  localparam integer POS_W = 89;
+
+  reg [POS_W-1:0] flight_q[0:FLIGHT-1];
+  reg [1:0] flight_head_q;
+  reg [2:0] flight_count_q;
+  wire cmd_held = cmd_valid_q && !mz_enc_cmd_skip_o && !mz_enc_cmd_slot_o;
+  wire [POS_W-1:0] cmd_pos = {
+    mz_enc_cmd_cb_o,
+    mz_enc_req_offset_o,
+    mz_enc_cmd_start_byte_o,
+    cmd_left_q,
+    mz_enc_cmd_bit_offset_o
+  };
+  wire flight_push = fire && !mz_enc_cmd_skip_o && !mz_enc_cmd_slot_o;
+  wire [1:0] flight_tail = flight_head_q + flight_count_q[1:0];
+  wire flight_empty = (flight_count_q == 3'd0) && !cmd_held;
+
+  wire [POS_W-1:0] resume = (flight_count_q != 3'd0) ? flight_q[flight_head_q] : cmd_pos;
+  wire [7:0] resume_cb = resume[P_CB+:8];
+  wire [23:0] resume_byte = resume[P_BYTE+:24];
+  wire [24:0] resume_left = resume[P_LEFT+:25];
+  wire [31:0] resume_bit = resume[P_BIT+:32];
+
+  // The blocks of an aborted job go on to its skip. A drop waits until the loader has drained the
+  // last one, which keeps a single count there.
+  assign drop = (state_q == SC_PICK) && waiting[0] && !active_q[1] && !slot0_aborted_q &&
+      !mz_enc_drop_busy_i && !flight_empty;
+  assign mz_enc_drop_valid_o = drop;
+  assign mz_enc_drop_count_o = flight_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_head_q  <= 2'd0;
+      flight_count_q <= 3'd0;
+    end else if (drop) begin
+      flight_count_q <= 3'd0;
+    end else begin
+      if (mz_enc_load_begin_i) begin
+        flight_head_q <= flight_head_q + 2'd1;
+      end
+      flight_count_q <= flight_count_q + {2'd0, flight_push} - {2'd0, mz_enc_load_begin_i};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flight_push) begin
+      flight_q[flight_tail] <= cmd_pos;
+    end
+  end
 
   // An aborted job ends by a skip ahead of any new block: waiting jobs first, then a running or
   // preempted one, after the blocks it has already issued.
   wire [1:0] aborted_slot = active_q &
       {mz_jfe_abort_i[slot_job_q[1][5:3]], mz_jfe_abort_i[slot_job_q[0][5:3]]};
-  wire pick = (state_q == SC_PICK) && cmd_free;
+  wire pick = (state_q == SC_PICK) && cmd_free && !drop;
   wire skip_waiting = pick && (aborted_waiting != {QUEUES{1'b0}});
   wire skip_running = pick && !skip_waiting && (aborted_slot != 2'b00);
   wire skip_slot = aborted_slot[1];
@@ -227,7 +299,7 @@ module mz_enc_jobs (
   wire [7:0] skip_cb = skip_waiting ? 8'd0 : slot_cb_q[skip_slot];
   wire take_slot1 = pick && !skip && (active_q[1] || waiting[0]);
   wire       take_slot0 = pick && !skip && !take_slot1 &&
-      (active_q[0] || (waiting[QUEUES-1:1] != {(QUEUES - 1) {1'b0}}));
+      (active_q[0] || (flight_empty && (waiting[QUEUES-1:1] != {(QUEUES - 1) {1'b0}})));
   wire pick_slot = take_slot1;
   wire start_new = (take_slot1 && !active_q[1]) || (take_slot0 && !active_q[0]);
   wire need_load = start_new || !loaded_q || (loaded_slot_q != pick_slot);
@@ -277,13 +349,14 @@ module mz_enc_jobs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= SC_PICK;
-      active_q      <= 2'b00;
-      sel_q         <= 1'b0;
-      loaded_q      <= 1'b0;
-      loaded_slot_q <= 1'b0;
-      cmd_valid_q   <= 1'b0;
-      bit_update_q  <= 1'b0;
+      state_q         <= SC_PICK;
+      active_q        <= 2'b00;
+      sel_q           <= 1'b0;
+      loaded_q        <= 1'b0;
+      loaded_slot_q   <= 1'b0;
+      cmd_valid_q     <= 1'b0;
+      bit_update_q    <= 1'b0;
+      slot0_aborted_q <= 1'b0;
       for (index = 0; index < 2; index = index + 1) begin
         slot_job_q[index]  <= 6'd0;
         slot_cb_q[index]   <= 8'd0;
@@ -342,6 +415,26 @@ module mz_enc_jobs (
           slot_left_q[sel_q] <= remaining - {14'd0, seg_bytes_q};
         end
       endcase
+
+      // Slot 0 takes no drop from its skip to its next job
+      if (skip_running && !skip_slot) begin
+        slot0_aborted_q <= 1'b1;
+      end else if (start_new && !pick_slot) begin
+        slot0_aborted_q <= 1'b0;
+      end
+
+      // Wind slot 0 back to its first block not begun. This overrides the bit-offset update of
+      // the block in the command register, which is one of those dropped.
+      if (drop) begin
+        if (cmd_held) begin
+          cmd_valid_q <= 1'b0;
+        end
+        active_q[0]    <= 1'b1;
+        slot_cb_q[0]   <= resume_cb;
+        slot_byte_q[0] <= resume_byte;
+        slot_left_q[0] <= resume_left;
+        slot_bit_q[0]  <= resume_bit;
+      end
     end
   end
 
@@ -423,6 +516,12 @@ module mz_enc_jobs (
       mz_enc_req_base_o       <= in_addr_q;
       mz_enc_req_offset_o     <= byte_offset[23:6];
       mz_enc_req_beats_o      <= block_span[10:6];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      cmd_left_q <= remaining;
     end
   end
 

@@ -32,6 +32,14 @@ module mz_enc_load #(
     input  wire [ 1:0] mz_enc_cmd_crc_start_i,
     input  wire [ 1:0] mz_enc_cmd_crc_bytes_i,
 
+    // PREEMPTION
+    // The next count blocks of queues 1 to 7 are dropped with their beats.
+    input  wire       mz_enc_drop_valid_i,
+    input  wire [2:0] mz_enc_drop_count_i,
+    output wire       mz_enc_drop_busy_o,
+    output wire       mz_enc_load_begin_o,  // a queue 1 to 7 block begins
+    input  wire       mz_enc_core_held_i,
+
     // BEATS
     input  wire         mz_enc_beat_valid_i,
     output wire         mz_enc_beat_ready_o,
@@ -157,9 +165,22 @@ module mz_enc_load #(
   localparam [4:0] BG2_KB = 5'd10;
 
   wire        cmd_skip = cmd[C_SKIP];
+  wire        cmd_slot = cmd[C_SLOT];
   wire [ 8:0] cmd_zc = cmd[C_ZC+:9];
   wire [ 5:0] cmd_start_byte = cmd[C_START_BYTE+:6];
   wire [10:0] cmd_bytes = cmd[C_BYTES+:11];
+
+  // DROPPED COMMANDS
+  reg  [ 2:0] drop_left_q;
+  reg  [ 4:0] drain_left_q;
+  wire        cmd_drop = (drop_left_q != 3'd0) && !cmd_skip && !cmd_slot;
+  // Only a block with payload bytes has a read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [10:0] cmd_span = {5'd0, cmd_start_byte} + cmd_bytes + 11'd63;  // beats in [10:6]
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 4:0] cmd_beats = (cmd_bytes == 11'd0) ? 5'd0 : cmd_span[10:6];
+
+  assign mz_enc_drop_busy_o = (drop_left_q != 3'd0);
 
   // BLOCK STATE
   localparam [2:0] LD_IDLE = 3'd0;
@@ -168,6 +189,7 @@ module mz_enc_load #(
   localparam [2:0] LD_CB_CRC = 3'd3;  // CRC24B when C > 1
   localparam [2:0] LD_FILL = 3'd4;  // last partial word and filler words
   localparam [2:0] LD_META = 3'd5;
+  localparam [2:0] LD_DRAIN = 3'd6;  // beats of a dropped command
 
   reg [2:0] state_q;
   reg [CMD_W-1:0] cur_q;
@@ -189,7 +211,14 @@ module mz_enc_load #(
   wire [1:0] cur_crc_bytes = cur_q[C_CRC_BYTES+:2];
   wire [4:0] kb = cur_bg ? BG2_KB : BG1_KB;
 
-  wire cmd_take = (state_q == LD_IDLE) && cmd_valid && (cmd_skip || !full_q[bank_q]);
+  // Nothing is taken in the cycle of a drop, so the count given covers the whole FIFO. A block of
+  // queues 1 to 7 waits while the core holds one that has written no column, so a queue-0 job
+  // finds at most one such block ahead of it that it cannot drop.
+  wire cmd_take = (state_q == LD_IDLE) && cmd_valid && !mz_enc_drop_valid_i &&
+      (cmd_skip || cmd_drop || (!full_q[bank_q] && (cmd_slot || !mz_enc_core_held_i)));
+  wire block_take = cmd_take && !cmd_skip && !cmd_drop;
+
+  assign mz_enc_load_begin_o = block_take && !cmd_slot;
   wire [1:0] cmd_log2p = ({1'b0, cmd_zc} > 10'd2 * LANES[9:0]) ? 2'd2 :
       ({1'b0, cmd_zc} > LANES[9:0]) ? 2'd1 : 2'd0;
 
@@ -228,7 +257,8 @@ module mz_enc_load #(
 
   // A beat is taken only into an empty register, which keeps the pop off the window and packer
   // paths at the cost of a cycle per beat.
-  assign mz_enc_beat_ready_o = (state_q == LD_PAYLOAD) && (feed_left_q != 11'd0) && !beat_have_q;
+  assign mz_enc_beat_ready_o = ((state_q == LD_PAYLOAD) && (feed_left_q != 11'd0) && !beat_have_q) ||
+      ((state_q == LD_DRAIN) && (drain_left_q != 5'd0));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,14 +269,14 @@ module mz_enc_load #(
       feed_left_q     <= 11'd0;
       window_count_q  <= 6'd0;
     end else begin
-      if (cmd_take && !cmd_skip) begin
+      if (block_take) begin
         quarter_q       <= cmd_start_byte[5:4];
         trim_q          <= cmd_start_byte[3:0];
         first_quarter_q <= 1'b1;
         feed_left_q     <= cmd_bytes;
         window_count_q  <= 6'd0;
       end else begin
-        if (beat_pop) begin
+        if (beat_pop && (state_q == LD_PAYLOAD)) begin
           beat_have_q <= 1'b1;
         end else if (beat_used) begin
           beat_have_q <= 1'b0;
@@ -507,7 +537,7 @@ module mz_enc_load #(
       if (mz_enc_release_valid_i) begin
         full_q[mz_enc_release_bank_i] <= 1'b0;
       end
-      if (beat_pop && mz_enc_beat_err_i) begin
+      if (beat_pop && mz_enc_beat_err_i && (state_q == LD_PAYLOAD)) begin
         rd_err_q <= 1'b1;
       end
       if (chunk_fire) begin
@@ -515,7 +545,9 @@ module mz_enc_load #(
       end
       case (state_q)
         LD_IDLE: begin
-          if (cmd_take) begin
+          if (cmd_take && cmd_drop) begin
+            state_q <= LD_DRAIN;
+          end else if (cmd_take) begin
             cur_q         <= cmd;
             log2p_q       <= cmd_log2p;
             rd_err_q      <= 1'b0;
@@ -542,6 +574,11 @@ module mz_enc_load #(
             state_q <= LD_FILL;
           end
         end
+        LD_DRAIN: begin
+          if (drain_left_q == 5'd0) begin
+            state_q <= LD_IDLE;
+          end
+        end
         LD_FILL: begin
           if ((words_q == kb) && word_free && !emit) begin
             state_q <= LD_META;
@@ -557,6 +594,24 @@ module mz_enc_load #(
           end
         end
       endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_left_q  <= 3'd0;
+      drain_left_q <= 5'd0;
+    end else begin
+      if (mz_enc_drop_valid_i) begin
+        drop_left_q <= mz_enc_drop_count_i;
+      end else if (cmd_take && cmd_drop) begin
+        drop_left_q <= drop_left_q - 3'd1;
+      end
+      if (cmd_take && cmd_drop) begin
+        drain_left_q <= cmd_beats;
+      end else if (beat_pop && (state_q == LD_DRAIN)) begin
+        drain_left_q <= drain_left_q - 5'd1;
+      end
     end
   end
 
