@@ -234,6 +234,7 @@ module tb_mz_enc #(
   longint first_header_cycle[MAX_JOBS];
   longint post_cycle[MAX_JOBS];
   int blocks_before[MAX_JOBS];  // blocks of other jobs between a job's post and its first block
+  int begun_after[MAX_JOBS];  // those of them whose first column came after the post
   bit done[MAX_JOBS];
   longint done_cycle[MAX_JOBS];
   int next_cb[MAX_JOBS];
@@ -338,6 +339,8 @@ module tb_mz_enc #(
   logic   [383:0] buffer       [       2] [128];
   bit             written      [       2] [128];
   longint         free_at      [       2];
+  longint         block_start  [       2];  // first column write of the block in each buffer
+  bit             any_written  [       2];
   int             data_headers [MAX_JOBS];
   longint         header_cycles[       $];
 
@@ -424,7 +427,10 @@ module tb_mz_enc #(
       check(!written[cb_buf][col], $sformatf("column %0d beyond the code word written", col), j, r);
     end
     for (int other = 0; other < jobs; other++) begin
-      if (other != j && posted[other] && !started[other]) blocks_before[other]++;
+      if (other != j && posted[other] && !started[other]) begin
+        blocks_before[other]++;
+        if (block_start[cb_buf] > post_cycle[other]) begun_after[other]++;
+      end
     end
     next_cb[j] = r + 1;
     data_headers[j]++;
@@ -451,8 +457,10 @@ module tb_mz_enc #(
           errors++;
           $error("column %0d of buffer %0d written twice", cw_wr_col, cw_wr_buf);
         end
+        if (!any_written[cw_wr_buf]) block_start[cw_wr_buf] = cycle;
         buffer[cw_wr_buf][cw_wr_col]  = cw_wr_data;
         written[cw_wr_buf][cw_wr_col] = 1'b1;
+        any_written[cw_wr_buf]        = 1'b1;
       end
       if (cb_valid && cb_ready) begin
         check_header();
@@ -460,6 +468,7 @@ module tb_mz_enc #(
           cw_free[cb_buf] <= 1'b0;
           free_at[cb_buf] = cycle + $urandom_range(free_max, free_min) + 1;
           for (int col = 0; col < 128; col++) written[cb_buf][col] = 1'b0;
+          any_written[cb_buf] = 1'b0;
         end
       end
       for (int b = 0; b < 2; b++) begin
@@ -542,8 +551,12 @@ module tb_mz_enc #(
     // Wait of each queue-0 job that preempted another, from its job event to its first block
     for (int j = 0; j < jobs; j++) begin
       if (queue_of(j) == 0 && job_after[j] >= 0 && job_abort[j] == 0) begin
-        $display("INFO preemption: queue-0 job %0d waited %0d cycles and %0d blocks of other jobs",
-                 j, first_header_cycle[j] - post_cycle[j], blocks_before[j]);
+        $display("INFO preemption: queue-0 job %0d waited %0d cycles and %0d blocks of other jobs, %0d of them begun after its job event",
+                 j, first_header_cycle[j] - post_cycle[j], blocks_before[j], begun_after[j]);
+        // The block already in the encoder may not have written its first column yet.
+        check(begun_after[j] <= 1, $sformatf(
+              "%0d blocks of other jobs begun after the job event, at most one may be",
+              begun_after[j]), j, -1);
       end
     end
     if (errors != 0) $fatal(1, "FAIL %s: %0d errors", suite, errors);

@@ -1,8 +1,8 @@
 # Encoder tests as name:LANES, or name:LANES:SUITE to run the vectors of another suite. Each suite
 # draws its jobs and expected code words from py3gpp at build time.
 ENC_TESTS := enc_basic:384 enc_sizes:384 enc_zc_bg1:384 enc_zc_bg2:384 enc_preempt:384 \
-  enc_abort:384 enc_abort_preempted:384 enc_rd_err:384 enc_lanes96:96 enc_lanes192:192 \
-  enc_zc_bg1_lanes96:96:enc_zc_bg1 enc_zc_bg2_lanes192:192:enc_zc_bg2 enc_rate:384 \
+  enc_preempt_small:384 enc_abort:384 enc_abort_preempted:384 enc_rd_err:384 enc_lanes96:96 \
+  enc_lanes192:192 enc_zc_bg1_lanes96:96:enc_zc_bg1 enc_zc_bg2_lanes192:192:enc_zc_bg2 enc_rate:384 \
   enc_rate96:96:enc_rate enc_random_state:384:enc_basic
 
 ENC_VECTORS := $(BUILD)/enc_tb/seed$(SEED)
@@ -41,8 +41,8 @@ enc-tests: $(addprefix sim-,$(foreach test,$(ENC_TESTS),$(call enc_field,$(test)
 # constant functions run only at elaboration and count as never reached.
 ENC_COVERAGE := $(BUILD)/enc_coverage
 ENC_COVERAGE_RUNS := enc_basic:384 enc_sizes:384 enc_zc_bg1:384 enc_zc_bg2:384 enc_preempt:384 \
-  enc_abort:384 enc_abort_preempted:384 enc_rd_err:384 enc_lanes96:96 enc_zc_bg1:96 \
-  enc_lanes192:192 enc_zc_bg2:192
+  enc_preempt_small:384 enc_abort:384 enc_abort_preempted:384 enc_rd_err:384 enc_lanes96:96 \
+  enc_zc_bg1:96 enc_lanes192:192 enc_zc_bg2:192
 
 .PHONY: enc-coverage
 enc-coverage: $(foreach run,$(ENC_COVERAGE_RUNS),$(ENC_VECTORS)/$(call enc_field,$(run),1).txt)

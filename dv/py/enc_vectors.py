@@ -247,6 +247,13 @@ def build(name, seed):
         high_old = suite.add(2, 48, 1, 2, cycle=20)
         high_new = suite.add(1, 24, 2, 2, cycle=21)
         suite.orders += [(high_old, high_new), (high_new, low)]
+    elif name == "enc_preempt_small":
+        # Small blocks leave several blocks of the long job in the loader, so each queue-0 job
+        # drops several of them with their beats.
+        long_job = suite.add(1, 64, 12, 5, full=True)
+        first = suite.add(2, 32, 2, 0, after=long_job, cycle=40)
+        second = suite.add(2, 48, 1, 0, after=first, cycle=300)
+        suite.orders += [(first, long_job), (second, long_job)]
     elif name == "enc_abort_preempted":
         # A job preempted by queue 0 and then aborted ends at once, not after the queue-0 job.
         long_job = suite.add(1, 384, 5, 3, full=True)
