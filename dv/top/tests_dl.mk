@@ -15,7 +15,7 @@ TOP_TESTS += enc_graphs enc_qm_rv enc_preempt enc_order enc_abort enc_slverr_in 
   enc_small:e4:-GNUM_ENGINES=4 enc_small:l96:-GLANES=96 enc_small:l192:-GLANES=192
 
 # Encode tests that fail today (see the known-issues list); they still run
-TOP_KNOWN_FAILS += top_enc_preempt top_enc_slverr_in
+TOP_KNOWN_FAILS += top_enc_slverr_in
 
 # Short test set that the mutants of the encoder and rate matcher must fail
 .PHONY: mut-dl
