@@ -516,6 +516,15 @@ issues one rotated word per cycle into the core parity and then the extension
 rows, 326 cycles per BG1 block at Zc = 384 and 384 lanes. ``mz_enc_idle``
 tells JFE that no encode job is held.
 
+ENC keeps the position of every block of queues 1 to 7 that the loader has
+not begun. When a queue-0 encode job arrives, those blocks are dropped, the job
+is wound back to the first of them, and the loader discards the beats already
+read for them, which are read again when the job resumes. The transport-block
+CRC of queues 1 to 7 has its own register, which dropped blocks never update.
+The loader begins a block of queues 1 to 7 only after the previous one has
+written its first column, so at most one block of the running job begins after
+the queue-0 job arrives.
+
 RMT keeps both code-word buffers in one 1R1W RAM of 136 x 384 bits. For each
 block it computes k0 with a divider of the TBM's kind, then k0/Zc and E/Qm by
 shift-subtract steps. The walker reads one column per cycle from the column of

@@ -786,8 +786,10 @@ With L and L_TB as under Descriptor:
 Every code word the block produces has a zero syndrome. Code blocks are
 written in index order, one job at a time, except that a queue-0 encode job
 preempts a running encode job of another queue at its next code-block
-boundary. The preempted job continues after it, from where it stopped, once no
-queue-0 encode job is waiting. Its output is the same as without the
+boundary. At most one block of the running job begins after the queue-0 job is
+fetched (the block already loaded into the encoder). The preempted job
+continues after it, from where it stopped, once no queue-0 encode job is
+waiting. Its output is the same as without the
 preemption. A normal encode job runs all its code blocks once started, and
 the encoder picks the next job by strict priority, then age. Encode and
 decode jobs run on separate units, so neither waits for the other, and their

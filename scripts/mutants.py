@@ -247,7 +247,7 @@ prep -top {top}
 read_verilog -I {include} {gate}
 prep -top {top}
 
-[strategy sat]
+{nomatch}[strategy sat]
 use sat
 depth 1
 """
@@ -269,9 +269,15 @@ def prove(row):
                                for part in ("common", "dec", "ul", "dl")
                                for name in os.listdir(os.path.join(folder, side, "rtl", part))
                                if name.endswith(".v") and "asap7" not in name))
+    # A note may name nets that the proof leaves unmatched ("unmatched: a b"), where the fault sits on a net
+    # whose value differs although every output agrees
+    unmatched = re.search(r"unmatched: ([\w* ]+)", row.get("note", ""))
+    nomatch = ""
+    if unmatched:
+        nomatch = f"[match {top}]\n" + "".join(f"gold-nomatch {net}\n" for net in unmatched.group(1).split()) + "\n"
     with open(os.path.join(folder, "check.eqy"), "w") as handle:
         handle.write(EQY_CONFIG.format(include=os.path.join(folder, "gold", "rtl", "include"), top=top,
-                                       gold=sources("gold"), gate=sources("gate")))
+                                       gold=sources("gold"), gate=sources("gate"), nomatch=nomatch))
     return subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=subprocess.DEVNULL,
                           stderr=subprocess.DEVNULL).returncode == 0
 

@@ -61,7 +61,7 @@ def main():
             handle.write("\n".join(str(b) for b in bits[block]) + "\n")
         rows.append([name, BG, ZC, KP, CRC16, args.max_iter, 1, args.offset, code.cover_cols, app_per_iter, 20, 20,
                      0, int(rng.integers(0, 4)), 0, 1, 0, int(rng.integers(1, 1 << 31)),
-                     1, args.ed_limit, args.t0, args.td])
+                     1, args.ed_limit, args.t0, args.td, "none"])
     with open(os.path.join(args.out, "run.txt"), "w") as handle:
         handle.write(f"{args.lanes} {link.HARQ_W} {len(rows)}\n")
         for row in rows:
