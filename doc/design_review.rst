@@ -220,3 +220,89 @@ Second reading and schedule generator
      - ``bg_table_check`` (figures against the schedule model), engine
        cycle checks
      - passes: ``bg_table_check``, and every engine suite checks the three-bank schedule (353 cycles at 384 lanes)
+
+Findings while building
+-----------------------
+
+Early decision, the downlink path and the timing work changed the design, and
+the cases below were found by the tests of that work or by reasoning about it.
+Each was worked through and fixed the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 20 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - B1
+     - A retransmission whose HARQ area overlaps part of two open write-back
+       areas read the second one while its responses were still due, because
+       the hazard snapshot compared only the first 32-beat prefetch request.
+     - high
+     - The prefetch gives the block's whole area with its first request, and
+       the DMA compares the open entries against that area.
+     - ``top_harq_hazard_shift``, ``top_harq_hazard_hold``,
+       ``dma_outstanding`` (a case beyond the first request)
+     - passes
+   * - B2
+     - A word of APP moves to the rotation of the row that writes it. A
+       decided lane that is simply not written then holds a wrong bit.
+     - high
+     - A decided lane is rewritten with its forced value when its word
+       changes rotation, and held back only while the rotation stays.
+     - ``eng_ed_dev`` and every ``eng_ed_*`` suite against the model
+     - passes
+   * - B3
+     - A one-beat completion record could reach AW before the last burst of
+       an encode job's output, which waits for its beats to be staged.
+     - high
+     - The rate matcher completes a job only after every write request of
+       the job has had its issued pulse from the AW queue.
+     - ``a_encode_record_after_output`` in the top checker, ``rmt_*``,
+       ``top_enc_*``
+     - passes
+   * - B4
+     - A queue-0 encode job waited for three blocks of the running job,
+       because the encoder reads input ahead.
+     - medium
+     - Blocks not yet begun are dropped and read again on resume, and a
+       block of queues 1 to 7 begins only after the previous one has written
+       its first column.
+     - ``enc_preempt``, ``enc_preempt_small``, ``top_enc_preempt``
+     - passes
+   * - B5
+     - The last output beat of a job holding 505 to 511 bits was written with
+       a zero byte strobe.
+     - medium
+     - The tail strobe is formed from the byte count of the beat.
+     - ``rmt_small``
+     - passes
+   * - B6
+     - When K' - L is below L_TB, the transport-block CRC starts in an earlier
+       code block than the last.
+     - low
+     - The CRC bytes are placed by position in the bit stream.
+     - ``enc_*`` unit tests against py3gpp
+     - passes
+   * - T1
+     - Choosing macro shapes by least waste mapped one 96-lane check-message
+       array onto 438 macros (645 in the engine, 1,778 in the top), which no
+       floorplan can place.
+     - high
+     - Fewest macros first, then area, then waste.
+     - ``macros_eng_lanes96``, ``macros_eng_sizes``,
+       ``macros_top_multi_cb``, ``make synth``
+     - passes: 84, 195 and 631 macros
+   * - T2
+     - The TBM's address sums, the CRC's bit count, the edge queue's head,
+       the JFE's ring addresses and the APP write address missed 384 MHz.
+     - medium
+     - Carry-selected high halves, a shift without a subtractor, the head
+       chosen before its register, ring increments held in registers, the
+       APP address registered a stage earlier.
+     - ``make synth``
+     - these paths meet; the top still misses in the rate matcher (README)
