@@ -30,7 +30,7 @@ extern "C" {
 #define MZ_ERR_STATE -3    /* call out of order (no configuration, no run) */
 #define MZ_ERR_NODATA -4   /* fewer LLRs pushed for a code block than its E */
 #define MZ_ERR_MEMORY -5
-#define MZ_ERR_UNSUPPORTED -6 /* encode jobs are not modelled yet */
+#define MZ_ERR_UNSUPPORTED -6 /* an encode job given to the decode job model (see mz_model_dl.h) */
 
 /* COMPLETION STATUS AND DESCRIPTOR ERROR CODES */
 #define MZ_ST_OK 0
