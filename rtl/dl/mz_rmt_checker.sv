@@ -26,7 +26,9 @@ module mz_rmt_checker (
     input logic [511:0] done_rec,
     input logic [  1:0] tps_full,
     input logic [  5:0] unissued,
-    input logic         idle
+    input logic         idle,
+    input logic         walk_start,
+    input logic [ 72:0] walk_fields
 );
 
   // RESET
@@ -80,6 +82,10 @@ module mz_rmt_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> !wrreq_valid && !wr_valid && !done_valid && tps_full == 2'd0 && cw_free == 2'b11);
 
+  // The walk takes the first column's length from these fields over the two cycles before its start
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_start |-> $stable(walk_fields) && $past($stable(walk_fields)));
+
 endmodule
 
 bind mz_rmt mz_rmt_checker u_rmt_checker (
@@ -117,6 +123,8 @@ bind mz_rmt mz_rmt_checker u_rmt_checker (
     .wr_strb     (mz_rmt_wr_strb_o),
     .done_valid  (mz_rmt_done_valid_o),
     .done_ready  (mz_rmt_done_ready_i),
+    .walk_start  (walk_start),
+    .walk_fields ({in_zc_q, in_kp_q, in_k_q, in_ncb_q, in_k0_q}),
     .done_job    (mz_rmt_done_job_o),
     .done_rec    (mz_rmt_done_rec_o),
     .tps_full    (tps_full_q),
