@@ -171,9 +171,11 @@ only when both are positive:
 Results
 -------
 
-Figures of the RTL as committed. The engine at 384 lanes was measured by
-``make synth``, and the engine at 96 lanes and the top by ``make synth
-ENGINE_LANES=96``, which builds the same top. Cells exclude the macros.
+Figures of the RTL as committed. The engine at 384 lanes and the top were
+measured by ``make synth`` on the final RTL, and the engine at 96 lanes by
+``make synth ENGINE_LANES=96`` on the same engine RTL before the last changes
+to the encoder, the rate matcher and the DMA, which it does not contain. Cells
+exclude the macros.
 
 .. list-table::
    :header-rows: 1
@@ -197,15 +199,15 @@ ENGINE_LANES=96``, which builds the same top. Cells exclude the macros.
      - +20.3
      - 0
    * - Top, default build
-     - 1,425,138
+     - 1,426,712
      - 631
-     - −284.1
-     - +1.6
-     - 48
+     - −20.2
+     - +2.3
+     - 4
 
-Both engines meet the clock. The top misses it only in the rate matcher's
-column walk, and ``make synth`` fails for that reason. The estimate of every
-design is set by the CNU's phase-2 sum of the APP value (``app_p2_q``).
+Both engines meet the clock. The top misses it by 20.2 ps on three groups of
+paths, and ``make synth`` fails for that reason. The estimate of every design
+is set by the CNU's phase-2 sum of the APP value (``app_p2_q``).
 
 Before the first attempt the top missed the clock by 99.7 ps and the engine
 at 384 lanes by 87.7 ps. The first attempt made these changes to the RTL,
@@ -256,20 +258,21 @@ iteration against the model's schedule, and the top tests of single and
 multiple code blocks, registers, descriptor checks, a full completion ring and
 latency pass as before.
 
-The paths left are in the rate matcher's column walk (``u_rmt.u_walk``):
+A fourth change kept the rate matcher's column length and the bits taken per
+row in registers loaded a column and an emit ahead, which closed its column
+walk (−284.1 ps before). The paths left in the top are:
 
-- ``requested_q`` and ``reserved_q`` (down to −284.1 ps, 20 endpoints). The
-  column start ``col_n_q`` is compared with K, which selects the limit, and
-  the span to the limit is compared with Zc to give the column length, which
-  is then added to both accumulators. The column length and its non-zero flag
-  could be computed for the next column and kept in registers, as the next
-  column start is already known when ``col_n_q`` is loaded.
-- ``mz_rmt_walk_tps_wdata_o`` and ``mz_rmt_walk_tps_waddr_o`` (down to
-  −139.8 ps, 28 endpoints). The bits left in the row (``row_left_q``) are
-  compared with 128 to give the bits taken, which are compared with the
-  accumulator count to give the emit enable of 576 output flops. The bits
-  taken could be kept in a register loaded from the next value of
-  ``row_left_q``, so that only the compare with the count stays in the cycle.
+- the encoder loader's window count (``u_enc.u_load.window_count_q``,
+  −20.2 ps), from the loader state through the drop of queued blocks that
+  queue-0 preemption added, into a sum;
+- the HARQ prefetch address of the DMA's read splitter
+  (``u_dma.u_rd.g_client[1].u_split.act_addr_q``, −20.0 ps), a 64-bit
+  increment built as a chain of OR gates;
+- the room of a completion ring in the JFE (``cq_room_q``, −18.5 ps).
+
+Each can be closed the same way as the paths above (the increment split into a
+low sum and a carry-selected high half, the room and the window count
+registered a cycle ahead), which has not been done.
 
 The synthesis of the top took 5 to 21 minutes of wall time on a shared
 machine, as its load varied, and that of the engine at 384 lanes up to 10.
