@@ -179,11 +179,17 @@ engine.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds thirty one-line faults drawn once by
-``scripts/mutants.py draw`` (lines picked with shuf, half in control logic,
-operators from a fixed list). They are deliberate test bugs, planted only in
-copies of the committed tree by ``make mutants``. A row names the make target
-that must fail on it. A copy that does not compile is a build error, never a
-kill. Rows that survived their tests and were then proved equal to the
-product by eqy are marked ``eqy``. Two rows are waived with their reasons,
-and the rows that still survive are listed in the README's known issues.
+``dv/mutants.tsv`` holds one-line faults drawn by ``scripts/mutants.py draw``
+(lines picked with shuf, half in control logic, operators from a fixed list):
+thirty across the uplink units and the engine, then ten in the encoder and
+rate matcher once their tests passed. M33 left the table when the retiming of
+the rate matcher's walk rewrote its line. They are deliberate test bugs,
+planted only in copies of the committed tree by ``make mutants``. A row names
+the make target that must fail on it, a single test where the test that
+kills it is known, otherwise a short set that stops at its first failure. A
+copy that does not compile is a build error, never a kill, and a run stopped
+by the wall-clock limit is no kill either. Rows that survived their tests and
+were then proved equal to the product by eqy are marked ``eqy``, where a note
+may name nets that the proof leaves unmatched. Two rows are waived with their
+reasons, and the rows that still survive are listed in the README's known
+issues.
