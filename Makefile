@@ -79,8 +79,14 @@ check-%: $(BUILD)/check/%.rc
 	@if $(call test_verdict,$*); then grep '^PASS' $(BUILD)/check/$*.log; \
 	else tail -n 30 $(BUILD)/check/$*.log; echo "FAIL $* (log $(BUILD)/check/$*.log)"; exit 1; fi
 
-test: check-tools $(addprefix $(BUILD)/sim/,$(addsuffix .rc,$(test_names))) \
-      $(addprefix $(BUILD)/check/,$(addsuffix .rc,$(CHECKS)))
+# The longest runs start first, so that the last jobs to finish are short ones.
+SLOW_FIRST := vl_top_single_cb vl_eng_corner top_read_stall top_perf_throughput top_random_mix_s2 \
+  top_q0_preempt top_random_mix top_multi_cb_w6 top_multi_cb eng_ed_sizes top_desc_checks top_multi_cb_e1 \
+  eng_sizes top_multi_cb_l192 top_ed_random_mix top_lbrm_rv3
+test_rc = $(if $(filter $(1),$(CHECKS)),$(BUILD)/check/$(1).rc,$(BUILD)/sim/$(1).rc)
+test_order = $(filter $(SLOW_FIRST),$(CHECKS) $(test_names)) $(filter-out $(SLOW_FIRST),$(CHECKS) $(test_names))
+
+test: check-tools $(foreach name,$(test_order),$(call test_rc,$(name)))
 	@passed=0; known=0; failed=0; \
 	for name in $(CHECKS) $(test_names); do \
 	  dir=$$(case " $(CHECKS) " in *" $$name "*) echo check;; *) echo sim;; esac); \
