@@ -13,11 +13,14 @@ VL_RUN := +verilator+error+limit+100000 +verilator+seed+$(SEED)
 # Verilator compiles a .c source as C++, which the model is not, so the model is linked as a library.
 VL_MODEL := $(abspath $(VL_BUILD)/model/libmz_model.a)
 
-$(VL_MODEL): dv/model/mz_model.c dv/model/mz_dpi.c dv/model/mz_model.h
+VL_MODEL_SOURCES := dv/model/mz_model.c dv/model/mz_dpi.c dv/model/mz_model_dl.c dv/model/mz_dpi_dl.c
+
+$(VL_MODEL): $(VL_MODEL_SOURCES) dv/model/mz_model.h dv/model/mz_model_dl.h
 	@mkdir -p $(VL_BUILD)/model
-	gcc -O2 -std=c99 -Wall -Wextra -Werror -c -o $(VL_BUILD)/model/mz_model.o dv/model/mz_model.c
-	gcc -O2 -std=c99 -Wall -Wextra -Werror -c -o $(VL_BUILD)/model/mz_dpi.o dv/model/mz_dpi.c
-	ar rcs $@ $(VL_BUILD)/model/mz_model.o $(VL_BUILD)/model/mz_dpi.o
+	for source in $(VL_MODEL_SOURCES); do \
+	  gcc -O2 -std=c99 -Wall -Wextra -Werror -c -o $(VL_BUILD)/model/$$(basename $$source .c).o $$source || exit 1; \
+	done
+	ar rcs $@ $(addprefix $(VL_BUILD)/model/,$(notdir $(VL_MODEL_SOURCES:.c=.o)))
 
 # Verilator skips a build whose sources and options have not changed.
 vl_build = $(VERILATOR_SIM) --Mdir $(VL_BUILD)/$(1) --top-module $(2) -f $(3) $(VL_MODEL) > $(VL_BUILD)/$(1).build.log 2>&1 \
