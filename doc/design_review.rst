@@ -299,10 +299,12 @@ Each was worked through and fixed the same way.
      - passes: 84, 195 and 631 macros
    * - T2
      - The TBM's address sums, the CRC's bit count, the edge queue's head,
-       the JFE's ring addresses and the APP write address missed 384 MHz.
+       the JFE's ring addresses, the APP write address and the rate matcher's
+       column walk missed 384 MHz.
      - medium
      - Carry-selected high halves, a shift without a subtractor, the head
        chosen before its register, ring increments held in registers, the
-       APP address registered a stage earlier.
+       APP address registered a stage earlier, the walk's column length and
+       row take loaded a step ahead.
      - ``make synth``
-     - these paths meet; the top still misses in the rate matcher (README)
+     - these paths and the rate matcher's walk meet; the top still misses by 20.2 ps on three others (README)
