@@ -712,7 +712,7 @@ static uint64_t field(const uint8_t *bytes, int lsb, int width)
     return value;
 }
 
-static void put_field(uint8_t *bytes, int lsb, int width, uint64_t value)
+void mz_put_field(uint8_t *bytes, int lsb, int width, uint64_t value)
 {
     for (int b = 0; b < width; b++) {
         int bit = lsb + b;
@@ -861,16 +861,20 @@ int mz_job_set_stored(mz_job *job, int offset, int value)
     return 0;
 }
 
+void mz_completion_head(uint8_t cpl[64], const mz_desc *d, int sq_index, int queue, int desc_err, int status)
+{
+    memset(cpl, 0, 64);
+    mz_put_field(cpl, 0, 8, (uint64_t)status);
+    mz_put_field(cpl, 8, 8, d->tag);
+    mz_put_field(cpl, 16, 16, d->cookie);
+    mz_put_field(cpl, 32, 16, (uint64_t)sq_index);
+    mz_put_field(cpl, 48, 3, (uint64_t)queue);
+    mz_put_field(cpl, 56, 8, (uint64_t)desc_err);
+}
+
 static void completion_head(mz_job *job, int status)
 {
-    const mz_desc *d = &job->desc;
-    memset(job->cpl, 0, sizeof job->cpl);
-    put_field(job->cpl, 0, 8, status);
-    put_field(job->cpl, 8, 8, d->tag);
-    put_field(job->cpl, 16, 16, d->cookie);
-    put_field(job->cpl, 32, 16, job->sq_index);
-    put_field(job->cpl, 48, 3, job->queue);
-    put_field(job->cpl, 56, 8, job->desc_err);
+    mz_completion_head(job->cpl, &job->desc, job->sq_index, job->queue, job->desc_err, status);
 }
 
 int mz_job_run(mz_job *job)
@@ -990,18 +994,18 @@ int mz_job_run(mz_job *job)
         memcpy(tb_bits + (size_t)r * payload, result.hard, payload);
 
         /* CB status record */
-        put_field(rec, 0, 1, result.pass);
-        put_field(rec, 1, 1, result.crc_ok);
-        put_field(rec, 2, 1, result.syn_zero);
-        put_field(rec, 3, 1, result.fallback);
-        put_field(rec, 4, 1, rd_err);
-        put_field(rec, 5, 1, wr_err);
-        put_field(rec, 8, 8, result.iterations);
-        put_field(rec, 16, 16, r);
-        put_field(rec, 32, 32, result.decided_sum);
-        put_field(rec, 64, 32, result.app_writes);
-        put_field(rec, 96, 24, result.crc_rem);
-        put_field(rec, 120, 8, result.ed_iterations);
+        mz_put_field(rec, 0, 1, result.pass);
+        mz_put_field(rec, 1, 1, result.crc_ok);
+        mz_put_field(rec, 2, 1, result.syn_zero);
+        mz_put_field(rec, 3, 1, result.fallback);
+        mz_put_field(rec, 4, 1, rd_err);
+        mz_put_field(rec, 5, 1, wr_err);
+        mz_put_field(rec, 8, 8, result.iterations);
+        mz_put_field(rec, 16, 16, r);
+        mz_put_field(rec, 32, 32, result.decided_sum);
+        mz_put_field(rec, 64, 32, result.app_writes);
+        mz_put_field(rec, 96, 24, result.crc_rem);
+        mz_put_field(rec, 120, 8, result.ed_iterations);
 
         passed += result.pass;
         max_iter = imax(max_iter, result.iterations);
@@ -1022,15 +1026,15 @@ int mz_job_run(mz_job *job)
     if (job->data_wr_err)
         status = MZ_ST_WRITE_ERR;
     completion_head(job, status);
-    put_field(job->cpl, 64, 8, d->c);
-    put_field(job->cpl, 72, 8, passed);
-    put_field(job->cpl, 80, 8, max_iter);
-    put_field(job->cpl, 88, 1, tb_rem == 0);
-    put_field(job->cpl, 89, 1, rd_any);
-    put_field(job->cpl, 90, 1, wr_any);
-    put_field(job->cpl, 91, 1, fallback);
-    put_field(job->cpl, 92, 1, job->data_wr_err != 0);
-    put_field(job->cpl, 96, 24, tb_rem);
-    put_field(job->cpl, 128, 32, iter_sum);
+    mz_put_field(job->cpl, 64, 8, d->c);
+    mz_put_field(job->cpl, 72, 8, passed);
+    mz_put_field(job->cpl, 80, 8, max_iter);
+    mz_put_field(job->cpl, 88, 1, tb_rem == 0);
+    mz_put_field(job->cpl, 89, 1, rd_any);
+    mz_put_field(job->cpl, 90, 1, wr_any);
+    mz_put_field(job->cpl, 91, 1, fallback);
+    mz_put_field(job->cpl, 92, 1, job->data_wr_err != 0);
+    mz_put_field(job->cpl, 96, 24, tb_rem);
+    mz_put_field(job->cpl, 128, 32, iter_sum);
     return status;
 }

@@ -208,6 +208,9 @@ typedef struct {
 
 void mz_desc_parse(const uint8_t bytes[64], mz_desc *d);
 int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use); /* 0 or code 1..11 */
+void mz_put_field(uint8_t *bytes, int lsb, int width, uint64_t value); /* bit lsb of byte lsb/8 up */
+/* STATUS, TAG, COOKIE, SQ_INDEX, QUEUE and DESC_ERR of a record, every other bit zero */
+void mz_completion_head(uint8_t cpl[64], const mz_desc *d, int sq_index, int queue, int desc_err, int status);
 void mz_job_init(mz_job *job);
 void mz_job_free(mz_job *job);
 int mz_job_push_llr(mz_job *job, int r, int value);

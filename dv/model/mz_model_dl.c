@@ -7,15 +7,6 @@
 static int imax(int a, int b) { return a > b ? a : b; }
 static int imin(int a, int b) { return a < b ? a : b; }
 
-static void put_field(uint8_t *bytes, int lsb, int width, uint64_t value)
-{
-    for (int b = 0; b < width; b++) {
-        int bit = lsb + b;
-        bytes[bit / 8] = (uint8_t)((bytes[bit / 8] & ~(1 << (bit % 8))) |
-                                   (((value >> b) & 1) << (bit % 8)));
-    }
-}
-
 /* SEGMENTATION */
 
 int mz_segment(int tbs, int bg, mz_seg *seg)
@@ -190,14 +181,7 @@ int mz_enc_codeword(const mz_desc *d, const uint8_t *tb, int r, uint8_t *cw)
 
 static void completion_head(mz_enc_job *job, int status)
 {
-    const mz_desc *d = &job->desc;
-    memset(job->cpl, 0, sizeof job->cpl);
-    put_field(job->cpl, 0, 8, status);
-    put_field(job->cpl, 8, 8, d->tag);
-    put_field(job->cpl, 16, 16, d->cookie);
-    put_field(job->cpl, 32, 16, job->sq_index);
-    put_field(job->cpl, 48, 3, job->queue);
-    put_field(job->cpl, 56, 8, job->desc_err);
+    mz_completion_head(job->cpl, &job->desc, job->sq_index, job->queue, job->desc_err, status);
 }
 
 int mz_enc_job_run(mz_enc_job *job)
@@ -282,11 +266,11 @@ int mz_enc_job_run(mz_enc_job *job)
 
     status = job->data_wr_err ? MZ_ST_WRITE_ERR : job->in_rd_err ? MZ_ST_IN_RD_ERR : MZ_ST_OK;
     completion_head(job, status);
-    put_field(job->cpl, 64, 8, d->c);
-    put_field(job->cpl, 72, 8, d->c);
-    put_field(job->cpl, 92, 1, job->data_wr_err != 0);
-    put_field(job->cpl, 93, 1, job->in_rd_err != 0);
-    put_field(job->cpl, 96, 24, job->tb_crc);
+    mz_put_field(job->cpl, 64, 8, d->c);
+    mz_put_field(job->cpl, 72, 8, d->c);
+    mz_put_field(job->cpl, 92, 1, job->data_wr_err != 0);
+    mz_put_field(job->cpl, 93, 1, job->in_rd_err != 0);
+    mz_put_field(job->cpl, 96, 24, job->tb_crc);
     return status;
 }
 
