@@ -20,6 +20,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "note"]
 MAX_WAIVED = 2
+MUTANT_TIMEOUT = 5400
 
 # UNITS: name, kind, file pattern, make target that must catch the fault
 UNITS = [
@@ -191,8 +192,10 @@ def run_one(row, work):
         # The elaboration check first, so that a mutant that does not build is never counted as killed
         built = subprocess.run(["make", "-C", copy, "compile-check"], stdout=handle,
                                stderr=subprocess.STDOUT).returncode == 0
-        status = subprocess.run(["make", "-C", copy, row["test"]], stdout=handle,
-                                stderr=subprocess.STDOUT).returncode if built else None
+        # Copies run side by side on a loaded machine, so the wall-clock limit is raised well past a
+        # test's own length; the testbench's cycle watchdog still ends a hung mutant
+        status = subprocess.run(["make", "-C", copy, f"SIM_TIMEOUT={MUTANT_TIMEOUT}", row["test"]],
+                                stdout=handle, stderr=subprocess.STDOUT).returncode if built else None
     # A run stopped by the wall-clock limit is no kill; only the testbench's own checks count
     codes = [open(os.path.join(folder, name)).read().strip()
              for folder in [os.path.join(copy, "build", "sim")] if os.path.isdir(folder)
@@ -231,8 +234,9 @@ def run(args):
     waived = sum(verdict == "waived" for verdict in verdicts.values())
     killed = sum(verdict == "killed" for verdict in verdicts.values())
     proved = sum(verdict == "proved equivalent" for verdict in verdicts.values())
-    print(f"{len(rows)} rows: {killed} killed, {proved} proved equivalent, {waived} waived, "
-          f"{len(rows) - killed - proved - waived} survived")
+    others = sorted({verdict for verdict in verdicts.values()} - {"killed", "proved equivalent", "waived"})
+    print(f"{len(rows)} rows: {killed} killed, {proved} proved equivalent, {waived} waived"
+          + "".join(f", {sum(v == verdict for v in verdicts.values())} {verdict}" for verdict in others))
     if waived > MAX_WAIVED:
         print(f"more than {MAX_WAIVED} rows waived")
         bad += 1
