@@ -30,3 +30,6 @@ SYNTH_PARAM := parameter=
 
 # Commands that the targets above need on PATH
 TOOL_COMMANDS := poppy gatesyn
+
+# Further steps in tools/ each keep their commands in a make include of their own
+-include $(sort $(filter-out tools/tools.mk,$(wildcard tools/*.mk)))
