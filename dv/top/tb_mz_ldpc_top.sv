@@ -11,6 +11,7 @@ module tb_mz_ldpc_top;
   parameter int JOBS_PER_QUEUE = 4;
 
   localparam real HALF_PERIOD = 1.302;  // 384 MHz
+  localparam int STALL_CYCLES = 200_000;  // no memory, stream or record traffic: a hang
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -227,27 +228,51 @@ module tb_mz_ldpc_top;
   endtask
 
   // WAITS
+  longint unsigned stream_beats;
+  always @(posedge clk) if (axis.tvalid && axis.tready) stream_beats++;
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
 
+  // A wait ends the test as soon as it fails. A hung block would otherwise keep the
+  // test running to the watchdog, because the end-of-test register reads never return.
+  function automatic longint unsigned progress_mark();
+    return longint'(ddr.rd_bursts) + longint'(ddr.wr_bursts) + longint'(host.records_seen) + stream_beats;
+  endfunction
+
   task automatic wait_done(mz_job job, int limit = 400000);
     int waited = 0;
-    while (!job.done && waited < limit) begin
+    int still = 0;
+    longint unsigned mark = progress_mark();
+    while (!job.done && waited < limit && still < STALL_CYCLES) begin
       @(posedge clk);
       waited++;
+      still = (progress_mark() == mark) ? still + 1 : 0;
+      mark = progress_mark();
     end
-    if (!job.done) fail($sformatf("%s not completed after %0d cycles", job.describe(), limit));
+    if (!job.done) begin
+      fail($sformatf("%s not completed after %0d cycles, the last %0d without memory traffic",
+                     job.describe(), waited, still));
+      report();
+    end
   endtask
 
   task automatic wait_all(int limit = 800000);
     int waited = 0;
-    while (host.outstanding_jobs() != 0 && waited < limit) begin
+    int still = 0;
+    longint unsigned mark = progress_mark();
+    while (host.outstanding_jobs() != 0 && waited < limit && still < STALL_CYCLES) begin
       @(posedge clk);
       waited++;
+      still = (progress_mark() == mark) ? still + 1 : 0;
+      mark = progress_mark();
     end
-    if (host.outstanding_jobs() != 0)
-      fail($sformatf("%0d jobs not completed after %0d cycles", host.outstanding_jobs(), limit));
+    if (host.outstanding_jobs() != 0) begin
+      fail($sformatf("%0d jobs not completed after %0d cycles, the last %0d without memory traffic",
+                     host.outstanding_jobs(), waited, still));
+      report();
+    end
   endtask
 
   task automatic poll(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, int limit,
