@@ -62,4 +62,40 @@ module mz_fifo_checker #(
       pop_fire
   ));
 
+  a_ready_tracks_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> push_ready == (count != DEPTH));
+
+  // OUTPUT PROGRESS
+  // A stored word reaches the output within two cycles, which covers the RAM read and the output
+  // stage of the large build.
+  a_output_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (count != 0 && !pop_valid) [* 2] |=> pop_valid);
+
+  // ORDER
+  // A model queue of the words taken. Every word popped must be the oldest one, so none is lost,
+  // duplicated or reordered.
+  logic [WIDTH-1:0] model[$];
+  logic order_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model.delete();
+      order_bad <= 1'b0;
+    end else begin
+      order_bad <= pop_fire && (model.size() == 0 || pop_data !== model[0]);
+      if (pop_fire && model.size() != 0) begin
+        void'(model.pop_front());
+      end
+      if (push_fire) begin
+        model.push_back(push_data);
+      end
+    end
+  end
+
+  a_pop_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_bad);
+
 endmodule
