@@ -50,7 +50,11 @@ module mz_dsp_checker #(
     input logic [  2*NUM_ENGINES-1:0]   q0_ready,
     input logic                         start,
     input logic [                  2:0] start_queue,
-    input logic [      NUM_ENGINES-1:0] eng_busy
+    input logic [      NUM_ENGINES-1:0] eng_busy,
+    input logic [      NUM_ENGINES-1:0] eng_idle,
+    input logic [    NUM_ENGINES*3-1:0] eng_buf,
+    input logic [  2*NUM_ENGINES*2-1:0] buf_eng,
+    input logic [                  2:0] start_buf
 );
 
   localparam int BUFFERS = 2 * NUM_ENGINES;
@@ -151,6 +155,48 @@ module mz_dsp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       start && start_queue != 3'd0 |-> q0_ready == '0);
 
+  // OWNERSHIP
+  // An engine that is not idle owns exactly one running buffer, no two engines share one, and
+  // every running buffer has its engine. At most one command starts in a cycle.
+  logic [NUM_ENGINES-1:0] cmd_valid_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_valid_d <= '0;
+    else cmd_valid_d <= cmd_valid;
+  end
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_valid & ~cmd_valid_d));
+
+  a_start_of_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> buf_ready[start_buf]);
+
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_owner
+    a_engine_owns_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !eng_idle[engine] |-> eng_buf[engine*3+:3] < BUFFERS && buf_run[eng_buf[engine*3+:3]] &&
+                              buf_eng[eng_buf[engine*3+:3]*2+:2] == engine);
+
+    for (genvar peer = 0; peer < NUM_ENGINES; peer++) begin : g_peer
+      if (peer != engine) begin : g_other
+        a_buffer_not_shared :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !eng_idle[engine] && !eng_idle[peer] |-> eng_buf[engine*3+:3] != eng_buf[peer*3+:3]);
+      end
+    end
+  end
+
+  for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_run
+    logic [NUM_ENGINES-1:0] holder;
+
+    for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_holder
+      assign holder[engine] = !eng_idle[engine] && eng_buf[engine*3+:3] == buffer;
+    end
+
+    a_running_buffer_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_run[buffer] |-> holder != '0);
+  end
+
   // COVER
   c_held : cover property (@(posedge clk) disable iff (!rst_n) held);
   c_drop : cover property (@(posedge clk) disable iff (!rst_n) drop_valid);
@@ -208,5 +254,9 @@ bind mz_dsp mz_dsp_checker #(
     .q0_ready     (u_sch.q0_ready),
     .start        (u_sch.start),
     .start_queue  (u_sch.queue_pick[2:0]),
-    .eng_busy     (u_sch.eng_busy)
+    .eng_busy     (u_sch.eng_busy),
+    .eng_idle     (u_sch.eng_idle),
+    .eng_buf      (u_sch.mz_dsp_sch_eng_buf_o),
+    .buf_eng      (u_sch.mz_dsp_sch_buf_eng_o),
+    .start_buf    (u_sch.start_buf)
 );
