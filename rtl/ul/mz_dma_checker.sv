@@ -320,6 +320,9 @@ module mz_dma_checker (
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wrrsp_valid));
 
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_valid));
+
   a_hz_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}));
