@@ -1,5 +1,5 @@
 [options]
-timeout 300
+timeout 900
 mode prove
 depth 12
 

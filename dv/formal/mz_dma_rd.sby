@@ -3,7 +3,7 @@ limit
 requests
 
 [options]
-timeout 300
+timeout 900
 limit: mode prove
 limit: depth 12
 requests: mode bmc

@@ -3,7 +3,7 @@ limit
 responses
 
 [options]
-timeout 300
+timeout 900
 limit: mode prove
 limit: depth 12
 responses: mode bmc

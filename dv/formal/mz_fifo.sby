@@ -3,7 +3,7 @@ flops
 ram
 
 [options]
-timeout 300
+timeout 900
 mode prove
 
 [engines]

@@ -1,5 +1,4 @@
 #!/bin/sh
-# Run one SymbiYosys task and report PASS only when it ends proved.
 # Usage: prove.sh NAME SBY_FILE TASK WORK_DIR, with TASK - for a file without tasks
 set -u
 name=$1
