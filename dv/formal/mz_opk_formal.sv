@@ -235,13 +235,13 @@ module mz_opk_formal #(
       if (cpl_done_valid) begin
         assert(inflight_q[cpl_done_queue]);
       end
-      // helpers
-      assert(probe_write_state <= 3'd3 && probe_write_next <= 3'd3);
-      assert(!wrreq_valid || probe_write_state == 3'd1);
-
       if (wrreq_valid && wrreq_tag[15:14] == KIND_RECORD) begin
         assert(inflight_q[wrreq_tag[2:0]] && wrreq_tag[13:3] == 11'd0);
       end
+
+      // helpers
+      assert(probe_write_state <= 3'd3 && probe_write_next <= 3'd3);
+      assert(!wrreq_valid || probe_write_state == 3'd1);
     end
   end
 
