@@ -110,6 +110,12 @@ module mz_opk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_done_valid |-> $past(record_valid) [cpl_done_queue]);
 
+  // A record write, first or rewrite, belongs to a queue whose record is in flight.
+  a_record_write_of_open_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrreq_valid && wrreq_tag[15:14] == 2'd2 |->
+      record_valid[wrreq_tag[2:0]] && wrreq_tag[13:3] == 11'd0);
+
   a_pack_room :
   assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> pack_count < 4'd4);
 
