@@ -23,8 +23,8 @@ endef
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULES,$(proof))))
 
 # Each proof must fail on a deliberate fault planted in a copy of the RTL.
-CHECKS += formal_mutants
-formal_mutants_CMD = python3 dv/formal/mutants.py --table dv/formal/mutants.tsv --work $(BUILD)/formal/mutants
+CHECKS += formal_faults
+formal_faults_CMD = python3 dv/formal/faults.py --table dv/formal/faults.tsv --work $(BUILD)/formal/faults
 
 .PHONY: formal
-formal: $(foreach proof,$(FORMAL_PROOFS),check-formal_$(call formal_name,$(proof))) check-formal_mutants
+formal: $(foreach proof,$(FORMAL_PROOFS),check-formal_$(call formal_name,$(proof))) check-formal_faults

@@ -1,8 +1,8 @@
 """Check that every formal proof fails on its planted fault.
 
 Each row of the table names a proof, a file and one text replacement. The replacement is made in a
-copy of rtl/ and dv/formal/ under the work folder, and the proof is run there. A mutant counts as
-killed only when SymbiYosys ends with FAIL, so an error or a time-out is not a kill.
+copy of rtl/ and dv/formal/ under the work folder, and the proof is run there. A fault counts as
+caught only when SymbiYosys ends with FAIL, so an error or a time-out is not a kill.
 """
 
 import argparse
@@ -71,9 +71,9 @@ def main():
             failed += 1
 
     if failed or not rows:
-        print(f"FAIL formal mutants: {failed} of {len(rows)} not killed")
+        print(f"FAIL formal faults: {failed} of {len(rows)} not caught")
         return 1
-    print(f"PASS formal mutants: {len(rows)} of {len(rows)} killed")
+    print(f"PASS formal faults: {len(rows)} of {len(rows)} caught")
     return 0
 
 
