@@ -6,6 +6,13 @@ SIM_TOP := --top
 SIM_SEED := --seed
 SIM_COMPILE_ONLY := --lint-only
 
+# DPI-C code built as a shared library, named by its path without the .so suffix
+SIM_DPI_LIBRARY := -sv_lib
+
+# Folder of compiled benches kept between runs. The simulator keeps none for a bench that has DPI-C
+# code or a random start state, and compiles such a bench for every run.
+SIM_CACHE := --cache
+
 # Random start state for the registers of one module: $(call SIM_RANDOM_STATE,SEED,MODULE)
 SIM_RANDOM_STATE = --two-state=random:$(1) --two-state-module $(2)
 
