@@ -48,14 +48,34 @@ test_group = $(patsubst %/,%,$(dir $(filter %/$(1),$(TESTS))))
 test_bench = tb_$(or $($(1)_BENCH),$(1))
 test_seed = $(or $($(1)_SEED),$(SEED))
 
-# The run always records its exit code, so that make test can report every test.
+# The C sources in a test's arguments are built once into a shared library for each set of sources,
+# which the simulator loads instead of compiling the sources again for every test. The library is
+# named after its sources, with @ for each slash and + between sources.
+space := $(subst ,, )
+test_library = $(patsubst %,$(BUILD)/sim/dpi/%.so,$(subst $(space),+,$(strip $(subst /,@,$(filter %.c,$($(1)_ARGS))))))
+test_args = $(filter-out %.c,$($(1)_ARGS)) $(patsubst %.so,$(SIM_DPI_LIBRARY) %,$(call test_library,$(1)))
+library_sources = $(subst @,/,$(subst +, ,$(1)))
+
+# Tests of one bench with the same parameters and defines share a compiled bench in the simulator's
+# cache, which checks the sources of every entry before it uses one.
+SIM_CACHE_DIR := $(BUILD)/sim/cache
+
 .SECONDEXPANSION:
-$(BUILD)/sim/%.rc: FORCE $$($$*_PRE) | $(BUILD)/sim
+
+# Every header beside the sources is a prerequisite. The library is written under another name and
+# then moved, so that a test never loads a part-written file.
+$(BUILD)/sim/dpi/%.so: $$(call library_sources,$$*) $$(wildcard $$(addsuffix *.h,$$(sort $$(dir $$(call library_sources,$$*)))))
+	@mkdir -p $(@D)
+	@$(call logged,gcc -O2 -std=c99 -Wall -Wextra -Werror -shared -fPIC -o $@.part $(filter %.c,$^) -lm,$@.log,DPI library $*)
+	@mv $@.part $@
+
+# The run always records its exit code, so that make test can report every test.
+$(BUILD)/sim/%.rc: FORCE $$($$*_PRE) $$(call test_library,$$*) | $(BUILD)/sim
 	@echo "sim   $*"
 	@status=0; start=$$(date +%s); \
-	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) \
+	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_CACHE) $(SIM_CACHE_DIR) \
 	  $(SIM_FILES) dv/$(call test_group,$*)/$(call test_bench,$*).f \
-	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $($*_ARGS) \
+	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $(call test_args,$*) \
 	  > $(BUILD)/sim/$*.log 2>&1 || status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(BUILD)/sim/$*.time; \
 	echo $$status > $@
