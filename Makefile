@@ -62,12 +62,12 @@ SIM_CACHE_DIR := $(BUILD)/sim/cache
 
 .SECONDEXPANSION:
 
-# Every header beside the sources is a prerequisite. The library is written under another name and
-# then moved, so that a test never loads a part-written file.
+# Every header beside the sources is a prerequisite. The library is written under a name of its own
+# and then moved, so that a test never loads a part-written file.
 $(BUILD)/sim/dpi/%.so: $$(call library_sources,$$*) $$(wildcard $$(addsuffix *.h,$$(sort $$(dir $$(call library_sources,$$*)))))
 	@mkdir -p $(@D)
-	@$(call logged,gcc -O2 -std=c99 -Wall -Wextra -Werror -shared -fPIC -o $@.part $(filter %.c,$^) -lm,$@.log,DPI library $*)
-	@mv $@.part $@
+	@$(call logged,gcc -O2 -std=c99 -Wall -Wextra -Werror -shared -fPIC -o $@.$$$$ $(filter %.c,$^) -lm,$@.log,DPI library $*); \
+	mv $@.$$$$ $@
 
 # The run always records its exit code, so that make test can report every test.
 $(BUILD)/sim/%.rc: FORCE $$($$*_PRE) $$(call test_library,$$*) | $(BUILD)/sim
