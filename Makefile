@@ -51,10 +51,13 @@ test_seed = $(or $($(1)_SEED),$(SEED))
 # The C sources in a test's arguments are built once into a shared library for each set of sources,
 # which the simulator loads instead of compiling the sources again for every test. The library is
 # named after its sources, with @ for each slash and + between sources.
+# A test's arguments are expanded once for its prerequisites and once for its command, because some
+# run a command to find a value.
 space := $(subst ,, )
-test_library = $(patsubst %,$(BUILD)/sim/dpi/%.so,$(subst $(space),+,$(strip $(subst /,@,$(filter %.c,$($(1)_ARGS))))))
-test_args = $(filter-out %.c,$($(1)_ARGS)) $(patsubst %.so,$(SIM_DPI_LIBRARY) %,$(call test_library,$(1)))
+library_name = $(subst $(space),+,$(strip $(subst /,@,$(filter %.c,$(1)))))
 library_sources = $(subst @,/,$(subst +, ,$(1)))
+test_library = $(patsubst %,$(BUILD)/sim/dpi/%.so,$(call library_name,$($(1)_ARGS)))
+sim_args = $(filter-out %.c,$(1)) $(patsubst %,$(SIM_DPI_LIBRARY) $(BUILD)/sim/dpi/%,$(call library_name,$(1)))
 
 # Tests of one bench with the same parameters and defines share a compiled bench in the simulator's
 # cache, which checks the sources of every entry before it uses one.
@@ -75,7 +78,7 @@ $(BUILD)/sim/%.rc: FORCE $$($$*_PRE) $$(call test_library,$$*) | $(BUILD)/sim
 	@status=0; start=$$(date +%s); \
 	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_CACHE) $(SIM_CACHE_DIR) \
 	  $(SIM_FILES) dv/$(call test_group,$*)/$(call test_bench,$*).f \
-	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $(call test_args,$*) \
+	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $(call sim_args,$($*_ARGS)) \
 	  > $(BUILD)/sim/$*.log 2>&1 || status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(BUILD)/sim/$*.time; \
 	echo $$status > $@
