@@ -49,10 +49,9 @@ test_bench = tb_$(or $($(1)_BENCH),$(1))
 test_seed = $(or $($(1)_SEED),$(SEED))
 
 # The C sources in a test's arguments are built once into a shared library for each set of sources,
-# which the simulator loads instead of compiling the sources again for every test. The library is
-# named after its sources, with @ for each slash and + between sources.
-# A test's arguments are expanded once for its prerequisites and once for its command, because some
-# run a command to find a value.
+# and the simulator loads the library instead of compiling the sources for every test. A library is
+# named after its sources, with @ for each slash and + between sources. A test's arguments are
+# expanded once for the prerequisites and once for the command, because one of them runs a program.
 space := $(subst ,, )
 library_name = $(subst $(space),+,$(strip $(subst /,@,$(filter %.c,$(1)))))
 library_sources = $(subst @,/,$(subst +, ,$(1)))
