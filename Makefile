@@ -48,14 +48,36 @@ test_group = $(patsubst %/,%,$(dir $(filter %/$(1),$(TESTS))))
 test_bench = tb_$(or $($(1)_BENCH),$(1))
 test_seed = $(or $($(1)_SEED),$(SEED))
 
-# The run always records its exit code, so that make test can report every test.
+# The C sources in a test's arguments are built once into a shared library for each set of sources,
+# and the simulator loads the library instead of compiling the sources for every test. A library is
+# named after its sources, with @ for each slash and + between sources. A test's arguments are
+# expanded once for the prerequisites and once for the command, because one of them runs a program.
+space := $(subst ,, )
+library_name = $(subst $(space),+,$(strip $(subst /,@,$(filter %.c,$(1)))))
+library_sources = $(subst @,/,$(subst +, ,$(1)))
+test_library = $(patsubst %,$(BUILD)/sim/dpi/%.so,$(call library_name,$($(1)_ARGS)))
+sim_args = $(filter-out %.c,$(1)) $(patsubst %,$(SIM_DPI_LIBRARY) $(BUILD)/sim/dpi/%,$(call library_name,$(1)))
+
+# Tests of one bench with the same parameters and defines share a compiled bench in the simulator's
+# cache, which checks the sources of every entry before it uses one.
+SIM_CACHE_DIR := $(BUILD)/sim/cache
+
 .SECONDEXPANSION:
-$(BUILD)/sim/%.rc: FORCE $$($$*_PRE) | $(BUILD)/sim
+
+# Every header beside the sources is a prerequisite. The library is written under a name of its own
+# and then moved, so that a test never loads a part-written file.
+$(BUILD)/sim/dpi/%.so: $$(call library_sources,$$*) $$(wildcard $$(addsuffix *.h,$$(sort $$(dir $$(call library_sources,$$*)))))
+	@mkdir -p $(@D)
+	@$(call logged,gcc -O2 -std=c99 -Wall -Wextra -Werror -shared -fPIC -o $@.$$$$ $(filter %.c,$^) -lm,$@.log,DPI library $*); \
+	mv $@.$$$$ $@
+
+# The run always records its exit code, so that make test can report every test.
+$(BUILD)/sim/%.rc: FORCE $$($$*_PRE) $$(call test_library,$$*) | $(BUILD)/sim
 	@echo "sim   $*"
 	@status=0; start=$$(date +%s); \
-	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) \
+	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_CACHE) $(SIM_CACHE_DIR) \
 	  $(SIM_FILES) dv/$(call test_group,$*)/$(call test_bench,$*).f \
-	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $($*_ARGS) \
+	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $(call sim_args,$($*_ARGS)) \
 	  > $(BUILD)/sim/$*.log 2>&1 || status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(BUILD)/sim/$*.time; \
 	echo $$status > $@
