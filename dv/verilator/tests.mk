@@ -1,9 +1,7 @@
 # Testbenches built and run by Verilator, the simulator that line and branch coverage will use.
 # Each check builds its bench in $(VL_BUILD)/NAME and runs one test there.
 VL_BUILD := $(BUILD)/verilator
-# Verilator groups its C++ into one compile unit per job. With two jobs the unit that holds the top
-# bench's test function carried 17 other files, so a job for every core shortens the longest compile.
-VL_JOBS := $(shell nproc)
+VL_JOBS := 2
 VL_WARN := -Wno-WIDTH -Wno-TIMESCALEMOD
 VL_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) $(VL_WARN) $(VL_OPT)
