@@ -3,12 +3,15 @@
 
 draw:  picks lines with shuf, half in control logic, and one operator from a fixed list for each.
 run:   applies each row to a copy of the tree and runs the row's make target there; a row whose test is
-       eqy is proved equivalent instead, and a waived row (at most two) is only counted.
-equiv: proves a row's module equal to the unmutated one.
+       eqy or seq is proved equivalent instead, and a waived row (at most two) is only counted.
+equiv: proves a row's module equal to the unmutated one, by eqy, or by a sequential miter for a seq row.
+miter: runs a seq harness on the faults it must find, then on its own row.
 """
 import argparse
 import concurrent.futures
 import csv
+import fnmatch
+import json
 import os
 import random
 import re
@@ -217,10 +220,11 @@ def run(args):
         return 1
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    simulated = [row for row in rows if row["test"] not in ("eqy", "waived")]
+    simulated = [row for row in rows if row["test"] not in ("eqy", "seq", "waived")]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = dict(zip((row["id"] for row in simulated), pool.map(lambda row: run_one(row, work), simulated)))
-        proofs = list(pool.map(lambda row: (row["id"], prove(row)), [row for row in rows if row["test"] == "eqy"]))
+        proofs = list(pool.map(lambda row: (row["id"], prove_any(row)),
+                               [row for row in rows if row["test"] in ("eqy", "seq")]))
     verdicts.update({ident: "proved equivalent" if proved else "not proved" for ident, proved in proofs})
     verdicts.update({row["id"]: "waived" for row in rows if row["test"] == "waived"})
     bad = 0
@@ -286,9 +290,330 @@ def prove(row):
                           stderr=subprocess.DEVNULL).returncode == 0
 
 
+# SEQUENTIAL MITER
+# A row whose test is seq is proved by a miter of two flattened copies of the harness's top, the product
+# (gold) and the mutant (gate), on common inputs from a common reset. Every register of both copies is
+# cut out and held in the miter. A register outside the differ list is held once for both copies, and
+# the miter asserts in every cycle that both copies compute the same next value, reset and reset value
+# for it, so by induction it holds the same value in two separate copies. A register in the differ list
+# is held twice, once a copy. The outputs are asserted equal, and the harness's lemmas relate the
+# registers held twice. An undefined value, such as an array read past its end, is zero in both copies,
+# because the solver would otherwise choose it apart in each.
+#
+# The harness dv/mutants/ID.txt holds one setting a line:
+#   top MODULE              the module flattened on both sides (the row's own module by default)
+#   engine WORDS            the sby engine line (smtbmc bitwuzla by default)
+#   depth N                 the induction depth (2 by default)
+#   differ REG ...          registers held once a copy, the mutant's own register among them; a name
+#                           may be a pattern (*), and !PATTERN takes registers out again
+#   valid VALID FIELD ...   output fields compared only while the product's VALID is high
+#   lemma EXPR              an assertion over gold_NAME and gate_NAME, proved with the rest
+#   fails ID | FILE LINE    a fault that the miter must find: a table row, or a line whose old and new
+#                           text follow on the next two lines, each after a tab
+#   expect fail             the row's own fault is not equal to the product, and the miter must show it
+
+SEQ_SCRIPT = """verilog_defaults -add -I {include}
+read_verilog {source}
+hierarchy -check -top {top} {libdirs}
+proc
+flatten
+memory -nomap
+memory_map
+opt_clean
+setundef -undriven -zero
+write_json {side}_flat.json
+expose -evert-dff t:$dff t:$adff
+opt_clean
+rename {top} {top}_{side}
+write_rtlil {side}.il
+write_json {side}.json
+"""
+
+SEQ_SBY = """[options]
+mode prove
+depth {depth}
+
+[engines]
+{engine}
+
+[script]
+read_rtlil gold.il
+read_rtlil gate.il
+read_verilog -formal miter.v
+prep -flatten -top mz_miter
+
+[files]
+gold.il
+gate.il
+miter.v
+"""
+
+REGISTER_TYPES = {"$dff", "$adff"}
+
+
+def read_harness(ident, base):
+    path = os.path.join(base, "dv", "mutants", ident + ".txt")
+    settings = {"top": None, "engine": "smtbmc bitwuzla", "depth": "2", "differ": [], "valid": [],
+                "lemma": [], "fails": [], "expect": "pass"}
+    with open(path) as handle:
+        lines = [line.rstrip("\n") for line in handle]
+    index = 0
+    while index < len(lines):
+        line = lines[index]
+        index += 1
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        key, _, value = line.strip().partition(" ")
+        if key in ("top", "engine", "depth", "expect"):
+            settings[key] = value.strip()
+        elif key == "differ":
+            settings["differ"] += value.split()
+        elif key == "valid":
+            words = value.split()
+            settings["valid"].append((words[0], words[1:]))
+        elif key == "lemma":
+            settings["lemma"].append(value.strip())
+        elif key == "fails":
+            words = value.split()
+            if len(words) == 1:
+                settings["fails"].append(words[0])
+            else:
+                # A planted fault: its old and new lines follow, each after a tab
+                old, new = lines[index][1:], lines[index + 1][1:]
+                index += 2
+                settings["fails"].append({"id": f"{words[0]}:{words[1]}", "file": words[0], "line": words[1],
+                                          "old": old.strip(), "new": new.strip()})
+        else:
+            raise ValueError(f"{path}: unparsed line {line!r}")
+    return settings
+
+
+def signal_name(name):
+    return re.sub(r"\W", "_", name)
+
+
+def escaped(name):
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\" + name + " "
+
+
+def module_ports(path, module):
+    with open(path) as handle:
+        design = json.load(handle)
+    ports = design["modules"][module]["ports"]
+    return {name: (port["direction"], len(port["bits"])) for name, port in ports.items()}
+
+
+def check_registers(path, module):
+    """Refuse a flattened copy whose registers are not all flops on the rising edge of clk, with at most
+    an asynchronous reset, which are what the miter's own registers model."""
+    with open(path) as handle:
+        design = json.load(handle)["modules"][module]
+    clock = design["ports"]["clk"]["bits"]
+    for name, cell in design["cells"].items():
+        kind = cell["type"]
+        if kind.startswith("$") and ("dff" in kind or "latch" in kind or kind in ("$ff", "$sr", "$mem", "$mem_v2")):
+            if (kind not in REGISTER_TYPES or int(cell["parameters"].get("CLK_POLARITY", "1"), 2) != 1
+                    or cell["connections"]["CLK"] != clock):
+                raise ValueError(f"{module}: register {name} of type {kind} is not modelled by the miter")
+
+
+def write_miter(folder, top, settings, ports, original):
+    """Write miter.v over the cut copies, from the ports of each copy and the module's own ports."""
+    gold, gate = ports
+    if gold != gate:
+        raise ValueError(f"the copies differ in their ports: {sorted(set(gold).symmetric_difference(gate))[:8]}")
+    names = {}
+    for name in gold:
+        names.setdefault(signal_name(name), []).append(name)
+    clashes = [name for name, group in names.items() if len(group) > 1]
+    if clashes:
+        raise ValueError(f"port names clash after renaming: {clashes[:4]}")
+    inputs = [name for name in gold if name in original and gold[name][0] == "input"]
+    outputs = [name for name in gold if name in original and gold[name][0] == "output"]
+    registers = [name[:-2] for name in gold if name not in original and name.endswith(".q")]
+    # Names in the differ list may be patterns, and a name after ! takes registers out of it again
+    differ = set()
+    for pattern in settings["differ"]:
+        matched = fnmatch.filter(registers, pattern.lstrip("!"))
+        if not matched:
+            raise ValueError(f"differ {pattern} names no register of {top}")
+        differ = differ - set(matched) if pattern.startswith("!") else differ | set(matched)
+    qualified = {}
+    for valid, fields in settings["valid"]:
+        for field in fields:
+            if field not in outputs or valid not in outputs:
+                raise ValueError(f"valid {valid} {field}: not an output of {top}")
+            qualified[field] = valid
+    if set(original) - set(inputs) - set(outputs) or "rst_n" not in inputs or "clk" not in inputs:
+        raise ValueError(f"{top}: ports not modelled, or no clk and rst_n")
+
+    def width(name):
+        return f"[{gold[name][1] - 1}:0]"
+
+    pins = {register: [part for part in ("d", "r", "v") if f"{register}.{part}" in gold] for register in registers}
+    for register in registers:
+        if "d" not in pins[register]:
+            raise ValueError(f"register {register} has no data pin")
+    lines = ["module mz_miter (", ",\n".join(f"    input wire {width(name)} {signal_name(name)}" for name in inputs),
+             ");", ""]
+    for side in ("gold", "gate"):
+        for name in outputs:
+            lines.append(f"  wire {width(name)} {side}_port_{signal_name(name)};")
+        for register in registers:
+            base = signal_name(register)
+            lines.append(f"  wire {width(register + '.q')} {side}_{base};")
+            lines += [f"  wire {width(register + '.' + part)} {side}_{base}__{part};" for part in pins[register]]
+
+    # Registers: one for both copies, or one a copy for those in the differ list
+    lines.append("")
+    for register in registers:
+        base = signal_name(register)
+        held = ["gold", "gate"] if register in differ else ["gold"]
+        # An asynchronous reset shows its value at once and is sampled at the edge, as async2sync models it
+        for side in held:
+            state = f"{side}_{base}__state" if register in differ else f"{base}__state"
+            lines.append(f"  reg {width(register + '.q')} {state};")
+            if "r" in pins[register]:
+                lines.append(f"  always @(posedge clk) {state} <= {side}_{base}__r ? {side}_{base}__v : {side}_{base}__d;")
+            else:
+                lines.append(f"  always @(posedge clk) {state} <= {side}_{base}__d;")
+        for side in ("gold", "gate"):
+            state = f"{side}_{base}__state" if register in differ else f"{base}__state"
+            if "r" in pins[register]:
+                lines.append(f"  assign {side}_{base} = {side}_{base}__r ? {side}_{base}__v : {state};")
+            else:
+                lines.append(f"  assign {side}_{base} = {state};")
+
+    for side in ("gold", "gate"):
+        connections = [f"      .{escaped(name)}({signal_name(name)})" for name in inputs]
+        connections += [f"      .{escaped(name)}({side}_port_{signal_name(name)})" for name in outputs]
+        for register in registers:
+            base = signal_name(register)
+            connections.append(f"      .{escaped(register + '.q')}({side}_{base})")
+            connections += [f"      .{escaped(register + '.' + part)}({side}_{base}__{part})"
+                            for part in pins[register]]
+        lines += ["", f"  {top}_{side} {side} (", ",\n".join(connections), "  );"]
+
+    # Both copies start from the same state, in reset; a reset value of their own shows at once
+    lines += ["", "  always @(*) begin", "    if ($initstate) assume (!rst_n);"]
+    lines += [f"    if ($initstate) assume (gold_{signal_name(register)}__state == gate_{signal_name(register)}__state);"
+              for register in registers if register in differ]
+    for name in outputs:
+        check = f"gold_port_{signal_name(name)} == gate_port_{signal_name(name)}"
+        if name in qualified:
+            lines.append(f"    if (gold_port_{signal_name(qualified[name])}) assert ({check});")
+        else:
+            lines.append(f"    assert ({check});")
+    for register in registers:
+        if register not in differ:
+            base = signal_name(register)
+            lines += [f"    assert (gold_{base}__{part} == gate_{base}__{part});" for part in pins[register]]
+    lines += [f"    assert ({lemma});" for lemma in settings["lemma"]]
+    lines += ["  end", "", "endmodule", ""]
+    with open(os.path.join(folder, "miter.v"), "w") as handle:
+        handle.write("\n".join(lines))
+    return len(outputs), len(registers), len(differ)
+
+
+def prove_seq(row, harness_id=None):
+    """Prove a row's fault equal to the product by the sequential miter of its harness. Returns PASS, FAIL
+    (a trace from reset on which an assertion fails), or another word for a run that decided nothing."""
+    harness_id = harness_id or row["id"]
+    name = row["id"] if harness_id == row["id"] else f"{harness_id}-{signal_name(row['id'])}"
+    folder = os.path.join(ROOT, "build", "mutants", "seq", name)
+    shutil.rmtree(folder, ignore_errors=True)
+    for side in ("gold", "gate"):
+        extract(os.path.join(folder, side), "rtl", "dv/mutants")
+    settings = read_harness(harness_id, os.path.join(folder, "gold"))
+    if not plant(row, os.path.join(folder, "gate")):
+        return "LINE GONE"
+    top = settings["top"] or os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(folder, "seq.log"), "w") as log:
+        # The top's file is read, and each submodule from the file of its name, one module sitting in each
+        for side in ("gold", "gate"):
+            rtl = os.path.join(folder, side, "rtl")
+            found = [os.path.join(rtl, part, top + ".v") for part in ("common", "dec", "ul", "dl")
+                     if os.path.exists(os.path.join(rtl, part, top + ".v"))]
+            if len(found) != 1:
+                return "ERROR"
+            with open(os.path.join(folder, side + ".ys"), "w") as handle:
+                handle.write(SEQ_SCRIPT.format(
+                    include=os.path.join(rtl, "include"), source=found[0], top=top, side=side,
+                    libdirs=" ".join(f"-libdir {os.path.join(rtl, part)}" for part in ("common", "dec", "ul", "dl"))))
+            if subprocess.run(["yosys", "-q", "-s", side + ".ys"], cwd=folder, stdout=log,
+                              stderr=subprocess.STDOUT).returncode != 0:
+                return "ERROR"
+            check_registers(os.path.join(folder, side + "_flat.json"), top)
+        original = set(module_ports(os.path.join(folder, "gold_flat.json"), top))
+        ports = [module_ports(os.path.join(folder, side + ".json"), f"{top}_{side}") for side in ("gold", "gate")]
+        counts = write_miter(folder, top, settings, ports, original)
+        log.write("miter: %d outputs, %d registers, %d held once a copy\n" % counts)
+        log.flush()
+        with open(os.path.join(folder, "miter.sby"), "w") as handle:
+            handle.write(SEQ_SBY.format(depth=settings["depth"], engine=settings["engine"]))
+        subprocess.run(["sby", "-f", "miter.sby"], cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                       timeout=MUTANT_TIMEOUT)
+    status = os.path.join(folder, "miter", "status")
+    if not os.path.exists(status):
+        return "ERROR"
+    with open(status) as handle:
+        words = handle.read().split()
+    return words[0] if words else "ERROR"
+
+
+def failed_assertions(row, harness_id):
+    """The text of the miter lines whose assertions failed in a run, from its log."""
+    name = row["id"] if harness_id == row["id"] else f"{harness_id}-{signal_name(row['id'])}"
+    folder = os.path.join(ROOT, "build", "mutants", "seq", name)
+    with open(os.path.join(folder, "seq.log")) as handle:
+        numbers = sorted({int(number) for number in re.findall(r"failed assertion .* at miter\.v:(\d+)", handle.read())})
+    with open(os.path.join(folder, "miter.v")) as handle:
+        text = handle.read().split("\n")
+    return [text[number - 1].strip() for number in numbers]
+
+
+def seq_verdict(row, harness_id=None):
+    try:
+        return prove_seq(row, harness_id)
+    except (OSError, ValueError, KeyError, subprocess.TimeoutExpired) as error:
+        print(f"{row['id']}: {error}")
+        return "ERROR"
+
+
+def prove_any(row):
+    if row["test"] == "seq":
+        return seq_verdict(row) == "PASS"
+    return prove(row)
+
+
+def miter_check(args):
+    """Run each harness's own faults, which its miter must find (FAIL), and its row, which it must prove."""
+    table = {row["id"]: row for row in read_table()}
+    bad = 0
+    for ident in args.ids:
+        settings = read_harness(ident, ROOT)
+        for fault in settings["fails"]:
+            row = table[fault] if isinstance(fault, str) else fault
+            verdict = seq_verdict(row, ident)
+            good = verdict == "FAIL"
+            bad += not good
+            print(f"{ident} miter on {row['file']}:{row['line']}"
+                  + (f" ({row['id']})" if isinstance(fault, str) else "") + f": {verdict}"
+                  + ("" if good else " (the miter must find this fault)"))
+            for text in failed_assertions(row, ident) if good else []:
+                print(f"  failed: {text}")
+        verdict = seq_verdict(table[ident])
+        expected = settings["expect"].upper()
+        bad += verdict != expected
+        print(f"{ident} miter on its own fault: {verdict}" + ("" if verdict == expected else f", {expected} expected"))
+        for text in failed_assertions(table[ident], ident) if verdict == "FAIL" else []:
+            print(f"  failed: {text}")
+    return 1 if bad else 0
+
+
 def equiv(args):
     rows = [row for row in read_table() if row["id"] in args.ids]
-    results = [(row, prove(row)) for row in rows]
+    results = [(row, prove_any(row)) for row in rows]
     for row, proved in results:
         print(f"{row['id']} {row['file']}:{row['line']} {'proved equivalent' if proved else 'not proved'}")
     return 0 if rows and all(proved for _, proved in results) else 1
@@ -307,8 +632,10 @@ def main():
     p_run.add_argument("--known", nargs="*", default=[], help="rows that survive today, in the known-issues list")
     p_equiv = sub.add_parser("equiv")
     p_equiv.add_argument("ids", nargs="+")
+    p_miter = sub.add_parser("miter", help="check the seq harnesses of rows: their faults fail, their row passes")
+    p_miter.add_argument("ids", nargs="+")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "equiv": equiv}[args.command](args)
+    return {"draw": draw, "run": run, "equiv": equiv, "miter": miter_check}[args.command](args)
 
 
 if __name__ == "__main__":
