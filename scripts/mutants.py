@@ -303,7 +303,8 @@ def prove(row):
 # The harness dv/mutants/ID.txt holds one setting a line:
 #   top MODULE              the module flattened on both sides (the row's own module by default)
 #   engine WORDS            the sby engine line (smtbmc bitwuzla by default)
-#   depth N                 the induction depth (2 by default)
+#   depth N                 the induction depth (2 by default), or the bound of a bmc run
+#   mode bmc                a bounded search for a fault that is not equal, which never proves a row
 #   differ REG ...          registers held once a copy, the mutant's own register among them; a name
 #                           may be a pattern (*), and !PATTERN takes registers out again
 #   valid VALID FIELD ...   output fields compared only while the product's VALID is high
@@ -320,6 +321,7 @@ flatten
 memory -nomap
 memory_map
 opt_clean
+techmap -map +/techmap.v t:$shiftx
 setundef -undriven -zero
 write_json {side}_flat.json
 expose -evert-dff t:$dff t:$adff
@@ -330,7 +332,7 @@ write_json {side}.json
 """
 
 SEQ_SBY = """[options]
-mode prove
+mode {mode}
 depth {depth}
 
 [engines]
@@ -354,7 +356,7 @@ REGISTER_TYPES = {"$dff", "$adff"}
 def read_harness(ident, base):
     path = os.path.join(base, "dv", "mutants", ident + ".txt")
     settings = {"top": None, "engine": "smtbmc bitwuzla", "depth": "2", "differ": [], "valid": [],
-                "lemma": [], "fails": [], "expect": "pass"}
+                "lemma": [], "fails": [], "expect": "pass", "mode": "prove"}
     with open(path) as handle:
         lines = [line.rstrip("\n") for line in handle]
     index = 0
@@ -364,7 +366,7 @@ def read_harness(ident, base):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         key, _, value = line.strip().partition(" ")
-        if key in ("top", "engine", "depth", "expect"):
+        if key in ("top", "engine", "depth", "expect", "mode"):
             settings[key] = value.strip()
         elif key == "differ":
             settings["differ"] += value.split()
@@ -550,7 +552,7 @@ def prove_seq(row, harness_id=None):
         log.write("miter: %d outputs, %d registers, %d held once a copy\n" % counts)
         log.flush()
         with open(os.path.join(folder, "miter.sby"), "w") as handle:
-            handle.write(SEQ_SBY.format(depth=settings["depth"], engine=settings["engine"]))
+            handle.write(SEQ_SBY.format(mode=settings["mode"], depth=settings["depth"], engine=settings["engine"]))
         subprocess.run(["sby", "-f", "miter.sby"], cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                        timeout=MUTANT_TIMEOUT)
     status = os.path.join(folder, "miter", "status")
@@ -558,6 +560,9 @@ def prove_seq(row, harness_id=None):
         return "ERROR"
     with open(status) as handle:
         words = handle.read().split()
+    # A bounded run that finds nothing proves nothing
+    if words and words[0] == "PASS" and settings["mode"] != "prove":
+        return "BOUNDED"
     return words[0] if words else "ERROR"
 
 
