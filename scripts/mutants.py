@@ -297,8 +297,8 @@ def prove(row):
 # the miter asserts in every cycle that both copies compute the same next value, reset and reset value
 # for it, so by induction it holds the same value in two separate copies. A register in the differ list
 # is held twice, once a copy. The outputs are asserted equal, and the harness's lemmas relate the
-# registers held twice. An undefined value, such as an array read past its end, is zero in both copies,
-# because the solver would otherwise choose it apart in each.
+# registers held twice. An undefined constant or undriven net is zero in both copies, because the solver
+# would otherwise choose it apart in each, and an array read past its end gives zeros in the solver.
 #
 # The harness dv/mutants/ID.txt holds one setting a line:
 #   top MODULE              the module flattened on both sides (the row's own module by default)
@@ -321,7 +321,6 @@ flatten
 memory -nomap
 memory_map
 opt_clean
-techmap -map +/techmap.v t:$shiftx
 setundef -undriven -zero
 write_json {side}_flat.json
 expose -evert-dff t:$dff t:$adff
