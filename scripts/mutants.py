@@ -516,12 +516,16 @@ def write_miter(folder, top, settings, ports, original):
     return len(outputs), len(registers), len(differ)
 
 
-def prove_seq(row, harness_id=None):
+def seq_folder(row, harness_id, label):
+    name = row["id"] if harness_id == row["id"] else f"{harness_id}-{signal_name(row['id'])}"
+    return os.path.join(ROOT, "build", "mutants", label, name)
+
+
+def prove_seq(row, harness_id=None, label="seq"):
     """Prove a row's fault equal to the product by the sequential miter of its harness. Returns PASS, FAIL
     (a trace from reset on which an assertion fails), or another word for a run that decided nothing."""
     harness_id = harness_id or row["id"]
-    name = row["id"] if harness_id == row["id"] else f"{harness_id}-{signal_name(row['id'])}"
-    folder = os.path.join(ROOT, "build", "mutants", "seq", name)
+    folder = seq_folder(row, harness_id, label)
     shutil.rmtree(folder, ignore_errors=True)
     for side in ("gold", "gate"):
         extract(os.path.join(folder, side), "rtl", "dv/mutants")
@@ -565,10 +569,9 @@ def prove_seq(row, harness_id=None):
     return words[0] if words else "ERROR"
 
 
-def failed_assertions(row, harness_id):
+def failed_assertions(row, harness_id, label):
     """The text of the miter lines whose assertions failed in a run, from its log."""
-    name = row["id"] if harness_id == row["id"] else f"{harness_id}-{signal_name(row['id'])}"
-    folder = os.path.join(ROOT, "build", "mutants", "seq", name)
+    folder = seq_folder(row, harness_id, label)
     with open(os.path.join(folder, "seq.log")) as handle:
         numbers = sorted({int(number) for number in re.findall(r"failed assertion .* at miter\.v:(\d+)", handle.read())})
     with open(os.path.join(folder, "miter.v")) as handle:
@@ -576,9 +579,9 @@ def failed_assertions(row, harness_id):
     return [text[number - 1].strip() for number in numbers]
 
 
-def seq_verdict(row, harness_id=None):
+def seq_verdict(row, harness_id=None, label="seq"):
     try:
-        return prove_seq(row, harness_id)
+        return prove_seq(row, harness_id, label)
     except (OSError, ValueError, KeyError, subprocess.TimeoutExpired) as error:
         print(f"{row['id']}: {error}")
         return "ERROR"
@@ -598,19 +601,20 @@ def miter_check(args):
         settings = read_harness(ident, ROOT)
         for fault in settings["fails"]:
             row = table[fault] if isinstance(fault, str) else fault
-            verdict = seq_verdict(row, ident)
+            verdict = seq_verdict(row, ident, "miter")
             good = verdict == "FAIL"
             bad += not good
             print(f"{ident} miter on {row['file']}:{row['line']}"
                   + (f" ({row['id']})" if isinstance(fault, str) else "") + f": {verdict}"
                   + ("" if good else " (the miter must find this fault)"))
-            for text in failed_assertions(row, ident) if good else []:
+            for text in failed_assertions(row, ident, "miter") if good else []:
                 print(f"  failed: {text}")
-        verdict = seq_verdict(table[ident])
+        # A folder of its own, so that a run of the table's proofs may go on beside it
+        verdict = seq_verdict(table[ident], label="miter")
         expected = settings["expect"].upper()
         bad += verdict != expected
         print(f"{ident} miter on its own fault: {verdict}" + ("" if verdict == expected else f", {expected} expected"))
-        for text in failed_assertions(table[ident], ident) if verdict == "FAIL" else []:
+        for text in failed_assertions(table[ident], ident, "miter") if verdict == "FAIL" else []:
             print(f"  failed: {text}")
     return 1 if bad else 0
 
