@@ -136,7 +136,7 @@ def write_table(rows):
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy of the tree\n")
         handle.write("# by scripts/mutants.py run, never in the product. The test named must fail on it, a row\n")
-        handle.write("# marked eqy is proved equal to the product instead, and a waived row gives its reason.\n")
+        handle.write("# marked eqy or seq is proved equal to the product instead, and a waived row gives its reason.\n")
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n", restval="")
         writer.writeheader()
         writer.writerows(rows)

@@ -34,7 +34,10 @@ module mz_enc_checker (
     input logic [  5:0] running_job,
     input logic [  2:0] flight_count,
     input logic         load_take,
-    input logic [224:0] load_cmd
+    input logic [224:0] load_cmd,
+    input logic         desc_read,
+    input logic [  5:0] desc_job,
+    input logic         job_start
 );
 
   logic hdr_fire;
@@ -182,6 +185,31 @@ module mz_enc_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       cb_valid && !cb_skip |-> (written_q[cb_buf] == written_full));
 
+
+  // DESCRIPTOR READS
+  // The scheduler keeps the descriptor of the slot it last loaded, so a job's descriptor is read
+  // again only when a new job has started or another job was read in between.
+  logic       desc_seen_q;
+  logic [5:0] desc_last_job_q;
+  logic       desc_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_seen_q     <= 1'b0;
+      desc_last_job_q <= 6'd0;
+      desc_start_q    <= 1'b0;
+    end else if (desc_read) begin
+      desc_seen_q     <= 1'b1;
+      desc_last_job_q <= desc_job;
+      desc_start_q    <= 1'b0;
+    end else if (job_start) begin
+      desc_start_q <= 1'b1;
+    end
+  end
+
+  a_desc_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_read && desc_seen_q && (desc_job == desc_last_job_q) |-> desc_start_q);
 endmodule
 
 bind mz_enc mz_enc_checker u_enc_checker (
@@ -229,5 +257,8 @@ bind mz_enc mz_enc_checker u_enc_checker (
     .running_job(u_jobs.slot_job_q[0]),
     .flight_count(u_jobs.flight_count_q),
     .load_take(u_load.block_take || (u_load.cmd_take && u_load.cmd_skip)),
-    .load_cmd(u_load.cmd)
+    .load_cmd(u_load.cmd),
+    .desc_read(u_jobs.desc_read),
+    .desc_job(u_jobs.desc_job),
+    .job_start(u_jobs.start_new)
 );
