@@ -195,7 +195,7 @@ throughput: sim-top_perf_throughput
 # A copy that does not compile is a build error, never a kill.
 # Rows in MUTANT_KNOWN survive today and stand in the known-issues list of the README.
 MUTANT_UNITS := dct ddp fifo crc jfe dsp tbm dma rrc hcb opk enc rmt
-MUTANT_KNOWN := M15 M37
+MUTANT_KNOWN :=
 mutants: check-tools
 	python3 scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS) --known $(MUTANT_KNOWN)
 
