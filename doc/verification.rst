@@ -168,6 +168,90 @@ Checks in Verilator
 testbenches with Verilator, which will measure line and branch coverage, and
 run one test of each. Line and branch coverage itself is not yet measured.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal``. Each is also a
+check of ``make test`` (``check-formal_<name>``). A harness module per proof
+holds the unit at a small size, constrains its inputs with assumptions and
+states the properties as immediate assertions. Where k-induction needs it,
+helper assertions tie the harness's counters to the unit's own registers.
+Reset is held in the first cycle and released after it. Clients follow the
+rules of ``doc/interface.rst`` (aligned, nonempty and held requests, an area
+that covers the first HARQ request), a slave answers only while a burst is
+outstanding, and the front end offers one record per queue at a time. The
+same properties are concurrent assertions in the unit checkers and run in the
+simulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Unit and size
+     - Property
+     - Depth
+   * - ``formal_fifo_flops``
+     - ``mz_fifo``, 4 x 8 bits in flops
+     - a freely chosen word leaves after exactly the words ahead of it and
+       with its data, the count equals pushes less pops, ready is low only
+       when full, a stored word reaches the output within two cycles
+     - unbounded (PDR)
+   * - ``formal_fifo_ram``
+     - ``mz_fifo``, 4 x 1,025 bits behind the RAM, with a RAM model whose
+       read data is valid only in the cycle after a read
+     - as above, with bit 0 marking the tracked word
+     - unbounded (PDR)
+   * - ``formal_dma_rd_limit``
+     - ``mz_dma_rd``
+     - at most 32 read bursts between AR and their last R beat, AR IDs 0 to
+       2, read data to one client at a time
+     - unbounded (k-induction, 12)
+   * - ``formal_dma_rd_requests``
+     - ``mz_dma_rd`` with 4 reads outstanding, requests of 1 to 3 beats in
+       the first 4 KB
+     - a client gets data only while it has a request open, and only data of
+       its own ID
+     - 12 cycles
+   * - ``formal_dma_wr_limit``
+     - ``mz_dma_wr``
+     - at most 16 write bursts between AW and B
+     - unbounded (k-induction, 12)
+   * - ``formal_dma_wr_responses``
+     - ``mz_dma_wr`` with 4 writes outstanding and bursts of 4 beats,
+       requests of 1 to 3 beats in the first 4 KB
+     - a response goes to a client with a request open, and the response of
+       a freely chosen tag goes once to the one client that sent it, after
+       the request
+     - 12 cycles
+   * - ``formal_dma_hz``
+     - ``mz_dma_hz`` with 2 entries and a read splitter that holds on them,
+       addresses below 2^63
+     - a first request taken while an overlapping area is open issues no
+       burst before that area closes
+     - unbounded (k-induction, 12)
+   * - ``formal_dsp_sch``
+     - ``mz_dsp_sch``, 2 engines and 4 buffers
+     - one command start per cycle, of a ready buffer not started since its
+       claim, every busy engine owns a running buffer that names it, no two
+       engines share a buffer, every running buffer has its engine, a claim
+       takes a free buffer
+     - unbounded (PDR)
+   * - ``formal_opk``
+     - ``mz_opk``, 2 engines
+     - a completion names a queue with a record taken and not yet done, and
+       every record write belongs to such a queue
+     - unbounded (k-induction, 8)
+
+The two bounded proofs could not be closed by induction, so their sizes are
+reduced until 12 cycles reach two-burst requests and their responses. Per-queue
+completion order is proved in the packer only. The front end's oldest-first
+choice in ``mz_jfe`` is covered by the simulations alone.
+
+``check-formal_faults`` plants one deliberate test bug per proof in a copy of
+the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in
+FAIL. The two limit proofs catch theirs through the counter invariant, because
+breaking the bound itself takes 33 or 17 bursts.
+
 Measurements outside CI
 -----------------------
 
@@ -190,6 +274,11 @@ kills it is known, otherwise a short set that stops at its first failure. A
 copy that does not compile is a build error, never a kill, and a run stopped
 by the wall-clock limit is no kill either. Rows that survived their tests and
 were then proved equal to the product by eqy are marked ``eqy``, where a note
-may name nets that the proof leaves unmatched. Two rows are waived with their
-reasons, and the rows that still survive are listed in the README's known
-issues.
+may name nets that the proof leaves unmatched. Rows marked ``seq`` change a
+reset value that eqy cannot match, and are proved by a sequential miter of the
+product and the mutant, flattened from the module named in their harness in
+``dv/mutants``. Both copies leave the same reset, every other register is held
+once for both, and SymbiYosys proves by k-induction that the outputs stay
+equal. A run that decides nothing, or only to a bound, is not a proof.
+``python3 scripts/mutants.py miter`` runs each harness on faults that it must
+find before its own row. No row is waived and none survives.
