@@ -260,6 +260,8 @@ module mz_enc_load #(
   assign mz_enc_beat_ready_o = ((state_q == LD_PAYLOAD) && (feed_left_q != 11'd0) && !beat_have_q) ||
       ((state_q == LD_DRAIN) && (drain_left_q != 5'd0));
 
+  // The window count is not cleared when a block is taken, which keeps the take off its path. It
+  // is zero then anyway, because the payload state ends only with an empty window.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_have_q     <= 1'b0;
@@ -274,7 +276,6 @@ module mz_enc_load #(
         trim_q          <= cmd_start_byte[3:0];
         first_quarter_q <= 1'b1;
         feed_left_q     <= cmd_bytes;
-        window_count_q  <= 6'd0;
       end else begin
         if (beat_pop && (state_q == LD_PAYLOAD)) begin
           beat_have_q <= 1'b1;
@@ -286,8 +287,8 @@ module mz_enc_load #(
           first_quarter_q <= 1'b0;
           feed_left_q     <= feed_left_after;
         end
-        window_count_q <= count_after + (feed_fire ? {1'b0, take} : 6'd0);
       end
+      window_count_q <= count_after + (feed_fire ? {1'b0, take} : 6'd0);
     end
   end
 
