@@ -74,8 +74,6 @@ module mz_enc_core #(
     output wire mz_enc_core_idle_o
 );
 
-  `include "mz_bg_table.vh"
-
   localparam integer COL_BITS = 384;
   localparam integer MAX_PASSES = COL_BITS / LANES;
   localparam integer PASS_W = (MAX_PASSES == 4) ? 2 : (MAX_PASSES == 2) ? 1 : 0;
@@ -323,64 +321,33 @@ module mz_enc_core #(
     end
   end
 
-  // SHIFT LOOKUP
-  // The tables are padded to every index the edge and set can form.
-  localparam integer SHIFT_ENTRIES = 4096;
-  localparam [SHIFT_ENTRIES*9-1:0] BG1_SHIFTS = {
-    {(SHIFT_ENTRIES - MZ_BG1_EDGES * 8) {9'd0}}, MZ_BG1_EDGE_SHIFT
-  };
-  localparam [SHIFT_ENTRIES*9-1:0] BG2_SHIFTS = {
-    {(SHIFT_ENTRIES - MZ_BG2_EDGES * 8) {9'd0}}, MZ_BG2_EDGE_SHIFT
-  };
-  wire [11:0] shift_index = {s0_edge, set_q};
-  wire [8:0] table_shift = bg_q ? BG2_SHIFTS[shift_index*9+:9] : BG1_SHIFTS[shift_index*9+:9];
-  reg [8:0] shift_s1_q;
-  reg [4:0] col_q[1:4];
-  reg negate_q[1:4];
+  // SHIFT
+  wire [8:0] shift_s4;
+  reg  [4:0] col_q     [1:4];
 
   always @(posedge clk) begin
-    shift_s1_q  <= s0_no_shift ? 9'd0 : table_shift;
-    col_q[1]    <= s0_col;
-    negate_q[1] <= s0_negate;
+    col_q[1] <= s0_col;
     for (stage = 2; stage <= 4; stage = stage + 1) begin
-      col_q[stage]    <= col_q[stage-1];
-      negate_q[stage] <= negate_q[stage-1];
+      col_q[stage] <= col_q[stage-1];
     end
   end
 
-  // SHIFT REDUCTION
-  // V mod Zc by conditional subtraction of Zc << k for k = 7 down to 0, three steps a stage.
-  function [8:0] reduce;
-    input [8:0] value;
-    input [8:0] zc;
-    input integer step;
-    reg [16:0] divisor;
-    begin
-      divisor = {8'd0, zc} << step;
-      reduce  = ({8'd0, value} >= divisor) ? value - divisor[8:0] : value;
-    end
-  endfunction
-
-  reg [8:0] shift_s2_q;
-  reg [8:0] shift_s3_q;
-
-  always @(posedge clk) begin
-    shift_s2_q <= reduce(reduce(reduce(shift_s1_q, zc_q, 7), zc_q, 6), zc_q, 5);
-    shift_s3_q <= reduce(reduce(reduce(shift_s2_q, zc_q, 4), zc_q, 3), zc_q, 2);
-  end
-
-  wire [8:0] shift_mod = reduce(reduce(shift_s3_q, zc_q, 1), zc_q, 0);
-  reg  [8:0] shift_s4_q;
-
-  always @(posedge clk) begin
-    shift_s4_q <= (negate_q[3] && (shift_mod != 9'd0)) ? zc_q - shift_mod : shift_mod;
-  end
+  mz_enc_shift u_shift (
+      .clk                       (clk),
+      .mz_enc_shift_bg_i         (bg_q),
+      .mz_enc_shift_set_i        (set_q),
+      .mz_enc_shift_zc_i         (zc_q),
+      .mz_enc_shift_edge_s0_i    (s0_edge),
+      .mz_enc_shift_no_shift_s0_i(s0_no_shift),
+      .mz_enc_shift_negate_s0_i  (s0_negate),
+      .mz_enc_shift_amount_s4_o  (shift_s4)
+  );
 
   // PASS SPLIT AND READ ADDRESS
   // Pass p of a rotation by s reads pass t = (p + s) mod P of the column and rotates it by
   // (p + s) div P within Zc / P lanes.
   wire [1:0] pass_s4 = ctrl_q[4][R_PASS+:2];
-  wire [9:0] pass_sum = {1'b0, shift_s4_q} + {8'd0, pass_s4};
+  wire [9:0] pass_sum = {1'b0, shift_s4} + {8'd0, pass_s4};
   wire [1:0] pass_mask = (2'd1 << log2p_q) - 2'd1;
   // The amount reaches Zc / P only when p + s wraps, and the rotator takes a full turn as none.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -473,67 +440,32 @@ module mz_enc_core #(
   wire [                 1:0] pass_s9 = ctrl_q[9][R_PASS+:2];
 
   // CODE-WORD COLUMNS
-  // Pass p holds column bits i P + p in lane i. Bits from Zc up are zero.
-  reg  [MAX_PASSES*LANES-1:0] parts_q;  // pass p at [LANES p +: LANES]
-  wire [MAX_PASSES*LANES-1:0] parts;
-  wire [      4*COL_BITS-1:0] columns;  // spread s at [COL_BITS s +: COL_BITS]
-  genvar pass_index;
-  genvar lane;
-  genvar spread;
+  wire cw_valid;
 
-  generate
-    for (pass_index = 0; pass_index < MAX_PASSES; pass_index = pass_index + 1) begin : g_part
-      assign parts[pass_index*LANES+:LANES] = (pass_s9 == pass_index) ? result_s9_q :
-          parts_q[pass_index*LANES+:LANES];
+  mz_enc_cols #(
+      .LANES(LANES)
+  ) u_cols (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mz_enc_cols_out_i    (out_s9),
+      .mz_enc_cols_final_i  (final_s9),
+      .mz_enc_cols_pass_i   (pass_s9),
+      .mz_enc_cols_col_i    (out_col_s9),
+      .mz_enc_cols_sum_i    (result_s9_q),
+      .mz_enc_cols_buf_i    (buf_q),
+      .mz_enc_cols_log2p_i  (log2p_q),
+      .mz_enc_cols_wr_en_o  (cw_valid),
+      .mz_enc_cols_wr_buf_o (mz_enc_cw_wr_buf_o),
+      .mz_enc_cols_wr_col_o (mz_enc_cw_wr_col_o),
+      .mz_enc_cols_wr_data_o(mz_enc_cw_wr_data_o)
+  );
 
-      always @(posedge clk) begin
-        if (out_s9 && (pass_s9 == pass_index)) begin
-          parts_q[pass_index*LANES+:LANES] <= result_s9_q;
-        end
-      end
-    end
-
-    for (spread = 0; spread < 4; spread = spread + 1) begin : g_spread
-      for (lane = 0; lane < COL_BITS; lane = lane + 1) begin : g_bit
-        if ((spread <= PASS_W) && ((lane >> spread) < LANES)) begin : g_used
-          assign columns[spread*COL_BITS+lane] = parts[(lane%(1<<spread))*LANES+(lane>>spread)];
-        end else begin : g_zero
-          assign columns[spread*COL_BITS+lane] = 1'b0;
-        end
-      end
-    end
-  endgenerate
-
-  reg                cw_valid_q;
-  reg                cw_buf_q;
-  reg [         6:0] cw_col_q;
-  reg [COL_BITS-1:0] cw_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cw_valid_q <= 1'b0;
-    end else begin
-      cw_valid_q <= out_s9 && final_s9;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_s9 && final_s9) begin
-      cw_buf_q  <= buf_q;
-      cw_col_q  <= out_col_s9;
-      cw_data_q <= columns[log2p_q*COL_BITS+:COL_BITS];
-    end
-  end
-
-  assign mz_enc_cw_wr_en_o = cw_valid_q;
-  assign mz_enc_cw_wr_buf_o = cw_buf_q;
-  assign mz_enc_cw_wr_col_o = cw_col_q;
-  assign mz_enc_cw_wr_data_o = cw_data_q;
+  assign mz_enc_cw_wr_en_o = cw_valid;
 
   // BARRIERS
   // An op issued now reads the store six cycles on, after the write of any op already in stage 4.
   assign settled = !(s0_valid || valid_q[1] || valid_q[2] || valid_q[3]);
-  assign drained = !(s0_valid || (|valid_q) || cw_valid_q);
+  assign drained = !(s0_valid || (|valid_q) || cw_valid);
 
   // HELD BLOCKS
   reg  [1:0] held_q;
@@ -541,7 +473,7 @@ module mz_enc_core #(
   reg        low_queue_q;  // the running block is of queues 1 to 7
   wire       meta_taken = mz_enc_meta_valid_i && mz_enc_meta_ready_o;
   wire       held_push = meta_taken && !mz_enc_meta_skip_i && (mz_enc_meta_job_i[5:3] != 3'd0);
-  wire       held_pop = cw_valid_q && no_column_q && low_queue_q;
+  wire       held_pop = cw_valid && no_column_q && low_queue_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -553,7 +485,7 @@ module mz_enc_core #(
       if (start) begin
         no_column_q <= 1'b1;
         low_queue_q <= (meta_job[5:3] != 3'd0);
-      end else if (cw_valid_q) begin
+      end else if (cw_valid) begin
         no_column_q <= 1'b0;
       end
     end

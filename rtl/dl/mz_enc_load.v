@@ -82,14 +82,8 @@ module mz_enc_load #(
     output wire mz_enc_load_idle_o
 );
 
-  `include "mz_defs.vh"
-
-  localparam integer COL_BITS = 384;
-  localparam integer MAX_PASSES = COL_BITS / LANES;
-  localparam integer PASS_W = (MAX_PASSES == 4) ? 2 : (MAX_PASSES == 2) ? 1 : 0;
   localparam integer CMD_W = 225;
   localparam integer QUARTER = 128;
-  localparam integer ACC_W = 512;
 
   // COMMAND FIFO
   wire [CMD_W-1:0] cmd_push = {
@@ -300,85 +294,33 @@ module mz_enc_load #(
   end
 
   // CRC
-
-  // A chunk reaches the CRCs a cycle after the packer takes it, which keeps the chunk select off
-  // the CRC paths. A CRC chunk waits until no update is pending, so it reads a final remainder.
-  reg  [  1:0] crc_tb_clear_q;
-  reg  [  1:0] crc_tb_valid_q;
-  reg  [  1:0] crc_tb_poly_q;
-  reg          crc_cb_clear_q;
-  reg          crc_cb_valid_q;
-  reg  [127:0] crc_data_q;
-  reg  [  7:0] crc_bits_q;
-  wire [ 47:0] tb_crc_values;  // slot s at [24 s +: 24]
-  wire [ 23:0] cb_crc_value;
   reg          first_chunk_q;
   wire         chunk_fire;
   reg  [127:0] chunk;
   reg  [  7:0] chunk_bits;
-  wire [ 23:0] tb_crc = cur_slot ? tb_crc_values[47:24] : tb_crc_values[23:0];
+  wire         crc_pending;
+  wire [ 23:0] tb_crc;
   wire [ 23:0] tb_crc_reversed;
   wire [ 23:0] cb_crc_reversed;
-  genvar bit_index;
-  genvar slot;
 
-  generate
-    for (bit_index = 0; bit_index < 24; bit_index = bit_index + 1) begin : g_reverse
-      assign tb_crc_reversed[bit_index] = (bit_index < 16) ?
-          (cur_tb_crc24 ? tb_crc[23-bit_index] : tb_crc[15-bit_index]) :
-          (cur_tb_crc24 && tb_crc[23-bit_index]);
-      assign cb_crc_reversed[bit_index] = cb_crc_value[23-bit_index];
-    end
-
-    for (slot = 0; slot < 2; slot = slot + 1) begin : g_tb_crc
-      mz_crc u_tb_crc (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .clear   (crc_tb_clear_q[slot]),
-          .valid   (crc_tb_valid_q[slot]),
-          .poly_sel(crc_tb_poly_q),
-          .data    (crc_data_q),
-          .nbits   (crc_bits_q),
-          .crc     (tb_crc_values[slot*24+:24])
-      );
-    end
-  endgenerate
-
-  mz_crc u_cb_crc (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (crc_cb_clear_q),
-      .valid   (crc_cb_valid_q),
-      .poly_sel(MZ_CRC_24B),
-      .data    (crc_data_q),
-      .nbits   (crc_bits_q),
-      .crc     (cb_crc_value)
+  mz_enc_crc u_crc (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .mz_enc_crc_slot_i       (cur_slot),
+      .mz_enc_crc_first_i      (cur_first),
+      .mz_enc_crc_tb_crc24_i   (cur_tb_crc24),
+      .mz_enc_crc_cb_crc_i     (cur_cb_crc),
+      .mz_enc_crc_chunk_valid_i(chunk_fire),
+      .mz_enc_crc_first_chunk_i(first_chunk_q),
+      .mz_enc_crc_payload_i    (state_q == LD_PAYLOAD),
+      .mz_enc_crc_tb_bytes_i   (state_q == LD_TB_CRC),
+      .mz_enc_crc_data_i       (chunk),
+      .mz_enc_crc_bits_i       (chunk_bits),
+      .mz_enc_crc_pending_o    (crc_pending),
+      .mz_enc_crc_tb_o         (tb_crc),
+      .mz_enc_crc_tb_reversed_o(tb_crc_reversed),
+      .mz_enc_crc_cb_reversed_o(cb_crc_reversed)
   );
-
-  wire       crc_pending = (crc_tb_valid_q != 2'b00) || crc_cb_valid_q;
-  wire       payload_fire = chunk_fire && (state_q == LD_PAYLOAD);
-  wire [1:0] slot_select = cur_slot ? 2'b10 : 2'b01;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crc_tb_clear_q <= 2'b00;
-      crc_tb_valid_q <= 2'b00;
-      crc_cb_clear_q <= 1'b0;
-      crc_cb_valid_q <= 1'b0;
-    end else begin
-      crc_tb_clear_q <= {2{payload_fire && first_chunk_q && cur_first}} & slot_select;
-      crc_tb_valid_q <= {2{payload_fire}} & slot_select;
-      crc_cb_clear_q <= chunk_fire && first_chunk_q;
-      crc_cb_valid_q <= chunk_fire && cur_cb_crc &&
-          ((state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC));
-    end
-  end
-
-  always @(posedge clk) begin
-    crc_tb_poly_q <= cur_tb_crc24 ? MZ_CRC_24A : MZ_CRC_16;
-    crc_data_q    <= chunk;
-    crc_bits_q    <= chunk_bits;
-  end
 
   // CHUNKS
   always @(*) begin
@@ -400,125 +342,47 @@ module mz_enc_load #(
     endcase
   end
 
+  // A CRC chunk waits until no update is pending, so it reads a final remainder.
   wire crc_chunk_fire = ((state_q == LD_TB_CRC) || (state_q == LD_CB_CRC)) && packer_accept &&
       !crc_pending;
 
   assign chunk_fire = out_fire || crc_chunk_fire;
 
   // PACKER
-  // Chunks build Zc-bit words from bit 0 up. A cycle either takes a chunk or gives a word.
-  reg [ACC_W-1:0] acc_q;
-  reg [9:0] fill_q;
-  reg [4:0] words_q;
-  wire word_free;
-  wire [127:0] chunk_kept = chunk & ~({128{1'b1}} << chunk_bits);
-  reg full_word_q;  // fill_q >= Zc, kept in a register to shorten the chunk paths
-  wire full_word = full_word_q;
-  wire             packing = (state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC) ||
-      (state_q == LD_CB_CRC) || (state_q == LD_FILL);
-  wire emit = packing && word_free && (full_word || ((state_q == LD_FILL) && (words_q != kb)));
-  wire [COL_BITS-1:0] zc_mask = ~({COL_BITS{1'b1}} << cur_zc);
+  wire       packing = (state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC) || (state_q == LD_CB_CRC) ||
+      (state_q == LD_FILL);
+  wire       emit;
+  wire [4:0] words;
+  wire       word_free;
+  wire       word_valid;
 
-  assign packer_accept = !full_word;
+  mz_enc_pack #(
+      .LANES(LANES)
+  ) u_pack (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .mz_enc_pack_clear_i      (cmd_take),
+      .mz_enc_pack_zc_i         (cur_zc),
+      .mz_enc_pack_log2p_i      (log2p_q),
+      .mz_enc_pack_kb_i         (kb),
+      .mz_enc_pack_active_i     (packing),
+      .mz_enc_pack_fill_i       (state_q == LD_FILL),
+      .mz_enc_pack_chunk_valid_i(chunk_fire),
+      .mz_enc_pack_chunk_ready_o(packer_accept),
+      .mz_enc_pack_chunk_data_i (chunk),
+      .mz_enc_pack_chunk_bits_i (chunk_bits),
+      .mz_enc_pack_emit_o       (emit),
+      .mz_enc_pack_words_o      (words),
+      .mz_enc_pack_free_o       (word_free),
+      .mz_enc_pack_wr_valid_o   (word_valid),
+      .mz_enc_pack_wr_ready_i   (mz_enc_load_wr_ready_i),
+      .mz_enc_pack_wr_col_o     (mz_enc_load_wr_col_o),
+      .mz_enc_pack_wr_pass_o    (mz_enc_load_wr_pass_o),
+      .mz_enc_pack_wr_data_o    (mz_enc_load_wr_data_o)
+  );
 
-  reg [9:0] fill_next;
-
-  always @(*) begin
-    fill_next = fill_q;
-    if (emit) begin
-      fill_next = full_word ? fill_q - {1'b0, cur_zc} : 10'd0;
-    end else if (chunk_fire) begin
-      fill_next = fill_q + {2'd0, chunk_bits};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_q      <= 10'd0;
-      full_word_q <= 1'b0;
-      words_q     <= 5'd0;
-    end else if (cmd_take) begin
-      fill_q      <= 10'd0;
-      full_word_q <= 1'b0;
-      words_q     <= 5'd0;
-    end else begin
-      fill_q      <= fill_next;
-      full_word_q <= (fill_next >= {1'b0, cur_zc});
-      if (emit) begin
-        words_q <= words_q + 5'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmd_take) begin
-      acc_q <= {ACC_W{1'b0}};
-    end else if (emit) begin
-      acc_q <= acc_q >> cur_zc;
-    end else if (chunk_fire) begin
-      acc_q <= acc_q | ({384'd0, chunk_kept} << fill_q);
-    end
-  end
-
-  // WORD WRITES
-  // Pass p of a word holds its bits i P + p in lane i.
-  reg                 word_valid_q;
-  reg  [COL_BITS-1:0] word_q;
-  reg  [         4:0] word_col_q;
-  reg  [         1:0] pass_q;
-  wire                last_pass = (pass_q == ((2'd1 << log2p_q) - 2'd1));
-  wire                word_write = word_valid_q && mz_enc_load_wr_ready_i;
-
-  wire [ 4*LANES-1:0] spread_words;  // spread s at [LANES s +: LANES]
-  genvar spread;
-  genvar lane;
-
-  assign word_free = !word_valid_q || (word_write && last_pass);
-
-  generate
-    for (spread = 0; spread < 4; spread = spread + 1) begin : g_spread
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        if ((spread == 0) && (PASS_W >= 0)) begin : g_one
-          assign spread_words[spread*LANES+lane] = word_q[lane];
-        end else if ((spread == 1) && (PASS_W >= 1)) begin : g_two
-          assign spread_words[spread*LANES+lane] = pass_q[0] ? word_q[2*lane+1] : word_q[2*lane];
-        end else if ((spread == 2) && (PASS_W >= 2)) begin : g_four
-          wire [3:0] candidates = word_q[4*lane+:4];
-          assign spread_words[spread*LANES+lane] = candidates[pass_q];
-        end else begin : g_zero
-          assign spread_words[spread*LANES+lane] = 1'b0;
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_valid_q <= 1'b0;
-      pass_q       <= 2'd0;
-    end else begin
-      if (emit) begin
-        word_valid_q <= 1'b1;
-        pass_q       <= 2'd0;
-      end else if (word_write) begin
-        word_valid_q <= !last_pass;
-        pass_q       <= pass_q + 2'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (emit) begin
-      word_q     <= acc_q[COL_BITS-1:0] & zc_mask;
-      word_col_q <= words_q;
-    end
-  end
-
-  assign mz_enc_load_wr_valid_o = word_valid_q;
+  assign mz_enc_load_wr_valid_o = word_valid;
   assign mz_enc_load_wr_bank_o  = bank_q;
-  assign mz_enc_load_wr_col_o   = word_col_q;
-  assign mz_enc_load_wr_pass_o  = pass_q;
-  assign mz_enc_load_wr_data_o  = spread_words[log2p_q*LANES+:LANES];
 
   // BLOCK SEQUENCE
   wire payload_done = (feed_left_q == 11'd0) && (window_count_q == 6'd0);
@@ -581,7 +445,7 @@ module mz_enc_load #(
           end
         end
         LD_FILL: begin
-          if ((words_q == kb) && word_free && !emit) begin
+          if ((words == kb) && word_free && !emit) begin
             state_q <= LD_META;
           end
         end
@@ -617,7 +481,7 @@ module mz_enc_load #(
   end
 
   // BLOCKS TO THE CORE
-  assign mz_enc_meta_valid_o      = (state_q == LD_META) && !word_valid_q;
+  assign mz_enc_meta_valid_o      = (state_q == LD_META) && !word_valid;
   assign mz_enc_meta_skip_o       = cur_skip;
   assign mz_enc_meta_bank_o       = bank_q;
   assign mz_enc_meta_job_o        = cur_q[C_JOB+:6];
@@ -638,6 +502,6 @@ module mz_enc_load #(
   assign mz_enc_meta_tb_crc_o     = tb_crc_q;
   assign mz_enc_meta_rd_err_o     = rd_err_q;
 
-  assign mz_enc_load_idle_o       = (state_q == LD_IDLE) && (cmd_count == 3'd0) && !word_valid_q;
+  assign mz_enc_load_idle_o       = (state_q == LD_IDLE) && (cmd_count == 3'd0) && !word_valid;
 
 endmodule
