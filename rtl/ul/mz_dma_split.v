@@ -37,6 +37,8 @@ module mz_dma_split #(
   localparam LEN_W = 7;
   localparam PAGE_BEATS = 64;  // 4 KB
   localparam PAGE_W = 6;
+  localparam PAGE_LOW_W = (BEAT_W - PAGE_W) / 2;
+  localparam PAGE_HIGH_W = BEAT_W - PAGE_W - PAGE_LOW_W;
   localparam [LEN_W-1:0] PAGE_LEN = PAGE_BEATS[LEN_W-1:0];
   localparam HALF_W = BEAT_W / 2;  // range end is added in two halves
   localparam [1:0] STEP_NONE = 2'd0;
@@ -77,6 +79,15 @@ module mz_dma_split #(
   wire                burst_fire = mz_dma_burst_take_i && act_valid_q && !held;
   wire                act_free = !act_valid_q || (burst_fire && act_last_q);
   wire                act_load = pend_valid_q && (pend_step_q == STEP_NONE) && act_free;
+
+  // NEXT PAGE
+  // The page number is incremented in two halves, the high one chosen by the carry of the low one,
+  // because synthesis builds one 52-bit increment as a chain too slow for the clock.
+  wire [ PAGE_LOW_W-1:0] page_low = act_addr_q[PAGE_W+:PAGE_LOW_W];
+  wire [PAGE_HIGH_W-1:0] page_high = act_addr_q[BEAT_W-1-:PAGE_HIGH_W];
+  wire                   page_carry = &page_low;
+  wire [ PAGE_LOW_W-1:0] page_low_next = page_low + 1'b1;
+  wire [PAGE_HIGH_W-1:0] page_high_next = page_carry ? page_high + 1'b1 : page_high;
 
   // HAZARD SNAPSHOT
   // The range compared is the area given with the first request, which is the whole HARQ area of
@@ -186,7 +197,7 @@ module mz_dma_split #(
       if (act_free) begin
         act_valid_q <= 1'b0;
       end else if (burst_fire) begin
-        act_addr_q  <= {act_addr_q[BEAT_W-1:PAGE_W] + 1'b1, {PAGE_W{1'b0}}};
+        act_addr_q  <= {page_high_next, page_low_next, {PAGE_W{1'b0}}};
         act_left_q  <= left_after;
         act_beats_q <= next_beats;
         act_last_q  <= next_last;
