@@ -295,6 +295,8 @@ module mz_jfe_regs #(
       reg  [15:0] sq_head_step_q;  // SQ_HEAD + 1
       reg         sq_head_wrap_q;  // SQ_HEAD + 1 equals SQ_SIZE
       reg         cq_room_q;
+      reg  [15:0] cq_tail_step_q;  // CQ_TAIL + 1
+      reg         cq_tail_wrap_q;  // CQ_TAIL + 1 equals CQ_SIZE
       reg         enable_q;
       reg         abort_q;
       reg         halted_q;
@@ -307,7 +309,7 @@ module mz_jfe_regs #(
       wire        enabling = hit && (write_offset == MZ_RQ_CTRL[5:0]) && ctrl_value[MZ_QCTRL_ENABLE] &&
           !enable_q;
       wire [15:0] sq_head_next = sq_head_wrap_q ? 16'd0 : sq_head_step_q;
-      wire [15:0] cq_tail_next = (cq_tail_q + 16'd1 == cq_size_q) ? 16'd0 : cq_tail_q + 16'd1;
+      wire [15:0] cq_tail_next = cq_tail_wrap_q ? 16'd0 : cq_tail_step_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -428,20 +430,35 @@ module mz_jfe_regs #(
       end
 
       // CQ ROOM
-      // The room flag is computed from the pointers' next values, so that it holds in every cycle.
+      // The room flag is computed from the pointers' next values, so that it holds in every cycle. The
+      // flag and the tail's step and wrap registers are worked out for an advance and for a held tail
+      // in parallel, and the advance selects between them last, because it arrives late.
       wire        cq_write = hit && ring_open;
       wire [15:0] cq_size_d = (cq_write && write_offset == MZ_RQ_CQ_SIZE[5:0]) ? merge16(cq_size_q) :
           cq_size_q;
       wire [15:0] cq_head_d = (hit && write_offset == MZ_RQ_CQ_HEAD[5:0]) ? merge16(cq_head_q) : cq_head_q;
-      wire [15:0] cq_tail_d = mz_jfe_regs_cq_advance_i[queue] ? cq_tail_next :
-          (cq_write && write_offset == MZ_RQ_CQ_TAIL[5:0]) ? merge16(cq_tail_q) : cq_tail_q;
-      wire [15:0] cq_tail_step = cq_tail_d + 16'd1;
+      wire [15:0] cq_tail_held = (cq_write && write_offset == MZ_RQ_CQ_TAIL[5:0]) ? merge16(cq_tail_q) :
+          cq_tail_q;
+      wire [15:0] cq_tail_held_step = cq_tail_held + 16'd1;
+      wire [15:0] cq_tail_next_step = cq_tail_wrap_q ? 16'd1 : cq_tail_step_q + 16'd1;
+      wire        cq_room_held = (((cq_tail_held_step == cq_size_d) ? 16'd0 : cq_tail_held_step) !=
+          cq_head_d);
+      wire        cq_room_advanced = (((cq_tail_next_step == cq_size_d) ? 16'd0 : cq_tail_next_step) !=
+          cq_head_d);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cq_room_q <= 1'b1;
+          cq_room_q      <= 1'b1;
+          cq_tail_step_q <= 16'd1;
+          cq_tail_wrap_q <= 1'b0;
+        end else if (mz_jfe_regs_cq_advance_i[queue]) begin
+          cq_room_q      <= cq_room_advanced;
+          cq_tail_step_q <= cq_tail_next_step;
+          cq_tail_wrap_q <= (cq_tail_next_step == cq_size_d);
         end else begin
-          cq_room_q <= (((cq_tail_step == cq_size_d) ? 16'd0 : cq_tail_step) != cq_head_d);
+          cq_room_q      <= cq_room_held;
+          cq_tail_step_q <= cq_tail_held_step;
+          cq_tail_wrap_q <= (cq_tail_held_step == cq_size_d);
         end
       end
 
