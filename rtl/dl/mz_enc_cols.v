@@ -1,4 +1,4 @@
-// Encoder code-word columns: row-sum passes gathered into 384-bit columns for the code-word buffers.
+// Encoder code-word columns: row-sum passes gathered into 384-bit columns for the buffers.
 module mz_enc_cols #(
     parameter integer LANES = 384
 ) (

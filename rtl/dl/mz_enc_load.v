@@ -349,8 +349,8 @@ module mz_enc_load #(
   assign chunk_fire = out_fire || crc_chunk_fire;
 
   // PACKER
-  wire       packing = (state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC) || (state_q == LD_CB_CRC) ||
-      (state_q == LD_FILL);
+  wire       packing = (state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC) ||
+      (state_q == LD_CB_CRC) || (state_q == LD_FILL);
   wire       emit;
   wire [4:0] words;
   wire       word_free;

@@ -1,4 +1,4 @@
-// Encoder word packer: chunks of a block built into Zc-bit words and written to the word store by pass.
+// Encoder word packer: loaded chunks built into Zc-bit words and written to the store by pass.
 module mz_enc_pack #(
     parameter integer LANES = 384
 ) (
