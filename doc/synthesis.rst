@@ -171,11 +171,12 @@ only when both are positive:
 Results
 -------
 
-Figures of the RTL as committed. The engine at 384 lanes and the top were
-measured by ``make synth`` on the final RTL, and the engine at 96 lanes by
-``make synth ENGINE_LANES=96`` on the same engine RTL before the last changes
-to the encoder, the rate matcher and the DMA, which it does not contain. Cells
-exclude the macros.
+Figures of the RTL as committed. The top was measured by the top's part of
+``make synth`` (``make build/synth/top/summary.txt``) on the final RTL. The
+engines were measured earlier by ``make synth`` and ``make synth
+ENGINE_LANES=96`` on the engine RTL as committed, which the later changes to
+the encoder, the rate matcher, the DMA and the JFE do not touch. Cells exclude
+the macros.
 
 .. list-table::
    :header-rows: 1
@@ -199,15 +200,17 @@ exclude the macros.
      - +20.3
      - 0
    * - Top, default build
-     - 1,426,712
+     - 1,427,911
      - 631
-     - −20.2
-     - +2.3
-     - 4
+     - +12.8
+     - +4.7
+     - 0
 
-Both engines meet the clock. The top misses it by 20.2 ps on three groups of
-paths, and ``make synth`` fails for that reason. The estimate of every design
-is set by the CNU's phase-2 sum of the APP value (``app_p2_q``).
+Every design meets the clock. The estimate of both engines is set by the
+CNU's phase-2 sum of the APP value (``app_p2_q``), and that of the top by the
+column count of the rate matcher's walk (``u_rmt.u_walk.count_q``). The worst
+netlist path of the top runs from the read pointer of the DMA write path's
+order FIFO to a staging count (``u_dma.u_wr.g_client[0].u_stage``).
 
 Before the first attempt the top missed the clock by 99.7 ps and the engine
 at 384 lanes by 87.7 ps. The first attempt made these changes to the RTL,
@@ -260,22 +263,36 @@ latency pass as before.
 
 A fourth change kept the rate matcher's column length and the bits taken per
 row in registers loaded a column and an emit ahead, which closed its column
-walk (−284.1 ps before). The paths left in the top are:
+walk (−284.1 ps before). That left the top at −20.2 ps (estimate +2.3 ps) on
+four endpoints in three groups, which the fifth attempt closed:
 
-- the encoder loader's window count (``u_enc.u_load.window_count_q``,
-  −20.2 ps), from the loader state through the drop of queued blocks that
-  queue-0 preemption added, into a sum;
-- the HARQ prefetch address of the DMA's read splitter
-  (``u_dma.u_rd.g_client[1].u_split.act_addr_q``, −20.0 ps), a 64-bit
-  increment built as a chain of OR gates;
-- the room of a completion ring in the JFE (``cq_room_q``, −18.5 ps).
+- The DMA read splitter increments the page number of its address
+  (``u_dma.u_rd.g_client[1].u_split.act_addr_q``, −20.0 ps) in two halves of
+  26 bits, and the carry of the low half selects the high half or the high
+  half plus one. Synthesis had built the single 52-bit increment as a chain.
+- The JFE keeps ``CQ_TAIL`` + 1 and its wrap flag in registers, as it does
+  for ``SQ_HEAD``. The room of a completion ring (``cq_room_q``, −18.5 ps)
+  is worked out both for a tail that advances and for one that holds, and the
+  advance from the completion response, which arrives late, selects between
+  the two last.
+- The encoder loader no longer clears its window count
+  (``u_enc.u_load.window_count_q``, −20.2 ps) when it takes a block. The
+  count is already zero then, because the payload state ends only with an
+  empty window, so the block take and the drop of queued blocks behind it
+  leave the path.
 
-Each can be closed the same way as the paths above (the increment split into a
-low sum and a carry-selected high half, the room and the window count
-registered a cycle ahead), which has not been done.
+No cycle count changes. The DMA splitter was proved equal to its previous
+RTL by eqy, with the hazard hold built in. The 16 encoder tests give the same
+cycle counts as before the change. The DMA test of outstanding reads and the
+top tests ``single_cb``, ``multi_cb``, ``cq_full``, ``harq_hazard_hold``,
+``read_stall``, ``enc_graphs``, ``q0_preempt``, ``desc_checks`` and
+``perf_latency`` pass, the last with 3,660 cycles as before.
 
 The synthesis of the top took 5 to 21 minutes of wall time on a shared
 machine, as its load varied, and that of the engine at 384 lanes up to 10.
+The run of the top reports a peak of 4.4 GB. In the fifth attempt four runs
+of the top were stopped by the machine's out-of-memory killer while other work
+ran, before the one that gave the figures above.
 
 Notes
 -----
