@@ -299,12 +299,17 @@ Each was worked through and fixed the same way.
      - passes: 84, 195 and 631 macros
    * - T2
      - The TBM's address sums, the CRC's bit count, the edge queue's head,
-       the JFE's ring addresses, the APP write address and the rate matcher's
-       column walk missed 384 MHz.
+       the JFE's ring addresses and completion-ring room, the APP write
+       address, the rate matcher's column walk, the DMA's page increment and
+       the encoder loader's window count missed 384 MHz.
      - medium
      - Carry-selected high halves, a shift without a subtractor, the head
        chosen before its register, ring increments held in registers, the
        APP address registered a stage earlier, the walk's column length and
-       row take loaded a step ahead.
+       row take loaded a step ahead, the page increment in two
+       carry-selected halves, the ring room worked out for both tail cases
+       with the advance selecting last, the window count kept off the block
+       take.
      - ``make synth``
-     - these paths and the rate matcher's walk meet; the top still misses by 20.2 ps on three others (README)
+     - passes: top +12.8 ps, engines +277.5 and +158.8 ps, no failing
+       endpoint

@@ -11,7 +11,7 @@ module tb_mz_ldpc_top;
   parameter int JOBS_PER_QUEUE = 4;
 
   localparam real HALF_PERIOD = 1.302;  // 384 MHz
-  localparam int STALL_CYCLES = 200_000;  // no memory, stream or record traffic: a hang
+  localparam int STALL_CYCLES = 100_000;  // no memory, stream or record traffic: a hang
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;

@@ -37,7 +37,9 @@ module mz_enc_checker (
     input logic [224:0] load_cmd,
     input logic         desc_read,
     input logic [  5:0] desc_job,
-    input logic         job_start
+    input logic         job_start,
+    input logic         load_payload,
+    input logic [  5:0] load_window
 );
 
   logic hdr_fire;
@@ -207,6 +209,11 @@ module mz_enc_checker (
     end
   end
 
+  // The loader's byte window is cleared by draining, not by the block take, so it must be empty
+  // whenever the loader is outside its payload state.
+  a_window_empty_outside_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_payload |-> load_window == 6'd0);
+
   a_desc_read_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_read && desc_seen_q && (desc_job == desc_last_job_q) |-> desc_start_q);
@@ -260,5 +267,7 @@ bind mz_enc mz_enc_checker u_enc_checker (
     .load_cmd(u_load.cmd),
     .desc_read(u_jobs.desc_read),
     .desc_job(u_jobs.desc_job),
-    .job_start(u_jobs.start_new)
+    .job_start(u_jobs.start_new),
+    .load_payload(u_load.state_q == u_load.LD_PAYLOAD),
+    .load_window(u_load.window_count_q)
 );
