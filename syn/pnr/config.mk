@@ -20,14 +20,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
 # The macros take 73% of the synthesized area, so the core is sized from the whole and the
-# standard cells spread over what the macros leave.
-export CORE_UTILIZATION = 45
+# standard cells spread over what the macros leave and the halos keep free.
+export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# The halo keeps rows and pin access around the narrow register files, which are 8.4 um wide.
-export MACRO_PLACE_HALO = 5 5
+# Every register file has about 210 pins on one side edge of 33.6 um, on M4. A halo of 5 um
+# left a channel too narrow to take their wires up to M5, and the router ended with some 4,300
+# spacing violations at those pins. The wide side halo gives each pin edge a channel of its own.
+export MACRO_PLACE_HALO = 12 3
 
 # TIMING REPAIR
 # A small margin on both checks covers the step from routing estimates to extracted wires.
