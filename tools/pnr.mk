@@ -82,6 +82,7 @@ define pnr_equivalence
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
   echo "reset: {rst_n: 0}"; \
+  echo "reset_cycles: 2"; \
   echo "hints: ['in/stages']"; \
   echo "threads: $(PNR_CORES)"; \
   echo "budget_wall_s: $(PNR_EQUIVALENCE_WALL_S)"; \
