@@ -26,9 +26,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Every register file has about 210 pins on one side edge of 33.6 um, on M4. A halo of 5 um
-# left a channel too narrow to take their wires up to M5, and the router ended with some 4,300
-# spacing violations at those pins. The wide side halo gives each pin edge a channel of its own.
+# Every register file has about 210 pins on M4 along one side edge. The wide side halo gives each
+# pin edge a channel of its own. It cut the router's spacing violations at the pins of the APP
+# files after five passes from about 4,300 (halo of 5 um) to about 2,900, which is still not clean.
 export MACRO_PLACE_HALO = 12 3
 
 # TIMING REPAIR
