@@ -28,7 +28,7 @@ export PLACE_DENSITY = 0.60
 
 # Every register file has about 210 pins on M4 along one side edge. The wide side halo gives each
 # pin edge a channel of its own. It cut the router's spacing violations at the pins of the APP
-# files after five passes from about 4,300 (halo of 5 um) to about 2,900, which is still not clean.
+# files after five passes from about 4,300 (halo of 5 um) to about 3,150, which is still not clean.
 export MACRO_PLACE_HALO = 12 3
 
 # TIMING REPAIR
