@@ -8,12 +8,12 @@ PNR_CORES := 4
 PNR_ROUTER := /usr/local/bin/laypnr
 PNR_EQUIVALENCE := eqcheck
 PNR_EQUIVALENCE_WALL_S := 3600
+PNR_RESUME :=
 
 PNR_DIR = $(BUILD)/pnr
 PNR_FLOW = $(abspath $(PNR_DIR)/flow)
 PNR_RESULTS = $(PNR_FLOW)/results/asap7/mz_dec_engine_$(PNR_LANES)/base
 PNR_REPORTS = $(PNR_FLOW)/reports/asap7/mz_dec_engine_$(PNR_LANES)/base
-PNR_LOGS = $(PNR_FLOW)/logs/asap7/mz_dec_engine_$(PNR_LANES)/base
 PNR_MACROS := fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
 PNR_CELL_LIBS = $(sort $(foreach group,AO INVBUF OA SEQ SIMPLE, \
   $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*)))
@@ -46,15 +46,19 @@ $(PNR_DIR)/ref/ref.v: $(PNR_RTL)
 
 # LAYOUT
 # The stock flow runs in place from FLOW_HOME, in a work folder of the build. Its own make is
-# started without the variables of this one.
+# started without the variables of this one. PNR_RESUME=1 keeps the work folder and goes on from
+# the last stage that the flow finished, as after a run that the machine killed. It does not redo
+# earlier stages after a change of syn/pnr.
 $(PNR_RESULTS)/6_final.gds: $(PNR_DIR)/synth/netlist.v $(wildcard syn/pnr/*)
 	@echo "layout mz_dec_engine LANES=$(PNR_LANES) (log in $(PNR_DIR)/flow.log)"
-	@rm -rf $(PNR_FLOW)
+	@$(if $(PNR_RESUME),true,rm -rf $(PNR_FLOW))
 	@mkdir -p $(PNR_FLOW)
 	@cd $(PNR_FLOW) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
 	  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
-	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/netlist.v) finish > ../flow.log 2>&1 || \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/netlist.v) \
+	  $(if $(PNR_RESUME),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc) \
+	  finish > ../flow.log 2>&1 || \
 	  { tail -n 40 ../flow.log; echo "FAIL pnr layout"; exit 1; }
 
 # EQUIVALENCE
