@@ -294,6 +294,66 @@ The run of the top reports a peak of 4.4 GB. In the fifth attempt four runs
 of the top were stopped by the machine's out-of-memory killer while other work
 ran, before the one that gave the figures above.
 
+Layout
+------
+
+``make pnr`` lays out the decoder engine at 96 lanes (84 macros) on ASAP7 at
+2,604 ps with the stock OpenROAD flow, and proves the synthesized and the
+routed netlists equal to the RTL. The settings are in ``syn/pnr/config.mk``
+and the constraints in ``syn/pnr/mz_dec_engine.sdc``, with separate minimum
+and maximum delays on every port (781 and 20 ps on inputs, 781 and 0 ps on
+outputs). We time setup and hold at WC and BC. The reset's paths into
+asynchronous pins are false paths until the clock tree step, where
+``syn/pnr/reset_timed.tcl`` takes the exception back, so recovery and removal
+are timed at sign-off. ``syn/pnr/signoff.tcl`` writes the figures on
+extracted wires, and ``make pnr`` fails on an open net, a router DRC
+violation, a negative slack or an equivalence check that does not pass.
+
+Two floorplans were tried. Neither routed clean, so the table gives each at
+the last stage it reached. The slacks are the flow's estimates after global
+route, the worst over both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Halo 5 um, 45 % utilization
+     - Halo 12 by 3 um, 35 % utilization
+   * - Die
+     - 432.5 x 432.5 um
+     - 489.9 x 489.9 um
+   * - Utilization at global route
+     - 47.4 %
+     - 37.3 %
+   * - Standard-cell instances (with taps, ties and buffers)
+     - 225,867
+     - 242,539
+   * - Clock tree latency and skew
+     - 460 to 482 ps, 22.1 ps
+     - 511 to 525 ps, 14.2 ps
+   * - Worst setup slack (WC)
+     - +157.4 ps
+     - +121.2 ps
+   * - Worst hold slack (BC)
+     - +10.0 ps
+     - +17.4 ps
+   * - Router DRC violations at the last finished pass
+     - 5,319 after five passes
+     - 3,173 after six passes
+
+Nearly all remaining violations are M4 spacing errors at the pins of 30 of
+the 51 APP register files (``fakeregfile_128x64``). The Q files have the same
+pin shapes and show one. The wider halo cut them from about 4,300 to about
+3,150 after five passes, and they did not converge. Placing the APP files by
+hand with their pin edges toward open core is the next step. The detailed
+router peaks near 4 GB, and the machine's out-of-memory killer ended several
+runs (``PNR_RESUME=1`` continues from the last finished stage).
+
+The synthesized netlist and the netlist after all layout repairs (written
+from the global-route stage, with about 27,000 hold buffers and 227 rebuilt
+logic cones) were each proved equal to the RTL. The routed netlist, the GDS
+and the sign-off figures on extracted wires do not exist yet.
+
 Notes
 -----
 
@@ -303,4 +363,4 @@ Notes
 - Nets that synthesis leaves to layout (the reset, wide selects and macro
   addresses) exceed the slew and capacitance limits of the library in every
   netlist. Layout buffers them.
-- Hold is not timed here, and no layout has been run on these netlists.
+- Hold is not timed here. The layout times it (see above).
