@@ -313,3 +313,21 @@ Each was worked through and fixed the same way.
      - ``make synth``
      - passes: top +12.8 ps, engines +277.5 and +158.8 ps, no failing
        endpoint
+   * - F1
+     - The RTL model of the 1R1W RAM holds its read data and the macros do
+       not, so a FIFO fault that used stale read data passed a proof against
+       the RTL model.
+     - medium
+     - The FIFO's RAM proof uses a RAM model whose read data is defined only
+       in the cycle after a read.
+     - ``check-formal_fifo_ram``, ``check-formal_faults``
+     - passes
+   * - L1
+     - The detailed router leaves M4 spacing violations at the pins of the
+       96-lane engine's APP register files, with a 5 um and a 12 by 3 um
+       halo.
+     - high
+     - None yet. Placing the APP files with their pin edges toward open core
+       is the next step.
+     - ``make pnr``
+     - open, 3,173 violations after six passes
