@@ -252,6 +252,28 @@ the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in
 FAIL. The two limit proofs catch theirs through the counter invariant, because
 breaking the bound itself takes 33 or 17 bursts.
 
+Gate-level simulation
+---------------------
+
+``make gls`` synthesizes the default top with the script and constraints of
+``make synth`` and runs ``single_cb`` against the netlist with the ASAP7 cell
+models and the behavioural macro models, without delays. No start value is
+given, so every register and macro word starts unknown. The bench in
+``dv/gls`` wraps the netlist in a module with the top's name, so the top-level
+testbench and its bound port checker run unchanged and every result is still
+compared with the model. A checker bound to the wrapper reads the 19 control
+outputs (the valids and readies of the AXI master, the AXI4-Lite slave and
+the LLR stream, and the eight interrupts) at every falling clock edge after a
+reset release, and fails the run on an unknown value. It also fails a run in
+which no control output is unknown before the reset, since the registers
+then did not start unknown. ``GLS_TEST`` names another top test, and
+``GLS_PARAMETERS`` builds another configuration.
+
+The unit checkers and the encoder's syndrome monitor bind to internal names
+and are left out. The four gap tests that read unit signals are refused, and
+the encode tests fail on the monitor's count of checked code words although
+their outputs match the model.
+
 Measurements outside CI
 -----------------------
 
