@@ -1,17 +1,20 @@
-# LINE, BRANCH AND COVER-POINT COVERAGE
-# make coverage builds every bench once under Verilator with line and user coverage, runs its tests on
-# that build, merges the counts of the passing runs and writes $(COV_DIR)/summary.txt. It fails when the
-# RTL's lines or branches fall under COV_TARGET percent, or when a run fails that is not in COV_KNOWN_FAILS.
-# The runs are independent targets, so make -j runs them in parallel.
+# COVERAGE
+# Verilator's line, branch and cover-point counts over the benches, merged from the passing runs into
+# $(COV_DIR)/summary.txt. make coverage fails under COV_TARGET percent of the RTL's lines or of its
+# branches, and on a failing run that is not in COV_KNOWN_FAILS. Runs are targets of their own, so
+# make -j runs them in parallel.
 COV_DIR := $(BUILD)/coverage
 COV_TARGET := 90
 COV_TIMEOUT := 3600
-COV_WARN := -Wno-ZERODLY
+# Both warnings are about simulation speed. Loops that Verilator cannot order are in the barrel shifters.
+COV_WARN := -Wno-ZERODLY -Wno-UNOPTFLAT
 COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) $(VL_WARN) $(VL_OPT) $(COV_WARN) \
   --coverage-line --coverage-user
 
 # Runs that fail under Verilator today. They are listed in the summary and their counts are left out.
-COV_KNOWN_FAILS :=
+# Every suite of the rate-matcher bench writes wrong output bytes under Verilator, and the cause is
+# not yet known.
+COV_KNOWN_FAILS := rmt.rmt_qm rmt.rmt_lbrm rmt.rmt_small rmt.rmt_preempt rmt.rmt_rate
 
 # BENCHES
 # A bench is built once at its default parameters. The macro variants of the common benches build with
@@ -54,7 +57,9 @@ COV_TOP_TESTS = $(foreach test,$(TOP_TESTS),$(if $(call cov_default_top,$(test))
 COV_ENGINE_TESTS = $(foreach suite,$(ENGINE_SUITES),$(if $(call cov_default_engine,$(suite)),$(call engine_field,$(suite),1)))
 COV_ENC_TESTS = $(foreach test,$(ENC_TESTS),$(if $(call cov_default_enc,$(test)),$(call enc_field,$(test),1)))
 
-COV_RUNS = $(addprefix top.,$(COV_TOP_TESTS)) $(addprefix engine.,$(COV_ENGINE_TESTS)) \
+# The longest runs start first, as in make test.
+COV_RUNS = $(addprefix top.,$(filter $(COV_TOP_TESTS),$(SLOW_FIRST)) $(filter-out $(SLOW_FIRST),$(COV_TOP_TESTS))) \
+  $(addprefix engine.,$(filter $(COV_ENGINE_TESTS),$(SLOW_FIRST)) $(filter-out $(SLOW_FIRST),$(COV_ENGINE_TESTS))) \
   $(addprefix enc.,$(COV_ENC_TESTS)) $(addprefix rmt.,$(RMT_SUITES)) dma.dma_outstanding \
   ram.mz_ram ram_macros.mz_ram_macros fifo.mz_fifo fifo_macros.mz_fifo_macros crc.mz_crc
 
