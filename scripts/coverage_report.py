@@ -142,7 +142,7 @@ def main():
     for key, count in read_points(merged):
         file, line, page = key["f"], int(key["l"]), key.get("page", "")
         if page.startswith("v_user") or page.startswith("v_covergroup"):
-            user[(key.get("h", ""), key.get("o", ""), file, line)] += count
+            user[(key.get("h") or key.get("o", ""), file, line)] += count
             continue
         if not file.startswith("rtl/") or not page.startswith(("v_line", "v_branch")):
             continue
@@ -191,10 +191,10 @@ def main():
         report.append(f"  {exclusion['points']:>5}  {exclusion['text']}  {exclusion['reason']}")
 
     report += ["", f"Cover points ({len(user)}, {sum(count == 0 for count in user.values())} never hit)"]
-    for (hierarchy, comment, file, line), count in sorted(user.items()):
-        report.append(f"  {count:>9}  {hierarchy}.{comment}  {file}:{line}")
+    for (name, file, line), count in sorted(user.items()):
+        report.append(f"  {count:>9}  {name}  {file}:{line}")
     report += ["", "Cover points never hit"]
-    report += [f"  {hierarchy}.{comment}" for (hierarchy, comment, _, _), count in sorted(user.items()) if count == 0]
+    report += [f"  {name}" for (name, _, _), count in sorted(user.items()) if count == 0]
 
     report += ["", "Runs (verdict, seconds, name); only passing runs are merged"]
     report += [f"  {verdict:<6}{seconds:>6}  {name}" for name, verdict, seconds, _ in verdicts]
