@@ -17,10 +17,12 @@ COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) 
 COV_KNOWN_FAILS := rmt.rmt_qm rmt.rmt_lbrm rmt.rmt_small rmt.rmt_preempt rmt.rmt_rate
 
 # BENCHES
-# A bench is built once at its default parameters. The macro variants of the common benches build with
-# the ASAP7 macro models, because only they reach the macro side of the RAM wrappers.
-COV_BENCHES := top engine enc rmt dma ram ram_macros fifo fifo_macros crc
+# A bench is built once at its default parameters, as TOP FILE_LIST [OPTIONS]. The macro variants of the
+# common benches build with the ASAP7 macro models, because only they reach the macro side of the RAM
+# wrappers. The top at 96 lanes is the one other parameter set, because it takes Zc above LANES.
+COV_BENCHES := top top_l96 engine enc rmt dma ram ram_macros fifo fifo_macros crc
 cov_bench_top := tb_mz_ldpc_top dv/top/tb_mz_ldpc_top.f
+cov_bench_top_l96 := tb_mz_ldpc_top dv/top/tb_mz_ldpc_top.f -GLANES=96
 cov_bench_engine := tb_mz_dec_engine dv/engine/tb_mz_dec_engine.f
 cov_bench_enc := tb_mz_enc dv/enc/tb_mz_enc.f
 cov_bench_rmt := tb_mz_rmt dv/rmt/tb_mz_rmt.f
@@ -33,7 +35,7 @@ cov_bench_crc := tb_mz_crc dv/common/tb_mz_crc.f
 
 cov_top = $(word 1,$(cov_bench_$(1)))
 cov_list = $(word 2,$(cov_bench_$(1)))
-cov_defines = $(wordlist 3,9,$(cov_bench_$(1)))
+cov_options = $(wordlist 3,9,$(cov_bench_$(1)))
 
 # The Verilator include comes later, so its names are expanded in the second pass.
 .SECONDEXPANSION:
@@ -41,7 +43,7 @@ cov_defines = $(wordlist 3,9,$(cov_bench_$(1)))
 $(addprefix cov-build-,$(COV_BENCHES)): cov-build-%: $$(VL_MODEL)
 	@mkdir -p $(COV_DIR)
 	@echo "cover build $*"
-	@$(COV_SIM) --Mdir $(COV_DIR)/$* --top-module $(call cov_top,$*) $(call cov_defines,$*) -f $(call cov_list,$*) \
+	@$(COV_SIM) --Mdir $(COV_DIR)/$* --top-module $(call cov_top,$*) $(call cov_options,$*) -f $(call cov_list,$*) \
 	  $(VL_MODEL) > $(COV_DIR)/$*.build.log 2>&1 \
 	  || { tail -n 40 $(COV_DIR)/$*.build.log; echo "FAIL coverage build of $*"; exit 1; }
 
@@ -61,9 +63,12 @@ COV_ENC_TESTS = $(foreach test,$(ENC_TESTS),$(if $(call cov_default_enc,$(test))
 COV_RUNS = $(addprefix top.,$(filter $(COV_TOP_TESTS),$(SLOW_FIRST)) $(filter-out $(SLOW_FIRST),$(COV_TOP_TESTS))) \
   $(addprefix engine.,$(filter $(COV_ENGINE_TESTS),$(SLOW_FIRST)) $(filter-out $(SLOW_FIRST),$(COV_ENGINE_TESTS))) \
   $(addprefix enc.,$(COV_ENC_TESTS)) $(addprefix rmt.,$(RMT_SUITES)) dma.dma_outstanding \
-  ram.mz_ram ram_macros.mz_ram_macros fifo.mz_fifo fifo_macros.mz_fifo_macros crc.mz_crc
+  ram.mz_ram ram_macros.mz_ram_macros fifo.mz_fifo fifo_macros.mz_fifo_macros crc.mz_crc \
+  $(COV_TOP_L96_RUNS)
+COV_TOP_L96_RUNS := top_l96.top_multi_cb_l96 top_l96.top_enc_small_l96 top_l96.top_ed_random_mix_l96
 
-COV_NOT_RUN = $(foreach test,$(TOP_TESTS),$(if $(call cov_default_top,$(test)),,$(call top_test_name,$(test)))) \
+COV_NOT_RUN = $(filter-out $(foreach run,$(COV_TOP_L96_RUNS),$(call cov_run_test,$(run))), \
+  $(foreach test,$(TOP_TESTS),$(if $(call cov_default_top,$(test)),,$(call top_test_name,$(test))))) \
   $(foreach suite,$(ENGINE_SUITES),$(if $(call cov_default_engine,$(suite)),,$(call engine_field,$(suite),1))) \
   $(foreach test,$(ENC_TESTS),$(if $(call cov_default_enc,$(test)),,$(call enc_field,$(test),1))) \
   $(notdir $(filter macros/%,$(TESTS)))
@@ -80,7 +85,7 @@ $(COV_DIR)/runs:
 	@mkdir -p $@
 
 $(COV_DIR)/runs/%.rc: FORCE cov-build-$$(call cov_run_bench,$$*) $$($$(call cov_run_test,$$*)_PRE) \
-  $$(if $$(filter top.%,$$*),$$(TOP_ED_VECTORS)) | $(COV_DIR)/runs
+  $$(if $$(filter top.% top_l96.%,$$*),$$(TOP_ED_VECTORS)) | $(COV_DIR)/runs
 	@echo "cover $*"
 	@rm -f $(COV_DIR)/runs/$*.dat
 	@status=0; start=$$(date +%s); \
