@@ -6,5 +6,6 @@ dv/top/mz_top_ifs.sv
 dv/top/mz_top_pkg.sv
 dv/top/mz_top_checker.sv
 dv/top/mz_top_binds.sv
+dv/top/mz_top_cover.sv
 dv/top/mz_enc_monitor.sv
 dv/top/tb_mz_ldpc_top.sv

@@ -1789,6 +1789,7 @@ task automatic run_test(string name);
       run_test_ed(name, found);
       if (!found) run_test_dl(name, found);
       if (!found) run_test_gaps(name, found);
+      if (!found) run_test_cover(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
