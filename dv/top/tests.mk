@@ -49,5 +49,6 @@ ifneq ($(wildcard rtl/mz_ldpc_top.f),)
 $(foreach test,$(TOP_TESTS),$(eval $(call TOP_TEST_RULES,$(test))))
 TESTS += $(addprefix top/,$(foreach test,$(TOP_TESTS),$(call top_test_name,$(test))))
 KNOWN_FAILS += $(TOP_KNOWN_FAILS)
+top_random_mix_SEED := 3
 top_random_mix_s2_SEED := 7
 endif

@@ -15,3 +15,10 @@ $(TOP_ED_VECTORS): $(TOP_VECTORS)/done dv/py/top_ed_vectors.py dv/tests/cases/to
 top_ed_word = $(subst :, ,$(1))
 top_ed_name = top_$(firstword $(call top_ed_word,$(1)))$(if $(word 2,$(call top_ed_word,$(1))),_$(word 2,$(call top_ed_word,$(1))))
 $(foreach test,$(TOP_ED_TESTS),$(eval $(BUILD)/sim/$(call top_ed_name,$(test)).rc: $(TOP_ED_VECTORS)))
+top_ed_random_mix_SEED := 11
+top_ed_random_mix_e1_SEED := 13
+top_ed_random_mix_e4_SEED := 17
+top_ed_random_mix_l96_SEED := 19
+top_ed_random_mix_l192_SEED := 23
+top_ed_random_mix_w6_SEED := 29
+top_ed_random_mix_w7_SEED := 31
