@@ -1,0 +1,14 @@
+# COVER POINTS OF THE TOP
+TOP_COVER_TESTS :=
+TOP_TESTS += $(TOP_COVER_TESTS)
+
+# Every test of the block, then its cover points summed over their logs
+.PHONY: top-tests cover-points
+top_cover_names = $(foreach test,$(TOP_TESTS),$(call top_test_name,$(test)))
+
+top-tests:
+	@$(MAKE) -k --no-print-directory BUILD=$(BUILD) $(addprefix sim-,$(filter $(SLOW_FIRST),$(top_cover_names)) \
+	  $(filter-out $(SLOW_FIRST),$(top_cover_names)))
+
+cover-points:
+	python3 scripts/cover_points.py --logs $(BUILD)/sim $(top_cover_names)

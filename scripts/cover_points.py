@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from pathlib import Path
+
+COVER_LINE = re.compile(r"^COVER (\S+) (\d+)$")
+
+
+def read_log(path):
+    counts = {}
+    passed = False
+    bad = []
+    for line in path.read_text(errors="replace").splitlines():
+        if line.startswith("PASS "):
+            passed = True
+        if not line.startswith("COVER"):
+            continue
+        match = COVER_LINE.match(line)
+        if not match:
+            bad.append(line)
+            continue
+        name, count = match.group(1), int(match.group(2))
+        if name in counts:
+            bad.append(line)
+        counts[name] = count
+    return counts, passed, bad
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Sum the COVER lines of the top-level test logs.")
+    parser.add_argument("--logs", required=True, type=Path, help="folder of the simulation logs")
+    parser.add_argument("tests", nargs="+", help="tests whose logs are read")
+    args = parser.parse_args()
+
+    problems = []
+    order = []
+    totals = {}
+    hitters = {}
+    failed_tests = []
+    for test in args.tests:
+        path = args.logs / f"{test}.log"
+        if not path.exists():
+            problems.append(f"{test}: no log")
+            continue
+        counts, passed, bad = read_log(path)
+        for line in bad:
+            problems.append(f"{test}: unparsed line {line!r}")
+        if not counts:
+            problems.append(f"{test}: no COVER lines")
+            continue
+        if order and set(counts) != set(order):
+            problems.append(f"{test}: points differ from the first log's")
+        for name in counts:
+            if name not in totals:
+                order.append(name)
+                totals[name] = 0
+                hitters[name] = []
+        # Hits of a failing test are left out of the totals
+        if not passed:
+            failed_tests.append(test)
+            continue
+        for name, count in counts.items():
+            totals[name] += count
+            if count:
+                hitters[name].append(test)
+
+    width = max((len(name) for name in order), default=5)
+    for name in order:
+        tests = " ".join(hitters[name]) if hitters[name] else "-"
+        print(f"{name:<{width}}  {totals[name]:>8}  {tests}")
+    unhit = [name for name in order if totals[name] == 0]
+    for test in failed_tests:
+        print(f"not counted: {test} did not pass")
+    for problem in problems:
+        print(f"error: {problem}")
+    for name in unhit:
+        print(f"unhit: {name}")
+    summary = f"{len(order) - len(unhit)} of {len(order)} points hit over {len(args.tests)} tests"
+    if problems or unhit or not order:
+        print(f"FAIL cover-points: {summary}, {len(problems)} log problems")
+        return 1
+    print(f"PASS cover-points: {summary}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
