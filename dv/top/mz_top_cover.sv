@@ -63,8 +63,8 @@ module mz_top_cover (
 
   import mz_top_pkg::*;
 
-  localparam int MAX_READS_OUT = 32;
-  localparam int MAX_WRITES_OUT = 16;
+  localparam int MAX_READS_OUT = MZ_MAX_RD_OUTSTANDING;
+  localparam int MAX_WRITES_OUT = MZ_MAX_WR_OUTSTANDING;
   localparam int HARQ_WRITE_ID = 8;
   localparam int DESC_READ_ID = 0;
   localparam int HARQ_READ_ID = 1;
