@@ -1,0 +1,17 @@
+# COVER POINTS OF THE TOP
+TOP_COVER_TESTS := fetch_err outstanding_limits outstanding_limits:q1:+QUEUES=1
+TOP_TESTS += $(TOP_COVER_TESTS)
+
+# HARQ write-backs differ from the model under slow reads (see the known-issues list)
+TOP_KNOWN_FAILS += top_outstanding_limits top_outstanding_limits_q1
+
+# Every test of the block, then its cover points summed over their logs
+.PHONY: top-tests cover-points
+top_cover_names = $(foreach test,$(TOP_TESTS),$(call top_test_name,$(test)))
+
+top-tests:
+	@$(MAKE) -k --no-print-directory BUILD=$(BUILD) $(addprefix sim-,$(filter $(SLOW_FIRST),$(top_cover_names)) \
+	  $(filter-out $(SLOW_FIRST),$(top_cover_names)))
+
+cover-points:
+	python3 scripts/cover_points.py --logs $(BUILD)/sim $(top_cover_names)
