@@ -1,7 +1,9 @@
 BUILD := build
 SEED := 1
 JOBS := $(shell nproc)
-SIM_TIMEOUT := 900
+# The wall-clock limit of a simulation only catches a simulator that hangs. A test's own cycle
+# watchdog ends a hung design, and the longest tests take over 900 s on a loaded machine.
+SIM_TIMEOUT := 2400
 
 # A test G/T runs bench tb_T from dv/G/tb_T.f. Optional per-test variables: T_PRE (a target made
 # first), T_ARGS (simulator arguments), T_SEED, and T_BENCH (run tb_B of dv/G/tb_B.f instead).
