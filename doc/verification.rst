@@ -157,9 +157,71 @@ graph, and compares it with the model's block.
        decode jobs, abort, errors, stop, reset, random mixes, and a
        transport block encoded and decoded by the block through a noiseless
        and a noisy channel
+   * - ``fetch_err``
+     - a descriptor read error, the halted queue, and the restart past the
+       failed entry
+   * - ``outstanding_limits``, ``outstanding_limits_q1``
+     - read latency of 1,500 to 2,500 cycles and write latency of 2,500 to
+       3,500 with decode and encode jobs on every queue, and on one
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)
+
+Each random mix, and each of its builds, runs with a seed of its own, so that
+the builds draw different jobs. A wait for completions fails, and ends the
+test, after 100,000 cycles without a memory burst, a stream beat or a record.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are worked out by ``dv/top/mz_top_cover.sv``,
+which is bound to the top beside the checkers and sees only its ports. It
+decodes every descriptor from the descriptor-fetch read data, finds its queue
+and ring slot from the ring registers written on the AXI4-Lite port, and pairs
+it with its completion record by queue and ring index. Each point is a
+``cover property`` with a counter beside it, and a covergroup crosses the
+operation with the queue class (queue 0 or queues 1 to 7), Qm and rv. Every
+top test prints one ``COVER <name> <count>`` line per point at its end.
+
+Job points (operation by queue class, every Qm and rv of each operation, both
+base graphs, Zc = 2 and 384, limited-buffer Ncb, one or several code blocks,
+HARQ combining and new data, early decision) count a job whose record has
+status 0 or 1 and an OKAY response. The other points are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+   * - ``harq_read_after_write``
+     - a HARQ read into a code block's area is issued after the B response of
+       every write-back burst into that area that was still due at the
+       block's first ingress beat
+   * - ``queue0_during_decode``, ``queue0_during_encode``
+     - a queue-0 descriptor arrives while a started job of another queue has
+       no record yet
+   * - ``abort_decode``, ``abort_encode``
+     - ``ABORT`` is written while the queue holds a live job of that kind
+   * - ``status_*``
+     - a record with each status code 0 to 6 is written
+   * - ``slverr_*``
+     - SLVERR on descriptor fetch, HARQ prefetch, encoder input, decoded
+       data, CB status, encoder output, completion record and HARQ
+       write-back
+   * - ``sq_wrap``, ``cq_wrap``, ``cq_full``
+     - entry 0 follows the last entry of a ring, and a record leaves its ring
+       full while the queue still holds jobs
+   * - ``reads_at_max``, ``writes_at_max``
+     - 32 read or 16 write bursts are outstanding
+   * - ``irq_raised``, ``irq_cleared``
+     - an interrupt line rises or falls
+
+``make cover-points`` sums the COVER lines of every top test's log and lists
+each point with its total and the tests that hit it. It fails when a point is
+unhit, or when a log is missing or has no COVER lines, and leaves out the hits
+of a test that did not pass. ``make top-tests`` runs every top test first.
+Over 82 top tests, 65 of the 66 points were hit. ``reads_at_max`` is not,
+because the block reaches at most 17 reads outstanding.
 
 Checks in Verilator
 -------------------
