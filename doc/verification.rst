@@ -223,12 +223,43 @@ of a test that did not pass. ``make top-tests`` runs every top test first.
 Over 82 top tests, 65 of the 66 points were hit. ``reads_at_max`` is not,
 because the block reaches at most 17 reads outstanding.
 
-Checks in Verilator
--------------------
+Coverage
+--------
 
 ``vl_eng_corner`` and ``vl_top_single_cb`` build the engine and top
-testbenches with Verilator, which will measure line and branch coverage, and
-run one test of each. Line and branch coverage itself is not yet measured.
+testbenches with Verilator and run one test of each under ``make test``.
+``make coverage`` builds every bench once with Verilator's line and user
+coverage, runs its tests on that build, merges the counts of the passing runs
+and reports them over ``rtl/``, per unit and in total, in
+``build/coverage/summary.txt``. It fails under 90 % of lines or of branches,
+on a failing run that is not listed as known, on an exclusion that matches
+nothing and on a line it cannot parse.
+
+A Verilator line point is a block of statements and lists its source lines,
+and a line counts as reached when a point that lists it was counted. A branch
+is one arm of an if, a case item or a conditional expression. Declarations,
+instances and plain continuous assignments carry no points and are in neither
+count. Bound checkers, functions evaluated only at elaboration and one
+unreachable state default are excluded, each with its reason in
+``dv/coverage/exclusions.txt``.
+
+The benches are the top at its default parameters and at 96 lanes (the only
+build in which Zc exceeds the lanes at the top), the engine, the encoder, the
+rate matcher, the DMA and the common units. Tests that set other parameters
+or defines need builds of their own and are listed as not run.
+
+The full target has not completed. The coverage build of the default top
+needs about 3 GB for each of its two compile units and was stopped by the
+out-of-memory killer on a loaded machine. With the top tests of the default
+list run on the 96-lane build in its place, outside the make target, the
+units reached 99.2 % of lines (4,301 of 4,335) and 97.6 % of branches (1,573
+of 1,612), each unit 93 % or more. Five checker cover points were never hit
+(``c_staging_full`` of the HARQ combiner, ``c_fetch_and_beat`` of the JFE,
+``c_data_stalled`` of the packer, ``c_walk_restart`` of rate recovery and
+``c_cbw_stalled`` of the TBM). Every suite of the rate-matcher bench writes
+wrong output bytes under Verilator, for a reason not yet found, so those runs
+are left out and the rate matcher is counted from the top tests. Five top
+tests fail at 96 lanes only because their limits are those of 384 lanes.
 
 Formal proofs
 -------------
