@@ -87,14 +87,20 @@ module mz_hcb_wb (
   wire       stage_ready;
   wire       stage_valid;
   wire [6:0] stage_count;
-  reg  [6:0] unreq_q;  // staged beats not yet in a request
+  reg  [6:0] unreq_q;  // beats taken but not yet in a request, at most 64
   reg [15:0] unreq_offset_q;  // area offset of the first unrequested beat
   reg [63:0] req_addr_q;
   reg        settle_q;  // req_addr_q is a cycle behind a walk's first beat
   reg        closed_q;  // the unrequested beats end a walk
   reg        final_q;
 
-  assign mz_hcb_wb_beat_ready_o = stage_ready && !closed_q;
+  // The DMA write staging takes beats ahead of their requests, so while the outstanding-write
+  // limit holds the requests back the unrequested count could outgrow this FIFO and wrap. At 64
+  // a beat is taken only when a request issues in the same cycle (settle_q is low by then).
+  wire       unreq_room = !unreq_q[6] || !mz_hcb_wb_wrreq_valid_o;
+  wire       take_beat = !closed_q && unreq_room;
+
+  assign mz_hcb_wb_beat_ready_o = stage_ready && take_beat;
 
   wire beat_fire = mz_hcb_wb_beat_valid_i && mz_hcb_wb_beat_ready_o;
 
@@ -104,7 +110,7 @@ module mz_hcb_wb (
   ) u_stage (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(mz_hcb_wb_beat_valid_i && !closed_q),
+      .push_valid(mz_hcb_wb_beat_valid_i && take_beat),
       .push_ready(stage_ready),
       .push_data (mz_hcb_wb_beat_data_i),
       .pop_valid (stage_valid),
