@@ -90,6 +90,24 @@ task automatic test_outstanding_limits();
            ddr.max_writes_out, MZ_MAX_RD_OUTSTANDING, MZ_MAX_WR_OUTSTANDING);
 endtask
 
+// HARQ retransmissions on every queue with slow write responses only, so that the write-back's
+// requests are held at the outstanding-write limit while its combined beats keep coming. The HARQ
+// areas are checked against the model, and the limit must be reached for the case to count.
+task automatic test_harq_slow_writes();
+  ddr.wr_lat_min = 2500;
+  ddr.wr_lat_max = 3500;
+  for (int q = 0; q < 8; q++) setup_queue(q, 8, 8);
+  for (int q = 0; q < 8; q++) begin
+    mz_job job;
+    retransmission("top_c2_bg2", q, 1, job);
+    run_job(job);
+  end
+  wait_all();
+  check(ddr.max_writes_out == MZ_MAX_WR_OUTSTANDING,
+        $sformatf("at most %0d writes outstanding, the limit %0d not reached", ddr.max_writes_out,
+                  MZ_MAX_WR_OUTSTANDING));
+endtask
+
 `endif
 
 task automatic run_test_cover(string name, output bit found);
@@ -98,6 +116,7 @@ task automatic run_test_cover(string name, output bit found);
 `ifndef MZ_LOOPBACK
     "fetch_err": test_fetch_err();
     "outstanding_limits": test_outstanding_limits();
+    "harq_slow_writes": test_harq_slow_writes();
 `endif
     default: found = 0;
   endcase

@@ -2,8 +2,8 @@
 TOP_COVER_TESTS := fetch_err outstanding_limits outstanding_limits:q1:+QUEUES=1
 TOP_TESTS += $(TOP_COVER_TESTS)
 
-# HARQ write-backs differ from the model under slow reads (see the known-issues list)
-TOP_KNOWN_FAILS += top_outstanding_limits top_outstanding_limits_q1
+# HARQ write-back held at the outstanding-write limit
+TOP_TESTS += harq_slow_writes
 
 # Every test of the block, then its cover points summed over their logs
 .PHONY: top-tests cover-points
