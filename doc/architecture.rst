@@ -456,6 +456,13 @@ and 2 encoder input (ENC, ID 2). Write clients are 0 HARQ write-back (HCB,
 ID 8), 1 OPK (IDs 0 to 7) and 2 encoder output (RMT, IDs 0 to 7), served in
 turn.
 
+The DMA takes up to 128 beats of a client's write data into its staging
+before the request of those beats is accepted, so a client's own staging does
+not bound the beats it has sent without a request. HCB's write-back therefore
+stops taking combined beats while 64 of them have no write request. Its count
+of such beats then stays within its staging FIFO while the outstanding-write
+limit holds its requests back.
+
 Downlink (ENC, RMT)
 ~~~~~~~~~~~~~~~~~~~
 

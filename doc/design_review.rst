@@ -331,3 +331,15 @@ Each was worked through and fixed the same way.
        is the next step.
      - ``make pnr``
      - open, 3,173 violations after six passes
+   * - B7
+     - With write responses 2,500 to 3,500 cycles late, HCB's write-back
+       requests wait at the outstanding-write limit while the DMA's write
+       staging keeps taking their data. The count of unrequested write-back
+       beats passed 64 and wrapped at 128, and HARQ areas were written out of
+       place.
+     - high
+     - HCB takes no combined beat while 64 beats have no write request,
+       unless a request issues in the same cycle.
+     - ``harq_slow_writes``, ``outstanding_limits``,
+       ``outstanding_limits_q1``
+     - passes

@@ -160,6 +160,10 @@ graph, and compares it with the model's block.
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry
+   * - ``harq_slow_writes``
+     - HARQ retransmissions on every queue with write latency of 2,500 to
+       3,500 cycles, so that the write-back is held at the outstanding-write
+       limit, which must be reached
    * - ``outstanding_limits``, ``outstanding_limits_q1``
      - read latency of 1,500 to 2,500 cycles and write latency of 2,500 to
        3,500 with decode and encode jobs on every queue, and on one

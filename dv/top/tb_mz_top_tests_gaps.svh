@@ -277,6 +277,8 @@ task automatic test_harq_hazard_shift();
   offset = longint'(first.stride() / 2) >> 6 << 6;
   check(first.cbs() == 2 && offset != 0, $sformatf("%s: %0d blocks, stride %0d", first.name,
                                                     first.cbs(), first.stride()));
+  // The second area runs past the first by the offset, so the first is given room for both
+  first.set_field(MZ_D_HARQ_ADDR, 64, alloc(offset + first.cbs() * first.stride()));
   second.set_field(MZ_D_HARQ_ADDR, 64, first.harq_addr() + offset);
   run_job(first);
   run_job(second);
