@@ -26,7 +26,7 @@ include tools/tools.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --Mdir $(BUILD)/lint/obj rtl/lint_waivers.vlt
 SLANG_LINT := slang -Wextra -Werror --quiet
-OPEN_COMMANDS := verilator slang python3 timeout gcc eqy sby yosys yosys-smtbmc yosys-abc yices-smt2 tar git shuf
+OPEN_COMMANDS := verilator slang python3 timeout gcc eqy sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla tar git shuf
 
 .PHONY: all lint test elab synth check-tools FORCE
 all: lint test elab

@@ -11,7 +11,7 @@ responses: depth 12
 
 [engines]
 limit: smtbmc yices
-responses: abc bmc3
+responses: smtbmc bitwuzla
 
 [script]
 responses: !sed -i 's/MZ_MAX_WR_OUTSTANDING = 16;/MZ_MAX_WR_OUTSTANDING = 4;/; s/MZ_MAX_BURST = 64;/MZ_MAX_BURST = 4;/' mz_defs.vh
