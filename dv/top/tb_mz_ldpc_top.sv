@@ -252,7 +252,7 @@ module tb_mz_ldpc_top;
       mark = progress_mark();
     end
     if (!job.done) begin
-      fail($sformatf("%s not completed after %0d cycles, the last %0d without memory traffic",
+      fail($sformatf("%s not completed after %0d cycles, the last %0d without traffic",
                      job.describe(), waited, still));
       report();
     end
@@ -269,7 +269,7 @@ module tb_mz_ldpc_top;
       mark = progress_mark();
     end
     if (host.outstanding_jobs() != 0) begin
-      fail($sformatf("%0d jobs not completed after %0d cycles, the last %0d without memory traffic",
+      fail($sformatf("%0d jobs not completed after %0d cycles, the last %0d without traffic",
                      host.outstanding_jobs(), waited, still));
       report();
     end
