@@ -241,38 +241,35 @@ module tb_mz_ldpc_top;
     return longint'(ddr.rd_bursts) + longint'(ddr.wr_bursts) + longint'(host.records_seen) + stream_beats;
   endfunction
 
-  task automatic wait_done(mz_job job, int limit = 400000);
+  // The job given, or every job when none is, is still out
+  function automatic bit waiting_on(mz_job job);
+    return (job == null) ? (host.outstanding_jobs() != 0) : !job.done;
+  endfunction
+
+  task automatic wait_jobs(mz_job job, int limit);
     int waited = 0;
     int still = 0;
     longint unsigned mark = progress_mark();
-    while (!job.done && waited < limit && still < STALL_CYCLES) begin
+    while (waiting_on(job) && waited < limit && still < STALL_CYCLES) begin
       @(posedge clk);
       waited++;
       still = (progress_mark() == mark) ? still + 1 : 0;
       mark = progress_mark();
     end
-    if (!job.done) begin
+    if (waiting_on(job)) begin
       fail($sformatf("%s not completed after %0d cycles, the last %0d without traffic",
-                     job.describe(), waited, still));
+                     (job == null) ? $sformatf("%0d jobs", host.outstanding_jobs()) : job.describe(),
+                     waited, still));
       report();
     end
   endtask
 
+  task automatic wait_done(mz_job job, int limit = 400000);
+    wait_jobs(job, limit);
+  endtask
+
   task automatic wait_all(int limit = 800000);
-    int waited = 0;
-    int still = 0;
-    longint unsigned mark = progress_mark();
-    while (host.outstanding_jobs() != 0 && waited < limit && still < STALL_CYCLES) begin
-      @(posedge clk);
-      waited++;
-      still = (progress_mark() == mark) ? still + 1 : 0;
-      mark = progress_mark();
-    end
-    if (host.outstanding_jobs() != 0) begin
-      fail($sformatf("%0d jobs not completed after %0d cycles, the last %0d without traffic",
-                     host.outstanding_jobs(), waited, still));
-      report();
-    end
+    wait_jobs(null, limit);
   endtask
 
   task automatic poll(bit [11:0] addr, bit [31:0] mask, bit [31:0] value, int limit,
