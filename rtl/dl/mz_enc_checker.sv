@@ -187,7 +187,6 @@ module mz_enc_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       cb_valid && !cb_skip |-> (written_q[cb_buf] == written_full));
 
-
   // DESCRIPTOR READS
   // The scheduler keeps the descriptor of the slot it last loaded, so a job's descriptor is read
   // again only when a new job has started or another job was read in between.
