@@ -163,10 +163,15 @@ Datapath notes
   rotation. Its lane enable is dropped only when the rotation stays. The
   logical APP value never changes and ``APP_WRITES`` does not count the lane.
 * A passing iteration of the early-decision pass is followed by a readout into
-  the CRC alone. A matching CRC starts the real readout. The fallback clears
-  the scoreboard, the check messages and the decided count, and reloads the
-  APP memory from the input buffer. The early-decision schedule is the gated
-  one, 363 cycles per BG1 iteration at Zc = 384 and 384 lanes.
+  the CRC alone. A matching CRC starts the real readout. The early-decision
+  schedule is the gated one, 363 cycles per BG1 iteration at Zc = 384 and 384
+  lanes.
+* A fallback at ``ED_LIMIT`` keeps the APP and check memories. The next
+  iteration issues as any gated iteration does, with early decision off, and
+  phase 2 treats a decided lane that it writes while early decision is off as
+  a re-enable. A fallback after a CRC mismatch clears the scoreboard, the
+  check messages and the decided count, and reloads the APP memory from the
+  input buffer.
 * The abort input is registered before the issue logic, so an abort stops one
   cycle later than the port shows it.
 

@@ -284,9 +284,15 @@ Queue ``q`` (0 to 7) has its registers at 0x100 + 0x40q.
      - RW
      - [0] interrupt enable
 
-Base, size, ``SQ_HEAD`` and ``CQ_TAIL`` can be written only while ``ENABLE``
-is 0 and either ``BUSY`` is 0 or the queue is halted. Other writes to them are
-ignored. Setting ``ENABLE`` clears ``HALTED`` and the error code, and the jobs
+A write to ``SQ_BASE_LO``, ``SQ_BASE_HI``, ``CQ_BASE_LO`` or ``CQ_BASE_HI``
+is taken only while ``ENABLE`` is 0 and ``BUSY`` is 0, halted or not.
+Otherwise it is refused with SLVERR and the register keeps its value. Both
+bits are those of the cycle in which the write is taken, so a write in the
+cycle that the queue's last job leaves the table is refused. A ring whose base
+was written is therefore never used at its old address again. Size,
+``SQ_HEAD`` and ``CQ_TAIL`` can be written only while ``ENABLE`` is 0 and
+either ``BUSY`` is 0 or the queue is halted. Other writes to them are ignored
+with OKAY. Setting ``ENABLE`` clears ``HALTED`` and the error code, and the jobs
 a halted queue still holds are then completed from the new ``CQ_TAIL``. ``SQ_TAIL`` and
 ``CQ_HEAD`` can be written at any time, and the hardware sees a new value from
 the next cycle. A ring is empty when head equals tail and holds at most
@@ -754,8 +760,16 @@ is selected by ``ED_EN``.
   ``TERM_EN``. A passing iteration with a matching CRC ends the decode as
   passed. A passing iteration with a CRC mismatch, or ``ED_LIMIT`` iterations
   without a pass, ends the pass. While iterations remain under ``MAX_ITER``,
-  the decode then restarts from the decoder input with cleared messages and
-  no decided bits, and runs without early decision for the iterations left.
+  the decode then falls back and runs without early decision for the
+  iterations left, under the rules of the decode without early decision.
+* A fallback after ``ED_LIMIT`` iterations without a pass continues from the
+  current APP values and messages. No bit is decided again. A bit still
+  decided is read as +-A until its first APP write of the fallback, and that
+  write re-enables it as sat_A(s ``T0`` + R_new), whether or not its check is
+  satisfied. Later writes follow the layer update.
+* A fallback after a passing iteration with a CRC mismatch restarts from the
+  decoder input with cleared messages and no decided bits, because the
+  decoder sits on a code word that further iterations cannot leave.
 * ``DECIDED_SUM`` adds the number of decided bits at the end of every
   iteration of the early-decision pass. ``APP_WRITES`` does not count the
   lanes of decided bits.
