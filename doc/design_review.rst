@@ -343,3 +343,91 @@ Each was worked through and fixed the same way.
      - ``harq_slow_writes``, ``outstanding_limits``,
        ``outstanding_limits_q1``
      - passes
+
+Continued fallback
+------------------
+
+The fallback after ``ED_LIMIT`` iterations without a pass was changed to
+continue from the current APP and check memories, and the change was reviewed
+before its RTL by working cases through the interface specification and the
+engine's cycle model. The figures below use ``HARQ_W`` = 8 (A = 511, B = 127)
+and ``OFFSET`` = 1. The tests named here are still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 20 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR16
+     - ``T0`` = 60. A correct bit of a degree-3 column (rows a, b and c in
+       layer order) is still decided at the switch. Its neighbors are
+       decided too, so each of its stored messages is +126. In the first
+       fallback iteration row a writes it as 60 + 126 = 186. Row b subtracts
+       its old +126 and writes 60 + 59 = 119, and row c reads
+       Q = 119 - 126 = -7 and writes -1 or -13, with the other bits of each
+       row in the same state. The hard decision flips although the bit and
+       its checks were right. The re-enable value holds none of the bit's
+       other messages while the later rows still subtract them, so for
+       ``T0`` below B the decode goes on as if the bit had the intrinsic value
+       s ``T0`` minus its other messages, which here has the wrong sign. With
+       ``ED_LIMIT`` = ``MAX_ITER`` - 1 the one fallback iteration ends the
+       block in that state.
+     - high
+     - At the switch the APP of every decided bit is rebuilt as
+       sat_A(input LLR + the sum of its stored messages). The input buffer is
+       loaded into the decided lanes, and one sweep over the decoded edges
+       adds the messages (about 70 + 380 cycles at BG1 Zc = 384), which is
+       not an iteration. The latency of a block with the pass at 7 iterations
+       and one fallback iteration is then about 4,700 cycles against the
+       6,000-cycle limit.
+     - model FER run at the early-decision operating point with ``ED_LIMIT``
+       below ``MAX_ITER``, fallback blocks and their failures reported
+       against standard decoding, and ``eng_ed_directed`` case
+       ``ed_limit_correct_decided`` (every decided bit correct at the switch,
+       none of them changes its hard decision in the fallback)
+     - open, not written
+   * - DR17
+     - The interface specification says that a decided bit's APP is not
+       written, and the datapath notes drop a decided lane's enable while its
+       word keeps its rotation. The fallback needs exactly that write to
+       re-enable the bit. A decided bit of BG1 column 26 (degree 1, shift 0
+       in row 4) keeps rotation 0 at every write, so read this way it is
+       never written in the fallback and stays at +-A until the cap. Neither
+       document says whether ``APP_WRITES`` counts the re-enabling write of
+       the fallback.
+     - medium
+     - The rule that a decided bit is not written holds in the pass only.
+       With early decision off no lane enable is dropped, and a lane whose
+       Q entry carries the decided flag is written with the re-enable value
+       and counted, so every fallback iteration adds Zc times the sum of the
+       decoded row degrees to ``APP_WRITES``.
+     - ``eng_ed_directed`` case ``ed_limit_degree1`` (a decided bit of an
+       extension parity column at the switch, hard bits and ``APP_WRITES``
+       per fallback iteration against the model), and a checker assertion
+       that no lane is decided after the first fallback iteration
+     - open, not written
+   * - DR18
+     - An abort seen in the cycle before the first fallback read, or in that
+       cycle, stops the block with no fallback iteration issued or with one
+       stopped at its first layer boundary. The interface specification does
+       not say what ``FALLBACK``, ``ITER``, ``ED_ITER`` and the counters hold
+       for a block stopped inside an engine, so the two records differ with
+       no rule to check them. An abort during the readout into the CRC alone,
+       after a passing iteration of the pass, falls under neither the stop
+       rule (load, iterations, sweep) nor the rule for a started hard-bit
+       stream, so with a matching CRC the block can end passed or aborted.
+     - low
+     - An abort seen before the real readout starts ends the block as
+       aborted, the CRC-only readout included. For a block stopped inside an
+       engine an iteration and the fallback count from the issue of their
+       first read, and the counters hold the writes issued.
+     - ``eng_ed_directed`` cases ``ed_abort_switch`` (an abort at each cycle
+       from the last write of the pass to two cycles after the first
+       fallback read) and ``ed_abort_crc_readout`` (matching and mismatching
+       CRC), and ``top_ed_abort_switch``
+     - open, not written
