@@ -94,6 +94,14 @@ The engine decodes one code block at a time from its input buffer, with
 exact layered semantics, so results do not depend on stalls. Its ports are in
 the table at the end of this document.
 
+The control unit ``mz_dct`` holds the command, the edge generator, the
+scoreboard, the read and write issue and the state machine. Its submodule
+``mz_dct_ed`` decides each iteration: it tracks the parity evaluations and
+changed hard bits, counts iterations, runs the early-decision pass with its
+threshold, limit and fallback, computes the CRC of every readout and keeps
+the result counters. The datapath ``mz_ddp`` holds the memories, the shifter,
+the check processors and the hard-bit packer.
+
 Schedule
 ~~~~~~~~
 

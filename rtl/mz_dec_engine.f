@@ -14,10 +14,12 @@ rtl/dec/mz_ddp.v
 rtl/dec/mz_dec_wrseq.v
 rtl/dec/mz_dec_setup.v
 rtl/dec/mz_dec_count.v
+rtl/dec/mz_dct_ed.v
 rtl/dec/mz_dec_sboard.v
 rtl/dec/mz_dct.v
 rtl/dec/mz_dec_engine.v
 rtl/dec/mz_dec_edgegen.v
 rtl/dec/mz_dct_checker.sv
+rtl/dec/mz_dct_ed_checker.sv
 rtl/dec/mz_ddp_checker.sv
 rtl/dec/mz_dec_wrseq_checker.sv

@@ -137,12 +137,8 @@ module mz_dct #(
   localparam [OPEN_W-1:0] OPEN_MAX = Q_BANKS[OPEN_W-1:0];
 
   // The first Q read of a sub-layer may come DEPTH - 2 cycles after its last read issue, when its
-  // minima are final; the decision of an iteration is taken DRAIN_GAP - 1 cycles after its last
-  // write issue, so the next iteration can issue DRAIN_GAP cycles after it.
+  // minima are final.
   localparam integer ELIG_DELAY = MZ_DEC_DEPTH - 2;
-  localparam integer DECIDE_DELAY = MZ_DEC_DRAIN_GAP - 1;
-  localparam integer COUNT_DELAY = 2;  // write issue to its lane counts
-  localparam [10:0] THR_MAX = 11'h7FF;
 
   generate
     if (MZ_DEC_DEPTH < 6) begin : g_depth_below_pipeline
@@ -153,25 +149,18 @@ module mz_dct #(
     end
   endgenerate
 
-  integer        i;
+  reg  [ 3:0] state_q;
 
-  reg     [ 3:0] state_q;
-
-  wire           cmd_fire = mz_eng_cmd_valid_i && mz_dct_cmd_ready_o;
+  wire        cmd_fire = mz_eng_cmd_valid_i && mz_dct_cmd_ready_o;
 
   // COMMAND
-  reg            cmd_bg_q;
-  reg     [ 8:0] cmd_zc_q;
-  reg     [15:0] cmd_kp_q;
-  reg     [ 1:0] cmd_crc_sel_q;
-  reg     [ 7:0] cmd_max_iter_q;
-  reg            cmd_term_q;
-  reg            cmd_ed_q;
-  reg     [ 7:0] cmd_ed_limit_q;
-  reg     [ 9:0] cmd_t0_q;
-  reg     [ 7:0] cmd_td_q;
-  reg     [ 2:0] cmd_offset_q;
-  reg     [ 6:0] cmd_cover_q;
+  reg         cmd_bg_q;
+  reg  [ 8:0] cmd_zc_q;
+  reg  [15:0] cmd_kp_q;
+  reg  [ 1:0] cmd_crc_sel_q;
+  reg  [ 7:0] cmd_max_iter_q;
+  reg  [ 2:0] cmd_offset_q;
+  reg  [ 6:0] cmd_cover_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,11 +169,6 @@ module mz_dct #(
       cmd_kp_q       <= 16'd0;
       cmd_crc_sel_q  <= 2'd0;
       cmd_max_iter_q <= 8'd0;
-      cmd_term_q     <= 1'b0;
-      cmd_ed_q       <= 1'b0;
-      cmd_ed_limit_q <= 8'd0;
-      cmd_t0_q       <= 10'd0;
-      cmd_td_q       <= 8'd0;
       cmd_offset_q   <= 3'd0;
       cmd_cover_q    <= 7'd0;
     end else if (cmd_fire) begin
@@ -193,18 +177,10 @@ module mz_dct #(
       cmd_kp_q       <= mz_eng_cmd_kp_i;
       cmd_crc_sel_q  <= mz_eng_cmd_crc_sel_i;
       cmd_max_iter_q <= mz_eng_cmd_max_iter_i;
-      cmd_term_q     <= mz_eng_cmd_term_en_i;
-      cmd_ed_q       <= mz_eng_cmd_ed_en_i;
-      cmd_ed_limit_q <= mz_eng_cmd_ed_limit_i;
-      cmd_t0_q       <= mz_eng_cmd_t0_i;
-      cmd_td_q       <= mz_eng_cmd_td_i;
       cmd_offset_q   <= mz_eng_cmd_offset_i;
       cmd_cover_q    <= mz_eng_cmd_cover_cols_i;
     end
   end
-
-  // Termination and early decision both hold the next iteration until the pass decision is known.
-  wire              gated = cmd_term_q || cmd_ed_q;
 
   // SETUP AND APP LOAD
   wire [  SH_W-1:0] cfg_zp;
@@ -231,8 +207,6 @@ module mz_dct #(
   wire [       4:0] head_wslot;
   wire [       4:0] head_deg;
   wire [       1:0] head_bank;
-  wire [ CM_AW-1:0] head_cm_addr;
-  wire [       1:0] head_word;
   wire              head_first;
   wire              head_last;
   wire              head_layer_first;
@@ -267,8 +241,8 @@ module mz_dct #(
       .head_wslot_o      (head_wslot),
       .head_deg_o        (head_deg),
       .head_bank_o       (head_bank),
-      .head_cm_addr_o    (head_cm_addr),
-      .head_word_o       (head_word),
+      .head_cm_addr_o    (mz_dct_rd_cm_addr_o),
+      .head_word_o       (mz_dct_rd_word_o),
       .head_first_o      (head_first),
       .head_last_o       (head_last),
       .head_layer_first_o(head_layer_first),
@@ -346,7 +320,7 @@ module mz_dct #(
 
   // ISSUE
   reg aborting_q;
-  reg cont_q;
+  wire cont;
   reg [OPEN_W-1:0] open_q;
   // The abort input is registered first, because it arrives late in the cycle and the issue and the edge
   // queue start behind it are deep.
@@ -360,10 +334,11 @@ module mz_dct #(
     end
   end
 
-  wire abort_stop = head_layer_first && (abort_in_q || aborting_q);
+  wire abort_now = aborting_q || abort_in_q;
+  wire abort_stop = head_layer_first && abort_now;
 
   assign decode_issue = (state_q == S_DECODE) && head_valid && look_ok && !head_pend &&
-      (!head_first || open_q < OPEN_MAX) && (!head_iter_first || cont_q) && !abort_stop;
+      (!head_first || open_q < OPEN_MAX) && (!head_iter_first || cont) && !abort_stop;
   wire sweep_issue = (state_q == S_SWEEP) && head_valid && look_ok && !abort_stop;
   wire reading_out = (state_q == S_READOUT) || (state_q == S_CHECK);
   wire readout_issue = reading_out && head_valid && look_ok && (!head_first || mz_ddp_ro_credit_i);
@@ -381,38 +356,6 @@ module mz_dct #(
   assign mz_dct_rd_bank_o = head_bank;
   assign mz_dct_rd_first_o = head_first;
   assign mz_dct_rd_last_o = head_last;
-  assign mz_dct_rd_cm_addr_o = head_cm_addr;
-  assign mz_dct_rd_word_o = head_word;
-
-  // READ PIPELINE TAGS
-  reg [5:1] tag_valid_q;
-  reg [5:1] tag_last_q;
-  reg [5:1] tag_ipar_q;
-  reg [5:1] tag_iter_last_q;
-  reg [1:0] tag_mode_q[1:5];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_valid_q <= 5'd0;
-    end else begin
-      tag_valid_q <= {tag_valid_q[4:1], issue};
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_last_q      <= {tag_last_q[4:1], head_last};
-    tag_ipar_q      <= {tag_ipar_q[4:1], head_ipar};
-    tag_iter_last_q <= {tag_iter_last_q[4:1], head_iter_last};
-    tag_mode_q[1]   <= read_mode;
-    for (i = 2; i <= 5; i = i + 1) begin
-      tag_mode_q[i] <= tag_mode_q[i-1];
-    end
-  end
-
-  wire eval = tag_valid_q[5] && tag_last_q[5];
-  wire eval_decode = eval && (tag_mode_q[5] == MODE_DECODE);
-  wire eval_sweep = eval && (tag_mode_q[5] == MODE_SWEEP);
-  wire read_idle = (tag_valid_q == 5'd0);
 
   // PHASE 2
   wire write_last;
@@ -468,154 +411,111 @@ module mz_dct #(
 
   assign mz_dct_app_waddr_o = app_waddr_q;
 
-  // ITERATION BOOKKEEPING
-  reg [7:0] iter_started_q;
-  reg [7:0] iter_finished_q;
-  reg [1:0] unsat_q;
-  reg [1:0] changed_q;
-  reg [DECIDE_DELAY:1] decide_valid_q;
-  reg [DECIDE_DELAY:1] decide_ipar_q;
-
-  wire iter_begin = decode_issue && head_iter_first;
-  wire iter_end = write_issue && write_iter_last;
-  wire decide = decide_valid_q[DECIDE_DELAY];
-  wire decide_ipar = decide_ipar_q[DECIDE_DELAY];
-  wire decide_passed = !unsat_q[decide_ipar] && !changed_q[decide_ipar];
-  wire [7:0] finished_next = iter_finished_q + 8'd1;
-  wire decide_final = (finished_next >= cmd_max_iter_q);
-
-  // EARLY-DECISION PASS
-  // The pass checks every iteration. A passing one goes to the CRC check, and the limit ends the pass
-  // with a fallback while iterations remain.
-  reg ed_pass_q;
-  reg [7:0] ed_iter_q;
-  reg [10:0] ed_thr_q;
-  wire [7:0] ed_iter_next = ed_iter_q + 8'd1;
-  wire ed_limit_hit = ed_pass_q && (ed_iter_next == cmd_ed_limit_q);
-  wire ed_check = ed_pass_q && decide_passed;
-  wire ed_fallback = ed_limit_hit && !decide_passed && !decide_final;
-  wire [11:0] ed_thr_sum = {1'b0, ed_thr_q} + {4'd0, cmd_td_q};
-  wire decode_end = decide && (decide_final || ed_check || ed_limit_hit || (cmd_term_q && decide_passed));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decide_valid_q <= {DECIDE_DELAY{1'b0}};
-      decide_ipar_q  <= {DECIDE_DELAY{1'b0}};
-    end else begin
-      decide_valid_q[1] <= iter_end;
-      decide_ipar_q[1]  <= write_ipar;
-      for (i = 2; i <= DECIDE_DELAY; i = i + 1) begin
-        decide_valid_q[i] <= decide_valid_q[i-1];
-        decide_ipar_q[i]  <= decide_ipar_q[i-1];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iter_started_q  <= 8'd0;
-      iter_finished_q <= 8'd0;
-      ed_iter_q       <= 8'd0;
-      ed_thr_q        <= 11'd0;
-    end else if (clear_block) begin
-      iter_started_q  <= 8'd0;
-      iter_finished_q <= 8'd0;
-      ed_iter_q       <= 8'd0;
-      ed_thr_q        <= {1'b0, cmd_t0_q};
-    end else begin
-      if (iter_begin) begin
-        iter_started_q <= iter_started_q + 8'd1;
-      end
-      if (decide) begin
-        iter_finished_q <= finished_next;
-      end
-      if (decide && ed_pass_q) begin
-        ed_iter_q <= ed_iter_next;
-        ed_thr_q  <= ed_thr_sum[11] ? THR_MAX : ed_thr_sum[10:0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unsat_q   <= 2'd0;
-      changed_q <= 2'd0;
-      open_q    <= {OPEN_W{1'b0}};
-      cont_q    <= 1'b0;
-    end else if (clear_decode) begin
-      unsat_q   <= 2'd0;
-      changed_q <= 2'd0;
-      open_q    <= {OPEN_W{1'b0}};
-      cont_q    <= 1'b1;
-    end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (iter_begin && head_ipar == i[0]) begin
-          unsat_q[i]   <= 1'b0;
-          changed_q[i] <= 1'b0;
-        end else begin
-          if (eval_decode && tag_ipar_q[5] == i[0] && mz_ddp_unsat_i) begin
-            unsat_q[i] <= 1'b1;
-          end
-          if (write_issue && write_ipar == i[0] && mz_ddp_changed_i) begin
-            changed_q[i] <= 1'b1;
-          end
-        end
-      end
-      open_q <= open_q + (decode_issue && head_first) - (write_issue && write_last);
-      if (iter_begin) begin
-        cont_q <= !gated;
-      end else if (decide && !decode_end) begin
-        cont_q <= 1'b1;
-      end
-    end
-  end
-
-  // RESULT COUNTERS
-  wire [31:0] app_writes;
-  wire [31:0] decided_sum;
-  wire [15:0] decided_total;
-  wire        count_valid;
+  // ITERATION DECISION AND EARLY-DECISION PASS
+  wire        eval_sweep;
+  wire        eval_iter_last;
+  wire        read_idle;
+  wire        iter_begin = decode_issue && head_iter_first;
+  wire        iter_end = write_issue && write_iter_last;
+  wire        decide_passed;
+  wire        decode_end;
+  wire        ed_check;
+  wire        ed_fallback;
+  wire [ 7:0] iter_finished;
+  reg         crc_first_q;
+  wire        check_end;
+  wire        check_restart;
+  wire        check_readout;
+  wire        crc_zero;
+  wire [23:0] crc_remainder;
+  wire        end_limit;
+  wire        end_crc;
   wire        count_busy;
 
-  mz_dec_count #(
-      .SH_W       (SH_W),
-      .COUNT_DELAY(COUNT_DELAY)
-  ) u_count (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear_i         (clear_block),
-      .restart_i       (state_q == S_RESTART),
-      .zp_i            (cfg_zp),
-      .write_i         (write_issue),
-      .iter_end_i      (iter_end),
-      .kept_count_i    (mz_ddp_kept_count_i),
-      .decide_count_i  (mz_ddp_decide_count_i),
-      .reenable_count_i(mz_ddp_reenable_count_i),
-      .app_writes_o    (app_writes),
-      .decided_sum_o   (decided_sum),
-      .decided_o       (decided_total),
-      .count_valid_o   (count_valid),
-      .busy_o          (count_busy)
+  mz_dct_ed #(
+      .SH_W(SH_W)
+  ) u_ed (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_max_iter_i   (cmd_max_iter_q),
+      .cmd_fire_i       (cmd_fire),
+      .cmd_term_i       (mz_eng_cmd_term_en_i),
+      .cmd_ed_i         (mz_eng_cmd_ed_en_i),
+      .cmd_ed_limit_i   (mz_eng_cmd_ed_limit_i),
+      .cmd_t0_i         (mz_eng_cmd_t0_i),
+      .cmd_td_i         (mz_eng_cmd_td_i),
+      .zp_i             (cfg_zp),
+      .clear_i          (clear_block),
+      .restart_i        (state_q == S_RESTART),
+      .abort_i          (abort_now),
+      .issue_i          (issue),
+      .issue_mode_i     (read_mode),
+      .issue_last_i     (head_last),
+      .issue_ipar_i     (head_ipar),
+      .issue_iter_last_i(head_iter_last),
+      .iter_begin_i     (iter_begin),
+      .write_i          (write_issue),
+      .write_ipar_i     (write_ipar),
+      .iter_end_i       (iter_end),
+      .unsat_i          (mz_ddp_unsat_i),
+      .changed_i        (mz_ddp_changed_i),
+      .kept_count_i     (mz_ddp_kept_count_i),
+      .decide_count_i   (mz_ddp_decide_count_i),
+      .reenable_count_i (mz_ddp_reenable_count_i),
+      .eval_sweep_o     (eval_sweep),
+      .eval_iter_last_o (eval_iter_last),
+      .read_idle_o      (read_idle),
+      .cont_o           (cont),
+      .passed_o         (decide_passed),
+      .decode_end_o     (decode_end),
+      .ed_check_o       (ed_check),
+      .ed_fallback_o    (ed_fallback),
+      .iter_started_o   (mz_dct_res_iter_o),
+      .iter_finished_o  (iter_finished),
+      .check_i          (state_q == S_CHECK),
+      .crc_clear_i      (crc_first_q),
+      .crc_sel_i        (cmd_crc_sel_q),
+      .hb_take_i        (mz_ddp_hb_take_i),
+      .hb_data_i        (mz_ddp_hb_data_i),
+      .hb_nbits_i       (mz_ddp_hb_nbits_i),
+      .hb_last_i        (mz_ddp_hb_last_i),
+      .check_end_o      (check_end),
+      .check_restart_o  (check_restart),
+      .check_readout_o  (check_readout),
+      .crc_zero_o       (crc_zero),
+      .crc_o            (crc_remainder),
+      .ed_on_o          (mz_dct_ed_on_o),
+      .ed_thr_o         (mz_dct_ed_thr_o),
+      .ed_t0_o          (mz_dct_ed_t0_o),
+      .ed_iter_o        (mz_dct_res_ed_iter_o),
+      .fallback_o       (mz_dct_res_fallback_o),
+      .app_writes_o     (mz_dct_res_app_writes_o),
+      .decided_sum_o    (mz_dct_res_decided_sum_o),
+      .end_limit_o      (end_limit),
+      .end_crc_o        (end_crc),
+      .count_busy_o     (count_busy)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= {OPEN_W{1'b0}};
+    end else if (clear_decode) begin
+      open_q <= {OPEN_W{1'b0}};
+    end else begin
+      open_q <= open_q + (decode_issue && head_first) - (write_issue && write_last);
+    end
+  end
 
   // CONTROL
   reg  sweep_unsat_q;
   reg  syn_zero_q;
   reg  aborted_q;
-  reg  crc_first_q;
-  reg  check_end_q;
-  reg  fallback_q;
-  wire crc_zero;
 
   wire hb_fire = mz_ddp_hb_take_i;
   // An abort can reach the result while the lane counts of the last writes are still on their way.
   wire res_valid = (state_q == S_RESULT) && !count_busy;
   wire res_fire = res_valid && mz_eng_res_ready_i;
   wire abort_drained = aborting_q && (open_q == {OPEN_W{1'b0}}) && read_idle;
-  wire abort_now = aborting_q || abort_in_q;
-  wire check_final = (iter_finished_q >= cmd_max_iter_q);
-  wire check_restart = check_end_q && !abort_now && !crc_zero && !check_final;
-  wire check_readout = check_end_q && !abort_now && !check_restart;
 
   always @(*) begin
     gen_start = 1'b0;
@@ -629,7 +529,7 @@ module mz_dct #(
       end
       S_RESTART: begin
         gen_start = 1'b1;
-        gen_iters = cmd_max_iter_q - iter_finished_q;
+        gen_iters = cmd_max_iter_q - iter_finished;
       end
       S_DECODE: begin
         if (abort_drained || (decode_end && abort_now)) begin
@@ -644,7 +544,7 @@ module mz_dct #(
       S_SWEEP: begin
         if (abort_drained) begin
           gen_flush = 1'b1;
-        end else if (eval_sweep && tag_iter_last_q[5]) begin
+        end else if (eval_sweep && eval_iter_last) begin
           gen_start = 1'b1;
           gen_mode  = MODE_READOUT;
         end
@@ -653,7 +553,7 @@ module mz_dct #(
         if (check_readout) begin
           gen_start = 1'b1;
           gen_mode  = MODE_READOUT;
-        end else if (check_end_q) begin
+        end else if (check_end) begin
           gen_flush = 1'b1;
         end
       end
@@ -672,9 +572,6 @@ module mz_dct #(
       syn_zero_q    <= 1'b0;
       aborted_q     <= 1'b0;
       crc_first_q   <= 1'b0;
-      check_end_q   <= 1'b0;
-      fallback_q    <= 1'b0;
-      ed_pass_q     <= 1'b0;
     end else begin
       if ((state_q == S_DECODE || state_q == S_SWEEP) && head_valid && head_layer_first && abort_in_q) begin
         aborting_q <= 1'b1;
@@ -682,7 +579,6 @@ module mz_dct #(
       if (hb_fire) begin
         crc_first_q <= 1'b0;
       end
-      check_end_q <= (state_q == S_CHECK) && hb_fire && mz_ddp_hb_last_i;
       case (state_q)
         S_IDLE: begin
           if (cmd_fire) begin
@@ -695,13 +591,9 @@ module mz_dct #(
           sweep_unsat_q <= 1'b0;
           syn_zero_q    <= 1'b0;
           aborted_q     <= 1'b0;
-          fallback_q    <= 1'b0;
-          ed_pass_q     <= cmd_ed_q;
         end
         S_RESTART: begin
-          state_q    <= S_LOAD;
-          fallback_q <= 1'b1;
-          ed_pass_q  <= 1'b0;
+          state_q <= S_LOAD;
         end
         S_LOAD: begin
           if (load_done) begin
@@ -729,7 +621,7 @@ module mz_dct #(
           if (abort_drained) begin
             state_q   <= S_RESULT;
             aborted_q <= 1'b1;
-          end else if (eval_sweep && tag_iter_last_q[5]) begin
+          end else if (eval_sweep && eval_iter_last) begin
             state_q     <= S_READOUT;
             syn_zero_q  <= !(sweep_unsat_q || mz_ddp_unsat_i);
             crc_first_q <= 1'b1;
@@ -738,7 +630,7 @@ module mz_dct #(
           end
         end
         S_CHECK: begin
-          if (check_end_q && abort_now) begin
+          if (check_end && abort_now) begin
             state_q   <= S_RESULT;
             aborted_q <= 1'b1;
           end else if (check_restart) begin
@@ -766,23 +658,6 @@ module mz_dct #(
     end
   end
 
-  // CODE BLOCK CRC
-  wire [23:0] crc_value;
-
-  mz_crc u_crc (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clear   (crc_first_q),
-      .valid   (hb_fire),
-      .poly_sel(cmd_crc_sel_q),
-      .data    (mz_ddp_hb_data_i),
-      .nbits   (mz_ddp_hb_nbits_i),
-      .crc     (crc_value)
-  );
-
-  wire [23:0] crc_remainder = (cmd_crc_sel_q == MZ_CRC_16) ? {8'd0, crc_value[15:0]} : crc_value;
-  assign crc_zero = (crc_remainder == 24'd0);
-
   // OUTPUTS
   // Ready is held low while reset is asserted, and is high from the first cycle after it.
   assign mz_dct_cmd_ready_o = rst_n && (state_q == S_IDLE);
@@ -793,18 +668,10 @@ module mz_dct #(
   assign mz_dct_res_pass_o = !aborted_q && syn_zero_q && crc_zero;
   assign mz_dct_res_crc_ok_o = !aborted_q && crc_zero;
   assign mz_dct_res_syn_zero_o = !aborted_q && syn_zero_q;
-  assign mz_dct_res_fallback_o = fallback_q;
   assign mz_dct_res_aborted_o = aborted_q;
-  assign mz_dct_res_iter_o = iter_started_q;
-  assign mz_dct_res_ed_iter_o = ed_iter_q;
   assign mz_dct_res_crc_o = aborted_q ? 24'd0 : crc_remainder;
-  assign mz_dct_res_app_writes_o = app_writes;
-  assign mz_dct_res_decided_sum_o = decided_sum;
 
   assign mz_dct_ro_check_o = (state_q == S_CHECK);
-  assign mz_dct_ed_on_o = ed_pass_q;
-  assign mz_dct_ed_thr_o = ed_thr_q;
-  assign mz_dct_ed_t0_o = cmd_t0_q;
 
   assign mz_dct_cfg_zp_o = cfg_zp;
   assign mz_dct_cfg_log2p_o = cfg_log2p;

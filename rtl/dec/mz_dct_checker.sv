@@ -40,29 +40,15 @@ module mz_dct_checker #(
     input wire [          3:0] state_q,
 
     // early decision
-    input wire            cmd_ed_q,
-    input wire [     7:0] cmd_ed_limit_q,
-    input wire            ed_pass_q,
-    input wire [     7:0] ed_iter_q,
-    input wire [     7:0] iter_finished_q,
-    input wire            fallback_q,
-    input wire            decode_end,
-    input wire            decide_passed,
-    input wire            ed_limit_hit,
-    input wire            check_end_q,
-    input wire            abort_now,
-    input wire            crc_zero,
-    input wire            count_valid,
+    input wire            fallback,
+    input wire            end_limit,
+    input wire            end_crc,
     input wire [SH_W-1:0] decide_count,
-    input wire [SH_W-1:0] reenable_count,
-    input wire [    15:0] decided_q
+    input wire [SH_W-1:0] reenable_count
 );
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_SETUP = 4'd1;
-  localparam [3:0] S_LOAD = 4'd2;
-  localparam [3:0] S_DECODE = 4'd3;
-  localparam [3:0] S_RESTART = 4'd8;
   localparam [2:0] OPEN_MAX = Q_BANKS[2:0];
 
   // HANDSHAKES
@@ -125,43 +111,16 @@ module mz_dct_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) iter_begin |-> iter_started_q < cmd_max_iter_q)
   else $error("dct: iteration started at the cap");
 
-  // EARLY DECISION
-  a_fallback_room :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == S_RESTART |-> iter_finished_q < cmd_max_iter_q)
-  else $error("dct: fallback started with %0d of %0d iterations done", iter_finished_q, cmd_max_iter_q);
-
-  a_fallback_once :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == S_RESTART |-> cmd_ed_q && !fallback_q && ed_pass_q)
-  else $error("dct: fallback without an early-decision pass to end");
-
-  a_ed_iter_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q != S_IDLE && state_q != S_SETUP |-> ed_iter_q <= iter_finished_q && (!cmd_ed_q || ed_iter_q <= cmd_ed_limit_q))
-  else
-    $error("dct: %0d early-decision iterations, %0d finished, limit %0d", ed_iter_q, iter_finished_q, cmd_ed_limit_q);
-
-  a_ed_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q != S_IDLE && state_q != S_SETUP && !cmd_ed_q |-> !ed_pass_q && !fallback_q && ed_iter_q == 8'd0)
-  else $error("dct: early-decision state with early decision off");
-
-  a_decided_total :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      count_valid |-> {1'b0, decided_q} + {{(17 - SH_W) {1'b0}}, decide_count} >= {{(17 - SH_W) {1'b0}}, reenable_count})
-  else $error("dct: more bits re-enabled than decided");
-
-  a_no_decisions_in_fallback :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fallback_q && (state_q == S_LOAD || state_q == S_DECODE) |-> decided_q == 16'd0)
-  else $error("dct: decided bits during the fallback");
-
   // EVENTS
   // Counted here for the testbenches, which read them by hierarchical reference at the end of a test.
-  integer ed_decide_events;
-  integer ed_reenable_events;
-  integer ed_fallback_events;
-  integer ed_limit_events;
-  integer ed_crc_fallback_events;
+  // The lane counts of a write come two cycles after it.
+  integer       ed_decide_events;
+  integer       ed_reenable_events;
+  integer       ed_fallback_events;
+  integer       ed_limit_events;
+  integer       ed_crc_fallback_events;
+  reg           fallback_q;
+  reg     [2:1] count_valid_q;
 
   initial begin
     ed_decide_events = 0;
@@ -171,19 +130,29 @@ module mz_dct_checker #(
     ed_crc_fallback_events = 0;
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fallback_q    <= 1'b0;
+      count_valid_q <= 2'd0;
+    end else begin
+      fallback_q    <= fallback;
+      count_valid_q <= {count_valid_q[1], write_issue};
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (count_valid) begin
+      if (count_valid_q[2]) begin
         ed_decide_events   <= ed_decide_events + {{(32 - SH_W) {1'b0}}, decide_count};
         ed_reenable_events <= ed_reenable_events + {{(32 - SH_W) {1'b0}}, reenable_count};
       end
-      if (state_q == S_RESTART) begin
+      if (fallback && !fallback_q) begin
         ed_fallback_events <= ed_fallback_events + 1;
       end
-      if (state_q == S_DECODE && decode_end && !abort_now && ed_limit_hit && !decide_passed) begin
+      if (end_limit) begin
         ed_limit_events <= ed_limit_events + 1;
       end
-      if (check_end_q && !abort_now && !crc_zero) begin
+      if (end_crc) begin
         ed_crc_fallback_events <= ed_crc_fallback_events + 1;
       end
     end
@@ -245,23 +214,12 @@ bind mz_dct mz_dct_checker #(
     .mz_dct_ld_en_o(mz_dct_ld_en_o),
     .open_q(open_q),
     .iter_begin(iter_begin),
-    .iter_started_q(iter_started_q),
+    .iter_started_q(mz_dct_res_iter_o),
     .cmd_max_iter_q(cmd_max_iter_q),
     .state_q(state_q),
-    .cmd_ed_q(cmd_ed_q),
-    .cmd_ed_limit_q(cmd_ed_limit_q),
-    .ed_pass_q(ed_pass_q),
-    .ed_iter_q(ed_iter_q),
-    .iter_finished_q(iter_finished_q),
-    .fallback_q(fallback_q),
-    .decode_end(decode_end),
-    .decide_passed(decide_passed),
-    .ed_limit_hit(ed_limit_hit),
-    .check_end_q(check_end_q),
-    .abort_now(abort_now),
-    .crc_zero(crc_zero),
-    .count_valid(count_valid),
+    .fallback(mz_dct_res_fallback_o),
+    .end_limit(end_limit),
+    .end_crc(end_crc),
     .decide_count(mz_ddp_decide_count_i),
-    .reenable_count(mz_ddp_reenable_count_i),
-    .decided_q(decided_total)
+    .reenable_count(mz_ddp_reenable_count_i)
 );
