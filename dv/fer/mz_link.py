@@ -163,7 +163,8 @@ class DecResult(ctypes.Structure):
                 ("iter_start", ctypes.c_int * MAX_ITER), ("iter_cycles", ctypes.c_int * MAX_ITER),
                 ("iter_last_write", ctypes.c_int * MAX_ITER), ("iter_reads", ctypes.c_int * MAX_ITER),
                 ("iter_passed", ctypes.c_int * MAX_ITER), ("iter_writes", ctypes.c_uint32 * MAX_ITER),
-                ("iter_decided", ctypes.c_uint32 * MAX_ITER)]
+                ("iter_decided", ctypes.c_uint32 * MAX_ITER), ("reenables", ctypes.c_uint32),
+                ("overturned", ctypes.c_uint32), ("ed_end", ctypes.c_int), ("fallback_reenables", ctypes.c_uint32)]
 
 
 def pointer(array):
@@ -199,7 +200,8 @@ class Model:
         hard = np.frombuffer(res.hard, dtype=np.uint8, count=code.kp)
         return {"pass": res.pass_, "hard": hard.astype(int), "iterations": res.iterations,
                 "ed_iterations": res.ed_iterations, "fallback": res.fallback, "app_writes": res.app_writes,
-                "decided_sum": res.decided_sum}
+                "decided_sum": res.decided_sum, "ed_end": res.ed_end, "reenables": res.reenables,
+                "fallback_reenables": res.fallback_reenables}
 
 
 # FLOATING-POINT SUM-PRODUCT (layered, batched over blocks)

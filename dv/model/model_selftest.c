@@ -187,11 +187,57 @@ static void test_decoder(void)
             CHECK(res.iter_reads[it] == passes * degrees, "case %u: reads", i);
             CHECK(res.iter_cycles[it] >= res.iter_reads[it], "case %u: iteration %d shorter than its reads",
                   i, it);
-            if (it + 1 < res.sched_iters && (c->term_en || c->ed_en) && it + 1 != res.ed_iterations)
+            if (it + 1 < res.sched_iters && (c->term_en || c->ed_en) &&
+                !(res.ed_end == 1 && it + 1 == res.ed_iterations))
                 CHECK(res.iter_start[it + 1] >= res.iter_last_write[it] + MZ_DRAIN_GAP,
                       "case %u: drain gap before iteration %d", i, it + 1);
         }
     }
+}
+
+/* A pass ended at ED_LIMIT continues from its APP values. Every bit still
+ * decided is re-enabled by the first fallback iteration, which writes every
+ * lane, and the decode is timed as one run. */
+static void test_continued_fallback(void)
+{
+    static const decode_case block = {1, 64, 1408, 8, 1, 1, 2, 60, 10, 1, 8, 384, 0.75};
+    static uint8_t cw[MZ_MAX_BITS];
+    static int16_t llr[MZ_MAX_BITS];
+    static mz_dec_result res;
+    int start[MZ_MAX_ITER], cycles[MZ_MAX_ITER], last[MZ_MAX_ITER], reads[MZ_MAX_ITER];
+    int layers = mz_dec_layers(block.bg, 127), degrees = 0, passed = 0, exhausted = 0;
+    mz_dec_cfg cfg = {block.bg,  block.zc, block.kp,     MZ_CRC24B, block.max_iter, block.term_en,
+                      block.ed_en, block.ed_limit, block.t0, block.td, block.offset, 127,
+                      block.harq_w, block.lanes};
+
+    for (int r = 0; r < layers; r++)
+        degrees += mz_bg_degree(block.bg, r);
+    for (int i = 0; i < 40; i++) {
+        int ed, same = 1;
+        make_block(&block, cw, llr);
+        CHECK(mz_decode(&cfg, llr, &res) == 0, "block %d: decode", i);
+        if (res.ed_end != 2 || !res.fallback)
+            continue;
+        ed = res.ed_iterations;
+        CHECK(ed == block.ed_limit && res.iterations > ed, "block %d: %d of %d iterations in the pass", i, ed,
+              res.iterations);
+        CHECK(res.fallback_reenables == res.iter_decided[ed - 1],
+              "block %d: %u decided bits carried, %u re-enabled", i, res.iter_decided[ed - 1],
+              res.fallback_reenables);
+        CHECK(res.iter_writes[ed] == (uint32_t)(degrees * block.zc), "block %d: first fallback writes %u", i,
+              res.iter_writes[ed]);
+        CHECK(mz_schedule(block.bg, block.zc, block.lanes, layers, res.iterations, 1, start, cycles, last,
+                          reads) == 0,
+              "block %d: schedule", i);
+        for (int it = 0; it < res.iterations; it++)
+            same &= start[it] == res.iter_start[it] && cycles[it] == res.iter_cycles[it] &&
+                    last[it] == res.iter_last_write[it];
+        CHECK(same, "block %d: a continued decode is not timed as one run", i);
+        passed += res.pass && res.fallback_reenables > 0;
+        exhausted += !res.pass && res.iterations == block.max_iter && res.fallback_reenables > 0;
+    }
+    CHECK(passed > 0 && exhausted > 0, "continued fallbacks with carried bits: %d passed, %d exhausted the cap",
+          passed, exhausted);
 }
 
 static void test_schedule(void)
@@ -334,6 +380,7 @@ int main(int argc, char **argv)
     test_crc();
     test_encoder();
     test_decoder();
+    test_continued_fallback();
     test_schedule();
     test_job();
     printf("%d checks, %d failed\n", checks, failures);

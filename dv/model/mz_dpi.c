@@ -101,6 +101,7 @@ int mz_dpi_dec_result(int field)
     case 11: return (int)r->reenables;
     case 12: return (int)r->overturned;
     case 13: return r->ed_end;
+    case 14: return (int)r->fallback_reenables;
     default: return MZ_ERR_ARG;
     }
 }

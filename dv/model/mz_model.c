@@ -360,7 +360,9 @@ static void decoder_restart(decoder *d, const int16_t *llr)
 }
 
 /* One iteration over the decoded rows. Returns 1 when every check was
- * satisfied when evaluated and no hard decision changed. */
+ * satisfied when evaluated and no hard decision changed. A bit still decided
+ * when early decision is off (a continued fallback) is re-enabled by its
+ * first write, satisfied or not. */
 static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *writes)
 {
     const mz_dec_cfg *cfg = d->cfg;
@@ -402,7 +404,7 @@ static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *wri
                 int value;
                 message[e * zc + z] = (int16_t)r_new;
                 if (d->decided[bit[e]]) {
-                    if (!parity)
+                    if (early && !parity)
                         continue;
                     d->decided[bit[e]] = 0;
                     d->reenabled_sign[bit[e]] = read[e] < 0 ? -1 : 1;
@@ -516,7 +518,8 @@ int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
                     break;
                 early = 0;
                 fallback = 1;
-                decoder_restart(&d, llr);
+                if (end_pass == 1)
+                    decoder_restart(&d, llr);
             }
         } else if (cfg->term_en && passed) {
             break;
@@ -528,6 +531,7 @@ int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
     res->iterations = iteration;
     res->ed_iterations = ed_iterations;
     res->fallback = fallback;
+    res->fallback_reenables = fallback ? d.reenables - res->reenables : 0;
     res->layers = d.layers;
     res->syn_zero = last_passed || mz_syndrome(bg, zc, d.layers, res->hard) == 0;
     res->crc_rem = mz_crc(cfg->crc_sel, res->hard, cfg->kp);
@@ -539,7 +543,7 @@ int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
     /* cycle figures */
     {
         int gated = cfg->term_en || cfg->ed_en;
-        int first = fallback ? ed_iterations : iteration;
+        int first = fallback && res->ed_end == 1 ? ed_iterations : iteration;
         res->sched_iters = iteration;
         status = mz_schedule(bg, zc, cfg->lanes, d.layers, first, gated, res->iter_start,
                              res->iter_cycles, res->iter_last_write, res->iter_reads);

@@ -122,7 +122,7 @@ typedef struct {
     uint32_t decided_sum;
     int layers;         /* decoded rows */
     uint8_t hard[MZ_MAX_BITS];
-    /* schedule figures; a fallback pass is timed from a start of its own */
+    /* schedule figures; a reload fallback is timed from a start of its own */
     int sched_iters;
     int iter_start[MZ_MAX_ITER];
     int iter_cycles[MZ_MAX_ITER];
@@ -136,6 +136,7 @@ typedef struct {
     uint32_t overturned;    /* re-enabled bits whose hard decision at the end of the pass
                                differs from the value they were decided with */
     int ed_end;             /* how the pass ended: 0 pass or cap, 1 CRC mismatch, 2 ED_LIMIT */
+    uint32_t fallback_reenables; /* decided bits carried into a continued fallback */
 } mz_dec_result;
 
 int mz_dec_layers(int bg, int cover_cols);
@@ -230,7 +231,8 @@ int mz_job_run(mz_job *job);  /* completion STATUS, or a negative error */
  *                                          7 app_writes, 8 decided_sum, 9 iterations with
  *                                          cycle figures, 10 decoded rows, 11 re-enables,
  *                                          12 overturned decisions, 13 end of the early-decision
- *                                          pass (0 pass or cap, 1 CRC mismatch, 2 ED_LIMIT)
+ *                                          pass (0 pass or cap, 1 CRC mismatch, 2 ED_LIMIT),
+ *                                          14 bits re-enabled by a continued fallback
  *  mz_dpi_dec_iter_start(i)                first read issue of iteration i from S_0 of its pass
  *  mz_dpi_dec_iter_cycles(i)               cycle count of iteration i
  *  mz_dpi_dec_iter_last_write(i)           last write issue of iteration i from S_0 of its pass

@@ -82,6 +82,8 @@ class Model:
         fields = ("pass", "crc_ok", "syn_zero", "fallback", "iterations", "ed_iterations", "crc_rem",
                   "app_writes", "decided_sum", "sched_iters", "layers")
         result = {name: lib.mz_dpi_dec_result(i) for i, name in enumerate(fields)}
+        result.update(reenabled=lib.mz_dpi_dec_result(11), ed_end=lib.mz_dpi_dec_result(13),
+                      carried=lib.mz_dpi_dec_result(14))
         result["hard"] = np.array([lib.mz_dpi_dec_hard(n) for n in range(len(llr))])
         count = result["sched_iters"]
         result["start"] = [lib.mz_dpi_dec_iter_start(i) for i in range(count)]
@@ -186,12 +188,12 @@ def spec_decode(cfg, llr):
             was_decided = decided[v]
             unsatisfied = np.broadcast_to(parity == 1, v.shape)
             value = np.clip(q + new, -top, top)
-            reenable = was_decided & unsatisfied
+            reenable = was_decided & (unsatisfied | (not early))
             value = np.where(reenable, np.clip(np.where(read < 0, -cfg["t0"], cfg["t0"]) + new, -top, top), value)
             write = ~was_decided | reenable
             decide = early & ~was_decided & (np.abs(value) > threshold)
             value = np.where(decide, np.where(value < 0, -top, top), value)
-            counts["reenabled"] += int(reenable.sum())
+            counts["reenabled" if early else "carried"] += int(reenable.sum())
             decided[v[reenable]] = False
             decided[v[decide]] = True
             app[v[write]] = value[write]
@@ -200,7 +202,7 @@ def spec_decode(cfg, llr):
             satisfied_all &= not parity.any()
         return satisfied_all and not changed, writes
 
-    counts = {"reenabled": 0}
+    counts = {"reenabled": 0, "carried": 0}
     state = restart()
     early = bool(cfg["ed_en"])
     iterations = ed_iterations = fallback = 0
@@ -213,18 +215,19 @@ def spec_decode(cfg, llr):
         if early:
             ed_iterations += 1
             decided_sum += int(state[2].sum())
-            end = False
+            end = None
             if passed:
                 if crc_zero((state[0] < 0).astype(int)):
                     break
-                end = True
+                end = "crc"
             elif ed_iterations == cfg["ed_limit"]:
-                end = True
+                end = "limit"
             if end:
                 if iterations == cfg["max_iter"]:
                     break
                 early, fallback = False, 1
-                state = restart()
+                if end == "crc":
+                    state = restart()
         elif cfg["term_en"] and passed:
             break
     hard = (state[0] < 0).astype(int)
@@ -233,7 +236,7 @@ def spec_decode(cfg, llr):
     return {"pass": int(syn_zero and crc_ok), "crc_ok": int(crc_ok), "syn_zero": int(syn_zero),
             "fallback": fallback, "iterations": iterations, "ed_iterations": ed_iterations,
             "app_writes": writes_total, "decided_sum": decided_sum, "layers": layers, "hard": hard,
-            "reenabled": counts["reenabled"]}
+            "reenabled": counts["reenabled"], "carried": counts["carried"]}
 
 
 def engine_cfg(bg, zc, kp, **extra):
@@ -406,14 +409,14 @@ def engine_cases():
 
 
 def check_engine(model, seeds, report):
-    count = fallbacks = decided = exhausted = 0
+    count = fallbacks = decided = exhausted = continued = 0
     for cfg, snr in engine_cases():
         for seed in seeds:
             codeword, llr = vec.engine_block(cfg["bg"], cfg["zc"], cfg["kp"], snr, seed, cfg["harq_w"])
             ours = model.decode(cfg, llr)
             spec = spec_decode(cfg, llr)
             for name in ("pass", "crc_ok", "syn_zero", "fallback", "iterations", "ed_iterations", "app_writes",
-                         "decided_sum", "layers"):
+                         "decided_sum", "layers", "reenabled", "carried"):
                 expect(ours[name] == spec[name], f"engine {cfg} snr {snr} seed {seed}: {name} "
                                                   f"{ours[name]} against {spec[name]}")
             expect(np.array_equal(ours["hard"], spec["hard"]), f"engine {cfg} snr {snr}: hard decisions differ")
@@ -428,12 +431,14 @@ def check_engine(model, seeds, report):
             fallbacks += ours["fallback"]
             decided += ours["decided_sum"] > 0
             exhausted += bool(spec["reenabled"] and ours["fallback"] and ours["iterations"] == cfg["max_iter"])
+            continued += bool(ours["ed_end"] == 2 and ours["fallback"] and ours["carried"])
             count += 1
-    expect(fallbacks and decided and exhausted, "the engine cases no longer reach decided bits, a re-enable, "
-                                                "a fallback and a fallback that exhausts the cap")
+    expect(fallbacks and decided and exhausted and continued,
+           "the engine cases no longer reach decided bits, a re-enable, a fallback, a fallback that exhausts "
+           "the cap and a continued fallback with decided bits")
     report.append(f"engine: {count} decodes match the NumPy transcription of the Decoding section bit for bit "
                   f"({fallbacks} with fallback, {decided} with decided bits, {exhausted} with a re-enabled bit "
-                  f"and a fallback that exhausts the cap)")
+                  f"and a fallback that exhausts the cap, {continued} continued fallbacks with decided bits)")
 
 
 def check_crc_fallback(model, rng, report):
