@@ -41,7 +41,15 @@ the cycle of every iteration's first read and last write against the schedule
 model. A case can also require a count to be nonzero (the ``expect`` field):
 the bound checker's early-decision events (decisions, re-enables, fallbacks,
 passes ended by the limit or by a CRC mismatch), result fields, or figures of
-the model such as overturned decisions.
+the model that the results are checked against: overturned decisions,
+re-enables in the pass, how the pass ended, and decided bits carried into a
+continued fallback. A directed case whose event no longer happens fails the
+suite.
+
+Three abort actions are timed from the model's iteration figures into one
+phase of a decode that falls back: the middle of the early-decision pass, the
+cycle after its last write, and the first fallback iteration. The testbench
+checks the phase from the engine's iteration pulses when it raises the abort.
 
 .. list-table::
    :header-rows: 1
@@ -64,9 +72,14 @@ the model such as overturned decisions.
        ``ED_LIMIT``, termination on and off
    * - ``eng_ed_directed``
      - a wrong decision corrected by re-enable, a CRC mismatch at zero
-       syndrome that falls back, the limit reached, re-enables and then a
-       fallback that uses up the cap, a fallback with no iterations left,
-       ``MAX_ITER`` = 1, aborts in the pass and in the fallback
+       syndrome that reloads (``ed_crc_fallback_term0``,
+       ``ed_crc_fallback_term1``), a continued fallback with decided bits
+       that passes (``ed_limit_fallback``), re-enables in the pass and then a
+       continued fallback that uses up the cap (``ed_reenable_then_cap``,
+       ``ed_reenable_then_cap_bg2``), a fallback with no iterations left,
+       ``MAX_ITER`` = 1, and aborts in the pass, between the pass and the
+       fallback (after the limit and after a CRC mismatch) and in the
+       fallback
    * - ``ed_sample_ci``
      - eight blocks of the early-decision experiment at its operating point
        (``make ed-sample`` runs fifty)

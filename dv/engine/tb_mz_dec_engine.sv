@@ -22,6 +22,9 @@ module tb_mz_dec_engine #(
   localparam integer ACT_RESET = 3;
   localparam integer ACT_RESET_LOAD = 4;
   localparam integer ACT_RESET_STREAM = 5;
+  localparam integer ACT_ABORT_PASS = 6;
+  localparam integer ACT_ABORT_SWITCH = 7;
+  localparam integer ACT_ABORT_FALLBACK = 8;
 
   // MODEL
   import "DPI-C" function int mz_dpi_dec_reset();
@@ -357,6 +360,9 @@ module tb_mz_dec_engine #(
   integer exp_decided_sum;
   integer exp_layers;
   integer exp_overturned;
+  integer exp_pass_reenables;
+  integer exp_ed_end;
+  integer exp_carried;
   integer exp_figures;
   integer exp_limit_end;
   integer exp_crc_end;
@@ -423,7 +429,10 @@ module tb_mz_dec_engine #(
     exp_decided_sum = mz_dpi_dec_result(8);
     exp_figures = mz_dpi_dec_result(9);
     exp_layers = mz_dpi_dec_result(10);
+    exp_pass_reenables = mz_dpi_dec_result(11);
     exp_overturned = mz_dpi_dec_result(12);
+    exp_ed_end = mz_dpi_dec_result(13);
+    exp_carried = mz_dpi_dec_result(14);
   endtask
 
   task automatic model_expect;
@@ -579,7 +588,7 @@ module tb_mz_dec_engine #(
     integer measured;
     integer modelled;
     integer base;
-    if (action == ACT_ABORT || action == ACT_ABORT_EARLY) begin
+    if (aborting(action)) begin
       check_field("aborted", got_aborted, 1);
       check_field("hard-bit beats after an abort", n_beats, 0);
 
@@ -632,9 +641,9 @@ module tb_mz_dec_engine #(
     if (n_dones < limit) limit = n_dones;
     if (exp_figures < limit) limit = exp_figures;
     if (FIGURES < limit) limit = FIGURES;
-    // The fallback restarts the schedule, so its iterations are timed from its own first start
+    // A fallback after a CRC mismatch reloads, so its iterations are timed from its own first start
     for (i = 0; i < limit; i = i + 1) begin
-      base = (exp_fallback && i >= exp_ed_iter) ? exp_ed_iter : 0;
+      base = (exp_fallback && exp_ed_end == 1 && i >= exp_ed_iter) ? exp_ed_iter : 0;
       if (start_cycle[i] - start_cycle[base] != fig_start[i]) begin
         case_error($sformatf("iteration %0d starts at S%0d + %0d, model S%0d + %0d", i, base,
                              start_cycle[i] - start_cycle[base], base, fig_start[i]));
@@ -688,6 +697,11 @@ module tb_mz_dec_engine #(
       "fbflag": expect_amount = got_fallback;
       "decided": expect_amount = got_decided_sum;
       "overturned": expect_amount = exp_overturned;
+      "passreenable": expect_amount = exp_pass_reenables;
+      "limitend": expect_amount = (exp_ed_end == 2);
+      "crcend": expect_amount = (exp_ed_end == 1);
+      "carried": expect_amount = exp_carried;
+      "fbpassed": expect_amount = (!aborting(action) && got_fallback && got_pass);
       "capfail": expect_amount = (got_iter == max_iter && !got_pass);
       default: begin
         expect_amount = 0;
@@ -771,6 +785,57 @@ module tb_mz_dec_engine #(
     end
     wait_cycles(delay);
     if (res_seen) case_error("the decode ended before the mid-decode event");
+  endtask
+
+  function automatic bit aborting(input integer kind);
+    aborting = kind == ACT_ABORT || kind == ACT_ABORT_EARLY || kind == ACT_ABORT_PASS ||
+        kind == ACT_ABORT_SWITCH || kind == ACT_ABORT_FALLBACK;
+  endfunction
+
+  // Aborts timed into one phase of a decode that the model sends into a fallback: the middle of the
+  // early-decision pass, the cycle after its last write, or the first fallback iteration. The phase is
+  // checked from the iteration pulses when the abort is raised.
+  task automatic wait_into_phase(input integer kind, input integer bound);
+    integer waited;
+    integer delay;
+    if (!exp_fallback || exp_ed_iter < 1) begin
+      case_error($sformatf("scenario not reached: the model gives fallback %0d after %0d early-decision iterations",
+                           exp_fallback, exp_ed_iter));
+      return;
+    end
+    waited = 0;
+    if (kind == ACT_ABORT_PASS) begin
+      while (n_starts == 0 && !res_seen && waited < bound) begin
+        @(negedge clk);
+        waited = waited + 1;
+      end
+      wait_cycles(1 + fig_last[exp_ed_iter-1] / 2);
+      if (res_seen || n_starts < 1 || n_dones >= exp_ed_iter) begin
+        case_error($sformatf("abort not in the early-decision pass (%0d starts, %0d iterations done)", n_starts,
+                             n_dones));
+      end
+    end else if (kind == ACT_ABORT_SWITCH) begin
+      while (n_dones < exp_ed_iter && !res_seen && waited < bound) begin
+        @(negedge clk);
+        waited = waited + 1;
+      end
+      if (res_seen || n_dones != exp_ed_iter || n_starts != exp_ed_iter) begin
+        case_error($sformatf("abort not between the pass and the fallback (%0d starts, %0d iterations done)",
+                             n_starts, n_dones));
+      end
+    end else begin
+      while (n_starts <= exp_ed_iter && !res_seen && waited < bound) begin
+        @(negedge clk);
+        waited = waited + 1;
+      end
+      case_rng = xorshift(case_rng);
+      delay = 1 + case_rng % 64;
+      wait_cycles(delay);
+      if (res_seen || n_starts <= exp_ed_iter || n_dones > exp_ed_iter) begin
+        case_error($sformatf("abort not in the first fallback iteration (%0d starts, %0d iterations done)",
+                             n_starts, n_dones));
+      end
+    end
   endtask
 
   function automatic integer watchdog_cycles;
@@ -863,6 +928,11 @@ module tb_mz_dec_engine #(
         abort = 1'b1;
         abort_cycle = cycle;
       end
+      if (!hung && (action == ACT_ABORT_PASS || action == ACT_ABORT_SWITCH || action == ACT_ABORT_FALLBACK)) begin
+        wait_into_phase(action, bound);
+        abort = 1'b1;
+        abort_cycle = cycle;
+      end
       if (!hung && (action == ACT_RESET || action == ACT_RESET_LOAD || action == ACT_RESET_STREAM)) begin
         if (action == ACT_RESET) wait_into_decode(bound);
         if (action == ACT_RESET_LOAD) wait_cycles(2);
@@ -905,7 +975,7 @@ module tb_mz_dec_engine #(
       end
 
       close_case;
-      if (action == ACT_ABORT || action == ACT_ABORT_EARLY) begin
+      if (aborting(action)) begin
         $display("[engine] %s BG%0d Zc=%0d K'=%0d cap=%0d | aborted %0d after %0d iteration starts | result %0d cycles after the abort | %s",
                  name, bg, zc, kp, max_iter, got_aborted, n_starts, res_cycle - abort_cycle,
                  case_errors ? (known ? "KNOWN ISSUE" : "FAIL") : "ok");

@@ -25,7 +25,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import engine_vectors  # noqa: E402
 
 RESULTS = ("pass", "crc_ok", "syn_zero", "fallback", "iterations", "ed_iterations", "crc", "app_writes",
-           "decided_sum", "figures", "layers", "reenables", "overturned", "ed_end")
+           "decided_sum", "figures", "layers", "reenables", "overturned", "ed_end", "carried")
 ED_FIELDS = ("ed", "edlimit", "t0", "td", "expect")
 
 
@@ -98,7 +98,15 @@ MODEL_SIDE = {
     "decided": lambda r: r["decided_sum"] > 0,
     "overturned": lambda r: r["overturned"] > 0,
     "capfail": lambda r: r["iterations"] == r["cap"] and r["pass"] == 0,
+    "passreenable": lambda r: r["reenables"] > 0,
+    "limitend": lambda r: r["ed_end"] == 2,
+    "crcend": lambda r: r["ed_end"] == 1,
+    "carried": lambda r: r["carried"] > 0,
+    "fbpassed": lambda r: r["fallback"] == 1 and r["pass"] == 1,
 }
+
+
+CHECKER_WORDS = ("decide", "reenable", "fallback", "limit", "crcfallback")
 
 
 def check_suite(model, path, suite, run_seed):
@@ -114,6 +122,9 @@ def check_suite(model, path, suite, run_seed):
         result = model.decode(row, llr, harq_w, lanes, ed, edlimit, t0, td)
         missed = []
         for word in ([] if expect == "none" else expect.split(",")):
+            # An abort cuts the checker's events short, so their absence is not the model's to show
+            if row[12] and word.startswith("!") and word[1:] in CHECKER_WORDS:
+                continue
             if MODEL_SIDE[word.lstrip("!")](result) == word.startswith("!"):
                 missed.append(word)
         note = " (aborted in the testbench)" if row[12] else ""

@@ -26,6 +26,9 @@ Case fields (key=value, defaults in DEFAULTS):
   t0, td     decision threshold T0 + TD i (N or rand)
   hbbp, resbp            percent of cycles with hard-bit or result ready low
   action     none, abort (mid-iterations), abort_early (from the first cycle),
+             abort_pass, abort_switch, abort_fallback (in the middle of the
+             early-decision pass, right after its last write, or in the first
+             fallback iteration, of a decode that falls back),
              reset (mid-iterations), reset_load (in the APP load),
              reset_stream (after the first hard-bit beat)
   gap        idle cycles between the previous result and this command
@@ -48,7 +51,8 @@ SET_BASES = (2, 3, 5, 7, 9, 11, 13, 15)
 GRAPH = {1: {"kb": 22, "rows": 46, "cols": 68}, 2: {"kb": 10, "rows": 42, "cols": 52}}
 CRC_SEL = {"24a": 0, "24b": 1, "16": 2}
 CRC_NAME = {0: "24A", 1: "24B", 2: "16"}
-ACTIONS = {"none": 0, "abort": 1, "abort_early": 2, "reset": 3, "reset_load": 4, "reset_stream": 5}
+ACTIONS = {"none": 0, "abort": 1, "abort_early": 2, "reset": 3, "reset_load": 4, "reset_stream": 5,
+           "abort_pass": 6, "abort_switch": 7, "abort_fallback": 8}
 DEFAULTS = {
     "bg": "1", "zc": "384", "kp": "full", "crc": "auto", "crcok": "1", "llr": "clean:24", "tx": "all",
     "cover": "auto", "iter": "2", "term": "0", "offset": "1", "hbbp": "20", "resbp": "20",
@@ -56,7 +60,7 @@ DEFAULTS = {
     "ed": "0", "edlimit": "4", "t0": "256", "td": "16", "expect": "none",
 }
 EXPECT_WORDS = ("decide", "reenable", "fallback", "limit", "crcfallback", "edpass", "fbflag", "decided",
-                "overturned", "capfail")
+                "overturned", "capfail", "passreenable", "limitend", "crcend", "carried", "fbpassed")
 
 
 # CASE LIST
