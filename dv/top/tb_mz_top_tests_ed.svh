@@ -157,8 +157,9 @@ task automatic test_ed_crc_fallback();
   ed_require(last, 0, status[MZ_S_ITER+:8] == last.field(MZ_D_MAX_ITER, 8), "the cap reached with termination off");
 endtask
 
-// The early-decision pass ends at its limit: with iterations left the block falls back, and
-// with the limit equal to the cap it ends without a fallback
+// The early-decision pass ends at its limit: with iterations left the block falls back,
+// continues from its APP values and passes, and with the limit equal to the cap it ends
+// without a fallback
 task automatic test_ed_limit();
   mz_job room;
   mz_job none;
@@ -177,7 +178,8 @@ task automatic test_ed_limit();
   for (int r = 0; r < room.cbs(); r++) begin
     status = ed_status_seen(room, r);
     ed_require(room, r, status[MZ_S_FALLBACK] && status[MZ_S_ED_ITER+:8] == room.field(MZ_D_ED_LIMIT, 8) &&
-               status[MZ_S_ITER+:8] > status[MZ_S_ED_ITER+:8], "a fallback at the limit");
+               status[MZ_S_ITER+:8] > status[MZ_S_ED_ITER+:8] && status[MZ_S_PASS] &&
+               status[MZ_S_DECIDED_SUM+:32] != 0, "a fallback at the limit after decided bits, then a pass");
     status = ed_status_seen(none, r);
     ed_require(none, r, !status[MZ_S_FALLBACK] && status[MZ_S_ED_ITER+:8] == none.field(MZ_D_ED_LIMIT, 8) &&
                status[MZ_S_ITER+:8] == none.field(MZ_D_MAX_ITER, 8), "the limit at the cap without a fallback");
@@ -286,7 +288,7 @@ task automatic test_ed_random_mix();
 endtask
 
 // Latency of a block whose early-decision pass ends at its limit, so that the fallback
-// reloads the decoder input and runs the iterations left of the cap of 8
+// continues over the iterations left of the cap of 8
 task automatic test_perf_latency_ed();
   mz_job job;
   logic [127:0] status;
