@@ -2,6 +2,7 @@
 """Early decision against standard decoding in the fixed-point model (BG1, Zc = 64, rate 1/2)."""
 import argparse
 import itertools
+import multiprocessing
 import sys
 import time
 
@@ -11,10 +12,15 @@ import mz_link as link
 
 BG, ZC, KP, E = 1, 64, 1408, 2816
 
-# T0 and TD in APP steps (eight per nat), ED_LIMIT in iterations
+# T0 and TD in APP steps (eight per nat), ED_LIMIT in iterations, below the cap so that failing blocks fall back.
+# Standard decoding takes about 7 iterations at the operating point, and a limit of 3 cut no more than 1% of the
+# writes on the tuning blocks, so the search starts at 5.
 T0_CHOICES = (64, 96, 128, 160, 192, 256)
 TD_CHOICES = (0, 16, 32, 64)
-LIMIT_CHOICES = (4, 6, 8)
+LIMIT_CHOICES = (5, 6, 7)
+
+# Blocks and model of the worker processes, inherited at fork
+shared = {}
 
 
 def draw(model, code, snr, seed, blocks, batch=250):
@@ -29,18 +35,42 @@ def draw(model, code, snr, seed, blocks, batch=250):
     return bits, inputs
 
 
-def run(model, code, bits, inputs, args, ed=None):
-    totals = {"errors": 0, "app_writes": 0, "decided_sum": 0, "fallbacks": 0, "iterations": 0}
-    for sent, dec_in in zip(bits, inputs):
+def run_span(task):
+    first, last, ed = task
+    model, code, args = shared["model"], shared["code"], shared["args"]
+    totals = dict.fromkeys(("errors", "app_writes", "decided_sum", "fallbacks", "fallbacks_passed",
+                            "limit_fallbacks", "crc_fallbacks", "iterations"), 0)
+    for sent, dec_in in zip(shared["bits"][first:last], shared["inputs"][first:last]):
         result = model.decode(code, dec_in, args.max_iter, args.offset, ed)
-        totals["errors"] += int(not result["pass"] or not np.array_equal(result["hard"], sent))
+        error = int(not result["pass"] or not np.array_equal(result["hard"], sent))
+        totals["errors"] += error
         totals["app_writes"] += result["app_writes"]
         totals["decided_sum"] += result["decided_sum"]
         totals["fallbacks"] += result["fallback"]
+        totals["fallbacks_passed"] += result["fallback"] and not error
+        totals["limit_fallbacks"] += result["fallback"] and result["ed_end"] == 2
+        totals["crc_fallbacks"] += result["fallback"] and result["ed_end"] == 1
         totals["iterations"] += result["iterations"]
-    totals["blocks"] = len(bits)
-    totals["fer"] = totals["errors"] / len(bits)
     return totals
+
+
+def add(parts, blocks):
+    totals = {key: sum(part[key] for part in parts) for key in parts[0]}
+    totals["blocks"] = blocks
+    totals["fer"] = totals["errors"] / blocks
+    return totals
+
+
+def workers(model, code, bits, inputs, args):
+    """Pool whose processes see these blocks."""
+    shared.update(model=model, code=code, bits=bits, inputs=inputs, args=args)
+    return multiprocessing.get_context("fork").Pool(args.workers)
+
+
+def run(pool, blocks, args, ed=None):
+    step = -(-blocks // args.workers)
+    parts = pool.map(run_span, [(first, first + step, ed) for first in range(0, blocks, step)])
+    return add(parts, blocks)
 
 
 def search(model, code, args):
@@ -73,7 +103,8 @@ def search(model, code, args):
 def line(label, totals):
     return (f"{label:9s} blocks {totals['blocks']}  errors {totals['errors']}  FER {totals['fer']:.2e}  "
             f"APP_WRITES {totals['app_writes']}  DECIDED_SUM {totals['decided_sum']}  "
-            f"fallbacks {totals['fallbacks']}  iterations {totals['iterations']}")
+            f"fallbacks {totals['fallbacks']} ({totals['fallbacks_passed']} passed)  "
+            f"iterations {totals['iterations']}")
 
 
 def main():
@@ -97,7 +128,10 @@ def main():
     parser.add_argument("--fer-ratio", type=float, default=1.5)
     parser.add_argument("--write-cut", type=float, default=0.20)
     parser.add_argument("--tune-margin", type=float, default=1.2)
+    parser.add_argument("--workers", type=int, default=3)
     args = parser.parse_args()
+    if max(LIMIT_CHOICES) >= args.max_iter:
+        sys.exit(f"every ED_LIMIT must be below the cap of {args.max_iter}")
 
     model = link.Model(args.lib, args.tables)
     code = link.Code(BG, ZC, KP, E)
@@ -116,19 +150,24 @@ def main():
 
     # THRESHOLDS FROM THE TUNING BLOCKS
     bits, inputs = draw(model, code, snr, [args.tune_seed], args.tune_blocks)
-    standard = run(model, code, bits, inputs, args)
-    print(f"tuning on {args.tune_blocks} blocks of seed [{args.tune_seed}]: {line('standard', standard)}")
-    best = None
-    for limit, t0, td in itertools.product(LIMIT_CHOICES, T0_CHOICES, TD_CHOICES):
-        totals = run(model, code, bits, inputs, args, (limit, t0, td))
-        cut = 1 - totals["app_writes"] / standard["app_writes"]
-        fits = totals["errors"] <= args.tune_margin * standard["errors"]
-        print(f"  ED_LIMIT {limit} T0 {t0:3d} TD {td:2d}  errors {totals['errors']:3d}  write cut {cut:6.1%}  "
-              f"fallbacks {totals['fallbacks']}{'' if fits else '  (FER too high)'}", flush=True)
-        if fits and (best is None or cut > best[0]):
-            best = (cut, limit, t0, td)
+    settings = list(itertools.product(LIMIT_CHOICES, T0_CHOICES, TD_CHOICES))
+    with workers(model, code, bits, inputs, args) as pool:
+        standard = run(pool, len(bits), args)
+        print(f"tuning on {args.tune_blocks} blocks of seed [{args.tune_seed}]: {line('standard', standard)}")
+        tasks = [(0, len(bits), (limit, t0, td)) for limit, t0, td in settings]
+        results = pool.imap(run_span, tasks)
+        best = None
+        for (limit, t0, td), part in zip(settings, results):
+            totals = add([part], len(bits))
+            cut = 1 - totals["app_writes"] / standard["app_writes"]
+            fits = totals["errors"] <= args.tune_margin * standard["errors"] and totals["fallbacks"] > 0
+            print(f"  ED_LIMIT {limit} T0 {t0:3d} TD {td:2d}  errors {totals['errors']:3d}  write cut {cut:6.1%}  "
+                  f"fallbacks {totals['fallbacks']} ({totals['fallbacks_passed']} passed)"
+                  f"{'' if fits else '  (FER too high or no fallback)'}", flush=True)
+            if fits and (best is None or cut > best[0]):
+                best = (cut, limit, t0, td)
     if best is None:
-        print("RESULT no threshold set keeps the tuning FER")
+        print("RESULT no threshold set keeps the tuning FER with a fallback taken")
         print("FAIL ed")
         return 1
     _, limit, t0, td = best
@@ -137,8 +176,9 @@ def main():
 
     # MEASUREMENT
     bits, inputs = draw(model, code, snr, [args.measure_seed], args.measure_blocks)
-    standard = run(model, code, bits, inputs, args)
-    early = run(model, code, bits, inputs, args, (limit, t0, td))
+    with workers(model, code, bits, inputs, args) as pool:
+        standard = run(pool, len(bits), args)
+        early = run(pool, len(bits), args, (limit, t0, td))
     print(f"measurement on {args.measure_blocks} blocks of seed [{args.measure_seed}] at {snr:.2f} dB:")
     print("  " + line("standard", standard))
     print("  " + line("early", early))
@@ -146,11 +186,16 @@ def main():
     cut = 1 - early["app_writes"] / standard["app_writes"]
     fer_ok = early["errors"] <= args.fer_ratio * standard["errors"]
     cut_ok = cut >= args.write_cut
+    fell_back = early["fallbacks"] > 0
     print(f"RESULT FER ratio {ratio:.2f} (limit {args.fer_ratio}): {'met' if fer_ok else 'missed'}")
     print(f"RESULT APP write cut {cut:.1%} (at least {args.write_cut:.0%}): {'met' if cut_ok else 'missed'}")
+    print(f"RESULT {early['fallbacks']} blocks fell back ({early['limit_fallbacks']} at ED_LIMIT, "
+          f"{early['crc_fallbacks']} on a CRC mismatch), {early['fallbacks_passed']} of them then passed"
+          f"{'' if fell_back else ' (none fell back)'}")
     print(f"({time.time() - began:.0f} s)")
-    print("PASS ed" if fer_ok and cut_ok else "FAIL ed")
-    return 0 if fer_ok and cut_ok else 1
+    passed = fer_ok and cut_ok and fell_back
+    print("PASS ed" if passed else "FAIL ed")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

@@ -18,9 +18,10 @@ accuracy: $(FER_LIB) $(FER_TABLES)
 	set -o pipefail; $(FER_ENV) python3 dv/fer/accuracy.py --lib $(FER_LIB) --tables $(FER_TABLES) --seed $(SEED) \
 	  | tee $(FER_BUILD)/accuracy.log
 
+ED_WORKERS := 3
 ed: $(FER_LIB) $(FER_TABLES)
 	set -o pipefail; $(FER_ENV) python3 dv/fer/ed_experiment.py --lib $(FER_LIB) --tables $(FER_TABLES) \
-	  | tee $(FER_BUILD)/ed.log
+	  --workers $(ED_WORKERS) | tee $(FER_BUILD)/ed.log
 
 # EARLY-DECISION SAMPLE THROUGH THE ENGINE
 # Operating point and thresholds as chosen by make ed. The sample seeds differ from those of make ed.
@@ -30,13 +31,15 @@ ED_SAMPLE_T0 := 160
 ED_SAMPLE_TD := 0
 ED_SAMPLE_SEED := 51
 ed_sample_vectors = $(FER_ENV) python3 dv/py/ed_sample_vectors.py --out $(1) --blocks $(2) --seed $(ED_SAMPLE_SEED) \
-  --snr $(ED_SAMPLE_SNR) --ed-limit $(ED_SAMPLE_LIMIT) --t0 $(ED_SAMPLE_T0) --td $(ED_SAMPLE_TD)
+  --snr $(ED_SAMPLE_SNR) --ed-limit $(ED_SAMPLE_LIMIT) --t0 $(ED_SAMPLE_T0) --td $(ED_SAMPLE_TD) \
+  --lib $(FER_LIB) --tables $(FER_TABLES) --min-fallbacks $(3)
 
-$(FER_BUILD)/ed_sample/run.txt: dv/py/ed_sample_vectors.py dv/fer/mz_link.py
-	$(call ed_sample_vectors,$(dir $@),50)
+# The 50-block sample must hold blocks that fall back
+$(FER_BUILD)/ed_sample/run.txt: dv/py/ed_sample_vectors.py dv/fer/mz_link.py $(FER_LIB) $(FER_TABLES)
+	$(call ed_sample_vectors,$(dir $@),50,1)
 
-$(FER_BUILD)/ed_sample_ci/run.txt: dv/py/ed_sample_vectors.py dv/fer/mz_link.py
-	$(call ed_sample_vectors,$(dir $@),8)
+$(FER_BUILD)/ed_sample_ci/run.txt: dv/py/ed_sample_vectors.py dv/fer/mz_link.py $(FER_LIB) $(FER_TABLES)
+	$(call ed_sample_vectors,$(dir $@),8,0)
 
 # The 8-block sample runs in make test
 TESTS += fer/ed_sample_ci

@@ -5,7 +5,9 @@ Writes OUT/run.txt (header "LANES HARQ_W COUNT", then one decode a line with
 the fields of engine_vectors.py followed by ED_EN ED_LIMIT T0 TD) and, per
 block, NAME.llr (decoder input of bit n on line n, 8-bit hex) and NAME.bits
 (the K' sent bits). The blocks are QPSK on AWGN through the rate matcher,
-with the LLR scaling of the FER experiments."""
+with the LLR scaling of the FER experiments. With --lib the model decodes
+every block and the sample must hold at least --min-fallbacks blocks that
+fall back."""
 import argparse
 import os
 import sys
@@ -42,7 +44,12 @@ def main():
     parser.add_argument("--max-iter", type=int, default=8)
     parser.add_argument("--offset", type=int, default=4)
     parser.add_argument("--lanes", type=int, default=384)
+    parser.add_argument("--lib", help="shared object of the model, to count the blocks that fall back")
+    parser.add_argument("--tables", help="base-graph table of mz_vectors.py tables, with --lib")
+    parser.add_argument("--min-fallbacks", type=int, default=0)
     args = parser.parse_args()
+    model = link.Model(args.lib, args.tables) if args.lib else None
+    fallbacks = fallbacks_passed = 0
 
     code = link.Code(BG, ZC, KP, E)
     rng = np.random.default_rng([args.seed, 41])
@@ -55,6 +62,11 @@ def main():
     for block in range(args.blocks):
         name = f"ed_{block:03d}"
         dec_in = decoder_input(code, llr[block])
+        if model:
+            result = model.decode(code, dec_in.astype(np.int16), args.max_iter, args.offset,
+                                  (args.ed_limit, args.t0, args.td))
+            fallbacks += result["fallback"]
+            fallbacks_passed += result["fallback"] and result["pass"]
         with open(os.path.join(args.out, name + ".llr"), "w") as handle:
             handle.write("\n".join(f"{v & 0xFF:02x}" for v in dec_in) + "\n")
         with open(os.path.join(args.out, name + ".bits"), "w") as handle:
@@ -62,6 +74,11 @@ def main():
         rows.append([name, BG, ZC, KP, CRC16, args.max_iter, 1, args.offset, code.cover_cols, app_per_iter, 20, 20,
                      0, int(rng.integers(0, 4)), 0, 1, 0, int(rng.integers(1, 1 << 31)),
                      1, args.ed_limit, args.t0, args.td, "none"])
+    if model:
+        print(f"the model falls back on {fallbacks} of the {args.blocks} blocks, and {fallbacks_passed} of these pass")
+        if fallbacks < args.min_fallbacks:
+            print(f"FAIL fewer than {args.min_fallbacks} blocks fall back, so no run list is written")
+            return 1
     with open(os.path.join(args.out, "run.txt"), "w") as handle:
         handle.write(f"{args.lanes} {link.HARQ_W} {len(rows)}\n")
         for row in rows:
