@@ -177,9 +177,14 @@ Datapath notes
 * A fallback at ``ED_LIMIT`` keeps the APP and check memories. The next
   iteration issues as any gated iteration does, with early decision off, and
   phase 2 treats a decided lane that it writes while early decision is off as
-  a re-enable. A fallback after a CRC mismatch clears the scoreboard, the
-  check messages and the decided count, and reloads the APP memory from the
-  input buffer.
+  a re-enable. The check processors fold this into the flag that selects a
+  re-enable, so the wide stage of phase 2 is unchanged. A fallback after a CRC
+  mismatch clears the scoreboard, the check messages and the decided count,
+  and reloads the APP memory from the input buffer.
+* An abort seen in the cycle that decides the last iteration of the pass ends
+  the decode there, without a fallback. An abort seen after that cycle stops
+  the fallback at its next layer boundary, and the result carries
+  ``FALLBACK``.
 * The abort input is registered before the issue logic, so an abort stops one
   cycle later than the port shows it.
 

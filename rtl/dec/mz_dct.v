@@ -420,7 +420,6 @@ module mz_dct #(
   wire        decide_passed;
   wire        decode_end;
   wire        ed_check;
-  wire        ed_fallback;
   wire [ 7:0] iter_finished;
   reg         crc_first_q;
   wire        check_end;
@@ -469,7 +468,6 @@ module mz_dct #(
       .passed_o         (decide_passed),
       .decode_end_o     (decode_end),
       .ed_check_o       (ed_check),
-      .ed_fallback_o    (ed_fallback),
       .iter_started_o   (mz_dct_res_iter_o),
       .iter_finished_o  (iter_finished),
       .check_i          (state_q == S_CHECK),
@@ -533,8 +531,6 @@ module mz_dct #(
       end
       S_DECODE: begin
         if (abort_drained || (decode_end && abort_now)) begin
-          gen_flush = 1'b1;
-        end else if (decode_end && ed_fallback) begin
           gen_flush = 1'b1;
         end else if (decode_end) begin
           gen_start = 1'b1;
@@ -607,8 +603,6 @@ module mz_dct #(
           end else if (decode_end && ed_check) begin
             state_q     <= S_CHECK;
             crc_first_q <= 1'b1;
-          end else if (decode_end && ed_fallback) begin
-            state_q <= S_RESTART;
           end else if (decode_end && decide_passed) begin
             state_q     <= S_READOUT;
             syn_zero_q  <= 1'b1;

@@ -59,7 +59,6 @@ module mz_dct_ed #(
     output wire passed_o,
     output wire decode_end_o,
     output wire ed_check_o,
-    output wire ed_fallback_o,
     output wire [7:0] iter_started_o,
     output wire [7:0] iter_finished_o,
 
@@ -174,8 +173,9 @@ module mz_dct_ed #(
   wire decide_final = (finished_next >= cmd_max_iter_i);
 
   // EARLY-DECISION PASS
-  // The pass checks every iteration. A passing one goes to the CRC check, and the limit ends the pass
-  // with a fallback while iterations remain.
+  // The pass checks every iteration. A passing one goes to the CRC check. The limit switches early
+  // decision off while iterations remain, and the decode goes on from the current APP values and
+  // messages, unless an abort is pending, which ends the decode there.
   reg ed_pass_q;
   reg fallback_q;
   reg [7:0] ed_iter_q;
@@ -183,9 +183,9 @@ module mz_dct_ed #(
   wire [7:0] ed_iter_next = ed_iter_q + 8'd1;
   wire ed_limit_hit = ed_pass_q && (ed_iter_next == cmd_ed_limit_q);
   wire ed_check = ed_pass_q && decide_passed;
-  wire ed_fallback = ed_limit_hit && !decide_passed && !decide_final;
+  wire ed_switch = decide && ed_limit_hit && !decide_passed && !decide_final && !abort_i;
   wire [11:0] ed_thr_sum = {1'b0, ed_thr_q} + {4'd0, cmd_td_q};
-  wire decode_end = decide && (decide_final || ed_check || ed_limit_hit || (cmd_term_q && decide_passed));
+  wire decode_end = decide && (decide_final || ed_check || (ed_limit_hit && abort_i) || (cmd_term_q && decide_passed));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,7 +233,7 @@ module mz_dct_ed #(
     end else if (clear_i) begin
       ed_pass_q  <= cmd_ed_q;
       fallback_q <= 1'b0;
-    end else if (restart_i) begin
+    end else if (restart_i || ed_switch) begin
       ed_pass_q  <= 1'b0;
       fallback_q <= 1'b1;
     end
@@ -316,6 +316,7 @@ module mz_dct_ed #(
       .zp_i            (zp_i),
       .write_i         (write_i),
       .iter_end_i      (iter_end_i),
+      .pass_i          (ed_pass_q),
       .kept_count_i    (kept_count_i),
       .decide_count_i  (decide_count_i),
       .reenable_count_i(reenable_count_i),
@@ -336,7 +337,6 @@ module mz_dct_ed #(
   assign ed_check_o = ed_check;
   assign end_limit_o = decide && ed_limit_hit && !decide_passed && !abort_i;
   assign end_crc_o = check_end_q && !abort_i && !crc_zero;
-  assign ed_fallback_o = ed_fallback;
   assign iter_started_o = iter_started_q;
   assign iter_finished_o = iter_finished_q;
   assign check_end_o = check_end_q;

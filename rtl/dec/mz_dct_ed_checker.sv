@@ -13,6 +13,9 @@ module mz_dct_ed_checker #(
     input wire [7:0] cmd_max_iter_i,
 
     // early-decision pass
+    input wire       ed_switch,
+    input wire       check_restart,
+    input wire       write_i,
     input wire       ed_pass_q,
     input wire       fallback_q,
     input wire [7:0] ed_iter_q,
@@ -31,8 +34,16 @@ module mz_dct_ed_checker #(
   else $error("dct_ed: fallback started with %0d of %0d iterations done", iter_finished_q, cmd_max_iter_i);
 
   a_fallback_once :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> cmd_ed_q && !fallback_q && ed_pass_q)
+  assert property (@(posedge clk) disable iff (!rst_n) restart_i || ed_switch |-> cmd_ed_q && !fallback_q && ed_pass_q)
   else $error("dct_ed: fallback without an early-decision pass to end");
+
+  a_reload_after_crc :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> $past(check_restart))
+  else $error("dct_ed: decoder input reloaded without a CRC mismatch at the end of the pass");
+
+  a_fallback_pass_off :
+  assert property (@(posedge clk) disable iff (!rst_n) fallback_q |-> !ed_pass_q)
+  else $error("dct_ed: early decision on during the fallback");
 
   // PASS BOOKKEEPING
   // The command registers take a new block a cycle before the clear, so that cycle is left out.
@@ -55,9 +66,14 @@ module mz_dct_ed_checker #(
       count_valid |-> {1'b0, decided} + {{(17 - SH_W) {1'b0}}, decide_count_i} >= {{(17 - SH_W) {1'b0}}, reenable_count_i})
   else $error("dct_ed: more bits re-enabled than decided");
 
-  a_no_decisions_in_fallback :
-  assert property (@(posedge clk) disable iff (!rst_n) fallback_q |-> decided == 16'd0)
-  else $error("dct_ed: decided bits during the fallback");
+  // The lane counts of a write come two cycles after it.
+  a_no_decisions_off :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(write_i && !ed_pass_q, 2) |-> decide_count_i == '0)
+  else $error("dct_ed: %0d bits decided with early decision off", decide_count_i);
+
+  a_reload_clears_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(restart_i) |-> decided == 16'd0)
+  else $error("dct_ed: decided bits after the reload of the decoder input");
 
 endmodule
 
@@ -71,6 +87,9 @@ bind mz_dct_ed mz_dct_ed_checker #(
     .cmd_ed_q        (cmd_ed_q),
     .cmd_ed_limit_q  (cmd_ed_limit_q),
     .cmd_max_iter_i  (cmd_max_iter_i),
+    .ed_switch       (ed_switch),
+    .check_restart   (check_restart),
+    .write_i         (write_i),
     .ed_pass_q       (ed_pass_q),
     .fallback_q      (fallback_q),
     .ed_iter_q       (ed_iter_q),

@@ -384,16 +384,19 @@ module mz_ddp #(
   // A threshold at or above the largest APP magnitude decides nothing. T0 is clamped where the
   // saturated re-enable value no longer depends on it.
   reg             ed_decide_en_q;
+  reg             ed_release_q;  // a write re-enables every decided lane
   reg [APP_W-1:0] ed_thr_q;
   reg [APP_W-1:0] ed_t0_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ed_decide_en_q <= 1'b0;
+      ed_release_q   <= 1'b0;
       ed_thr_q       <= {APP_W{1'b0}};
       ed_t0_q        <= {APP_W{1'b0}};
     end else begin
       ed_decide_en_q <= mz_dct_ed_on_i && (mz_dct_ed_thr_i < APP_MAX);
+      ed_release_q   <= !mz_dct_ed_on_i;
       ed_thr_q       <= mz_dct_ed_thr_i[APP_W-1:0];
       ed_t0_q        <= ({1'b0, mz_dct_ed_t0_i} < T0_MAX) ? mz_dct_ed_t0_i[APP_W-1:0] : T0_MAX[APP_W-1:0];
     end
@@ -434,6 +437,7 @@ module mz_ddp #(
           .cm_bank_i    (cm_wbank_q),
           .cm_msg_o     (cm_wdata[lane*MSG_W+:MSG_W]),
           .decide_en_i  (ed_decide_en_q),
+          .release_i    (ed_release_q),
           .threshold_i  (ed_thr_q),
           .t0_i         (ed_t0_q),
           .bank_t_i     (mz_dct_q_rd_bank_i),

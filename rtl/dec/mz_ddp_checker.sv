@@ -38,7 +38,8 @@ module mz_ddp_checker #(
     input wire [       LANES-1:0] kept_p2,
     input wire [       LANES-1:0] decide_p2,
     input wire [       LANES-1:0] changed,
-    input wire                    ed_decide_en_q
+    input wire                    ed_decide_en_q,
+    input wire                    ed_release_q
 );
 
   localparam [APP_W-1:0] APP_MAX = (1 << (APP_W - 1)) - 1;
@@ -101,6 +102,11 @@ module mz_ddp_checker #(
       mz_dct_wr_en_i && !ed_decide_en_q |-> (decide_p2 & window_q) == {LANES{1'b0}})
   else $error("ddp: bit decided outside the early-decision pass");
 
+  a_release_keeps_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_dct_wr_en_i && ed_release_q |-> (kept_p2 & window_q) == {LANES{1'b0}})
+  else $error("ddp: decided lane kept by a write with early decision off");
+
   // HARD BITS
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) column_issue |-> !credit_zero)
@@ -146,5 +152,6 @@ bind mz_ddp mz_ddp_checker #(
     .kept_p2          (kept_p2),
     .decide_p2        (decide_p2),
     .changed          (changed),
-    .ed_decide_en_q   (ed_decide_en_q)
+    .ed_decide_en_q   (ed_decide_en_q),
+    .ed_release_q     (ed_release_q)
 );

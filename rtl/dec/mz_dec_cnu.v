@@ -33,6 +33,7 @@ module mz_dec_cnu #(
 
     // early decision, stable during an iteration
     input wire             decide_en_i,
+    input wire             release_i,    // every decided bit is re-enabled by its write
     input wire [APP_W-1:0] threshold_i,  // below the largest APP magnitude
     input wire [APP_W-1:0] t0_i,
 
@@ -191,17 +192,18 @@ module mz_dec_cnu #(
   reg  [SLOT_W-1:0] slot_p1_q;
   reg               bypass_p1_q;
   reg  [  QE_W-1:0] bypass_entry_q;
-  reg               parity_p1_q;
+  reg               release_p1_q;
 
   // The parity of the sub-layer is taken with the Q read, from phase 1 itself when its last edge
-  // finishes in that cycle, so that the wide stage below does not select it by bank.
+  // finishes in that cycle, so that the wide stage below does not select it by bank. A decided bit
+  // is released by an unsatisfied check, or by any write while early decision is off.
   wire              parity_finish = update_s4_i && last_s4_i && (bank_s4_i == bank_t_i);
 
   always @(posedge clk) begin
-    bank_p1_q   <= bank_t_i;
-    slot_p1_q   <= slot_t_i;
+    bank_p1_q <= bank_t_i;
+    slot_p1_q <= slot_t_i;
     bypass_p1_q <= bypass_t_i;
-    parity_p1_q <= parity_finish ? parity_next : parity_done_q[bank_t_i];
+    release_p1_q <= (parity_finish ? parity_next : parity_done_q[bank_t_i]) || release_i;
     if (bypass_t_i) begin
       bypass_entry_q <= q_entry_s4_o;
     end
@@ -217,10 +219,10 @@ module mz_dec_cnu #(
   wire signed [APP_W:0] new_value = new_negative ? -new_abs : new_abs;
 
   // EARLY DECISION
-  // An unsatisfied check re-enables a decided bit from s T0 instead of its forced value, and that
-  // write takes no decision. A decided bit of a satisfied check keeps its forced value.
-  wire reenable = p1_decided && parity_p1_q;
-  wire kept = p1_decided && !parity_p1_q;
+  // A released bit is re-enabled from s T0 instead of its forced value, and that write takes no
+  // decision. A decided bit of a satisfied check keeps its forced value during the pass.
+  wire reenable = p1_decided && release_p1_q;
+  wire kept = p1_decided && !release_p1_q;
   wire signed [APP_W:0] t0_abs = $signed({1'b0, t0_i});
   wire signed [APP_W:0] base = reenable ? (p1_old_hard ? -t0_abs : t0_abs) : $signed({p1_q[APP_W-1], p1_q});
   wire signed [APP_W:0] app_full = base + new_value;

@@ -7,11 +7,12 @@ module mz_dec_count #(
     input wire rst_n,
 
     // decode events
-    input wire            clear_i,    // new code block
-    input wire            restart_i,  // fallback, no decided bits
+    input wire            clear_i,     // new code block
+    input wire            restart_i,   // reload after a CRC mismatch
     input wire [SH_W-1:0] zp_i,
     input wire            write_i,
     input wire            iter_end_i,
+    input wire            pass_i,      // early-decision pass
 
     // lane counts of a write, COUNT_DELAY cycles after it
     input wire [SH_W-1:0] kept_count_i,
@@ -38,7 +39,7 @@ module mz_dec_count #(
       end_q   <= {COUNT_DELAY{1'b0}};
     end else begin
       valid_q[1] <= write_i;
-      end_q[1]   <= iter_end_i;
+      end_q[1]   <= iter_end_i && pass_i;
       for (i = 2; i <= COUNT_DELAY; i = i + 1) begin
         valid_q[i] <= valid_q[i-1];
         end_q[i]   <= end_q[i-1];
@@ -51,7 +52,8 @@ module mz_dec_count #(
 
   // TOTALS
   // Lanes of decided bits are not APP writes. The decided total after the last write of an iteration
-  // goes into the sum, and it is zero outside the early-decision pass.
+  // of the early-decision pass goes into the sum. A fallback at the limit keeps the decided bits
+  // until their first writes, and a restart clears them.
   reg [31:0] app_writes_q;
   reg [15:0] decided_q;
   reg [31:0] decided_sum_q;
