@@ -27,7 +27,7 @@ MUTANT_TIMEOUT = 5400
 
 # UNITS: name, kind, file pattern, make target that must catch the fault
 UNITS = [
-    ("dct", "control", r"rtl/dec/mz_(dct|dec_edgegen|dec_wrseq|dec_engine)\.v$", "mut-engine"),
+    ("dct", "control", r"rtl/dec/mz_(dct|dct_ed|dec_edgegen|dec_wrseq|dec_engine)\.v$", "mut-engine"),
     ("ddp", "data", r"rtl/dec/mz_(ddp|dec_shifter|dec_cnu|dec_hbpack)\.v$", "mut-engine"),
     ("fifo", "control", r"rtl/common/mz_fifo\.v$", "sim-mz_fifo"),
     ("crc", "data", r"rtl/common/mz_crc\.v$", "sim-mz_crc"),
