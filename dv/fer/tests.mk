@@ -26,20 +26,20 @@ ed: $(FER_LIB) $(FER_TABLES)
 # EARLY-DECISION SAMPLE THROUGH THE ENGINE
 # Operating point and thresholds as chosen by make ed. The sample seeds differ from those of make ed.
 ED_SAMPLE_SNR := 1.95
-ED_SAMPLE_LIMIT := 8
-ED_SAMPLE_T0 := 160
+ED_SAMPLE_LIMIT := 7
+ED_SAMPLE_T0 := 192
 ED_SAMPLE_TD := 0
 ED_SAMPLE_SEED := 51
 ed_sample_vectors = $(FER_ENV) python3 dv/py/ed_sample_vectors.py --out $(1) --blocks $(2) --seed $(ED_SAMPLE_SEED) \
   --snr $(ED_SAMPLE_SNR) --ed-limit $(ED_SAMPLE_LIMIT) --t0 $(ED_SAMPLE_T0) --td $(ED_SAMPLE_TD) \
   --lib $(FER_LIB) --tables $(FER_TABLES) --min-fallbacks $(3)
 
-# The 50-block sample must hold blocks that fall back
+# Both samples must hold blocks that fall back
 $(FER_BUILD)/ed_sample/run.txt: dv/py/ed_sample_vectors.py dv/fer/mz_link.py $(FER_LIB) $(FER_TABLES)
 	$(call ed_sample_vectors,$(dir $@),50,1)
 
 $(FER_BUILD)/ed_sample_ci/run.txt: dv/py/ed_sample_vectors.py dv/fer/mz_link.py $(FER_LIB) $(FER_TABLES)
-	$(call ed_sample_vectors,$(dir $@),8,0)
+	$(call ed_sample_vectors,$(dir $@),8,1)
 
 # The 8-block sample runs in make test
 TESTS += fer/ed_sample_ci
