@@ -17,6 +17,10 @@ CHECKS :=
 # reported as KNOWN without failing make test.
 KNOWN_FAILS :=
 
+# Further seeds of the random mixes, beyond the first of each build. They run in make regress, not in
+# make test.
+REGRESS_TESTS :=
+
 # Shipped builds as FILE_LIST:TOP. Each is linted and elaborated with that top.
 LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc \
   rtl/mz_dec_engine.f:mz_dec_engine rtl/mz_ldpc_top.f:mz_ldpc_top rtl/mz_ldpc_top.f:mz_ldpc_top:NUM_ENGINES=1
@@ -103,26 +107,38 @@ check-%: $(BUILD)/check/%.rc
 	@if $(call test_verdict,$*); then grep '^PASS' $(BUILD)/check/$*.log; \
 	else tail -n 30 $(BUILD)/check/$*.log; echo "FAIL $* (log $(BUILD)/check/$*.log)"; exit 1; fi
 
-# The longest runs start first, so that the last jobs to finish are short ones.
-SLOW_FIRST := vl_top_single_cb vl_eng_corner top_read_stall top_perf_throughput top_random_mix_s2 \
-  top_q0_preempt top_random_mix top_multi_cb_w6 top_multi_cb eng_ed_sizes top_desc_checks top_multi_cb_e1 \
-  eng_sizes top_multi_cb_l192 top_ed_random_mix top_lbrm_rv3
+# The longest runs start first, so that the last jobs to finish are short ones. The list is in order of
+# the run times of make test on eight cores.
+SLOW_FIRST := vl_top_single_cb vl_eng_corner top_perf_throughput top_read_stall top_outstanding_limits \
+  formal_faults eng_ed_sizes top_q0_preempt top_random_mix top_multi_cb_w6 top_multi_cb eng_ed_directed \
+  ed_sample_ci macros_top_multi_cb top_desc_checks top_multi_cb_e1 eng_sizes formal_dma_wr_responses \
+  top_multi_cb_l192 top_ed_random_mix top_lbrm_rv3 top_single_cb_e4
 test_rc = $(if $(filter $(1),$(CHECKS)),$(BUILD)/check/$(1).rc,$(BUILD)/sim/$(1).rc)
-test_order = $(filter $(SLOW_FIRST),$(CHECKS) $(test_names)) $(filter-out $(SLOW_FIRST),$(CHECKS) $(test_names))
+slow_first = $(foreach name,$(SLOW_FIRST),$(filter $(name),$(1))) $(filter-out $(SLOW_FIRST),$(1))
+ci_names = $(filter-out $(REGRESS_TESTS),$(CHECKS) $(test_names))
 
-test: check-tools $(foreach name,$(test_order),$(call test_rc,$(name)))
-	@passed=0; known=0; failed=0; \
-	for name in $(CHECKS) $(test_names); do \
-	  dir=$$(case " $(CHECKS) " in *" $$name "*) echo check;; *) echo sim;; esac); \
-	  if test "$$(cat $(BUILD)/$$dir/$$name.rc)" = 0 && grep -q '^PASS' $(BUILD)/$$dir/$$name.log; \
-	  then verdict=PASS; passed=$$((passed + 1)); \
-	  elif case " $(KNOWN_FAILS) " in *" $$name "*) true;; *) false;; esac; \
-	  then verdict=KNOWN; known=$$((known + 1)); \
-	  else verdict=FAIL; failed=$$((failed + 1)); fi; \
-	  echo "$$verdict  $$name  $$(cat $(BUILD)/$$dir/$$name.time 2>/dev/null || echo -)s  $(BUILD)/$$dir/$$name.log"; \
-	done; \
-	echo "$$passed passed, $$known known failures, $$failed failed"; \
-	test $$failed = 0 -a $$passed -gt 0
+# One line a test with its verdict, then the counts; fails on a failure not in KNOWN_FAILS
+define test_summary
+@passed=0; known=0; failed=0; \
+for name in $(1); do \
+  dir=$$(case " $(CHECKS) " in *" $$name "*) echo check;; *) echo sim;; esac); \
+  if test "$$(cat $(BUILD)/$$dir/$$name.rc)" = 0 && grep -q '^PASS' $(BUILD)/$$dir/$$name.log; \
+  then verdict=PASS; passed=$$((passed + 1)); \
+  elif case " $(KNOWN_FAILS) " in *" $$name "*) true;; *) false;; esac; \
+  then verdict=KNOWN; known=$$((known + 1)); \
+  else verdict=FAIL; failed=$$((failed + 1)); fi; \
+  echo "$$verdict  $$name  $$(cat $(BUILD)/$$dir/$$name.time 2>/dev/null || echo -)s  $(BUILD)/$$dir/$$name.log"; \
+done; \
+echo "$$passed passed, $$known known failures, $$failed failed"; \
+test $$failed = 0 -a $$passed -gt 0
+endef
+
+.PHONY: regress
+test: check-tools $(foreach name,$(call slow_first,$(ci_names)),$(call test_rc,$(name)))
+	$(call test_summary,$(ci_names))
+
+regress: check-tools $(foreach name,$(call slow_first,$(REGRESS_TESTS)),$(call test_rc,$(name)))
+	$(call test_summary,$(REGRESS_TESTS))
 
 # LINT AND ELABORATION
 # A build is FILE_LIST:TOP, or FILE_LIST:TOP:NAME=VALUE,... with parameters of the top.
