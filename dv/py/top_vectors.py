@@ -1,21 +1,83 @@
 #!/usr/bin/env python3
 """Vectors of the top-level testbench: every case of top_cases.txt (or the ones named)
-written by mz_vectors.py with the seed of its case line, and the base-graph table."""
+written by mz_vectors.py with the seed of its case line, and the base-graph table. With --mix SEED,
+the jobs that a random mix of that seed adds to the named cases, drawn from the seed."""
 import argparse
 import os
 import sys
+
+import numpy as np
 
 import mz_vectors
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "top_cases.txt")
 
 
+# Draws of a random mix: Es/N0 near the decoding threshold of each Qm at rate 1/2, so that a few
+# blocks fail
+MIX_QM = (1, 2, 4, 6, 8)
+MIX_SNR = {1: -1.0, 2: 2.0, 4: 8.0, 6: 13.0, 8: 18.0}
+
+
+def draw_case(rng, name):
+    """One random job: base graph, size, Qm, G, Ncb, rv list and channel, in the ranges of the
+    directed cases (one or two code blocks, at most four transmissions)."""
+    while True:
+        bg = int(rng.integers(1, 3))
+        # One job in eight of BG1 may take two code blocks
+        high = 476 if bg == 2 else 2104 if rng.integers(0, 8) == 0 else 1054
+        tbs = 8 * int(rng.integers(1, high))
+        try:
+            seg = mz_vectors.segment(tbs, bg)
+        except ValueError:
+            continue
+        break
+    qm = int(rng.choice(MIX_QM))
+    c = seg["C"]
+    # Code rate from about 0.9 down to repetition of the whole circular buffer
+    rate = float(rng.uniform(0.2, 0.9)) if rng.integers(0, 6) else float(rng.uniform(0.05, 0.2))
+    e = max(qm, int(seg["KP"] / rate) // qm * qm)
+    e = min(e, 30000 // qm * qm)
+    case = {"name": name, "bg": bg, "tbs": tbs, "qm": qm, "g": e * c,
+            "rv": [0] + [int(rv) for rv in rng.integers(0, 4, int(rng.integers(0, 4)))],
+            "snr": round(MIX_SNR[qm] + 6 * (rate - 0.5) + float(rng.uniform(-1, 4)), 1),
+            "max_iter": int(rng.integers(4, 11)), "seed": int(rng.integers(1, 1 << 30))}
+    if rng.integers(0, 4) == 0:
+        case["ncb"] = int(rng.integers(seg["K"] - 2 * seg["ZC"], seg["N"] + 1))
+    if rng.integers(0, 8) == 0:
+        case["term"] = 0
+    return case
+
+
+def write_mix(out, seed, count):
+    """The jobs of a random mix of this seed in OUT/mix_seedSEED, listed in mix.txt as NAME
+    TRANSMISSIONS followed by the case line."""
+    rng = np.random.default_rng([seed, 0x6D6978])
+    folder = os.path.join(out, f"mix_seed{seed}")
+    os.makedirs(folder, exist_ok=True)
+    lines = []
+    for n in range(count):
+        case = draw_case(rng, f"mix_seed{seed}/job{n:02d}")
+        job = mz_vectors.write_job(os.path.join(out, case["name"]), case, case["seed"])
+        fields = " ".join(f"{key}={','.join(map(str, value)) if isinstance(value, list) else value}"
+                          for key, value in case.items() if key != "name")
+        lines.append(f"{case['name']} {len(job['tx'])} {fields} C={job['seg']['C']} Zc={job['seg']['ZC']}")
+        print(lines[-1])
+    with open(os.path.join(folder, "mix.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("--cases", default=CASES)
+    parser.add_argument("--mix", type=int, help="write the drawn jobs of the random mix of this seed alone")
+    parser.add_argument("--mix-count", type=int, default=8)
     parser.add_argument("names", nargs="*", help="cases to write (all when none)")
     args = parser.parse_args(argv)
+    if args.mix is not None:
+        write_mix(args.out, args.mix, args.mix_count)
+        return 0
 
     cases = mz_vectors.read_cases(args.cases)
     unknown = set(args.names) - set(cases)

@@ -511,6 +511,28 @@ task automatic test_mixed_queues();
   wait_all();
 endtask
 
+// The jobs drawn for the seed of the run, from the folder that +MIX names below the vectors,
+// join the named cases of a random mix
+function automatic void add_drawn_jobs(ref string names[$], ref int transmissions[$]);
+  string folder;
+  string line;
+  string name;
+  int count;
+  int drawn = 0;
+  int fd;
+  if (!$value$plusargs("MIX=%s", folder)) return;
+  fd = $fopen({vector_dir, "/", folder, "/mix.txt"}, "r");
+  if (fd == 0) $fatal(1, "no drawn jobs in %s/%s", vector_dir, folder);
+  while ($fgets(line, fd) > 0) begin
+    if ($sscanf(line, "%s %d", name, count) != 2) $fatal(1, "%s/mix.txt: unparsed line %s", folder, line);
+    names.push_back(name);
+    transmissions.push_back(count);
+    drawn++;
+  end
+  $fclose(fd);
+  $display("mix: %0d jobs drawn in %s", drawn, folder);
+endfunction
+
 // Random jobs over four queues: HARQ processes stay on one queue, so every retransmission
 // combines onto the write-back before it
 task automatic test_random_mix();
@@ -520,11 +542,14 @@ task automatic test_random_mix();
   int transmissions[$] = '{1, 2, 1, 1, 1, 4, 2, 2, 1, 2, 3, 1, 2};
   int rounds = 16;
   void'($value$plusargs("ROUNDS=%d", rounds));
+  add_drawn_jobs(names, transmissions);
   for (int q = 0; q < 4; q++) setup_queue(q, 8, 4);
   for (int n = 0; n < rounds; n++) begin
     int pick = $urandom_range(names.size() - 1, 0);
     int q = $urandom_range(3, 0);
     mz_job first = load(names[pick], 0);
+    note($sformatf("mix round %0d: %s, %0d transmissions on queue %0d", n, names[pick],
+                   transmissions[pick], q));
     place(first, q);
     run_job(first);
     for (int t = 1; t < transmissions[pick]; t++) begin

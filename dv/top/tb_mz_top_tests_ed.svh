@@ -254,6 +254,7 @@ task automatic test_ed_random_mix();
   int transmissions[$] = '{1, 2, 1, 1, 4, 2, 2, 1, 3, 3, 1, 1};
   int rounds = 8;
   void'($value$plusargs("ROUNDS=%d", rounds));
+  add_drawn_jobs(names, transmissions);
   for (int q = 0; q < 4; q++) setup_queue(q, 8, 4);
   for (int n = 0; n < rounds; n++) begin
     int pick = $urandom_range(names.size() - 1, 0);

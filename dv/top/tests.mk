@@ -31,6 +31,10 @@ TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM
 # Tests of the block that fail today (see the known-issues list); they still run
 TOP_KNOWN_FAILS :=
 
+# Random mixes, and the further seeds that run in make regress alone
+TOP_MIX_TESTS := top_random_mix top_random_mix_s2
+REGRESS_TESTS += top_random_mix_s2
+
 # Further tests of the block by area, each adding to TOP_TESTS, TOP_KNOWN_FAILS and TOP_MODEL
 include $(sort $(wildcard dv/top/tests_*.mk))
 
@@ -51,4 +55,13 @@ TESTS += $(addprefix top/,$(foreach test,$(TOP_TESTS),$(call top_test_name,$(tes
 KNOWN_FAILS += $(TOP_KNOWN_FAILS)
 top_random_mix_SEED := 3
 top_random_mix_s2_SEED := 7
+
+# Each random mix adds jobs drawn from its own seed to its named cases
+top_mix_seed = $(or $($(1)_SEED),$(SEED))
+$(foreach test,$(TOP_MIX_TESTS),$(eval $(test)_PRE += $(TOP_VECTORS)/mix_seed$(call top_mix_seed,$(test)).done))
+$(foreach test,$(TOP_MIX_TESTS),$(eval $(test)_ARGS += +MIX=mix_seed$(call top_mix_seed,$(test))))
 endif
+
+$(TOP_VECTORS)/mix_seed%.done: $(TOP_VECTORS)/done
+	python3 dv/py/top_vectors.py --out $(TOP_VECTORS) --mix $* > $(TOP_VECTORS)/mix_seed$*.log
+	touch $@

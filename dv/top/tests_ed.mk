@@ -15,6 +15,8 @@ $(TOP_ED_VECTORS): $(TOP_VECTORS)/done dv/py/top_ed_vectors.py dv/tests/cases/to
 top_ed_word = $(subst :, ,$(1))
 top_ed_name = top_$(firstword $(call top_ed_word,$(1)))$(if $(word 2,$(call top_ed_word,$(1))),_$(word 2,$(call top_ed_word,$(1))))
 $(foreach test,$(TOP_ED_TESTS),$(eval $(BUILD)/sim/$(call top_ed_name,$(test)).rc: $(TOP_ED_VECTORS)))
+TOP_MIX_TESTS += top_ed_random_mix top_ed_random_mix_e1 top_ed_random_mix_e4 top_ed_random_mix_l96 \
+  top_ed_random_mix_l192 top_ed_random_mix_w6 top_ed_random_mix_w7
 top_ed_random_mix_SEED := 11
 top_ed_random_mix_e1_SEED := 13
 top_ed_random_mix_e4_SEED := 17
