@@ -18,6 +18,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -182,8 +183,9 @@ def run_one(row, work):
     shutil.rmtree(copy, ignore_errors=True)
     # The copy is the committed tree, so that work in progress never decides a verdict
     extract(copy)
-    # Vectors already made by make test are reused; make remakes them if their sources are newer
-    for part in ("vectors", "engine_tb"):
+    # Vectors and C model libraries already made by make test are reused; make remakes them if their
+    # sources are newer
+    for part in ("vectors", "engine_tb", os.path.join("sim", "dpi")):
         made = os.path.join(ROOT, "build", part)
         if os.path.isdir(made):
             shutil.copytree(made, os.path.join(copy, "build", part), symlinks=True)
@@ -221,11 +223,22 @@ def run(args):
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
     simulated = [row for row in rows if row["test"] not in ("eqy", "seq", "waived")]
+    # The proof of the largest module first, because it takes the longest
+    proofs = sorted((row for row in rows if row["test"] in ("eqy", "seq")),
+                    key=lambda row: -os.path.getsize(os.path.join(ROOT, row["file"])))
+
+    def timed(task, row):
+        start = time.monotonic()
+        verdict = task(row)
+        return verdict, time.monotonic() - start
+
+    # The proofs are the longest rows, so they start first and the simulations fill the other jobs
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = dict(zip((row["id"] for row in simulated), pool.map(lambda row: run_one(row, work), simulated)))
-        proofs = list(pool.map(lambda row: (row["id"], prove_any(row)),
-                               [row for row in rows if row["test"] in ("eqy", "seq")]))
-    verdicts.update({ident: "proved equivalent" if proved else "not proved" for ident, proved in proofs})
+        futures = {row["id"]: pool.submit(timed, lambda row: "proved equivalent" if prove_any(row) else "not proved", row)
+                   for row in proofs}
+        futures.update({row["id"]: pool.submit(timed, lambda row: run_one(row, work), row) for row in simulated})
+        results = {ident: future.result() for ident, future in futures.items()}
+    verdicts = {ident: verdict for ident, (verdict, _) in results.items()}
     verdicts.update({row["id"]: "waived" for row in rows if row["test"] == "waived"})
     bad = 0
     for row in rows:
@@ -234,7 +247,8 @@ def run(args):
         known = not good and row["id"] in args.known
         bad += not good and not known
         flag = "" if good else (" (known)" if known else " FAIL")
-        print(f"{row['id']} {row['unit']:5} {row['file']}:{row['line']} {verdict}{flag}")
+        took = f" ({results[row['id']][1]:.0f} s)" if row["id"] in results else ""
+        print(f"{row['id']} {row['unit']:5} {row['file']}:{row['line']} {verdict}{flag}{took}")
     waived = sum(verdict == "waived" for verdict in verdicts.values())
     killed = sum(verdict == "killed" for verdict in verdicts.values())
     proved = sum(verdict == "proved equivalent" for verdict in verdicts.values())
@@ -248,11 +262,11 @@ def run(args):
 
 
 EQY_CONFIG = """[gold]
-read_verilog -I {include} {gold}
+{gold_lib}read_verilog -I {include} {gold}
 prep -top {top}
 
 [gate]
-read_verilog -I {include} {gate}
+{gate_lib}read_verilog -I {include} {gate}
 prep -top {top}
 
 {nomatch}[strategy sat]
@@ -271,12 +285,27 @@ def prove(row):
         return False
     top = os.path.splitext(os.path.basename(row["file"]))[0]
 
-    # Every RTL file is read, so that a module keeps its submodules
+    # Only the module that holds the line is proved. The modules that it instantiates are read as
+    # black boxes, which are the same in both copies, so their outputs are common inputs of the proof
+    # and their inputs are compared like the module's outputs.
     def sources(side):
-        return " ".join(sorted(os.path.join(folder, side, "rtl", part, name)
-                               for part in ("common", "dec", "ul", "dl")
-                               for name in os.listdir(os.path.join(folder, side, "rtl", part))
-                               if name.endswith(".v") and "asap7" not in name))
+        return sorted(os.path.join(folder, side, "rtl", part, name)
+                      for part in ("common", "dec", "ul", "dl")
+                      for name in os.listdir(os.path.join(folder, side, "rtl", part))
+                      if name.endswith(".v") and "asap7" not in name)
+
+    def own(side):
+        return os.path.join(folder, side, row["file"])
+
+    # The files of the modules that it instantiates, one module sitting in each
+    with open(own("gold")) as handle:
+        children = set(re.findall(r"^\s*(mz_\w+)\s*(?:#\s*\(|\w+\s*\()", handle.read(), re.M))
+
+    def library(side):
+        paths = [path for path in sources(side) if path != own(side)
+                 and os.path.splitext(os.path.basename(path))[0] in children]
+        include = os.path.join(folder, "gold", "rtl", "include")
+        return f"read_verilog -I {include} -lib {' '.join(paths)}\n" if paths else ""
     # A note may name nets that the proof leaves unmatched ("unmatched: a b"), where the fault sits on a net
     # whose value differs although every output agrees
     unmatched = re.search(r"unmatched: ([\w* ]+)", row.get("note", ""))
@@ -285,7 +314,8 @@ def prove(row):
         nomatch = f"[match {top}]\n" + "".join(f"gold-nomatch {net}\n" for net in unmatched.group(1).split()) + "\n"
     with open(os.path.join(folder, "check.eqy"), "w") as handle:
         handle.write(EQY_CONFIG.format(include=os.path.join(folder, "gold", "rtl", "include"), top=top,
-                                       gold=sources("gold"), gate=sources("gate"), nomatch=nomatch))
+                                       gold=own("gold"), gate=own("gate"), gold_lib=library("gold"),
+                                       gate_lib=library("gate"), nomatch=nomatch))
     return subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=subprocess.DEVNULL,
                           stderr=subprocess.DEVNULL).returncode == 0
 
