@@ -1211,6 +1211,9 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
   whole = 0.384 * bits / real'(finish - start);
   steady_bits = 8424.0 * (blocks - jobs[0].cbs());
   steady = 0.384 * steady_bits / real'(finish - jobs[0].done_cycle);
+  foreach (jobs[n])
+    $display("PERF throughput %s: job %0d on queue %0d done %0d cycles after the first beat", label, n,
+             jobs[n].queue, jobs[n].done_cycle - start);
   $display("PERF throughput %s: %0d code blocks in %0d cycles from the first beat: %s", label,
            blocks, finish - start, gbps(bits, real'(finish - start)));
   $display("PERF throughput %s: after the first job, %s (target 2.000 Gb/s): %s", label, gbps(
@@ -1219,7 +1222,10 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
                                  steady));
 endtask
 
+// Three jobs a phase: the first fills both engines, and the two after it are measured. A fourth
+// job raised the figures by 2 to 4 %.
 task automatic test_perf_throughput();
+  int jobs_count = 3;
   ddr.ar_ready_pct = 100;
   ddr.aw_ready_pct = 100;
   ddr.w_ready_pct = 100;
@@ -1227,10 +1233,11 @@ task automatic test_perf_throughput();
   ddr.b_valid_pct = 100;
   source.gap_pct = 0;
   source.packet_gap_max = 0;
+  void'($value$plusargs("JOBS=%d", jobs_count));
   setup_queue(0);
   setup_queue(1);
-  perf_throughput_phase("rv 0", 0, 4);
-  perf_throughput_phase("rv 2 onto rv 0", 1, 4);
+  perf_throughput_phase("rv 0", 0, jobs_count);
+  perf_throughput_phase("rv 2 onto rv 0", 1, jobs_count);
 endtask
 
 // DESCRIPTOR CHECKS
