@@ -511,6 +511,28 @@ task automatic test_mixed_queues();
   wait_all();
 endtask
 
+// The jobs drawn for the seed of the run, from the folder that +MIX names below the vectors,
+// join the named cases of a random mix
+function automatic void add_drawn_jobs(ref string names[$], ref int transmissions[$]);
+  string folder;
+  string line;
+  string name;
+  int count;
+  int drawn = 0;
+  int fd;
+  if (!$value$plusargs("MIX=%s", folder)) return;
+  fd = $fopen({vector_dir, "/", folder, "/mix.txt"}, "r");
+  if (fd == 0) $fatal(1, "no drawn jobs in %s/%s", vector_dir, folder);
+  while ($fgets(line, fd) > 0) begin
+    if ($sscanf(line, "%s %d", name, count) != 2) $fatal(1, "%s/mix.txt: unparsed line %s", folder, line);
+    names.push_back(name);
+    transmissions.push_back(count);
+    drawn++;
+  end
+  $fclose(fd);
+  $display("mix: %0d jobs drawn in %s", drawn, folder);
+endfunction
+
 // Random jobs over four queues: HARQ processes stay on one queue, so every retransmission
 // combines onto the write-back before it
 task automatic test_random_mix();
@@ -520,11 +542,14 @@ task automatic test_random_mix();
   int transmissions[$] = '{1, 2, 1, 1, 1, 4, 2, 2, 1, 2, 3, 1, 2};
   int rounds = 16;
   void'($value$plusargs("ROUNDS=%d", rounds));
+  add_drawn_jobs(names, transmissions);
   for (int q = 0; q < 4; q++) setup_queue(q, 8, 4);
   for (int n = 0; n < rounds; n++) begin
     int pick = $urandom_range(names.size() - 1, 0);
     int q = $urandom_range(3, 0);
     mz_job first = load(names[pick], 0);
+    note($sformatf("mix round %0d: %s, %0d transmissions on queue %0d", n, names[pick],
+                   transmissions[pick], q));
     place(first, q);
     run_job(first);
     for (int t = 1; t < transmissions[pick]; t++) begin
@@ -1186,6 +1211,9 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
   whole = 0.384 * bits / real'(finish - start);
   steady_bits = 8424.0 * (blocks - jobs[0].cbs());
   steady = 0.384 * steady_bits / real'(finish - jobs[0].done_cycle);
+  foreach (jobs[n])
+    $display("PERF throughput %s: job %0d on queue %0d done %0d cycles after the first beat", label, n,
+             jobs[n].queue, jobs[n].done_cycle - start);
   $display("PERF throughput %s: %0d code blocks in %0d cycles from the first beat: %s", label,
            blocks, finish - start, gbps(bits, real'(finish - start)));
   $display("PERF throughput %s: after the first job, %s (target 2.000 Gb/s): %s", label, gbps(
@@ -1194,7 +1222,10 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
                                  steady));
 endtask
 
+// Three jobs a phase: the first fills both engines, and the two after it are measured. A fourth
+// job raised the figures by 2 to 4 %.
 task automatic test_perf_throughput();
+  int jobs_count = 3;
   ddr.ar_ready_pct = 100;
   ddr.aw_ready_pct = 100;
   ddr.w_ready_pct = 100;
@@ -1202,10 +1233,11 @@ task automatic test_perf_throughput();
   ddr.b_valid_pct = 100;
   source.gap_pct = 0;
   source.packet_gap_max = 0;
+  void'($value$plusargs("JOBS=%d", jobs_count));
   setup_queue(0);
   setup_queue(1);
-  perf_throughput_phase("rv 0", 0, 4);
-  perf_throughput_phase("rv 2 onto rv 0", 1, 4);
+  perf_throughput_phase("rv 0", 0, jobs_count);
+  perf_throughput_phase("rv 2 onto rv 0", 1, jobs_count);
 endtask
 
 // DESCRIPTOR CHECKS
