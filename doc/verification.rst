@@ -338,11 +338,19 @@ simulations.
      - a completion names a queue with a record taken and not yet done, and
        every record write belongs to such a queue
      - unbounded (k-induction, 8)
+   * - ``formal_hcb_wb``
+     - ``mz_hcb_wb`` with its staging FIFO one bit wide
+     - at most 64 combined beats are taken without a write request, and the
+       staging FIFO holds at most 64
+     - unbounded (PDR)
 
 The two bounded proofs could not be closed by induction, so their sizes are
 reduced until 12 cycles reach two-burst requests and their responses. Per-queue
 completion order is proved in the packer only. The front end's oldest-first
 choice in ``mz_jfe`` is covered by the simulations alone.
+
+In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
+the previous walk has closed, and the DMA side is free.
 
 ``check-formal_faults`` plants one deliberate test bug per proof in a copy of
 the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in

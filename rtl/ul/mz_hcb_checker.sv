@@ -48,7 +48,8 @@ module mz_hcb_checker (
     input logic        wb_head_done,
     input logic [15:0] wb_head_tag,
     input logic [ 6:0] wb_unreq,
-    input logic [ 6:0] wb_staged
+    input logic [ 6:0] wb_staged,
+    input logic        wb_settle
 );
 
   // RESET
@@ -126,6 +127,11 @@ module mz_hcb_checker (
   a_unrequested_staged :
   assert property (@(posedge clk) disable iff (!rst_n) wb_unreq <= 7'd64 && wb_staged <= 7'd64);
 
+  // A walk's first beat is taken only once the previous walk is fully requested, so no request
+  // waits on the address sum with more than that beat unrequested.
+  a_settle_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_settle |-> wb_unreq == 7'd1);
+
   a_walk_open_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       hz_valid && hz_ready |-> walk_valid && walk_ready && wb_used < 3'd4);
@@ -185,5 +191,6 @@ bind mz_hcb mz_hcb_checker u_hcb_checker (
     .wb_head_done (u_wb.head_done),
     .wb_head_tag  ({2'b00, u_wb.job_q[u_wb.head_ptr_q], u_wb.cb_q[u_wb.head_ptr_q]}),
     .wb_unreq     (u_wb.unreq_q),
-    .wb_staged    (u_wb.stage_count)
+    .wb_staged    (u_wb.stage_count),
+    .wb_settle    (u_wb.settle_q)
 );
