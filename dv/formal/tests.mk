@@ -10,7 +10,8 @@ FORMAL_PROOFS := \
   dma_hz:dv/formal/mz_dma_hz.sby: \
   dsp_sch:dv/formal/mz_dsp_sch.sby: \
   opk:dv/formal/mz_opk.sby: \
-  hcb_wb:dv/formal/mz_hcb_wb.sby:
+  hcb_wb:dv/formal/mz_hcb_wb.sby: \
+  harq_order:dv/formal/mz_harq_order.sby:
 
 formal_word = $(word $(2),$(subst :, ,$(1)) -)
 formal_name = $(call formal_word,$(1),1)
