@@ -343,6 +343,13 @@ simulations.
      - at most 64 combined beats are taken without a write request, and the
        staging FIFO holds at most 64
      - unbounded (PDR)
+   * - ``formal_harq_order``
+     - the block sequence of ``mz_rrc``, ``mz_hcb`` and ``mz_dma_hz`` with 3
+       entries
+     - when a block's first prefetch request is taken, the write-back of every
+       earlier HARQ block has an open hazard entry with its tag until its last
+       write request is answered
+     - unbounded (k-induction, 8)
 
 The two bounded proofs could not be closed by induction, so their sizes are
 reduced until 12 cycles reach two-burst requests and their responses. Per-queue
@@ -351,6 +358,26 @@ choice in ``mz_jfe`` is covered by the simulations alone.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
 the previous walk has closed, and the DMA side is free.
+
+``formal_harq_order`` checks the order that the hazard snapshot relies on. The
+property is stronger than the one needed, because it leaves out the overlap
+test, so addresses play no part. The proof script cuts the transposer, the
+walk, the packer and the RAMs of rate recovery and of the combiner, so walk
+and transposer completion, the chunks and the stored data are free. The block
+sequence of ``mz_rrc``, all of ``mz_hcb``'s control and the tracker are the
+real RTL. The DMA's requests, read data and write responses are free, with
+these assumptions:
+
+- one block, chosen freely by its tag, is tracked, and no other block in the
+  trace uses that tag (tags of blocks in flight are unique in the block),
+- the tracked block's entry closes only after its last write request has
+  been taken, as the write engine closes it on that request's response,
+- Ncb is at most 25,344, which is 66 Zc at Zc = 384.
+
+Helper assertions tie the harness to the block state of ``mz_rrc`` and to the
+prefetch's first-request flag. The top checker states the same order with
+overlap on the running block (``a_harq_write_open_at_read`` in
+``mz_ldpc_top_checker``), against the tracker's own entries.
 
 ``check-formal_faults`` plants one deliberate test bug per proof in a copy of
 the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in

@@ -1,5 +1,7 @@
 // Handshake and protocol assertions on the ports of mz_ldpc_top.
-module mz_ldpc_top_checker (
+module mz_ldpc_top_checker #(
+    parameter int HZ_N = 4  // hazard entries of the DMA
+) (
     input logic         clk,
     input logic         rst_n,
 
@@ -74,8 +76,25 @@ module mz_ldpc_top_checker (
     input logic [  2:0] mz_dma_wrreq_issued,
     input logic         mz_rmt_done_valid,
     input logic         mz_jfe_enc_done_ready,
-    input logic [  5:0] mz_rmt_done_job
+    input logic [  5:0] mz_rmt_done_job,
+
+    // HARQ PREFETCH AND WRITE-BACK (inside the block)
+    input logic         mz_rrc_pf_valid,
+    input logic         mz_hcb_pf_ready,
+    input logic [399:0] mz_rrc_pf_prm,
+    input logic         mz_hcb_rdreq_valid,
+    input logic [  2:0] mz_dma_rdreq_ready,
+    input logic [ 63:0] mz_hcb_rdreq_addr,
+    input logic         mz_hcb_rdreq_first,
+    input logic [ 15:0] mz_hcb_rdreq_area,
+    input logic         mz_hcb_wrreq_valid,
+    input logic [ 15:0] mz_hcb_wrreq_tag,
+    input logic         mz_hcb_wrreq_last,
+    input logic [  2:0] mz_dma_wrrsp_valid,
+    input logic [ 15:0] mz_dma_wrrsp_tag
 );
+
+  `include "mz_defs.vh"
 
   localparam int MAX_READS = 32;
   localparam int MAX_WRITES = 16;
@@ -342,6 +361,128 @@ module mz_ldpc_top_checker (
   a_encode_record_after_output :
   assert property (@(posedge clk) disable iff (!rst_n) !record_early);
 
+  // HARQ WRITE-BACK OPEN AT THE NEXT PREFETCH
+  // Every block passes the prefetch handshake in stream order, HARQ or not, and its write-back is
+  // pending from then until the response of its last write request. When a block's first
+  // prefetch request is taken, each earlier pending write-back overlapping the block's area must
+  // hold an open hazard entry with its tag, or the read could pass the write.
+  localparam int HARQ_WRITE_CLIENT = 0;
+  localparam int HARQ_READ_CLIENT = 1;
+
+  typedef struct {
+    int unsigned     serial;
+    int unsigned     tag;
+    longint unsigned first;  // beats
+    longint unsigned last;
+  } harq_block_t;
+
+  typedef struct {
+    int unsigned tag;
+    bit          last;
+  } harq_write_t;
+
+  harq_block_t harq_pending[$];
+  harq_write_t harq_writes[$];  // write-back requests in response order
+  int unsigned harq_reads[$];  // serials of blocks whose first prefetch request is still to come
+  int unsigned harq_serial;
+  logic        harq_unguarded;
+  logic        harq_response_unknown;
+
+  wire [15:0] pf_ncb = mz_rrc_pf_prm[MZ_P_NCB+:16];
+  wire [15:0] pf_tag = {2'b00, mz_rrc_pf_prm[MZ_P_JOB+:6], mz_rrc_pf_prm[MZ_P_CB+:8]};
+  wire        pf_harq = mz_rrc_pf_prm[MZ_P_HARQ_EN];
+  wire        pf_read = pf_harq && !mz_rrc_pf_prm[MZ_P_NEW_DATA];
+
+  logic [HZ_N-1:0] hz_open;
+  logic [    15:0] hz_tag  [HZ_N];
+
+  assign hz_open = u_dma.u_hz.open_q;
+
+  for (genvar entry = 0; entry < HZ_N; entry++) begin : g_hz
+    assign hz_tag[entry] = u_dma.u_hz.g_entry[entry].tag_q;
+  end
+
+  function automatic bit harq_guarded(int unsigned tag);
+    for (int entry = 0; entry < HZ_N; entry++) begin
+      if (hz_open[entry] && int'(hz_tag[entry]) == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      harq_pending.delete();
+      harq_writes.delete();
+      harq_reads.delete();
+      harq_serial           <= 0;
+      harq_unguarded        <= 1'b0;
+      harq_response_unknown <= 1'b0;
+    end else begin
+      harq_unguarded        <= 1'b0;
+      harq_response_unknown <= 1'b0;
+
+      // responses of this cycle count as answered
+      if (mz_dma_wrrsp_valid[HARQ_WRITE_CLIENT]) begin
+        if (harq_writes.size() == 0 || harq_writes[0].tag != int'(mz_dma_wrrsp_tag)) begin
+          harq_response_unknown <= 1'b1;
+        end else begin
+          if (harq_writes[0].last) begin
+            int found[$];
+            found = harq_pending.find_first_index(x) with (x.tag == harq_writes[0].tag);
+            if (found.size() > 0) harq_pending.delete(found[0]);
+          end
+          void'(harq_writes.pop_front());
+        end
+      end
+
+      if (mz_hcb_rdreq_valid && mz_dma_rdreq_ready[HARQ_READ_CLIENT] && mz_hcb_rdreq_first) begin
+        longint unsigned first;
+        longint unsigned last;
+        int unsigned     serial;
+        first = mz_hcb_rdreq_addr >> 6;
+        last = first + mz_hcb_rdreq_area;
+        serial = (harq_reads.size() > 0) ? harq_reads.pop_front() : harq_serial;
+        foreach (harq_pending[i]) begin
+          if (harq_pending[i].serial < serial && harq_pending[i].first < last &&
+              first < harq_pending[i].last && !harq_guarded(harq_pending[i].tag)) begin
+            harq_unguarded <= 1'b1;
+          end
+        end
+      end
+
+      if (mz_hcb_wrreq_valid && mz_dma_wrreq_ready[HARQ_WRITE_CLIENT]) begin
+        harq_write_t write;
+        write.tag  = int'(mz_hcb_wrreq_tag);
+        write.last = mz_hcb_wrreq_last;
+        harq_writes.push_back(write);
+      end
+
+      if (mz_rrc_pf_valid && mz_hcb_pf_ready) begin
+        if (pf_harq) begin
+          harq_block_t block;
+          block.serial = harq_serial;
+          block.tag    = int'(pf_tag);
+          block.first  = mz_rrc_pf_prm[MZ_P_HARQ_ADDR+:64] >> 6;
+          block.last   = block.first + pf_ncb[15:6] + {15'd0, |pf_ncb[5:0]};
+          harq_pending.push_back(block);
+        end
+        if (pf_read && pf_ncb != 16'd0) harq_reads.push_back(harq_serial);
+        harq_serial <= harq_serial + 1;
+      end
+    end
+  end
+
+  a_harq_write_open_at_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !harq_unguarded);
+
+  a_harq_response_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !harq_response_unknown);
+
+  c_harq_read_behind_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      mz_hcb_rdreq_valid && mz_dma_rdreq_ready[HARQ_READ_CLIENT] && mz_hcb_rdreq_first &&
+      (hz_open != '0));
+
 endmodule
 
-bind mz_ldpc_top mz_ldpc_top_checker u_port_checker (.*);
+bind mz_ldpc_top mz_ldpc_top_checker #(.HZ_N(NUM_ENGINES + 2)) u_port_checker (.*);
