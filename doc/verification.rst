@@ -304,11 +304,10 @@ simulations.
        2, read data to one client at a time
      - unbounded (k-induction, 12)
    * - ``formal_dma_rd_requests``
-     - ``mz_dma_rd`` with 4 reads outstanding, requests of 1 to 3 beats in
-       the first 4 KB
+     - ``mz_dma_rd`` with 4 reads outstanding
      - a client gets data only while it has a request open, and only data of
        its own ID
-     - 12 cycles
+     - unbounded (k-induction, 12)
    * - ``formal_dma_wr_limit``
      - ``mz_dma_wr``
      - at most 16 write bursts between AW and B
@@ -351,7 +350,18 @@ simulations.
        write request is answered
      - unbounded (k-induction, 8)
 
-The two bounded proofs could not be closed by induction, so their sizes are
+In ``formal_dma_rd_requests`` helper assertions count each client's open
+requests as the last flags set in its flag FIFO plus the requests in its
+splitter, and each flag FIFO's entries as the bursts in the AR slice, at the
+slave and as last beats in the R FIFO. The newest flag of a client is clear
+only while its splitter still holds the request, and a beat in the R FIFO
+that is not last has its burst still open or its last beat behind it. The
+flag rule and a splitter's nonempty request are also assertions of the DMA
+checker (``a_read_last_flag``, ``a_read_pending_nonempty``). The depth of 12
+lets the base case reach a request split in two bursts, so a planted fault
+fails the proof rather than only its induction step.
+
+``formal_dma_wr_responses`` could not be closed by induction, so its sizes are
 reduced until 12 cycles reach two-burst requests and their responses. Per-queue
 completion order is proved in the packer only. The front end's oldest-first
 choice in ``mz_jfe`` is covered by the simulations alone.
@@ -369,7 +379,8 @@ real RTL. The DMA's requests, read data and write responses are free, with
 these assumptions:
 
 - one block, chosen freely by its tag, is tracked, and no other block in the
-  trace uses that tag (tags of blocks in flight are unique in the block),
+  trace uses that tag (a tag is the job and code-block number, which no two
+  blocks in flight share),
 - the tracked block's entry closes only after its last write request has
   been taken, as the write engine closes it on that request's response,
 - Ncb is at most 25,344, which is 66 Zc at Zc = 384.

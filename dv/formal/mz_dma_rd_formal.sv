@@ -115,21 +115,6 @@ module mz_dma_rd_formal (
     end
   endgenerate
 
-`ifdef MZ_FORMAL_REQUESTS
-  // Requests of at most 3 beats in the first 4 KB page keep the bounded proof short. One that starts
-  // on the last beats of the page still splits into two bursts.
-  generate
-    for (client = 0; client < CLIENTS; client = client + 1) begin : g_small
-      always @(*) begin
-        if (rdreq_valid[client]) begin
-          assume(rdreq_addr[client*64+12+:52] == 52'd0);
-          assume(rdreq_beats[client*16+:16] <= 16'd3);
-        end
-      end
-    end
-  endgenerate
-`endif
-
   // SLAVE
   // The slave returns beats only on IDs with a burst outstanding.
   reg [6:0] id_open_q[0:CLIENTS-1];
@@ -202,17 +187,116 @@ module mz_dma_rd_formal (
   end
 
 `ifdef MZ_FORMAL_REQUESTS
-  // Bounded only: the request count would need an invariant over the last-flag FIFOs.
+  // INTERNALS OF THE REQUEST PATH
+  // Connected by the proof script to each splitter's two request stages, each last-flag FIFO, the
+  // R FIFO and the AR slice's head, for the helper invariants that make the routing inductive.
+  // The script's connect drops a plain alias of a probe, so each is read through an OR with zero.
+  (* keep *) wire       probe_pend0;
+  (* keep *) wire       probe_act0;
+  (* keep *) wire [2:0] probe_last_count0;
+  (* keep *) wire [1:0] probe_last_ptr0;
+  (* keep *) wire       probe_last0_word0;
+  (* keep *) wire       probe_last0_word1;
+  (* keep *) wire       probe_last0_word2;
+  (* keep *) wire       probe_last0_word3;
+  (* keep *) wire       probe_pend1;
+  (* keep *) wire       probe_act1;
+  (* keep *) wire [2:0] probe_last_count1;
+  (* keep *) wire [1:0] probe_last_ptr1;
+  (* keep *) wire       probe_last1_word0;
+  (* keep *) wire       probe_last1_word1;
+  (* keep *) wire       probe_last1_word2;
+  (* keep *) wire       probe_last1_word3;
+  (* keep *) wire       probe_pend2;
+  (* keep *) wire       probe_act2;
+  (* keep *) wire [2:0] probe_last_count2;
+  (* keep *) wire [1:0] probe_last_ptr2;
+  (* keep *) wire       probe_last2_word0;
+  (* keep *) wire       probe_last2_word1;
+  (* keep *) wire       probe_last2_word2;
+  (* keep *) wire       probe_last2_word3;
+  (* keep *) wire [  1:0] probe_r_count;
+  (* keep *) wire         probe_r_wr_ptr;
+  (* keep *) wire [ 47:0] probe_pend_beats;
+  (* keep *) wire [  5:0] probe_last_wr_ptr;
+  (* keep *) wire         probe_r_ptr;
+  (* keep *) wire [517:0] probe_r_word0;
+  (* keep *) wire [517:0] probe_r_word1;
+  (* keep *) wire [  3:0] probe_ar_main_id;
+
+  localparam R_ID = 514;  // R FIFO word: ID, error, last, data
+  localparam R_LAST = 512;
+
+  wire [  2:0] pend_valid = {probe_pend2, probe_pend1, probe_pend0} | 3'd0;
+  wire [  2:0] act_valid = {probe_act2, probe_act1, probe_act0} | 3'd0;
+  wire [  8:0] last_count = {probe_last_count2, probe_last_count1, probe_last_count0} | 9'd0;
+  wire [  5:0] last_ptr = {probe_last_ptr2, probe_last_ptr1, probe_last_ptr0} | 6'd0;
+  wire [ 11:0] last_words = {probe_last2_word3, probe_last2_word2, probe_last2_word1,
+                             probe_last2_word0, probe_last1_word3, probe_last1_word2,
+                             probe_last1_word1, probe_last1_word0, probe_last0_word3,
+                             probe_last0_word2, probe_last0_word1, probe_last0_word0} | 12'd0;
+
+  // R FIFO in order: head, then the word behind it
+  wire [517:0] r_head = probe_r_ptr ? probe_r_word1 : probe_r_word0;
+  wire [517:0] r_next = probe_r_ptr ? probe_r_word0 : probe_r_word1;
+  wire         r_head_valid = probe_r_count != 2'd0;
+  wire         r_next_valid = probe_r_count == 2'd2;
+
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_route
+      // last flags held for this client's bursts, in issue order from the oldest
+      wire [2:0] count = last_count[client*3+:3];
+      wire [1:0] oldest = last_ptr[client*2+:2];
+      wire [3:0] words = last_words[client*4+:4];
+      wire [3:0] flags = {words[oldest+2'd3], words[oldest+2'd2], words[oldest+2'd1], words[oldest]};
+      wire [3:0] held = (4'd1 << count) - 4'd1;
+      wire [3:0] ends = flags & held;
+      wire [2:0] ends_count = {2'd0, ends[0]} + {2'd0, ends[1]} + {2'd0, ends[2]} +
+          {2'd0, ends[3]};
+      wire newest = flags[count[1:0] - 2'd1];
+      wire [2:0] in_ar = {2'd0, arvalid && probe_ar_main_id == client} +
+          {2'd0, probe_ar_spare && probe_ar_spare_id == client};
+      wire [2:0] in_r = {2'd0, r_head_valid && r_head[R_ID+:4] == client && r_head[R_LAST]} +
+          {2'd0, r_next_valid && r_next[R_ID+:4] == client && r_next[R_LAST]};
+
       always @(*) begin
         if (rst_n && rd_valid[client]) begin
           assert(rd_data[1:0] == client);
           assert(req_open_q[client] != 18'd0);
         end
+
+        // helpers
+        if (rst_n) begin
+          assert(req_open_q[client] == ends_count + pend_valid[client] + act_valid[client]);
+          assert({4'd0, count} == in_ar + id_open_q[client] + in_r);
+          assert(count <= 3'd4);
+          assert(!pend_valid[client] || probe_pend_beats[client*16+:16] != 16'd0);
+          assert(probe_last_wr_ptr[client*2+:2] == oldest + count[1:0]);
+          assert(count == 3'd0 || newest || act_valid[client]);
+          if (r_head_valid && r_head[R_ID+:4] == client && !r_head[R_LAST]) begin
+            assert(id_open_q[client] != 7'd0 ||
+                   (r_next_valid && r_next[R_ID+:4] == client && r_next[R_LAST]));
+          end
+          if (r_next_valid && r_next[R_ID+:4] == client && !r_next[R_LAST]) begin
+            assert(id_open_q[client] != 7'd0);
+          end
+        end
       end
     end
   endgenerate
+
+  always @(*) begin
+    if (rst_n) begin
+      assert(probe_r_count <= 2'd2);
+      assert(probe_r_wr_ptr == (probe_r_ptr ^ probe_r_count[0]));
+      if (r_head_valid) begin
+        assert(r_head[R_ID+:4] < CLIENTS && r_head[1:0] == r_head[R_ID+:2]);
+      end
+      if (r_next_valid) begin
+        assert(r_next[R_ID+:4] < CLIENTS && r_next[1:0] == r_next[R_ID+:2]);
+      end
+    end
+  end
 `endif
 
 endmodule

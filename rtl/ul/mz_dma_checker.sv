@@ -70,7 +70,13 @@ module mz_dma_checker (
     input logic          rvalid,
     input logic          rready,
     input logic [   3:0] rid,
-    input logic          rlast
+    input logic          rlast,
+    // READ SPLITTERS AND LAST FLAGS
+    input logic [   2:0] rd_pend_valid,
+    input logic [  47:0] rd_pend_beats,
+    input logic [   2:0] rd_act_valid,
+    input logic [  17:0] rd_last_count,
+    input logic [   2:0] rd_last_newest
 );
 
   localparam int RD_CLIENTS = 3;
@@ -433,6 +439,19 @@ module mz_dma_checker (
     end
   end
 
+  // READ LAST FLAGS
+  // A client's newest last flag is clear only while its request is still being split, so every
+  // flag FIFO that is not empty holds the end of a request that a client still waits for.
+  for (genvar client = 0; client < 3; client++) begin : g_read_split
+    a_read_pending_nonempty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_pend_valid[client] |-> rd_pend_beats[client*16+:16] != 16'd0);
+
+    a_read_last_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_last_count[client*6+:6] != 6'd0 |-> rd_last_newest[client] || rd_act_valid[client]);
+  end
+
   a_harq_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) !order_bad);
 
@@ -501,5 +520,18 @@ bind mz_dma mz_dma_checker u_dma_checker (
     .rvalid     (m_axi_rvalid),
     .rready     (m_axi_rready),
     .rid        (m_axi_rid),
-    .rlast      (m_axi_rlast)
+    .rlast      (m_axi_rlast),
+    .rd_pend_valid({u_rd.g_client[2].u_split.pend_valid_q, u_rd.g_client[1].u_split.pend_valid_q,
+                    u_rd.g_client[0].u_split.pend_valid_q}),
+    .rd_pend_beats({u_rd.g_client[2].u_split.pend_beats_q, u_rd.g_client[1].u_split.pend_beats_q,
+                    u_rd.g_client[0].u_split.pend_beats_q}),
+    .rd_act_valid({u_rd.g_client[2].u_split.act_valid_q, u_rd.g_client[1].u_split.act_valid_q,
+                   u_rd.g_client[0].u_split.act_valid_q}),
+    .rd_last_count({u_rd.g_client[2].u_last.count_q, u_rd.g_client[1].u_last.count_q,
+                    u_rd.g_client[0].u_last.count_q}),
+    .rd_last_newest({
+      u_rd.g_client[2].u_last.g_flops.mem[u_rd.g_client[2].u_last.wr_ptr_q - 5'd1],
+      u_rd.g_client[1].u_last.g_flops.mem[u_rd.g_client[1].u_last.wr_ptr_q - 5'd1],
+      u_rd.g_client[0].u_last.g_flops.mem[u_rd.g_client[0].u_last.wr_ptr_q - 5'd1]
+    })
 );
