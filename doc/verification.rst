@@ -390,10 +390,20 @@ prefetch's first-request flag. The top checker states the same order with
 overlap on the running block (``a_harq_write_open_at_read`` in
 ``mz_ldpc_top_checker``), against the tracker's own entries.
 
+The proof checks an entry's tag and not its range, and that the write engine
+closes an entry only on the response of its block's last request is assumed
+here and not proved by any of the DMA proofs. Reaching a later block's first
+request takes about 12 cycles from reset, more than the depth of 8, so its
+planted fault fails a helper assertion (step 6) rather than the property. A
+cover run of the same harness, made once outside ``make formal``, reached a
+first request checked against an open write-back in 12 steps.
+
 ``check-formal_faults`` plants one deliberate test bug per proof in a copy of
 the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in
 FAIL. The two limit proofs catch theirs through the counter invariant, because
-breaking the bound itself takes 33 or 17 bursts.
+breaking the bound itself takes 33 or 17 bursts. ``formal_dma_rd_requests``
+catches its fault through the request count helper, and PDR finds the fault of
+``formal_hcb_wb`` as a count above 64 after 79 cycles.
 
 Gate-level simulation
 ---------------------
