@@ -317,11 +317,10 @@ simulations.
        2, read data to one client at a time
      - unbounded (k-induction, 12)
    * - ``formal_dma_rd_requests``
-     - ``mz_dma_rd`` with 4 reads outstanding, requests of 1 to 3 beats in
-       the first 4 KB
+     - ``mz_dma_rd`` with 4 reads outstanding
      - a client gets data only while it has a request open, and only data of
        its own ID
-     - 12 cycles
+     - unbounded (k-induction, 12)
    * - ``formal_dma_wr_limit``
      - ``mz_dma_wr``
      - at most 16 write bursts between AW and B
@@ -351,16 +350,73 @@ simulations.
      - a completion names a queue with a record taken and not yet done, and
        every record write belongs to such a queue
      - unbounded (k-induction, 8)
+   * - ``formal_hcb_wb``
+     - ``mz_hcb_wb`` with its staging FIFO one bit wide
+     - at most 64 combined beats are taken without a write request, and the
+       staging FIFO holds at most 64
+     - unbounded (PDR)
+   * - ``formal_harq_order``
+     - the block sequence of ``mz_rrc``, ``mz_hcb`` and ``mz_dma_hz`` with 3
+       entries
+     - when a block's first prefetch request is taken, the write-back of every
+       earlier HARQ block has an open hazard entry with its tag until its last
+       write request is answered
+     - unbounded (k-induction, 8)
 
-The two bounded proofs could not be closed by induction, so their sizes are
+In ``formal_dma_rd_requests`` helper assertions count each client's open
+requests as the last flags set in its flag FIFO plus the requests in its
+splitter, and each flag FIFO's entries as the bursts in the AR slice, at the
+slave and as last beats in the R FIFO. The newest flag of a client is clear
+only while its splitter still holds the request, and a beat in the R FIFO
+that is not last has its burst still open or its last beat behind it. The
+flag rule and a splitter's nonempty request are also assertions of the DMA
+checker (``a_read_last_flag``, ``a_read_pending_nonempty``). The depth of 12
+lets the base case reach a request split in two bursts, so a planted fault
+fails the proof rather than only its induction step.
+
+``formal_dma_wr_responses`` could not be closed by induction, so its sizes are
 reduced until 12 cycles reach two-burst requests and their responses. Per-queue
 completion order is proved in the packer only. The front end's oldest-first
 choice in ``mz_jfe`` is covered by the simulations alone.
 
+In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
+the previous walk has closed, and the DMA side is free.
+
+``formal_harq_order`` checks the order that the hazard snapshot relies on. The
+property is stronger than the one needed, because it leaves out the overlap
+test, so addresses play no part. The proof script cuts the transposer, the
+walk, the packer and the RAMs of rate recovery and of the combiner, so walk
+and transposer completion, the chunks and the stored data are free. The block
+sequence of ``mz_rrc``, all of ``mz_hcb``'s control and the tracker are the
+real RTL. The DMA's requests, read data and write responses are free, with
+these assumptions:
+
+- one block, chosen freely by its tag, is tracked, and no other block in the
+  trace uses that tag (a tag is the job and code-block number, which no two
+  blocks in flight share),
+- the tracked block's entry closes only after its last write request has
+  been taken, as the write engine closes it on that request's response,
+- Ncb is at most 25,344, which is 66 Zc at Zc = 384.
+
+Helper assertions tie the harness to the block state of ``mz_rrc`` and to the
+prefetch's first-request flag. The top checker states the same order with
+overlap on the running block (``a_harq_write_open_at_read`` in
+``mz_ldpc_top_checker``), against the tracker's own entries.
+
+The proof checks an entry's tag and not its range, and that the write engine
+closes an entry only on the response of its block's last request is assumed
+here and not proved by any of the DMA proofs. Reaching a later block's first
+request takes about 12 cycles from reset, more than the depth of 8, so its
+planted fault fails a helper assertion (step 6) rather than the property. A
+cover run of the same harness, made once outside ``make formal``, reached a
+first request checked against an open write-back in 12 steps.
+
 ``check-formal_faults`` plants one deliberate test bug per proof in a copy of
 the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in
 FAIL. The two limit proofs catch theirs through the counter invariant, because
-breaking the bound itself takes 33 or 17 bursts.
+breaking the bound itself takes 33 or 17 bursts. ``formal_dma_rd_requests``
+catches its fault through the request count helper, and PDR finds the fault of
+``formal_hcb_wb`` as a count above 64 after 79 cycles.
 
 Gate-level simulation
 ---------------------
