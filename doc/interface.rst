@@ -152,7 +152,8 @@ AXI4-Lite slave
 
 Registers are 32 bits wide at 4-byte aligned offsets. Writes honour ``WSTRB``
 per byte. A read of an unmapped offset returns 0, and a write to one is
-ignored, both with OKAY. The slave serves one transaction at a time. When a
+ignored, both with OKAY. Every response is OKAY except that of a refused ring
+base write (see Queue registers), which is SLVERR. The slave serves one transaction at a time. When a
 read and a write arrive in the same cycle the write is served first.
 
 Register map
@@ -298,6 +299,21 @@ a halted queue still holds are then completed from the new ``CQ_TAIL``. ``SQ_TAI
 the next cycle. A ring is empty when head equals tail and holds at most
 size - 1 entries. Software must keep every index below the size, and the
 block does not check it.
+
+A queue takes no new job while ``ENABLE`` is 0, so once software reads
+``ENABLE`` and ``BUSY`` as 0 its base writes are taken until it sets
+``ENABLE`` again. A queue halted by a descriptor fetch error still writes the
+records of its jobs, and ``BUSY`` falls to 0 when the last one is written.
+
+A queue halted by a completion write error holds the records of the jobs
+behind the failed one, so ``BUSY`` stays 1 and neither base can be moved. The
+job of the failed record has left the table, and ``CQ_TAIL`` still names the
+entry that failed. Software recovers at the same ring. It clears ``ENABLE``,
+can rewrite ``CQ_TAIL`` and ``CQ_SIZE``, and sets ``ENABLE`` again, which
+writes the held records from ``CQ_TAIL`` on and resumes fetching. Setting ``ENABLE`` and
+``ABORT`` together writes them with status 3 instead. When ``BUSY`` reads 0
+with ``ENABLE`` cleared, the bases can be written. A reset of the block is the
+only other way to free the queue.
 
 Queue error codes: 1 descriptor fetch error, 2 completion write error,
 3 ring size below 2 at enable.
@@ -915,8 +931,8 @@ An aborted queue acts at packet boundaries on the ingress: a code block whose
 first beat was accepted is received, combined and written back in full, and
 then released without decoding. An engine decoding a block of the queue stops
 at its next layer boundary. Writes already issued run to their responses. To
-restart, software clears ``ENABLE`` and ``ABORT``, rewrites the ring pointers
-and sets ``ENABLE``.
+restart, software waits for ``ABORT_DONE``, clears ``ENABLE`` and ``ABORT``,
+rewrites the ring pointers and sets ``ENABLE``.
 
 Reset, stop and idle
 --------------------

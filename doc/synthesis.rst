@@ -247,10 +247,12 @@ The third attempt closed the paths of the JFE and the engine:
   from the base register, a cycle after a base write, and no longer from the
   write decode and byte merge. A ring base can be written only while its
   queue is disabled, and enabling takes a later write, so no descriptor fetch
-  sees the old value. A queue halted by a fetch error can still write
-  completions while its ring is moved. Its completion address therefore takes
-  the base from a copy of ``CQ_BASE`` of the same cycle as ``cq_base_up_q``,
-  and a completion in the cycle after the write goes whole to the old ring.
+  sees the old value. A queue halted by a fetch error could then still write
+  completions while its ring was moved, so the completion address took the
+  base from a copy of ``CQ_BASE`` of the same cycle as ``cq_base_up_q``. Base
+  writes are now refused while the queue holds a job, so that copy was
+  removed and the completion address takes ``CQ_BASE`` itself. The path from
+  the base registers to the address is unchanged in depth.
 - The descriptor check registers the segment K' − L in every busy step and
   multiplies C by that register. The product of the last step is unchanged
   because C and K' hold for the whole check, so the check still takes eight

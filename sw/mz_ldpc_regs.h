@@ -71,6 +71,19 @@
 #define MZ_QSTATUS_BUSY      (1u << 2)
 #define MZ_QSTATUS_ERR(v)    (((v) >> 8) & 0xFFu)
 
+/*
+ * A write to SQ_BASE_LO/_HI or CQ_BASE_LO/_HI is taken only while ENABLE is 0
+ * and BUSY is 0, and is otherwise refused with SLVERR, the register keeping its
+ * value. A disabled queue takes no new job, so once both read 0 the base
+ * writes that follow are taken. Size, SQ_HEAD and CQ_TAIL writes are ignored
+ * with OKAY unless ENABLE is 0 and either BUSY is 0 or the queue is halted.
+ */
+#define MZ_Q_BASE_WRITABLE(ctrl, status) \
+    ((((ctrl) & MZ_QCTRL_ENABLE) == 0u) && (((status) & MZ_QSTATUS_BUSY) == 0u))
+#define MZ_Q_RING_WRITABLE(ctrl, status) \
+    ((((ctrl) & MZ_QCTRL_ENABLE) == 0u) && \
+     ((((status) & MZ_QSTATUS_BUSY) == 0u) || (((status) & MZ_QSTATUS_HALTED) != 0u)))
+
 #define MZ_QERR_FETCH        1u
 #define MZ_QERR_COMPLETION   2u
 #define MZ_QERR_RING_SIZE    3u

@@ -8,10 +8,12 @@ module mz_jfe_checker #(
     // AXI4-LITE SLAVE
     input logic         awvalid,
     input logic         awready,
+    input logic [ 11:0] awaddr,
     input logic         wvalid,
     input logic         wready,
     input logic         bvalid,
     input logic         bready,
+    input logic [  1:0] bresp,
     input logic         arvalid,
     input logic         arready,
     input logic         rvalid,
@@ -27,10 +29,13 @@ module mz_jfe_checker #(
     input logic         rd_valid,
     input logic         rd_ready,
     input logic         fetch_pending,
+    input logic         fetch_load,
+    input logic [  2:0] fetch_queue,
 
     // JOB EVENTS AND COMPLETION
     input logic         job_valid,
     input logic [  5:0] job_id,
+    input logic [511:0] job_desc,
     input logic         cpl_valid,
     input logic         cpl_ready,
     input logic [ 63:0] cpl_addr,
@@ -39,10 +44,23 @@ module mz_jfe_checker #(
     input logic [511:0] cpl_rec,
     input logic         cpl_done_valid,
     input logic [  2:0] cpl_done_queue,
-    input logic [  7:0] busy
+    input logic [  7:0] busy,
+
+    // QUEUE REGISTERS
+    input logic [511:0] sq_base,
+    input logic [127:0] sq_head,
+    input logic [511:0] cq_base,
+    input logic [127:0] cq_tail,
+    input logic [  7:0] enable
 );
 
   localparam int NQ = 8;
+  localparam int D_TAG = 264;
+  localparam int D_COOKIE = 496;
+  localparam int C_TAG = 8;
+  localparam int C_COOKIE = 16;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   wire rdreq_fire = rdreq_valid && rdreq_ready;
   wire rd_fire = rd_valid && rd_ready;
@@ -159,12 +177,152 @@ module mz_jfe_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid |-> busy[cpl_queue]);
 
+  // RECORDS IN QUEUE ORDER
+  // A record names the oldest job event of its queue whose record was not yet taken, with that job's
+  // tag and cookie (both zero after a fetch error, as in the event).
+  localparam int DEPTH = 8;
+
+  logic [ 5:0] order_job   [NQ][DEPTH];
+  logic [23:0] order_ident [NQ][DEPTH];
+  int unsigned order_read  [NQ];
+  int unsigned order_count [NQ];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NQ; q++) begin
+        order_read[q]  <= 0;
+        order_count[q] <= 0;
+      end
+    end else begin
+      if (job_valid) begin
+        order_job[job_id[5:3]][(order_read[job_id[5:3]] + order_count[job_id[5:3]]) % DEPTH] <= job_id;
+        order_ident[job_id[5:3]][(order_read[job_id[5:3]] + order_count[job_id[5:3]]) % DEPTH] <=
+            {job_desc[D_TAG+:8], job_desc[D_COOKIE+:16]};
+      end
+      if (cpl_fire) begin
+        order_read[cpl_queue] <= (order_read[cpl_queue] + 1) % DEPTH;
+      end
+      for (int q = 0; q < NQ; q++) begin
+        order_count[q] <= order_count[q] + ((job_valid && job_id[5:3] == q) ? 1 : 0) -
+            ((cpl_fire && cpl_queue == q) ? 1 : 0);
+      end
+    end
+  end
+
+  a_cpl_oldest_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid |-> order_count[cpl_queue] != 0 &&
+      cpl_job == order_job[cpl_queue][order_read[cpl_queue]] &&
+      {cpl_rec[C_TAG+:8], cpl_rec[C_COOKIE+:16]} == order_ident[cpl_queue][order_read[cpl_queue]]);
+
+  // RING BASE WRITES
+  // The response rises in the cycle after the write is taken, so the enable, busy and base values of
+  // that cycle are the copies registered here.
+  logic [ 11:0] write_addr;
+  logic         bvalid_q;
+  logic [  7:0] enable_q;
+  logic [  7:0] busy_q;
+  logic [511:0] sq_base_q;
+  logic [511:0] cq_base_q;
+  logic [127:0] sq_head_q;
+  logic [127:0] cq_tail_q;
+  logic         rdreq_wait;
+  logic         cpl_wait;
+  logic [  2:0] rdreq_queue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_addr  <= 12'd0;
+      bvalid_q    <= 1'b0;
+      enable_q    <= 8'd0;
+      busy_q      <= 8'd0;
+      sq_base_q   <= '0;
+      cq_base_q   <= '0;
+      sq_head_q   <= '0;
+      cq_tail_q   <= '0;
+      rdreq_wait  <= 1'b0;
+      cpl_wait    <= 1'b0;
+      rdreq_queue <= 3'd0;
+    end else begin
+      if (awvalid && awready) begin
+        write_addr <= awaddr;
+      end
+      bvalid_q   <= bvalid;
+      enable_q   <= enable;
+      busy_q     <= busy;
+      sq_base_q  <= sq_base;
+      cq_base_q  <= cq_base;
+      sq_head_q  <= sq_head;
+      cq_tail_q  <= cq_tail;
+      rdreq_wait <= rdreq_valid && !rdreq_ready;
+      cpl_wait   <= cpl_valid && !cpl_ready;
+      if (fetch_load) begin
+        rdreq_queue <= fetch_queue;
+      end
+    end
+  end
+
+  wire       write_answer = bvalid && !bvalid_q;
+  wire [2:0] write_queue = write_addr[8:6] - 3'd4;
+  wire       write_to_queue = (write_addr[11:8] == 4'h1) || (write_addr[11:8] == 4'h2);
+  wire       write_sq_base = write_to_queue && (write_addr[5:0] == 6'h00 || write_addr[5:0] == 6'h04);
+  wire       write_cq_base = write_to_queue && (write_addr[5:0] == 6'h14 || write_addr[5:0] == 6'h18);
+  wire       base_closed = enable_q[write_queue] || busy_q[write_queue];
+
+  a_base_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_answer && (write_sq_base || write_cq_base) && base_closed |->
+      bresp == RESP_SLVERR && sq_base == sq_base_q && cq_base == cq_base_q);
+
+  a_base_taken_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_answer && !((write_sq_base || write_cq_base) && base_closed) |-> bresp == RESP_OKAY);
+
+  a_bresp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bvalid_q |-> $stable(bresp));
+
+  generate
+    for (genvar q = 0; q < NQ; q++) begin : g_base
+      a_sq_base_by_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sq_base[q*64+:64] != sq_base_q[q*64+:64] |->
+          write_answer && write_sq_base && write_queue == q && !base_closed);
+
+      a_cq_base_by_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cq_base[q*64+:64] != cq_base_q[q*64+:64] |->
+          write_answer && write_cq_base && write_queue == q && !base_closed);
+    end
+  endgenerate
+
+  // RING ADDRESSES
+  // A request and a record are formed in the cycle before they are offered, from the head or tail of
+  // that cycle and from the base that is current when they are offered.
+  wire [63:0] cpl_base = cq_base[cpl_queue*64+:64];
+  wire [63:0] fetch_base = sq_base[rdreq_queue*64+:64];
+
+  a_cpl_from_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid |-> (cpl_addr - cpl_base) < 64'h40_0000);
+
+  a_cpl_at_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_wait |-> cpl_addr == cpl_base + {42'd0, cq_tail_q[cpl_queue*16+:16], 6'd0});
+
+  a_fetch_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid && !rdreq_wait |->
+      rdreq_addr == fetch_base + {42'd0, sq_head_q[rdreq_queue*16+:16], 6'd0});
+
   // COVER
   c_two_queues_busy :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(busy) >= 2);
 
   c_fetch_and_beat :
   cover property (@(posedge clk) disable iff (!rst_n) rdreq_fire && rd_fire);
+
+  c_base_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) write_answer && bresp == RESP_SLVERR);
 
 endmodule
 
@@ -175,10 +333,12 @@ bind mz_jfe mz_jfe_checker #(
     .rst_n         (rst_n),
     .awvalid       (s_axil_awvalid),
     .awready       (s_axil_awready),
+    .awaddr        (s_axil_awaddr),
     .wvalid        (s_axil_wvalid),
     .wready        (s_axil_wready),
     .bvalid        (s_axil_bvalid),
     .bready        (s_axil_bready),
+    .bresp         (s_axil_bresp),
     .arvalid       (s_axil_arvalid),
     .arready       (s_axil_arready),
     .rvalid        (s_axil_rvalid),
@@ -192,8 +352,11 @@ bind mz_jfe mz_jfe_checker #(
     .rd_valid      (mz_jfe_rd_valid_i),
     .rd_ready      (mz_jfe_rd_ready_o),
     .fetch_pending (pending_valid),
+    .fetch_load    (fetch_load),
+    .fetch_queue   (fetch_queue),
     .job_valid     (mz_jfe_job_valid_o),
     .job_id        (mz_jfe_job_id_o),
+    .job_desc      (mz_jfe_job_desc_o),
     .cpl_valid     (mz_jfe_cpl_valid_o),
     .cpl_ready     (mz_jfe_cpl_ready_i),
     .cpl_addr      (mz_jfe_cpl_addr_o),
@@ -202,5 +365,10 @@ bind mz_jfe mz_jfe_checker #(
     .cpl_rec       (mz_jfe_cpl_rec_o),
     .cpl_done_valid(mz_jfe_cpl_done_valid_i),
     .cpl_done_queue(mz_jfe_cpl_done_queue_i),
-    .busy          (busy)
+    .busy          (busy),
+    .sq_base       (sq_base_unused),
+    .sq_head       (sq_head),
+    .cq_base       (cq_base_unused),
+    .cq_tail       (cq_tail_unused),
+    .enable        (enable)
 );

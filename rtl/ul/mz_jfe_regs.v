@@ -22,7 +22,7 @@ module mz_jfe_regs #(
     input  wire [   3:0] s_axil_wstrb,
     output reg           s_axil_bvalid,
     input  wire          s_axil_bready,
-    output wire [   1:0] s_axil_bresp,
+    output reg  [   1:0] s_axil_bresp,
     input  wire          s_axil_arvalid,
     output wire          s_axil_arready,
     input  wire [  11:0] s_axil_araddr,
@@ -84,6 +84,8 @@ module mz_jfe_regs #(
 `include "mz_defs.vh"
 
   localparam NQ = MZ_NUM_QUEUES;
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
   localparam integer LANE_UNITS = LANES / 96;
   localparam [31:0] CAPS_VALUE = {
     11'd0,
@@ -116,11 +118,10 @@ module mz_jfe_regs #(
 
   assign s_axil_awready = live_q && !aw_held_q && !s_axil_bvalid;
   assign s_axil_wready  = live_q && !w_held_q && !s_axil_bvalid;
-  assign s_axil_bresp   = 2'b00;
-
   wire        aw_fire = s_axil_awvalid && s_axil_awready;
   wire        w_fire = s_axil_wvalid && s_axil_wready;
   wire        write_now = aw_held_q && w_held_q;
+  wire        base_refused;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,6 +131,7 @@ module mz_jfe_regs #(
       w_data_q      <= 32'd0;
       w_strb_q      <= 4'd0;
       s_axil_bvalid <= 1'b0;
+      s_axil_bresp  <= RESP_OKAY;
     end else begin
       if (aw_fire) begin
         aw_held_q <= 1'b1;
@@ -144,6 +146,7 @@ module mz_jfe_regs #(
         aw_held_q     <= 1'b0;
         w_held_q      <= 1'b0;
         s_axil_bvalid <= 1'b1;
+        s_axil_bresp  <= base_refused ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bvalid && s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
       end
@@ -275,6 +278,7 @@ module mz_jfe_regs #(
   wire [NQ*32-1:0] queue_read_ctrl;
   wire [NQ*32-1:0] queue_read_status;
   wire [NQ-1:0] queue_irq_en;
+  wire [NQ-1:0] queue_base_refused;
 
   genvar queue;
 
@@ -290,7 +294,6 @@ module mz_jfe_regs #(
       reg  [15:0] cq_tail_q;
       reg  [41:0] sq_base_up_q;
       reg  [41:0] cq_base_up_q;
-      reg  [63:0] cq_ring_base_q;  // CQ_BASE a cycle late, paired with cq_base_up_q
       reg  [63:0] sq_addr_q;
       reg  [15:0] sq_head_step_q;  // SQ_HEAD + 1
       reg         sq_head_wrap_q;  // SQ_HEAD + 1 equals SQ_SIZE
@@ -305,6 +308,10 @@ module mz_jfe_regs #(
 
       wire        hit = write_queue && (write_queue_index == queue);
       wire        ring_open = !enable_q && (!mz_jfe_regs_busy_i[queue] || halted_q);
+      wire        base_open = !enable_q && !mz_jfe_regs_busy_i[queue];
+      wire        base_offset = (write_offset == MZ_RQ_SQ_BASE_LO[5:0]) ||
+          (write_offset == MZ_RQ_SQ_BASE_HI[5:0]) || (write_offset == MZ_RQ_CQ_BASE_LO[5:0]) ||
+          (write_offset == MZ_RQ_CQ_BASE_HI[5:0]);
       wire [31:0] ctrl_value = merge({30'd0, abort_q, enable_q}, w_data_q, strb_mask);
       wire        enabling = hit && (write_offset == MZ_RQ_CTRL[5:0]) && ctrl_value[MZ_QCTRL_ENABLE] &&
           !enable_q;
@@ -331,18 +338,18 @@ module mz_jfe_regs #(
           if (hit) begin
             case (write_offset)
               MZ_RQ_SQ_BASE_LO[5:0]:
-              if (ring_open) sq_base_q[31:0] <= merge(sq_base_q[31:0], w_data_q, strb_mask);
+              if (base_open) sq_base_q[31:0] <= merge(sq_base_q[31:0], w_data_q, strb_mask);
               MZ_RQ_SQ_BASE_HI[5:0]:
-              if (ring_open) sq_base_q[63:32] <= merge(sq_base_q[63:32], w_data_q, strb_mask);
+              if (base_open) sq_base_q[63:32] <= merge(sq_base_q[63:32], w_data_q, strb_mask);
               MZ_RQ_SQ_SIZE[5:0]:
               if (ring_open) sq_size_q <= merge16(sq_size_q);
               MZ_RQ_SQ_HEAD[5:0]:
               if (ring_open) sq_head_q <= merge16(sq_head_q);
               MZ_RQ_SQ_TAIL[5:0]: sq_tail_q <= merge16(sq_tail_q);
               MZ_RQ_CQ_BASE_LO[5:0]:
-              if (ring_open) cq_base_q[31:0] <= merge(cq_base_q[31:0], w_data_q, strb_mask);
+              if (base_open) cq_base_q[31:0] <= merge(cq_base_q[31:0], w_data_q, strb_mask);
               MZ_RQ_CQ_BASE_HI[5:0]:
-              if (ring_open) cq_base_q[63:32] <= merge(cq_base_q[63:32], w_data_q, strb_mask);
+              if (base_open) cq_base_q[63:32] <= merge(cq_base_q[63:32], w_data_q, strb_mask);
               MZ_RQ_CQ_SIZE[5:0]:
               if (ring_open) cq_size_q <= merge16(cq_size_q);
               MZ_RQ_CQ_HEAD[5:0]: cq_head_q <= merge16(cq_head_q);
@@ -406,21 +413,17 @@ module mz_jfe_regs #(
 
       // RING ADDRESSES
       // The base_up registers follow a base write one cycle late, and sq_addr_q follows SQ_BASE two
-      // cycles late and SQ_HEAD one. Both are written only while the queue is disabled, and enabling takes
-      // another write at least three cycles later, so no fetch sees a stale value. A queue halted by a
-      // fetch error still writes completions while software may move its ring, so the completion address
-      // takes its base from cq_ring_base_q, of the same cycle as cq_base_up_q, and goes whole to the old
-      // ring or to the new one.
+      // cycles late and SQ_HEAD one. A base write is taken only while the queue is disabled and holds no
+      // job, and enabling takes another write at least three cycles later, so neither a fetch nor a
+      // completion address is formed from a stale pair.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sq_base_up_q   <= 42'd1;
           cq_base_up_q   <= 42'd1;
-          cq_ring_base_q <= 64'd0;
           sq_addr_q      <= 64'd0;
         end else begin
           sq_base_up_q   <= sq_base_q[63:22] + 42'd1;
           cq_base_up_q   <= cq_base_q[63:22] + 42'd1;
-          cq_ring_base_q <= cq_base_q;
           if (mz_jfe_regs_sq_advance_i[queue]) begin
             sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_head_next);
           end else begin
@@ -471,13 +474,14 @@ module mz_jfe_regs #(
       assign mz_jfe_regs_cq_head_o[queue*16+:16] = cq_head_q;
       assign mz_jfe_regs_cq_tail_o[queue*16+:16] = cq_tail_q;
       assign mz_jfe_regs_sq_addr_o[queue*64+:64] = sq_addr_q;
-      assign mz_jfe_regs_cq_addr_o[queue*64+:64] = ring_addr(cq_ring_base_q, cq_base_up_q, cq_tail_q);
+      assign mz_jfe_regs_cq_addr_o[queue*64+:64] = ring_addr(cq_base_q, cq_base_up_q, cq_tail_q);
       assign mz_jfe_regs_cq_room_o[queue] = cq_room_q;
       assign mz_jfe_regs_enable_o[queue] = enable_q;
       assign mz_jfe_regs_abort_o[queue] = abort_q;
       assign mz_jfe_regs_halted_o[queue] = halted_q;
       assign mz_jfe_regs_cpl_halt_o[queue] = halted_q && (err_code_q == 8'd2);
       assign queue_irq_en[queue] = irq_en_q;
+      assign queue_base_refused[queue] = hit && base_offset && !base_open;
       assign queue_read_sq_base_lo[queue*32+:32] = sq_base_q[31:0];
       assign queue_read_sq_base_hi[queue*32+:32] = sq_base_q[63:32];
       assign queue_read_cq_base_lo[queue*32+:32] = cq_base_q[31:0];
@@ -493,6 +497,8 @@ module mz_jfe_regs #(
       };
     end
   endgenerate
+
+  assign base_refused = |queue_base_refused;
 
   // INTERRUPTS
   integer irq_index;
