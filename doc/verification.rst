@@ -338,11 +338,22 @@ simulations.
      - a completion names a queue with a record taken and not yet done, and
        every record write belongs to such a queue
      - unbounded (k-induction, 8)
+   * - ``formal_jfe``
+     - ``mz_jfe`` with 2 jobs per queue, software writing the global
+       registers and queues 0 and 1, decode and encode jobs
+     - every record of a queue names the oldest job event of the queue whose
+       record was not yet taken, with its job number, tag and cookie
+     - unbounded (k-induction, 16)
 
 The two bounded proofs could not be closed by induction, so their sizes are
 reduced until 12 cycles reach two-burst requests and their responses. Per-queue
-completion order is proved in the packer only. The front end's oldest-first
-choice in ``mz_jfe`` is covered by the simulations alone.
+completion order is proved in the packer and in ``mz_jfe``. In the front end's
+proof the descriptor contents and fetch errors are free, a descriptor beat
+comes only for a request taken, a unit reports a job done once and only for a
+job it was given without a descriptor error, and the packer answers a record
+once after taking it. The depth of 16 lets the base case reach two fetches of
+one queue after the four register writes that enable it, which is where the
+planted fault shows.
 
 ``check-formal_faults`` plants one deliberate test bug per proof in a copy of
 the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in

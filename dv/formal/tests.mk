@@ -9,7 +9,8 @@ FORMAL_PROOFS := \
   dma_wr_responses:dv/formal/mz_dma_wr.sby:responses \
   dma_hz:dv/formal/mz_dma_hz.sby: \
   dsp_sch:dv/formal/mz_dsp_sch.sby: \
-  opk:dv/formal/mz_opk.sby:
+  opk:dv/formal/mz_opk.sby: \
+  jfe:dv/formal/mz_jfe.sby:
 
 formal_word = $(word $(2),$(subst :, ,$(1)) -)
 formal_name = $(call formal_word,$(1),1)

@@ -1,4 +1,4 @@
-// Handshake, register-port and completion-order assertions for mz_jfe.
+// Handshake, register, ring address and completion-order assertions for mz_jfe.
 module mz_jfe_checker #(
     parameter int JOBS_PER_QUEUE = 4
 ) (
