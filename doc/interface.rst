@@ -305,15 +305,16 @@ A queue takes no new job while ``ENABLE`` is 0, so once software reads
 ``ENABLE`` again. A queue halted by a descriptor fetch error still writes the
 records of its jobs, and ``BUSY`` falls to 0 when the last one is written.
 
-A queue halted by a completion write error holds the records of the jobs
-behind the failed one, so ``BUSY`` stays 1 and neither base can be moved. The
-job of the failed record has left the table, and ``CQ_TAIL`` still names the
-entry that failed. Software recovers at the same ring. It clears ``ENABLE``,
-can rewrite ``CQ_TAIL`` and ``CQ_SIZE``, and sets ``ENABLE`` again, which
-writes the held records from ``CQ_TAIL`` on and resumes fetching. Setting ``ENABLE`` and
-``ABORT`` together writes them with status 3 instead. When ``BUSY`` reads 0
-with ``ENABLE`` cleared, the bases can be written. A reset of the block is the
-only other way to free the queue.
+A queue halted by a completion write error keeps ``CQ_TAIL`` at the entry
+that failed. The job of the failed record has left the table, and the records
+of the jobs behind it are held. If none is left, ``BUSY`` is 0 and the bases
+can be written once ``ENABLE`` is cleared. Otherwise ``BUSY`` stays 1, neither
+base can be moved, and software recovers at the same ring. It clears
+``ENABLE``, can rewrite ``CQ_TAIL`` and ``CQ_SIZE``, and sets ``ENABLE``
+again, which writes the held records from ``CQ_TAIL`` on and resumes
+fetching. Setting ``ENABLE`` and ``ABORT`` together writes them with status 3
+instead. When ``BUSY`` reads 0 with ``ENABLE`` cleared, the bases can be
+written. A reset of the block is the only other way to free the queue.
 
 Queue error codes: 1 descriptor fetch error, 2 completion write error,
 3 ring size below 2 at enable.
