@@ -118,6 +118,7 @@ module mz_jfe_regs #(
 
   assign s_axil_awready = live_q && !aw_held_q && !s_axil_bvalid;
   assign s_axil_wready  = live_q && !w_held_q && !s_axil_bvalid;
+
   wire        aw_fire = s_axil_awvalid && s_axil_awready;
   wire        w_fire = s_axil_wvalid && s_axil_wready;
   wire        write_now = aw_held_q && w_held_q;
