@@ -153,8 +153,9 @@ AXI4-Lite slave
 Registers are 32 bits wide at 4-byte aligned offsets. Writes honour ``WSTRB``
 per byte. A read of an unmapped offset returns 0, and a write to one is
 ignored, both with OKAY. Every response is OKAY except that of a refused ring
-base write (see Queue registers), which is SLVERR. The slave serves one transaction at a time. When a
-read and a write arrive in the same cycle the write is served first.
+base write (see Queue registers), which is SLVERR. The slave serves one
+transaction at a time. When a read and a write arrive in the same cycle the
+write is served first.
 
 Register map
 ------------

@@ -288,9 +288,11 @@ module mz_top_checker (
       !$isunknown({s_axil_rdata, s_axil_rresp}))
   else fail("AXI4-Lite read data unknown");
 
+  // SLVERR answers a refused ring base write, which the JFE checker asserts.
   a_lite_b_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == 2'b00)
-  else fail("AXI4-Lite write answered with an error");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10)
+  else fail("AXI4-Lite write answered with EXOKAY or DECERR");
 
   a_lite_r_okay :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == 2'b00)
