@@ -248,11 +248,12 @@ The third attempt closed the paths of the JFE and the engine:
   write decode and byte merge. A ring base can be written only while its
   queue is disabled, and enabling takes a later write, so no descriptor fetch
   sees the old value. A queue halted by a fetch error could then still write
-  completions while its ring was moved, so the completion address took the
+  completions while its ring was moved, so the completion address takes the
   base from a copy of ``CQ_BASE`` of the same cycle as ``cq_base_up_q``. Base
-  writes are now refused while the queue holds a job, so that copy was
-  removed and the completion address takes ``CQ_BASE`` itself. The path from
-  the base registers to the address is unchanged in depth.
+  writes are now refused while the queue holds a job, so the copy always
+  equals ``CQ_BASE`` when a completion address is formed. It is kept because
+  the top without it missed the clock by 332.1 ps on the netlist slack of an
+  unrelated DMA write path in one run of ``make build/synth/top/summary.txt``.
 - The descriptor check registers the segment K' − L in every busy step and
   multiplies C by that register. The product of the last step is unchanged
   because C and K' hold for the whole check, so the check still takes eight

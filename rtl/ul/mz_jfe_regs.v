@@ -295,6 +295,7 @@ module mz_jfe_regs #(
       reg  [15:0] cq_tail_q;
       reg  [41:0] sq_base_up_q;
       reg  [41:0] cq_base_up_q;
+      reg  [63:0] cq_ring_base_q;  // CQ_BASE a cycle late, paired with cq_base_up_q
       reg  [63:0] sq_addr_q;
       reg  [15:0] sq_head_step_q;  // SQ_HEAD + 1
       reg         sq_head_wrap_q;  // SQ_HEAD + 1 equals SQ_SIZE
@@ -416,15 +417,18 @@ module mz_jfe_regs #(
       // The base_up registers follow a base write one cycle late, and sq_addr_q follows SQ_BASE two
       // cycles late and SQ_HEAD one. A base write is taken only while the queue is disabled and holds no
       // job, and enabling takes another write at least three cycles later, so neither a fetch nor a
-      // completion address is formed from a stale pair.
+      // completion address is formed from a stale pair. The completion address takes its base from
+      // cq_ring_base_q, of the same cycle as cq_base_up_q, which then always equals CQ_BASE.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sq_base_up_q   <= 42'd1;
           cq_base_up_q   <= 42'd1;
+          cq_ring_base_q <= 64'd0;
           sq_addr_q      <= 64'd0;
         end else begin
           sq_base_up_q   <= sq_base_q[63:22] + 42'd1;
           cq_base_up_q   <= cq_base_q[63:22] + 42'd1;
+          cq_ring_base_q <= cq_base_q;
           if (mz_jfe_regs_sq_advance_i[queue]) begin
             sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_head_next);
           end else begin
@@ -475,7 +479,7 @@ module mz_jfe_regs #(
       assign mz_jfe_regs_cq_head_o[queue*16+:16] = cq_head_q;
       assign mz_jfe_regs_cq_tail_o[queue*16+:16] = cq_tail_q;
       assign mz_jfe_regs_sq_addr_o[queue*64+:64] = sq_addr_q;
-      assign mz_jfe_regs_cq_addr_o[queue*64+:64] = ring_addr(cq_base_q, cq_base_up_q, cq_tail_q);
+      assign mz_jfe_regs_cq_addr_o[queue*64+:64] = ring_addr(cq_ring_base_q, cq_base_up_q, cq_tail_q);
       assign mz_jfe_regs_cq_room_o[queue] = cq_room_q;
       assign mz_jfe_regs_enable_o[queue] = enable_q;
       assign mz_jfe_regs_abort_o[queue] = abort_q;
