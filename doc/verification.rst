@@ -362,6 +362,12 @@ simulations.
        earlier HARQ block has an open hazard entry with its tag until its last
        write request is answered
      - unbounded (k-induction, 8)
+   * - ``formal_jfe``
+     - ``mz_jfe`` with 2 jobs per queue, software writing the global
+       registers and queues 0 and 1, decode and encode jobs
+     - every record of a queue names the oldest job event of the queue whose
+       record was not yet taken, with its job number, tag and cookie
+     - unbounded (k-induction, 16)
 
 In ``formal_dma_rd_requests`` helper assertions count each client's open
 requests as the last flags set in its flag FIFO plus the requests in its
@@ -376,8 +382,13 @@ fails the proof rather than only its induction step.
 
 ``formal_dma_wr_responses`` could not be closed by induction, so its sizes are
 reduced until 12 cycles reach two-burst requests and their responses. Per-queue
-completion order is proved in the packer only. The front end's oldest-first
-choice in ``mz_jfe`` is covered by the simulations alone.
+completion order is proved in the packer and in ``mz_jfe``. In the front end's
+proof the descriptor contents and fetch errors are free, a descriptor beat
+comes only for a request taken, a unit reports a job done once and only for a
+job it was given without a descriptor error, and the packer answers a record
+once after taking it. The depth of 16 lets the base case reach two fetches of
+one queue after the four register writes that enable it, which is where the
+planted fault shows.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
 the previous walk has closed, and the DMA side is free.

@@ -22,7 +22,7 @@ module mz_jfe_regs #(
     input  wire [   3:0] s_axil_wstrb,
     output reg           s_axil_bvalid,
     input  wire          s_axil_bready,
-    output wire [   1:0] s_axil_bresp,
+    output reg  [   1:0] s_axil_bresp,
     input  wire          s_axil_arvalid,
     output wire          s_axil_arready,
     input  wire [  11:0] s_axil_araddr,
@@ -84,6 +84,8 @@ module mz_jfe_regs #(
 `include "mz_defs.vh"
 
   localparam NQ = MZ_NUM_QUEUES;
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
   localparam integer LANE_UNITS = LANES / 96;
   localparam [31:0] CAPS_VALUE = {
     11'd0,
@@ -116,11 +118,11 @@ module mz_jfe_regs #(
 
   assign s_axil_awready = live_q && !aw_held_q && !s_axil_bvalid;
   assign s_axil_wready  = live_q && !w_held_q && !s_axil_bvalid;
-  assign s_axil_bresp   = 2'b00;
 
   wire        aw_fire = s_axil_awvalid && s_axil_awready;
   wire        w_fire = s_axil_wvalid && s_axil_wready;
   wire        write_now = aw_held_q && w_held_q;
+  wire        base_refused;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,6 +132,7 @@ module mz_jfe_regs #(
       w_data_q      <= 32'd0;
       w_strb_q      <= 4'd0;
       s_axil_bvalid <= 1'b0;
+      s_axil_bresp  <= RESP_OKAY;
     end else begin
       if (aw_fire) begin
         aw_held_q <= 1'b1;
@@ -144,6 +147,7 @@ module mz_jfe_regs #(
         aw_held_q     <= 1'b0;
         w_held_q      <= 1'b0;
         s_axil_bvalid <= 1'b1;
+        s_axil_bresp  <= base_refused ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bvalid && s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
       end
@@ -275,6 +279,7 @@ module mz_jfe_regs #(
   wire [NQ*32-1:0] queue_read_ctrl;
   wire [NQ*32-1:0] queue_read_status;
   wire [NQ-1:0] queue_irq_en;
+  wire [NQ-1:0] queue_base_refused;
 
   genvar queue;
 
@@ -305,6 +310,10 @@ module mz_jfe_regs #(
 
       wire        hit = write_queue && (write_queue_index == queue);
       wire        ring_open = !enable_q && (!mz_jfe_regs_busy_i[queue] || halted_q);
+      wire        base_open = !enable_q && !mz_jfe_regs_busy_i[queue];
+      wire        base_offset = (write_offset == MZ_RQ_SQ_BASE_LO[5:0]) ||
+          (write_offset == MZ_RQ_SQ_BASE_HI[5:0]) || (write_offset == MZ_RQ_CQ_BASE_LO[5:0]) ||
+          (write_offset == MZ_RQ_CQ_BASE_HI[5:0]);
       wire [31:0] ctrl_value = merge({30'd0, abort_q, enable_q}, w_data_q, strb_mask);
       wire        enabling = hit && (write_offset == MZ_RQ_CTRL[5:0]) && ctrl_value[MZ_QCTRL_ENABLE] &&
           !enable_q;
@@ -331,18 +340,18 @@ module mz_jfe_regs #(
           if (hit) begin
             case (write_offset)
               MZ_RQ_SQ_BASE_LO[5:0]:
-              if (ring_open) sq_base_q[31:0] <= merge(sq_base_q[31:0], w_data_q, strb_mask);
+              if (base_open) sq_base_q[31:0] <= merge(sq_base_q[31:0], w_data_q, strb_mask);
               MZ_RQ_SQ_BASE_HI[5:0]:
-              if (ring_open) sq_base_q[63:32] <= merge(sq_base_q[63:32], w_data_q, strb_mask);
+              if (base_open) sq_base_q[63:32] <= merge(sq_base_q[63:32], w_data_q, strb_mask);
               MZ_RQ_SQ_SIZE[5:0]:
               if (ring_open) sq_size_q <= merge16(sq_size_q);
               MZ_RQ_SQ_HEAD[5:0]:
               if (ring_open) sq_head_q <= merge16(sq_head_q);
               MZ_RQ_SQ_TAIL[5:0]: sq_tail_q <= merge16(sq_tail_q);
               MZ_RQ_CQ_BASE_LO[5:0]:
-              if (ring_open) cq_base_q[31:0] <= merge(cq_base_q[31:0], w_data_q, strb_mask);
+              if (base_open) cq_base_q[31:0] <= merge(cq_base_q[31:0], w_data_q, strb_mask);
               MZ_RQ_CQ_BASE_HI[5:0]:
-              if (ring_open) cq_base_q[63:32] <= merge(cq_base_q[63:32], w_data_q, strb_mask);
+              if (base_open) cq_base_q[63:32] <= merge(cq_base_q[63:32], w_data_q, strb_mask);
               MZ_RQ_CQ_SIZE[5:0]:
               if (ring_open) cq_size_q <= merge16(cq_size_q);
               MZ_RQ_CQ_HEAD[5:0]: cq_head_q <= merge16(cq_head_q);
@@ -406,11 +415,10 @@ module mz_jfe_regs #(
 
       // RING ADDRESSES
       // The base_up registers follow a base write one cycle late, and sq_addr_q follows SQ_BASE two
-      // cycles late and SQ_HEAD one. Both are written only while the queue is disabled, and enabling takes
-      // another write at least three cycles later, so no fetch sees a stale value. A queue halted by a
-      // fetch error still writes completions while software may move its ring, so the completion address
-      // takes its base from cq_ring_base_q, of the same cycle as cq_base_up_q, and goes whole to the old
-      // ring or to the new one.
+      // cycles late and SQ_HEAD one. A base write is taken only while the queue is disabled and holds no
+      // job, and enabling takes another write at least three cycles later, so neither a fetch nor a
+      // completion address is formed from a stale pair. The completion address takes its base from
+      // cq_ring_base_q, of the same cycle as cq_base_up_q, which then always equals CQ_BASE.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sq_base_up_q   <= 42'd1;
@@ -478,6 +486,7 @@ module mz_jfe_regs #(
       assign mz_jfe_regs_halted_o[queue] = halted_q;
       assign mz_jfe_regs_cpl_halt_o[queue] = halted_q && (err_code_q == 8'd2);
       assign queue_irq_en[queue] = irq_en_q;
+      assign queue_base_refused[queue] = hit && base_offset && !base_open;
       assign queue_read_sq_base_lo[queue*32+:32] = sq_base_q[31:0];
       assign queue_read_sq_base_hi[queue*32+:32] = sq_base_q[63:32];
       assign queue_read_cq_base_lo[queue*32+:32] = cq_base_q[31:0];
@@ -493,6 +502,8 @@ module mz_jfe_regs #(
       };
     end
   endgenerate
+
+  assign base_refused = |queue_base_refused;
 
   // INTERRUPTS
   integer irq_index;
