@@ -121,7 +121,7 @@ Plan review
        the limit triggers the fallback while the cap allows.
      - early-decision engine test with a forced wrong decision, termination
        off
-     - passes: ``eng_ed_directed`` cases ``ed_crc_fallback_term0`` and ``ed_crc_fallback_term1`` (a code word with a wrong CRC, each required to show the checker's CRC-mismatch and fallback events), ``ed_crc_at_cap`` (a mismatch at the cap, no fallback), and ``top_ed_crc_fallback`` at the ports. A wrong decision forced by the inputs is not written
+     - passes: ``eng_ed_directed`` cases ``ed_crc_fallback_term0`` and ``ed_crc_fallback_term1`` (a code word with a wrong CRC, each required to show the checker's CRC-mismatch and fallback events and the model's CRC end of the pass, with no decided bit carried, so the fallback reloads), ``ed_crc_at_cap`` (a mismatch at the cap, no fallback), ``ed_abort_at_crc_switch`` (an abort raised right after the pass's last write), and ``top_ed_crc_fallback`` at the ports. A wrong decision forced by the inputs is not written
    * - DR12
      - A block that converged in its last iteration was reported failed,
        because the rule needs an iteration without changes.
@@ -192,7 +192,7 @@ Second reading and schedule generator
      - The re-enabled bit is written as s T0 + R_new, without a decision
        test on that write. Specified for the model too.
      - early-decision engine test against the model
-     - passes: ``eng_ed_directed`` cases ``ed_wrong_reenabled``, ``ed_wrong_reenabled_bg2`` and ``ed_reenable_then_cap`` (re-enables counted by the checker, decisions the model overturns, hard bits and counts bit-exact). The value written at a re-enable is seen only through these results
+     - passes: ``eng_ed_directed`` cases ``ed_wrong_reenabled`` and ``ed_wrong_reenabled_bg2`` (re-enables counted by the checker, decisions the model overturns), ``ed_reenable_then_cap`` and ``ed_reenable_then_cap_bg2`` (bits re-enabled by an unsatisfied check in the pass, then a continued fallback at ``ED_LIMIT`` that carries decided bits, re-enables them at their first write and uses up the cap), ``ed_limit_fallback`` (a continued fallback with carried bits that passes), with hard bits and counts bit-exact, and ``top_ed_limit`` at the ports. The value written at a re-enable is seen only through these results
    * - R4
      - A lower-priority block waiting in the single receive buffer for a
        pool buffer kept a queue-0 packet out of the reserved buffer and the
