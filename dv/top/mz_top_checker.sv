@@ -288,10 +288,6 @@ module mz_top_checker (
       !$isunknown({s_axil_rdata, s_axil_rresp}))
   else fail("AXI4-Lite read data unknown");
 
-  a_lite_b_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == 2'b00)
-  else fail("AXI4-Lite write answered with an error");
-
   a_lite_r_okay :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == 2'b00)
   else fail("AXI4-Lite read answered with an error");
@@ -303,12 +299,29 @@ module mz_top_checker (
   logic [11:0] lite_aw_addr;
   logic [31:0] lite_w_data;
   logic [3:0] lite_w_strb;
+  logic [11:0] base_write_addr;
+  logic [31:0] base_write_data;
+  bit base_write_due;
+
+  function automatic bit is_base_offset(logic [11:0] addr);
+    logic [11:0] offset = (addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE;
+    return addr >= MZ_R_QUEUE && addr < MZ_R_QUEUE + 8 * MZ_R_QUEUE_STRIDE &&
+        (offset == MZ_RQ_SQ_BASE_LO || offset == MZ_RQ_SQ_BASE_HI || offset == MZ_RQ_CQ_BASE_LO ||
+         offset == MZ_RQ_CQ_BASE_HI);
+  endfunction
+
+  // A ring base write may be refused with SLVERR, and takes effect only with OKAY
+  a_lite_b_okay :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |->
+      s_axil_bresp == 2'b00 || (is_base_offset(lite_aw_addr) && s_axil_bresp == 2'b10))
+  else fail("AXI4-Lite write answered with an error");
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lite_aw_count = 0;
       lite_w_count = 0;
       lite_ar_count = 0;
+      base_write_due = 0;
     end else begin
       // A register write is taken as done once its address and data are both in
       if (lite_aw_fire) begin
@@ -325,6 +338,8 @@ module mz_top_checker (
       if (lite_ar_fire) lite_ar_count++;
       if (lite_b_fire) begin
         check(lite_aw_count > 0 && lite_w_count > 0, "AXI4-Lite B before its address and data");
+        if (base_write_due && s_axil_bresp == 2'b00) apply_base(base_write_addr, base_write_data);
+        base_write_due = 0;
         lite_aw_count--;
         lite_w_count--;
       end
@@ -388,6 +403,17 @@ module mz_top_checker (
   bit w_in_burst;
   int unsigned records_checked;
 
+  function automatic void apply_base(logic [11:0] addr, logic [31:0] data);
+    int q = (addr - MZ_R_QUEUE) / MZ_R_QUEUE_STRIDE;
+    case ((addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE)
+      MZ_RQ_SQ_BASE_LO: sq_base[q][31:0] = data;
+      MZ_RQ_SQ_BASE_HI: sq_base[q][63:32] = data;
+      MZ_RQ_CQ_BASE_LO: cq_base[q][31:0] = data;
+      MZ_RQ_CQ_BASE_HI: cq_base[q][63:32] = data;
+      default: ;
+    endcase
+  endfunction
+
   function automatic void snoop_register(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
     int q;
     logic [11:0] offset;
@@ -396,8 +422,12 @@ module mz_top_checker (
     offset = (addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE;
     // Ring addresses, sizes and the hardware's pointers take writes only while disabled
     case (offset)
-      MZ_RQ_CQ_BASE_LO: if (!enabled[q]) cq_base[q][31:0] = data;
-      MZ_RQ_CQ_BASE_HI: if (!enabled[q]) cq_base[q][63:32] = data;
+      MZ_RQ_SQ_BASE_LO, MZ_RQ_SQ_BASE_HI, MZ_RQ_CQ_BASE_LO, MZ_RQ_CQ_BASE_HI:
+      if (!enabled[q]) begin
+        base_write_addr = addr;
+        base_write_data = data;
+        base_write_due = 1;
+      end
       MZ_RQ_CQ_SIZE: if (!enabled[q]) cq_size[q] = data;
       MZ_RQ_SQ_SIZE: if (!enabled[q]) sq_size[q] = data;
       MZ_RQ_CQ_TAIL:
@@ -416,8 +446,6 @@ module mz_top_checker (
         tail_uncertain[q] = 0;
       end
       MZ_RQ_IRQ_EN: irq_enable[q] = data[0];
-      MZ_RQ_SQ_BASE_LO: if (!enabled[q]) sq_base[q][31:0] = data;
-      MZ_RQ_SQ_BASE_HI: if (!enabled[q]) sq_base[q][63:32] = data;
       MZ_RQ_CTRL: begin
         if (data[MZ_QCTRL_ENABLE] && (sq_size[q] < 2 || cq_size[q] < 2)) halted[q] = 1;
         enabled[q] = data[MZ_QCTRL_ENABLE];
