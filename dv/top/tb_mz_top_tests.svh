@@ -1790,6 +1790,7 @@ task automatic run_test(string name);
       if (!found) run_test_dl(name, found);
       if (!found) run_test_gaps(name, found);
       if (!found) run_test_cover(name, found);
+      if (!found) run_test_closure(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
