@@ -1,12 +1,15 @@
 # GATE-LEVEL SIMULATION
-# make gls synthesizes the top and runs the top test GLS_TEST against the netlist, with the registers
-# of the cells and macros starting unknown. It is not part of make test. GLS_PARAMETERS gives top
-# parameters for a smaller build (NUM_ENGINES=1 LANES=96 is the smallest with every unit), and each
-# build has a folder of its own.
+# make gls synthesizes the top and runs each top test of GLS_TESTS against the netlist, with the
+# registers of the cells and macros starting unknown. It is not part of make test. GLS_PARAMETERS
+# gives top parameters for a smaller build (NUM_ENGINES=1 LANES=96 is the smallest with every
+# unit), and each build has a folder of its own. The tests run side by side under make -j.
 GLS_PARAMETERS :=
-GLS_TEST := single_cb
+GLS_TESTS := single_cb multi_cb qm_all rv_all lbrm_rv3 zc2_filler harq_new_data crc_types mixed_queues \
+  cq_full registers bad_desc_drain slverr_cpl slverr_harq_rd abort_decode stop_idle reset_mid fetch_err \
+  ed_queues enc_graphs enc_qm_rv enc_order enc_abort enc_slverr_in enc_slverr_out enc_reset_mid enc_small \
+  ring_base
 GLS_SEED := 1
-GLS_TIMEOUT := 7200
+GLS_TIMEOUT := 14400
 gls_empty :=
 gls_space := $(gls_empty) $(gls_empty)
 GLS_DIR = $(BUILD)/gls/$(or $(subst =,,$(subst $(gls_space),.,$(strip $(GLS_PARAMETERS)))),default)
@@ -18,7 +21,7 @@ GLS_SOURCES = $(wildcard rtl/*.f rtl/include/* rtl/*/*.v rtl/*/*.vh) syn/mz.sdc 
 # register and macro word starts unknown.
 GLS_SIM_FLAGS := $(SIM_FLAGS) -nospecify
 
-.PHONY: gls gls-synth
+.PHONY: gls gls-synth $(GLS_DIR)/vectors
 gls-synth: $(GLS_DIR)/synth/summary.txt
 
 $(GLS_DIR)/synth/summary.txt: $(GLS_SOURCES) | check-tools
@@ -37,21 +40,26 @@ $(GLS_DIR)/netlist.v: $(GLS_DIR)/synth/summary.txt
 	@sed '0,/^module mz_ldpc_top(/s//module mz_ldpc_top_netlist(/' $(GLS_DIR)/synth/netlist.v > $@.part
 	@mv $@.part $@
 
-# The run passes when the simulator exits 0, the bench prints PASS, and the reset-exit checker saw
-# no unknown control output after a release. The vectors come from the top tests' own rule, which
-# is read after this file.
-gls: $(GLS_DIR)/netlist.v | check-tools
+# A test passes when the simulator exits 0, the bench prints PASS, and the reset-exit checker saw
+# no unknown control output after a release. Every run records its verdict, so that make gls reports
+# each test. The vectors come from the top tests' own rule, which is read after this file.
+$(GLS_DIR)/vectors: FORCE
 	@$(MAKE) --no-print-directory $(TOP_VECTORS)/done
-	@echo "gls   $(GLS_TEST) $(GLS_PARAMETERS)"
+
+$(GLS_DIR)/%.verdict: $(GLS_DIR)/netlist.v $(GLS_DIR)/vectors FORCE | check-tools
+	@echo "gls   $* $(GLS_PARAMETERS)"
 	@status=0; start=$$(date +%s); \
 	timeout $(GLS_TIMEOUT) $(SIM) $(GLS_SIM_FLAGS) $(addprefix -v ,$(GLS_CELL_MODELS)) $(GLS_DIR)/netlist.v \
 	  $(SIM_FILES) dv/gls/tb_mz_ldpc_top.f $(SIM_TOP) tb_mz_ldpc_top $(SIM_SEED) $(GLS_SEED) \
-	  $(TOP_ARGS) +TEST=$(GLS_TEST) $(addprefix -G,$(GLS_PARAMETERS)) \
-	  > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || status=$$?; \
-	echo $$(( $$(date +%s) - start )) > $(GLS_DIR)/$(GLS_TEST).time; \
-	grep '^reset exit' $(GLS_DIR)/$(GLS_TEST).log; \
-	if test $$status = 0 && grep -q '^PASS' $(GLS_DIR)/$(GLS_TEST).log && \
-	  grep -q '^reset exit: .* after release [1-9][0-9]*, unknown in 0$$' $(GLS_DIR)/$(GLS_TEST).log; then \
-	  grep '^PASS' $(GLS_DIR)/$(GLS_TEST).log; \
-	  echo "gls   $$(grep '^cells' $(GLS_DIR)/synth/summary.txt | awk '{print $$2}') cells, $$(cat $(GLS_DIR)/$(GLS_TEST).time) s"; \
-	else tail -n 30 $(GLS_DIR)/$(GLS_TEST).log; echo "FAIL gls $(GLS_TEST) (log $(GLS_DIR)/$(GLS_TEST).log)"; exit 1; fi
+	  $(TOP_ARGS) +TEST=$* $(addprefix -G,$(GLS_PARAMETERS)) \
+	  > $(GLS_DIR)/$*.log 2>&1 || status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(GLS_DIR)/$*.time; \
+	if test $$status = 0 && grep -q '^PASS' $(GLS_DIR)/$*.log && \
+	  grep -q '^reset exit: .* after release [1-9][0-9]*, unknown in 0$$' $(GLS_DIR)/$*.log; then \
+	  echo "PASS $* $$(cat $(GLS_DIR)/$*.time) s" > $@; \
+	else echo "FAIL $* $$(cat $(GLS_DIR)/$*.time) s (log $(GLS_DIR)/$*.log)" > $@; fi
+
+gls: $(addprefix $(GLS_DIR)/,$(addsuffix .verdict,$(GLS_TESTS)))
+	@echo "gls   $$(grep '^cells' $(GLS_DIR)/synth/summary.txt | awk '{print $$2}') cells and $$(grep '^macros' $(GLS_DIR)/synth/summary.txt | awk '{print $$2}') macros, synthesized in $$(cat $(GLS_DIR)/synth.time) s"
+	@for test in $(GLS_TESTS); do grep '^reset exit' $(GLS_DIR)/$$test.log | sed "s/^/$$test: /"; cat $(GLS_DIR)/$$test.verdict; done
+	@! grep -q '^FAIL' $(addprefix $(GLS_DIR)/,$(addsuffix .verdict,$(GLS_TESTS)))
