@@ -391,6 +391,9 @@ module mz_top_checker (
   int next_slot[8];
   int next_index[8];
   int last_slot[8];
+  int failed_slot[8];
+  int unsigned record_failures[8];
+  int unsigned failures_seen[8];
   int last_index[8];
   bit any_record[8];
   typedef struct {
@@ -472,6 +475,11 @@ module mz_top_checker (
     check(queue_field == q, $sformatf("record in ring %0d names queue %0d", q, queue_field));
     rewrite = any_record[q] && slot == last_slot[q] && index == last_index[q];
     advance = slot == next_slot[q] && index == next_index[q];
+    // A failed record leaves CQ_TAIL at its slot, where the next record goes
+    if (record_failures[q] != failures_seen[q]) begin
+      advance = advance || (slot == failed_slot[q] && index == next_index[q]);
+      failures_seen[q] = record_failures[q];
+    end
     check(rewrite || advance, $sformatf(
           "queue %0d record for ring index %0d at slot %0d, expected index %0d at slot %0d", q,
           index, slot, next_index[q], next_slot[q]));
@@ -491,6 +499,7 @@ module mz_top_checker (
         next_slot[q] = 0;
         next_index[q] = 0;
         any_record[q] = 0;
+        failures_seen[q] = 0;
       end
       aw_notes.delete();
       w_first_data.delete();
@@ -544,6 +553,7 @@ module mz_top_checker (
         data_error_due[q] = 0;
         tail_uncertain[q] = 0;
         halted[q] = 0;
+        record_failures[q] = 0;
         irq_stable[q] = 0;
         irq_expected_last[q] = 0;
       end
@@ -567,6 +577,8 @@ module mz_top_checker (
           if (m_axi_bresp != 2'b00 && m_axi_bid < 8) data_error_due[m_axi_bid] = 1;
         end else if (m_axi_bresp != 2'b00) begin
           halted[note.q] = 1;
+          failed_slot[note.q] = int'((note.addr - cq_base[note.q]) / 64);
+          record_failures[note.q]++;
         end else begin
           cq_tail[note.q] = int'((note.addr - cq_base[note.q]) / 64 + 1) % cq_size[note.q];
           if (data_error_due[note.q]) tail_uncertain[note.q] = 1;
