@@ -109,9 +109,21 @@ fixed latency, reordering between IDs, held write responses and injected
 SLVERR, and a host that writes rings and serves interrupts. Bound checkers
 hold every AXI, AXI4-Lite and stream handshake, the burst rules and
 outstanding limits, per-queue completion order and the interrupt levels. The
-unit checkers in ``rtl`` are bound in the same runs. A monitor computes the
-syndrome of every code word the encoder writes, over every row of the base
-graph, and compares it with the model's block.
+unit checkers in ``rtl`` are bound in the same runs.
+
+The encoder monitor (``dv/top/mz_enc_monitor.sv``) sees only the ports, so it
+runs on the netlist too. It takes each encode descriptor from the
+descriptor-fetch read data and the transport block from the encoder input read
+data. From the output write data it rebuilds the bits of d of every code block
+(de-interleaving, then walking the circular buffer from k0 past the filler),
+takes the bits that the job does not transmit from the model's code word, and
+counts the unsatisfied checks over every row of the base graph. The
+transmitted bits must also equal the model's, and a repeated bit must agree
+with its earlier copy. A block is checked once all its output bytes and the
+whole transport block have been seen at the ports. At RTL a column probe in
+the same file also takes the syndrome of every column that the encoder hands
+to the rate matcher, the untransmitted ones included, and records the
+code-block headers and job events that ``enc_preempt`` compares.
 
 .. list-table::
    :header-rows: 1
@@ -167,6 +179,15 @@ graph, and compares it with the model's block.
    * - ``outstanding_limits``, ``outstanding_limits_q1``
      - read latency of 1,500 to 2,500 cycles and write latency of 2,500 to
        3,500 with decode and encode jobs on every queue, and on one
+   * - ``ring_base``
+     - ring base writes refused while the queue is enabled, and while it is
+       busy and halted, taken while it is disabled and idle, and a write at
+       each cycle from a completion record's AW to past the fall of ``BUSY``,
+       with the job retried for every cycle and both outcomes required
+   * - ``reads_max``
+     - descriptor bursts on every queue, full-size HARQ prefetches and long
+       encoder inputs together under read latency of 2,000 to 3,000 cycles,
+       with the depth of outstanding reads reported per client
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)
@@ -224,8 +245,15 @@ status 0 or 1 and an OKAY response. The other points are:
 each point with its total and the tests that hit it. It fails when a point is
 unhit, or when a log is missing or has no COVER lines, and leaves out the hits
 of a test that did not pass. ``make top-tests`` runs every top test first.
-Over 82 top tests, 65 of the 66 points were hit. ``reads_at_max`` is not,
-because the block reaches at most 17 reads outstanding.
+Over 82 top tests, 65 of the 66 points were hit, in a run made before
+``ring_base`` and ``reads_max`` were added. ``reads_at_max`` is not hit.
+``reads_max`` drives descriptor bursts on every queue, full-size HARQ
+prefetches and long encoder inputs together under read latency of 2,000 to
+3,000 cycles and reaches 18 reads outstanding, 4 of them descriptor fetches,
+12 HARQ prefetches and 2 encoder input reads (``make sim-top_reads_max``).
+Apart, the three clients peaked at 4, 13 and 3. The specification limits the
+block to 32 reads but gives no limit per read client, so it does not tell
+whether 32 can be reached at the top.
 
 Coverage
 --------
