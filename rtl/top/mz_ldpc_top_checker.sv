@@ -273,9 +273,11 @@ module mz_ldpc_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}));
 
+  // A refused ring base write answers SLVERR, which the JFE checker ties to the refusal
   a_lite_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_axil_bvalid |-> s_axil_bresp == 2'b00) and (s_axil_rvalid |-> s_axil_rresp == 2'b00));
+      (s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10) and
+      (s_axil_rvalid |-> s_axil_rresp == 2'b00));
 
   // The slave serves one transaction at a time, so each channel pair has at most one open.
   int lite_aw_open;
