@@ -784,13 +784,21 @@ is selected by ``ED_EN``.
   current APP values and messages. No bit is decided again. A bit still
   decided is read as +-A until its first APP write of the fallback, and that
   write re-enables it as sat_A(s ``T0`` + R_new), whether or not its check is
-  satisfied. Later writes follow the layer update.
+  satisfied. Later writes follow the layer update. The rule that a decided
+  bit is not written holds in the pass only, so every iteration of the
+  fallback writes every lane of every decoded edge.
 * A fallback after a passing iteration with a CRC mismatch restarts from the
   decoder input with cleared messages and no decided bits, because the
   decoder sits on a code word that further iterations cannot leave.
 * ``DECIDED_SUM`` adds the number of decided bits at the end of every
   iteration of the early-decision pass. ``APP_WRITES`` does not count the
-  lanes of decided bits.
+  lanes of decided bits that are not written, and counts every re-enabling
+  write.
+* An abort seen before the hard-bit stream starts ends the block as aborted,
+  also during the readout into the CRC alone that follows a passing iteration
+  of the pass. ``FALLBACK`` of an aborted block is 1 when the abort was seen
+  after the pass had ended, and ``ITER``, ``ED_ITER`` and the counters give
+  the iterations issued and the writes made before the stop.
 
 Encoding
 --------
