@@ -12,9 +12,7 @@ COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) 
   --coverage-line --coverage-user
 
 # Runs that fail under Verilator today. They are listed in the summary and their counts are left out.
-# Every suite of the rate-matcher bench writes wrong output bytes under Verilator, and the cause is
-# not yet known.
-COV_KNOWN_FAILS := rmt.rmt_qm rmt.rmt_lbrm rmt.rmt_small rmt.rmt_preempt rmt.rmt_rate
+COV_KNOWN_FAILS :=
 
 # BENCHES
 # A bench is built once at its default parameters, as TOP FILE_LIST [OPTIONS]. The macro variants of the

@@ -201,7 +201,8 @@ module tb_mz_rmt;
 
   // ENCODER STAND-IN
   // Columns go into alternate buffers once the block marks them free, then the block is handed
-  // over. A skip carries no code word.
+  // over. A skip carries no code word. A process here never writes one signal twice with <= in a
+  // time step, because Verilator keeps the first of the two writes where the standard keeps the last.
   task automatic drive_blocks();
     bit next_buf = 0;
     foreach (blocks[index]) begin
@@ -209,14 +210,17 @@ module tb_mz_rmt;
       if (!block.skip) begin
         while (!cw_free[next_buf]) @(posedge clk);
         for (int col = 0; col < COLUMNS; col++) begin
-          while (!fast && ($urandom_range(0, 7) == 0)) @(posedge clk);
+          while (!fast && ($urandom_range(0, 7) == 0)) begin
+            cw_wr_en <= 1'b0;
+            @(posedge clk);
+          end
           cw_wr_en   <= 1'b1;
           cw_wr_buf  <= next_buf;
           cw_wr_col  <= col[6:0];
           cw_wr_data <= block.columns[col];
           @(posedge clk);
-          cw_wr_en <= 1'b0;
         end
+        cw_wr_en <= 1'b0;
       end
       cb       <= block;
       cb_buf   <= next_buf;
@@ -292,17 +296,18 @@ module tb_mz_rmt;
   initial begin
     wrreq_issued = 1'b0;
     forever begin
+      automatic bit issue = 1'b0;
       @(posedge clk);
-      wrreq_issued <= 1'b0;
       if (issue_delay.size() != 0) begin
         if (issue_delay[0] > 0) begin
           issue_delay[0]--;
         end else begin
           void'(issue_delay.pop_front());
           job_issued[issue_jobs.pop_front()]++;
-          wrreq_issued <= 1'b1;
+          issue = 1'b1;
         end
       end
+      wrreq_issued <= issue;
     end
   end
 
