@@ -27,19 +27,38 @@ def read_log(path):
     return counts, passed, bad
 
 
+def read_exclusions(path):
+    """Points left out of the target, as NAME REASON lines."""
+    exclusions = {}
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 1)
+        if len(words) < 2:
+            raise ValueError(f"{path}:{number}: exclusion without a reason")
+        if words[0] in exclusions:
+            raise ValueError(f"{path}:{number}: {words[0]} excluded twice")
+        exclusions[words[0]] = words[1]
+    return exclusions
+
+
 def main():
     parser = argparse.ArgumentParser(description="Sum the COVER lines of the top-level test logs.")
     parser.add_argument("--logs", required=True, type=Path, help="folder of the simulation logs")
+    parser.add_argument("--prefix", default="", help="start of each log's name before the test's")
+    parser.add_argument("--exclusions", required=True, type=Path, help="points left out, each with its reason")
     parser.add_argument("tests", nargs="+", help="tests whose logs are read")
     args = parser.parse_args()
 
+    exclusions = read_exclusions(args.exclusions)
     problems = []
     order = []
     totals = {}
     hitters = {}
     failed_tests = []
     for test in args.tests:
-        path = args.logs / f"{test}.log"
+        path = args.logs / f"{args.prefix}{test}.log"
         if not path.exists():
             problems.append(f"{test}: no log")
             continue
@@ -69,14 +88,21 @@ def main():
     for name in order:
         tests = " ".join(hitters[name]) if hitters[name] else "-"
         print(f"{name:<{width}}  {totals[name]:>8}  {tests}")
-    unhit = [name for name in order if totals[name] == 0]
+    for name in exclusions:
+        if name not in totals:
+            problems.append(f"excluded point {name} is not in the logs")
+    unhit = [name for name in order if totals[name] == 0 and name not in exclusions]
     for test in failed_tests:
         print(f"not counted: {test} did not pass")
     for problem in problems:
         print(f"error: {problem}")
+    for name, reason in exclusions.items():
+        print(f"excluded: {name} ({totals.get(name, 0)} hits): {reason}")
     for name in unhit:
         print(f"unhit: {name}")
-    summary = f"{len(order) - len(unhit)} of {len(order)} points hit over {len(args.tests)} tests"
+    target = len(order) - len([name for name in exclusions if name in totals])
+    summary = (f"{target - len(unhit)} of {target} points hit over {len(args.tests)} tests, "
+               f"{len(order) - target} excluded")
     if problems or unhit or not order:
         print(f"FAIL cover-points: {summary}, {len(problems)} log problems")
         return 1

@@ -14,4 +14,4 @@ top-tests:
 	  $(filter-out $(SLOW_FIRST),$(top_cover_names)))
 
 cover-points:
-	python3 scripts/cover_points.py --logs $(BUILD)/sim $(top_cover_names)
+	python3 scripts/cover_points.py --logs $(BUILD)/sim --exclusions dv/coverage/cover_exclusions.txt $(top_cover_names)
