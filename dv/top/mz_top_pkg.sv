@@ -41,6 +41,16 @@ package mz_top_pkg;
   import "DPI-C" function int mz_dpi_enc_out_byte(input int i);
   import "DPI-C" function int mz_dpi_enc_cover_cols();
   import "DPI-C" function int mz_dpi_enc_cpl_word(input int w);
+  import "DPI-C" function int mz_dpi_segment(input int tbs, input int bg, input int field);
+  import "DPI-C" function int mz_dpi_chan_reset();
+  import "DPI-C" function int mz_dpi_chan_push(input int bit_value);
+  import "DPI-C" function int mz_dpi_chan_run(
+    input int qm,
+    input int snr_centi_db,
+    input int amplitude,
+    input int seed
+  );
+  import "DPI-C" function int mz_dpi_chan_llr(input int i);
 
   // RESULTS
   int unsigned error_count;

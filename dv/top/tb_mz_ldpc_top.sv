@@ -123,6 +123,23 @@ module tb_mz_ldpc_top;
   int queues_used[$];
   int job_counter;  // unique job index for the demapper's pause
 
+  longint unsigned stream_beats;
+  always @(posedge clk) if (axis.tvalid && axis.tready) stream_beats++;
+
+`ifndef MZ_LOOPBACK
+  // Iteration starts are not brought out of the engines at the top
+  logic [NUM_ENGINES-1:0] engine_iter_start;
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_probe
+    assign engine_iter_start[e] = u_dut.g_engine[e].u_engine.mz_eng_iter_start_o;
+  end
+`endif
+
+  // HELPERS AND TESTS
+  // Every helper and test is a method of this class, so that Verilator builds each as a function
+  // of its own. As module tasks they were inlined at every call, into one function too large to
+  // compile in reasonable time and memory.
+  class mz_top_tests;
+
   // BUFFERS AND JOBS
   // Buffers start at a random 64-byte offset inside a page so that bursts split at 4 KB.
   function automatic longint unsigned alloc(longint unsigned bytes);
@@ -228,9 +245,6 @@ module tb_mz_ldpc_top;
   endtask
 
   // WAITS
-  longint unsigned stream_beats;
-  always @(posedge clk) if (axis.tvalid && axis.tready) stream_beats++;
-
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
@@ -365,21 +379,25 @@ module tb_mz_ldpc_top;
     $finish;
   endfunction
 
-  // WATCHDOG
-  initial begin
-    watchdog_cycles = 2_000_000;
-    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
-    wait (cycle >= watchdog_cycles);
-    fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, watchdog_cycles));
-    report();
-  end
-
   // TESTS
   `include "tb_mz_top_tests.svh"
   `include "tb_mz_top_tests_ed.svh"
   `include "tb_mz_top_tests_dl.svh"
   `include "tb_mz_top_tests_gaps.svh"
   `include "tb_mz_top_tests_cover.svh"
+
+  endclass
+
+  mz_top_tests top_tests = new();
+
+  // WATCHDOG
+  initial begin
+    watchdog_cycles = 2_000_000;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    wait (cycle >= watchdog_cycles);
+    fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, watchdog_cycles));
+    top_tests.report();
+  end
 
   initial begin
     string bg_tables;
@@ -407,9 +425,9 @@ module tb_mz_ldpc_top;
 
     $display("test %s: %0d engines, %0d lanes, LLR_W %0d, HARQ_W %0d, %0d jobs per queue",
              test_name, NUM_ENGINES, LANES, LLR_W, HARQ_W, JOBS_PER_QUEUE);
-    apply_reset(10);
-    run_test(test_name);
-    finish_test();
+    top_tests.apply_reset(10);
+    top_tests.run_test(test_name);
+    top_tests.finish_test();
   end
 
 endmodule

@@ -1,16 +1,5 @@
 // Top-level tests of encode jobs
 
-import "DPI-C" function int mz_dpi_segment(input int tbs, input int bg, input int field);
-import "DPI-C" function int mz_dpi_chan_reset();
-import "DPI-C" function int mz_dpi_chan_push(input int bit_value);
-import "DPI-C" function int mz_dpi_chan_run(
-  input int qm,
-  input int snr_centi_db,
-  input int amplitude,
-  input int seed
-);
-import "DPI-C" function int mz_dpi_chan_llr(input int i);
-
 // ENCODE JOBS
 
 int unsigned dl_blocks_at_start;

@@ -305,12 +305,6 @@ bit result_aborted[4];
 int abort_queue;
 bit engine_watching;
 
-// Iteration starts are not brought out of the engines at the top
-logic [NUM_ENGINES-1:0] engine_iter_start;
-for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_probe
-  assign engine_iter_start[e] = u_dut.g_engine[e].u_engine.mz_eng_iter_start_o;
-end
-
 task automatic engine_monitor(int queue);
   abort_queue = queue;
   for (int e = 0; e < 4; e++) begin

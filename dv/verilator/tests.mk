@@ -2,7 +2,7 @@
 # Each check builds its bench in $(VL_BUILD)/NAME and runs one test there.
 VL_BUILD := $(BUILD)/verilator
 VL_JOBS := 2
-VL_WARN := -Wno-WIDTH -Wno-TIMESCALEMOD
+VL_WARN := -Wno-WIDTH -Wno-TIMESCALEMOD -Wno-SYMRSVDWORD
 VL_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VERILATOR_SIM := verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) $(VL_WARN) $(VL_OPT)
 
