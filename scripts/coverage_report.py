@@ -198,7 +198,7 @@ def main():
 
     report += ["", "Runs (verdict, seconds, name); only passing runs are merged"]
     report += [f"  {verdict:<6}{seconds:>6}  {name}" for name, verdict, seconds, _ in verdicts]
-    report += ["", "Tests not run: each needs a build with other parameters or defines"]
+    report += ["", "Tests not run under Verilator"]
     report += [f"  {name}" for name in open(args.not_run).read().split()]
 
     failed = [name for name, verdict, _, _ in verdicts if verdict == "FAIL"]
