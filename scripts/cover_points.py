@@ -48,6 +48,7 @@ def main():
     parser.add_argument("--logs", required=True, type=Path, help="folder of the simulation logs")
     parser.add_argument("--prefix", default="", help="start of each log's name before the test's")
     parser.add_argument("--exclusions", required=True, type=Path, help="points left out, each with its reason")
+    parser.add_argument("--known", nargs="*", default=[], help="points unhit today, listed as known issues")
     parser.add_argument("tests", nargs="+", help="tests whose logs are read")
     args = parser.parse_args()
 
@@ -91,18 +92,26 @@ def main():
     for name in exclusions:
         if name not in totals:
             problems.append(f"excluded point {name} is not in the logs")
-    unhit = [name for name in order if totals[name] == 0 and name not in exclusions]
+    for name in args.known:
+        if name not in totals:
+            problems.append(f"known point {name} is not in the logs")
+        elif totals[name] != 0:
+            problems.append(f"known point {name} is hit, so it leaves the known list")
+    unhit = [name for name in order if totals[name] == 0 and name not in exclusions and name not in args.known]
     for test in failed_tests:
         print(f"not counted: {test} did not pass")
     for problem in problems:
         print(f"error: {problem}")
     for name, reason in exclusions.items():
         print(f"excluded: {name} ({totals.get(name, 0)} hits): {reason}")
+    for name in args.known:
+        print(f"unhit, known: {name}")
     for name in unhit:
         print(f"unhit: {name}")
     target = len(order) - len([name for name in exclusions if name in totals])
-    summary = (f"{target - len(unhit)} of {target} points hit over {len(args.tests)} tests, "
-               f"{len(order) - target} excluded")
+    hit = target - len(unhit) - len([name for name in args.known if totals.get(name) == 0 and name not in exclusions])
+    summary = (f"{hit} of {target} points hit over {len(args.tests)} tests, {len(order) - target} excluded, "
+               f"{len(args.known)} known unhit")
     if problems or unhit or not order:
         print(f"FAIL cover-points: {summary}, {len(problems)} log problems")
         return 1

@@ -1,9 +1,10 @@
 # COVERAGE
 # Verilator's line and branch counts over the default build, merged from the passing runs into
-# $(COV_DIR)/summary.txt, and the top's cover points in $(COV_DIR)/cover_points.txt. make coverage fails
-# on a missing tool, a failed build, a failing run that is not in COV_KNOWN_FAILS, under COV_TARGET
-# percent of the RTL's lines or of its branches, and on a cover point that no top test hits and that is
-# neither excluded nor in COV_POINTS_KNOWN. Runs are targets of their own, so make -j runs them in parallel.
+# $(COV_DIR)/summary.txt, and the top's cover points summed over the COVER lines of the passing top runs
+# into $(COV_DIR)/cover_points.txt. make coverage fails on a missing tool, a failed build, a failing run
+# that is not in COV_KNOWN_FAILS, under COV_TARGET percent of the RTL's lines or of its branches, and on
+# a cover point that no top run hits and that is neither excluded nor in COV_POINTS_KNOWN. Runs are
+# targets of their own, so make -j runs them in parallel.
 COV_DIR := $(BUILD)/coverage
 COV_TARGET := 90
 COV_TIMEOUT := 3600
@@ -20,7 +21,7 @@ COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) 
 # Runs that fail under Verilator today. They are listed in the summary and their counts are left out.
 COV_KNOWN_FAILS :=
 
-# Cover points of the top that no test reaches today, each in the known-issues list of the README
+# Cover points of the top that no top test reaches today, each in the known-issues list of the README
 COV_POINTS_KNOWN := reads_at_max
 
 # BENCHES
@@ -55,10 +56,15 @@ $(addprefix cov-build-,$(COV_BENCHES)): cov-build-%: cov-tools $$(VL_MODEL)
 
 # RUNS
 # A run is BENCH.TEST. It takes the plusargs, seed and prerequisites of TEST as the simulator runs it.
-# The top tests are chosen so that together they reach every cover point of the top that any test
-# reaches, at the least run time. The other tests of the default build add little, and those that set
-# parameters or defines need builds of their own; both are listed as not run.
-COV_TOP_TESTS := top_registers top_single_cb top_unaligned_cb top_bad_desc_drain top_enc_graphs top_slverr_data
+# The top tests are those that reach the cover points of the top, each at its shortest, so that every
+# point any test reaches is hit here too. They also bring lines and branches above the target. The other
+# top tests, the engine bench, whose coverage build alone takes four processor minutes, and every test
+# that sets parameters or defines are listed as not run.
+COV_TOP_TESTS := top_registers top_single_cb top_unaligned_cb top_qm_all top_rv_all top_zc2_filler top_lbrm_rv3 \
+  top_harq_new_data top_cq_full top_mixed_queues top_abort_decode top_bad_desc_drain top_fetch_err \
+  top_slverr_data top_slverr_cbs top_slverr_cpl top_slverr_harq_wr top_slverr_harq_rd top_harq_hazard_hold \
+  top_harq_slow_writes top_ed_queues top_ed_crc_fallback top_enc_graphs top_enc_qm_rv top_enc_preempt \
+  top_enc_abort top_enc_slverr_in top_enc_slverr_out
 
 COV_ENC_TESTS = $(foreach test,$(ENC_TESTS),$(if $(filter 384,$(call enc_field,$(test),2)),$(call enc_field,$(test),1)))
 
@@ -93,14 +99,6 @@ $(COV_DIR)/runs/%.rc: FORCE cov-build-$$(call cov_run_bench,$$*) $$($$(call cov_
 	echo $$(( $$(date +%s) - start )) > $(COV_DIR)/runs/$*.time; \
 	echo $$status > $@
 
-# COVER POINTS OF THE TOP
-# They are summed over the simulator logs of every top test, as make cover-points sums them. A log
-# that make test has left is used as it is, and a missing one is made by running its test.
-cov_point_logs = $(addprefix $(BUILD)/sim/,$(addsuffix .log,$(top_cover_names)))
-
-$(BUILD)/sim/top_%.log:
-	@$(MAKE) --no-print-directory BUILD=$(BUILD) $(BUILD)/sim/top_$*.rc
-
 # REPORT
 .PHONY: coverage coverage-report
 cov_report = status=0; printf '%s\n' $(COV_RUNS) > $(COV_DIR)/runs.txt && \
@@ -108,13 +106,13 @@ cov_report = status=0; printf '%s\n' $(COV_RUNS) > $(COV_DIR)/runs.txt && \
   python3 scripts/coverage_report.py --runs $(COV_DIR)/runs.txt --not-run $(COV_DIR)/not_run.txt \
   --known $(COV_KNOWN_FAILS) --exclusions dv/coverage/exclusions.txt --target $(COV_TARGET) --out $(COV_DIR) \
   || status=1; \
-  python3 scripts/cover_points.py --logs $(BUILD)/sim --exclusions dv/coverage/cover_exclusions.txt \
-  --known $(COV_POINTS_KNOWN) -- $(top_cover_names) > $(COV_DIR)/cover_points.txt 2>&1 || status=1; \
+  python3 scripts/cover_points.py --logs $(COV_DIR)/runs --prefix top. --exclusions dv/coverage/cover_exclusions.txt \
+  --known $(COV_POINTS_KNOWN) -- $(COV_TOP_TESTS) > $(COV_DIR)/cover_points.txt 2>&1 || status=1; \
   tail -n 1 $(COV_DIR)/cover_points.txt; exit $$status
 
-coverage: cov-tools $$(addprefix $(COV_DIR)/runs/,$$(addsuffix .rc,$$(COV_RUNS))) $$(cov_point_logs)
+coverage: cov-tools $$(addprefix $(COV_DIR)/runs/,$$(addsuffix .rc,$$(COV_RUNS)))
 	@$(cov_report)
 
-# The report alone, from the runs and logs already made
+# The report alone, from the runs already made
 coverage-report: cov-tools
 	@$(cov_report)
