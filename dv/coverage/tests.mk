@@ -88,7 +88,7 @@ $(COV_DIR)/runs:
 	@mkdir -p $@
 
 $(COV_DIR)/runs/%.rc: FORCE cov-build-$$(call cov_run_bench,$$*) $$($$(call cov_run_test,$$*)_PRE) \
-  $$(if $$(filter top.%,$$*),$$(TOP_ED_VECTORS)) | $(COV_DIR)/runs
+  $$(if $$(filter top,$$(call cov_run_bench,$$*)),$$(TOP_ED_VECTORS)) | $(COV_DIR)/runs
 	@echo "cover $*"
 	@rm -f $(COV_DIR)/runs/$*.dat
 	@status=0; start=$$(date +%s); \
