@@ -223,7 +223,9 @@ status 0 or 1 and an OKAY response. The other points are:
 ``make cover-points`` sums the COVER lines of every top test's log and lists
 each point with its total and the tests that hit it. It fails when a point is
 unhit, or when a log is missing or has no COVER lines, and leaves out the hits
-of a test that did not pass. ``make top-tests`` runs every top test first.
+of a test that did not pass. A point left out of the target is listed with
+its reason in ``dv/coverage/cover_exclusions.txt``, which is empty today, and
+is printed with its hits. ``make top-tests`` runs every top test first.
 Over 82 top tests, 65 of the 66 points were hit. ``reads_at_max`` is not,
 because the block reaches at most 17 reads outstanding.
 
@@ -232,12 +234,48 @@ Coverage
 
 ``vl_eng_corner`` and ``vl_top_single_cb`` build the engine and top
 testbenches with Verilator and run one test of each under ``make test``.
-``make coverage`` builds every bench once with Verilator's line and user
-coverage, runs its tests on that build, merges the counts of the passing runs
-and reports them over ``rtl/``, per unit and in total, in
-``build/coverage/summary.txt``. It fails under 90 % of lines or of branches,
-on a failing run that is not listed as known, on an exclusion that matches
-nothing and on a line it cannot parse.
+Every helper and test of the top testbench is a method of one class
+(``mz_top_tests`` in ``tb_mz_ldpc_top.sv``), so that Verilator builds each as
+a function of its own. As module tasks they were inlined at every call, into
+one function of about 270,000 lines. A new test file included there must
+hold only methods, variables and types, and any module item (a DPI import, a
+continuous assignment, a generate loop) goes into the package or the module.
+
+The build of the top testbench with the options of ``vl_top_single_cb``
+(``make vl-top``), measured with ``/usr/bin/time`` on a shared machine under
+heavy load, so that the wall times are long:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Wall time
+     - Processor time
+     - Peak memory of one process
+   * - Tests as module tasks
+     - not finished after 43.6 minutes
+     - over 11 minutes (3.1 in Verilator, 8.3 in the compile unit of the
+       test function when it was stopped)
+     - 2.2 GB
+   * - Tests as class methods
+     - 15.0 minutes
+     - 8.2 minutes
+     - 1.6 GB
+
+``make coverage`` measures line and branch coverage of the default build
+(two engines, 384 lanes, 8-bit LLRs) under Verilator. It builds the top,
+encoder, rate-matcher and DMA testbenches once each with line and user
+coverage, runs the tests listed below on them, merges the counts of the
+passing runs and reports them over ``rtl/``, per unit and in total, in
+``build/coverage/summary.txt``. It then sums the top's cover points over the
+simulator logs of every top test, as ``make cover-points`` does, into
+``build/coverage/cover_points.txt``. A log that ``make test`` has left is
+used as it is, and a missing one is made by running its test. The target
+fails on a missing tool, a failed build, a failing run that is not listed as
+known, under 90 % of lines or of branches, on an exclusion that matches
+nothing, on a line it cannot parse, and on a cover point that no top test
+hits and that is neither excluded (``dv/coverage/cover_exclusions.txt``, each
+with its reason) nor listed as known (``COV_POINTS_KNOWN``).
 
 A Verilator line point is a block of statements and lists its source lines,
 and a line counts as reached when a point that lists it was counted. A branch
@@ -247,23 +285,69 @@ count. Bound checkers, functions evaluated only at elaboration and one
 unreachable state default are excluded, each with its reason in
 ``dv/coverage/exclusions.txt``.
 
-The benches are the top at its default parameters and at 96 lanes (the only
-build in which Zc exceeds the lanes at the top), the engine, the encoder, the
-rate matcher, the DMA and the common units. Tests that set other parameters
-or defines need builds of their own and are listed as not run.
+The runs are the 28 top tests of ``COV_TOP_TESTS`` in
+``dv/coverage/tests.mk``, the encoder suites at 384 lanes, the five
+rate-matcher suites and ``dma_outstanding``. The top tests were chosen so
+that together they hit every cover point of the top that any test hits, and
+each is among the shorter tests that hit its points. The other top tests, the
+engine bench and every test that sets parameters or defines are not run, and
+the summary lists each of them. The engine is reached through the top, and
+its own coverage build takes about four processor minutes. The 96-lane top
+and the macro models are no longer built, so the figures are those of the
+default build alone.
 
-The full target has not completed. The coverage build of the default top
-needs about 3 GB for each of its two compile units and was stopped by the
-out-of-memory killer on a loaded machine. With the top tests of the default
-list run on the 96-lane build in its place, outside the make target, the
-units reached 99.2 % of lines (4,301 of 4,335) and 97.6 % of branches (1,573
-of 1,612), each unit 93 % or more. Five checker cover points were never hit
-(``c_staging_full`` of the HARQ combiner, ``c_fetch_and_beat`` of the JFE,
-``c_data_stalled`` of the packer, ``c_walk_restart`` of rate recovery and
-``c_cbw_stalled`` of the TBM). Every suite of the rate-matcher bench writes
-wrong output bytes under Verilator, for a reason not yet found, so those runs
-are left out and the rate matcher is counted from the top tests. Five top
-tests fail at 96 lanes only because their limits are those of 384 lanes.
+Every build is compiled without optimization, and the coverage tables, which
+list every point of every instance, are split into functions of 2,000
+statements. Compiling the 384-lane engines and the tables is most of the cost
+of the target, and the runs are short (5 to 60 processor seconds for a top
+test), so optimization would cost more in the compiler than it saves in the
+runs.
+
+The rate-matcher bench failed every suite under Verilator and passed in the
+simulator. Its encoder stand-in cleared the column write enable after each
+column and set it again for the next column in the same time step. Verilator
+keeps the first of two non-blocking writes to one signal in a time step from
+a process that waits on the clock, where the standard keeps the last, so only
+the first column of each block reached the code-word buffer. The bench now
+writes each signal at most once per time step. The rate matcher's RTL was
+not at fault.
+
+The figures below were made by ``make coverage`` and ``make coverage-report``
+on this machine under heavy load from other work, with the runs made in
+several invocations while the target was finished, and not yet by one run
+from a clean build folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - Lines of ``rtl/``, default build
+     - 98.5 % (4,271 of 4,337), every unit 93 % or more
+     - 90 %
+   * - Branches of ``rtl/``, default build
+     - 94.8 % (1,522 of 1,606), every unit 90 % or more
+     - 90 %
+   * - Cover points of the top over the 28 top runs
+     - 64 of 66 with ``harq_slow_writes`` still running, ``reads_at_max``
+       known to be unhit and ``sq_wrap`` not yet hit
+     - every point hit, excluded or known
+   * - Processor time of the top runs
+     - 5 to 110 seconds a test, about 20 minutes in all
+     - about 20 minutes for the whole target
+   * - Coverage build of the top
+     - 11.6 minutes wall, 1.9 processor minutes in Verilator, 2.2 GB
+       peak in one compiler process
+     - 24 GB, two cores
+
+The builds of the four benches, the unit suites and the vectors took about
+9.5 processor minutes, so the target takes about 30 processor minutes, above
+the share of about 20 minutes that CI allows it. Six cover points of the unit
+checkers were never hit: ``c_drop`` of the ingress, ``c_staging_full`` of the
+HARQ combiner, ``c_fetch_and_beat`` of the job front end, ``c_data_stalled``
+of the packer, ``c_walk_restart`` of rate recovery and ``c_cbw_stalled`` of
+the TBM.
 
 Formal proofs
 -------------
