@@ -351,7 +351,8 @@ The fallback after ``ED_LIMIT`` iterations without a pass was changed to
 continue from the current APP and check memories, and the change was reviewed
 before its RTL by working cases through the interface specification and the
 engine's cycle model. The figures below use ``HARQ_W`` = 8 (A = 511, B = 127)
-and ``OFFSET`` = 1. The tests named here are still to be written.
+and ``OFFSET`` = 1. The status column gives what was built and run after the
+review.
 
 .. list-table::
    :header-rows: 1
@@ -378,19 +379,20 @@ and ``OFFSET`` = 1. The tests named here are still to be written.
        ``ED_LIMIT`` = ``MAX_ITER`` - 1 the one fallback iteration ends the
        block in that state.
      - high
-     - At the switch the APP of every decided bit is rebuilt as
-       sat_A(input LLR + the sum of its stored messages). The input buffer is
-       loaded into the decided lanes, and one sweep over the decoded edges
-       adds the messages (about 70 + 380 cycles at BG1 Zc = 384), which is
-       not an iteration. The latency of a block with the pass at 7 iterations
-       and one fallback iteration is then about 4,700 cycles against the
-       6,000-cycle limit.
-     - model FER run at the early-decision operating point with ``ED_LIMIT``
-       below ``MAX_ITER``, fallback blocks and their failures reported
-       against standard decoding, and ``eng_ed_directed`` case
-       ``ed_limit_correct_decided`` (every decided bit correct at the switch,
-       none of them changes its hard decision in the fallback)
-     - open, not written
+     - None in this release. The rebuild was tried in a variant of the model
+       outside the tree, on the 2,000 tuning blocks of seed 21 at 1.95 dB
+       (21 block errors in standard decoding). At ``ED_LIMIT`` 7, ``T0`` 160
+       it cut the errors from 201 to 112, and at ``ED_LIMIT`` 6, ``T0`` 128,
+       ``TD`` 16 from 417 to 31, so the fault is real where ``T0`` is below
+       B. At the chosen ``ED_LIMIT`` 7, ``T0`` 192, ``TD`` 0 the specified rule
+       gave 22 errors and the rebuild 21, with the same 23.4 % write cut. The rebuild costs a reload of
+       the decided lanes and a sweep over every edge, so it was not built, and
+       ``T0`` above B is a condition of the measured figures.
+     - ``make ed`` (1,234 of 5,000 blocks fell back, 1,191 of them passed,
+       FER 1.10 times standard decoding), ``eng_ed_directed`` cases
+       ``ed_limit_fallback`` and ``ed_reenable_then_cap`` against the model.
+       The case ``ed_limit_correct_decided`` was not written
+     - not fixed, measured
    * - DR17
      - The interface specification says that a decided bit's APP is not
        written, and the datapath notes drop a decided lane's enable while its
@@ -406,11 +408,13 @@ and ``OFFSET`` = 1. The tests named here are still to be written.
        Q entry carries the decided flag is written with the re-enable value
        and counted, so every fallback iteration adds Zc times the sum of the
        decoded row degrees to ``APP_WRITES``.
-     - ``eng_ed_directed`` case ``ed_limit_degree1`` (a decided bit of an
-       extension parity column at the switch, hard bits and ``APP_WRITES``
-       per fallback iteration against the model), and a checker assertion
-       that no lane is decided after the first fallback iteration
-     - open, not written
+     - The model's self-test (every lane written in the first fallback
+       iteration), ``eng_ed_directed`` cases ``ed_limit_fallback``,
+       ``ed_reenable_then_cap`` and ``ed_reenable_then_cap_bg2`` (``APP_WRITES``
+       and hard bits against the model), and the decoder control checker's
+       assertion that no write keeps a decided lane while early decision is
+       off. The case ``ed_limit_degree1`` was not written
+     - fixed, passes
    * - DR18
      - An abort seen in the cycle before the first fallback read, or in that
        cycle, stops the block with no fallback iteration issued or with one
@@ -426,8 +430,11 @@ and ``OFFSET`` = 1. The tests named here are still to be written.
        aborted, the CRC-only readout included. For a block stopped inside an
        engine an iteration and the fallback count from the issue of their
        first read, and the counters hold the writes issued.
-     - ``eng_ed_directed`` cases ``ed_abort_switch`` (an abort at each cycle
-       from the last write of the pass to two cycles after the first
-       fallback read) and ``ed_abort_crc_readout`` (matching and mismatching
-       CRC), and ``top_ed_abort_switch``
-     - open, not written
+     - ``eng_ed_directed`` cases ``ed_abort_in_pass``,
+       ``ed_abort_pass_to_fallback``, ``ed_abort_at_switch``,
+       ``ed_abort_at_crc_switch`` and ``ed_abort_in_fallback``, each placed by
+       the iteration pulses, and ``top_ed_abort_pass`` and
+       ``top_ed_abort_fallback``. A sweep of the abort over every cycle
+       around the switch and an abort during the readout into the CRC alone
+       with a matching CRC were not written
+     - fixed in the specification, passes
