@@ -19,17 +19,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The macros take 73% of the synthesized area, so the core is sized from the whole and the
-# standard cells spread over what the macros leave and the halos keep free.
-export CORE_UTILIZATION = 35
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.60
-
-# Every register file has about 210 pins on M4 along one side edge. The wide side halo gives each
-# pin edge a channel of its own. It cut the router's spacing violations at the pins of the APP
-# files after five passes from about 4,300 (halo of 5 um) to about 3,150, which is still not clean.
-export MACRO_PLACE_HALO = 12 3
+# The macros take 73% of the synthesized area. The die is square, with the macros placed by hand
+# (macro_place.tcl) and the standard cells spread over what they leave.
+export DIE_AREA = 0 0 500 500
+export CORE_AREA = 2 2 498 498
+export PLACE_DENSITY = 0.50
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macro_place.tcl
+export MACRO_PLACE_HALO = 2 2
+export MACRO_ROWS_HALO_X = 4
 
 # TIMING REPAIR
 # A small margin on both checks covers the step from routing estimates to extracted wires.
