@@ -113,6 +113,7 @@ pnr: $(PNR_RESULTS)/6_final.gds $(PNR_DIR)/equivalence_synthesized/exit_code \
   $(PNR_DIR)/equivalence_routed/exit_code
 	@python3 scripts/pnr_summary.py --synthesis $(PNR_DIR)/synth/summary.txt \
 	  --signoff $(PNR_REPORTS)/signoff.txt --drc $(PNR_REPORTS)/5_route_drc.rpt \
+	  --macros $(PNR_REPORTS)/signoff_macros.txt \
 	  --gds $(PNR_RESULTS)/6_final.gds \
 	  --equivalence synthesized=$(PNR_DIR)/equivalence_synthesized/exit_code \
 	  --equivalence routed=$(PNR_DIR)/equivalence_routed/exit_code \
