@@ -59,6 +59,32 @@ proc place_at {name x y} {
   incr macros_placed
 }
 
+# REGISTER FILE GRID
+# The APP files (fakeregfile_128x64) draw their M4 supply rails 0.024 um from the pin column, well
+# inside the 0.072 um that M4 keeps from wide metal. Where an M3 track crosses the pins, the router
+# reaches them at that track and cannot clear the rails. In the first hand floorplan the 91
+# violations left were all at files placed so, and none at the files with M3 tracks on either side
+# of the pins. Every register file is therefore placed exactly, with its left edge 0.007 um right of
+# an M3 track (tracks at 0.009 um plus multiples of 0.036 um), so that the next track lies 0.029 um
+# right of the edge and clear of the 0.024 um wide pins, and its bottom edge on a multiple of
+# 0.048 um, which keeps its pins on M4 tracks.
+proc grid_value {value offset pitch} {
+  global dbu
+  set offset_units [expr {round($offset * $dbu)}]
+  set pitch_units [expr {round($pitch * $dbu)}]
+  set steps [expr {round((round($value * $dbu) - $offset_units) / double($pitch_units))}]
+  return [expr {double($offset_units + $steps * $pitch_units) / $dbu}]
+}
+
+proc place_file_at {name x y} {
+  global block macros_placed
+  set x [grid_value $x 0.016 0.036]
+  set y [grid_value $y 0.0 0.048]
+  place_macro -macro_name $name -location [list $x $y] -orientation R0 -exact
+  [$block findInst $name] setPlacementStatus FIRM
+  incr macros_placed
+}
+
 # CHECK-MESSAGE MEMORY
 # Columns 0 to 7 form a row along the top edge and columns 8 to 14 a row along the bottom, so that
 # each row lies above or below the lanes that it serves. Every macro has its channel on its left.
@@ -116,7 +142,7 @@ for {set position 0} {$position < 2 * $stacks} {incr position} {
     } else {
       set y [expr {$core_middle - $offset - $height}]
     }
-    place_at $name $x $y
+    place_file_at $name $x $y
     set offset [expr {$offset + $height + $stack_gap}]
   }
 }
