@@ -61,12 +61,13 @@ proc place_at {name x y} {
 
 # REGISTER FILE GRID
 # The APP files (fakeregfile_128x64) draw their M4 supply rails 0.024 um from the pin column, well
-# inside the 0.072 um that M4 keeps from wide metal. Where an M3 track crosses the pins, the router
-# reaches them at that track and cannot clear the rails. In the first hand floorplan the 91
-# violations left were all at files placed so, and none at the files with M3 tracks on either side
-# of the pins. Every register file is therefore placed exactly, with its left edge 0.007 um right of
-# an M3 track (tracks at 0.009 um plus multiples of 0.036 um), so that the next track lies 0.029 um
-# right of the edge and clear of the 0.024 um wide pins, and its bottom edge on a multiple of
+# inside the 0.072 um that M4 keeps from wide metal, and the router can only reach their pins cleanly
+# from some positions of the M3 and M5 tracks. Of the APP stacks of two hand floorplans, those with
+# an M3 track across the pins, or an M5 track 0.004 um left of them, left hundreds of spacing
+# violations at the pins, and those with their left edge 0.007 um right of an M3 track and 0.016 um
+# right of an M5 track left none. Every register file is therefore placed exactly, with its left edge
+# at 0.124 um plus a multiple of 0.144 um (the M3 tracks lie at 0.009 um plus multiples of 0.036 um,
+# the M5 tracks at 0.012 um plus multiples of 0.048 um), and its bottom edge on a multiple of
 # 0.048 um, which keeps its pins on M4 tracks.
 proc grid_value {value offset pitch} {
   global dbu
@@ -78,7 +79,7 @@ proc grid_value {value offset pitch} {
 
 proc place_file_at {name x y} {
   global block macros_placed
-  set x [grid_value $x 0.016 0.036]
+  set x [grid_value $x 0.124 0.144]
   set y [grid_value $y 0.0 0.048]
   place_macro -macro_name $name -location [list $x $y] -orientation R0 -exact
   [$block findInst $name] setPlacementStatus FIRM
