@@ -299,60 +299,197 @@ Layout
 
 ``make pnr`` lays out the decoder engine at 96 lanes (84 macros) on ASAP7 at
 2,604 ps with the stock OpenROAD flow, and proves the synthesized and the
-routed netlists equal to the RTL. The settings are in ``syn/pnr/config.mk``
-and the constraints in ``syn/pnr/mz_dec_engine.sdc``, with separate minimum
-and maximum delays on every port (781 and 20 ps on inputs, 781 and 0 ps on
-outputs). We time setup and hold at WC and BC. The reset's paths into
-asynchronous pins are false paths until the clock tree step, where
-``syn/pnr/reset_timed.tcl`` takes the exception back, so recovery and removal
-are timed at sign-off. ``syn/pnr/signoff.tcl`` writes the figures on
-extracted wires, and ``make pnr`` fails on an open net, a router DRC
-violation, a negative slack or an equivalence check that does not pass.
+routed netlists equal to the RTL. The settings are in ``syn/pnr/config.mk``,
+the macro placement in ``syn/pnr/macro_place.tcl`` and the constraints in
+``syn/pnr/mz_dec_engine.sdc``. We time setup and hold at WC and BC on the
+extracted wires. The reset's paths into asynchronous pins are false paths
+until the clock tree step, where ``syn/pnr/reset_timed.tcl`` takes the
+exception back, so recovery and removal are timed at sign-off.
+``syn/pnr/signoff.tcl`` writes the figures, and ``make pnr`` fails on an open
+net, a router DRC violation, a negative slack at either corner, an XOR2 or
+XNOR2 input not timed at BC, a missing GDS or an equivalence check that does
+not pass.
 
-Two floorplans were tried. Neither routed clean, so the table gives each at
-the last stage it reached. The slacks are the flow's estimates after global
-route, the worst over both corners.
+Floorplan
+~~~~~~~~~
+
+The die is 500 by 500 um with the core 2 um inside it. Every macro keeps
+orientation R0, so its pins lie on its left edge, and no two pin edges face
+each other.
+
+- The 15 check-message RAMs stand in two rows 6 um inside the core, columns 0
+  to 7 along the top edge and 8 to 14 along the bottom, each with a channel
+  of standard cells on its left (29 um wide at the top, 38 um at the
+  bottom).
+- The register files stand in 18 stacks along the middle, nine above the
+  middle line and nine below, 55 um apart. A stack holds the three rows of one
+  APP column and one Q column. The upper stacks take APP and Q columns 0 to
+  8, the lower ones the rest, so each stack sits in a 47 um channel among the
+  check processors of its lanes, with the shifter between the two halves.
+- Rows stop 4 um short of every macro (``MACRO_ROWS_HALO_X``), which keeps
+  cells out of the way of the pin wires.
+
+The APP files (``fakeregfile_128x64``) draw their M4 supply rails 0.024 um
+from the pin column, inside the 0.072 um that M4 keeps from wide metal. The Q
+files start their rails 0.072 um from the pins and have no such fault. Where
+the router reaches an APP pin from a track that crosses or grazes the pin
+column, the via and wire there cannot clear the rails. The first hand
+floorplan let the placement command snap each macro, and the router stopped
+after four rounds with 91 violations, every one at APP files whose pins an M3
+track crosses. Placing all files on the M3 grid alone moved the fault to the
+stacks with an M5 track 0.004 um left of the pins, and that run was stopped at
+2,187 violations. Only the stacks with the M3 tracks 0.007 um left and 0.029
+um right of the pin column and the M5 tracks 0.016 um left and 0.032 um right
+stayed clean in both runs, so every register file is now placed exactly at
+such an x (0.124 um plus a multiple of 0.144 um), with its bottom edge on a
+multiple of 0.048 um to keep its pins on M4 tracks.
+
+.. list-table:: Router violations of the hand floorplans, by rule and layer
+   :header-rows: 1
+
+   * - Floorplan
+     - Rule and layer
+     - APP files
+     - Q files
+     - Check-message RAMs
+     - Elsewhere
+   * - Snapped by the placement command, after four rounds
+     - metal spacing M4, M6
+     - 37, 1
+     - 0
+     - 0
+     - 0
+   * -
+     - end of line M4, M5, M6
+     - 21, 2, 1
+     - 0
+     - 0
+     - 0
+   * -
+     - end-of-line keep-out M4, M5, M6
+     - 4, 4, 2
+     - 0
+     - 0
+     - 0
+   * -
+     - cut spacing V4, V5
+     - 13, 1
+     - 0
+     - 0
+     - 0
+   * -
+     - short M4
+     - 5
+     - 0
+     - 0
+     - 0
+   * - On the M3 grid alone, stopped in the sixth round
+     - spacing to fixed shapes M4
+     - 2,035
+     - 0
+     - 0
+     - 0
+   * -
+     - same-net spacing M4, V3, V4, V5, V6
+     - 40, 3, 50, 25, 3
+     - 0
+     - 0
+     - 0
+   * -
+     - metal spacing M5, V4
+     - 26, 3
+     - 0
+     - 0
+     - 0
+   * -
+     - short M3, M5
+     - 1, 1
+     - 0
+     - 0
+     - 0
+
+Port timing
+~~~~~~~~~~~
+
+The SoC clocks the units around the engine from a tree balanced with the
+engine's own, so a port's delays (781 and 20 ps on inputs, 781 and 0 ps on
+outputs) count from the clock as it reaches a register of the engine, the
+clock pin of ``u_dct.abort_in_q`` (``set_input_delay -reference_pin``). The
+reference follows the tree at each corner. We tried two other forms first:
+
+- Timed against the clock at the port, with no tree before it, the 20 ps
+  minimum input delay had layout add about 27,000 hold buffers on input
+  paths.
+- A virtual clock with a source latency of 470 ps, the length of the tree at
+  WC, cannot follow the tree at BC, which is far shorter. Layout then padded
+  the outputs for hold at BC (the worst, ``mz_eng_res_ed_iter_o[4]``, at
+  -115.7 ps before repair) and added 9,844 hold buffers by global route.
+
+With the reference pin, the repair log names as the worst hold endpoints the
+write data pins of the macros and the input registers of the input buffer
+(``ib_q``), whose hold time at WC exceeds the 20 ps input delay plus skew.
+
+Results
+~~~~~~~
+
+The figures below are those of ``make pnr`` after the third hand floorplan
+(the first two are above), read from ``build/pnr/summary.txt``. The stages
+were timed in separate calls in the same build folder: the layout by the
+flow command of ``make pnr``, and the last call, ``make pnr PNR_RESUME=1``,
+checked the routed netlist and passed. Slacks and
+clock figures are on the wires extracted after routing. Latency is the clock
+arrival at the register and macro clock pins at WC, and skew the largest
+between two registers joined by a path, over both corners.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Halo 5 um, 45 % utilization
-     - Halo 12 by 3 um, 35 % utilization
-   * - Die
-     - 432.5 x 432.5 um
-     - 489.9 x 489.9 um
-   * - Utilization at global route
-     - 47.4 %
-     - 37.3 %
-   * - Standard-cell instances (with taps, ties and buffers)
-     - 225,867
-     - 242,539
-   * - Clock tree latency and skew
-     - 460 to 482 ps, 22.1 ps
-     - 511 to 525 ps, 14.2 ps
-   * - Worst setup slack (WC)
-     - +157.4 ps
-     - +121.2 ps
-   * - Worst hold slack (BC)
-     - +10.0 ps
-     - +17.4 ps
-   * - Router DRC violations at the last finished pass
-     - 5,319 after five passes
-     - 3,173 after six passes
+     - Value
+   * - Die and core
+     - 500 x 500 um, core 245,845 um2
+   * - Utilization (cells and macros over the core)
+     - 34.5 %
+   * - Standard cells (without taps, end caps and fillers) and macros
+     - 181,475 and 84
+   * - Clock tree latency at WC
+     - 431.2 to 487.2 ps
+   * - Clock skew (setup, hold)
+     - 50.2 ps, 47.0 ps
+   * - Worst setup slack, WC and BC
+     - +576.8 ps, +792.0 ps
+   * - Worst hold slack, WC and BC
+     - +52.3 ps, +10.7 ps
+   * - Hold buffers
+     - 3,074 (1,446 after the clock tree, 1,628 after global route)
+   * - Router DRC violations, open nets
+     - 0, 0
+   * - GDS
+     - written (286 MB)
+   * - Equivalence with the RTL, synthesized and routed netlist
+     - proved for both (exit code 0)
+   * - Run time (wall)
+     - synthesis 78 s, layout flow 1,177 s (detailed route 336 s),
+       equivalence 923 s (synthesized, two threads on a loaded machine) and
+       about 250 s (routed)
 
-Nearly all remaining violations are M4 spacing errors at the pins of 30 of
-the 51 APP register files (``fakeregfile_128x64``). The Q files have the same
-pin shapes and show one. The wider halo cut them from about 4,300 to about
-3,150 after five passes, and they did not converge. Placing the APP files by
-hand with their pin edges toward open core is the next step. The detailed
-router peaks near 4 GB, and the machine's out-of-memory killer ended several
-runs (``PNR_RESUME=1`` continues from the last finished stage).
+The worst setup path runs from the reset input to an output
+(``mz_eng_iter_start_o``), and every path of the clock that does not start at
+the reset keeps more than 600 ps at WC. At BC the tree is about 265 to 285 ps
+long in the sign-off hold paths.
 
-The synthesized netlist and the netlist after all layout repairs (written
-from the global-route stage, with about 27,000 hold buffers and 227 rebuilt
-logic cones) were each proved equal to the RTL. The routed netlist, the GDS
-and the sign-off figures on extracted wires do not exist yet.
+The fast-corner library gives each XOR2 and XNOR2 cell a third,
+unconditional group from each input beside the two conditional ones, and the
+slow-corner library has none. The router's timer maps the conditional groups
+onto the cell and passes the third by, which was earlier taken for a dropped
+arc. The unconditional group is the envelope of the conditional ones, so no
+early arrival is lost. ``signoff.tcl`` checks for up to 20 cells of each such
+master that both inputs have hold paths at BC with arc delays below three
+quarters of those at WC, and all 160 inputs checked pass.
+
+The detailed router peaks at 3.6 GB. The machine's out-of-memory killer ended
+several earlier runs, and ``PNR_RESUME=1`` continues from the last finished
+stage.
 
 Notes
 -----
