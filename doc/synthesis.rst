@@ -429,17 +429,18 @@ With the reference pin, the repair log names as the worst hold endpoints the
 write data pins of the macros and the input registers of the input buffer
 (``ib_q``), whose hold time at WC exceeds the 20 ps input delay plus skew.
 
-Results
+Figures
 ~~~~~~~
 
 The figures below are those of ``make pnr`` after the third hand floorplan
-(the first two are above), read from ``build/pnr/summary.txt``. The stages
-were timed in separate calls in the same build folder: the layout by the
-flow command of ``make pnr``, and the last call, ``make pnr PNR_RESUME=1``,
-checked the routed netlist and passed. Slacks and
-clock figures are on the wires extracted after routing. Latency is the clock
-arrival at the register and macro clock pins at WC, and skew the largest
-between two registers joined by a path, over both corners.
+(the first two are above), read from ``build/pnr/summary.txt``. ``make pnr``
+passed from an empty build folder in 15.5 minutes of wall time on a lightly
+loaded machine. An earlier layout of the same floorplan, on a loaded machine,
+took 1,177 s in the flow and gave the same database at every stage and the
+same figures. Slacks and clock figures are on the wires extracted after
+routing. Latency is the clock arrival at the register and macro clock pins at
+WC, and skew the largest between two registers joined by a path, over both
+corners.
 
 .. list-table::
    :header-rows: 1
@@ -469,9 +470,8 @@ between two registers joined by a path, over both corners.
    * - Equivalence with the RTL, synthesized and routed netlist
      - proved for both (exit code 0)
    * - Run time (wall)
-     - synthesis 78 s, layout flow 1,177 s (detailed route 336 s),
-       equivalence 923 s (synthesized, two threads on a loaded machine) and
-       about 250 s (routed)
+     - 15.5 minutes: synthesis 44 s, layout flow 510 s (detailed route
+       143 s), equivalence 151 s (synthesized) and 168 s (routed)
 
 The worst setup path runs from the reset input to an output
 (``mz_eng_iter_start_o``), and every path of the clock that does not start at
