@@ -4,8 +4,10 @@
 # gives top parameters for a smaller build (NUM_ENGINES=1 LANES=96 is the smallest with every
 # unit), and each build has a folder of its own. The tests run side by side under make -j.
 GLS_PARAMETERS :=
-GLS_TESTS := single_cb multi_cb qm_all mixed_queues registers slverr_cpl fetch_err reset_mid ed_queues \
-  enc_graphs enc_qm_rv enc_order enc_abort enc_slverr_out enc_reset_mid ring_base
+GLS_TESTS := single_cb multi_cb qm_all rv_all lbrm_rv3 zc2_filler harq_new_data crc_types mixed_queues \
+  cq_full registers bad_desc_drain slverr_cpl slverr_harq_rd fetch_err abort_decode stop_idle reset_mid \
+  ed_queues enc_graphs enc_qm_rv enc_small enc_order enc_abort enc_slverr_in enc_slverr_out enc_stop_idle \
+  enc_reset_mid enc_loop ring_base
 GLS_SEED := 1
 GLS_TIMEOUT := 14400
 gls_empty :=
