@@ -124,6 +124,11 @@ whole transport block have been seen at the ports. At RTL a column probe in
 the same file also takes the syndrome of every column that the encoder hands
 to the rate matcher, the untransmitted ones included, and records the
 code-block headers and job events that ``enc_preempt`` compares.
+With the encoder fault of mutant M38 planted in a copy and the column probe
+left out, ``enc_graphs`` fails on the monitor alone as well, all 11 code words
+with unsatisfied checks. At the ports a word is seen only as far as the job
+transmits it: 1 of the 11 code words of ``enc_graphs`` has every bit of d
+transmitted.
 
 .. list-table::
    :header-rows: 1
@@ -392,23 +397,130 @@ Gate-level simulation
 ---------------------
 
 ``make gls`` synthesizes the default top with the script and constraints of
-``make synth`` and runs ``single_cb`` against the netlist with the ASAP7 cell
-models and the behavioural macro models, without delays. No start value is
-given, so every register and macro word starts unknown. The bench in
-``dv/gls`` wraps the netlist in a module with the top's name, so the top-level
-testbench and its bound port checker run unchanged and every result is still
-compared with the model. A checker bound to the wrapper reads the 19 control
-outputs (the valids and readies of the AXI master, the AXI4-Lite slave and
-the LLR stream, and the eight interrupts) at every falling clock edge after a
-reset release, and fails the run on an unknown value. It also fails a run in
-which no control output is unknown before the reset, since the registers
-then did not start unknown. ``GLS_TEST`` names another top test, and
-``GLS_PARAMETERS`` builds another configuration.
+``make synth`` and runs each top test of ``GLS_TESTS`` (``tools/gls.mk``)
+against the netlist with the ASAP7 cell models and the behavioural macro
+models, without delays. No start value is given, so every register and macro
+word starts unknown. The bench in ``dv/gls`` wraps the netlist in a module
+with the top's name, so the top-level testbench, its bound port checker and
+the encoder monitor run unchanged and every result is still compared with the
+model. A checker bound to the wrapper reads the 19 control outputs (the
+valids and readies of the AXI master, the AXI4-Lite slave and the LLR stream,
+and the eight interrupts) at every falling clock edge after a reset release,
+and fails the run on an unknown value. It also fails a run in which no
+control output is unknown before the reset, since the registers then did not
+start unknown. ``GLS_TESTS`` can be set on the command line, the tests run
+side by side under ``make -j``, and ``GLS_PARAMETERS`` builds another
+configuration.
 
-The unit checkers and the encoder's syndrome monitor bind to internal names
-and are left out. The four gap tests that read unit signals are refused, and
-the encode tests fail on the monitor's count of checked code words although
-their outputs match the model.
+The bench defines ``MZ_GLS``, which leaves out the encoder's column probe,
+and the unit checkers bind to internal names and are left out too. The list
+therefore leaves out the four gap tests that read unit signals and
+``enc_preempt``, which compares the probe's code-block headers. The random
+mixes and the performance tests are left out for their length.
+
+The netlist of the RTL with the ring base refusal (1,429,052 cells, 286,437
+of them registers, and 631 macros) took 416 s to synthesize with two threads.
+The tests below ran on it two at a time, with these results and run times. Over
+them the encoder monitor checked 133 code words at the ports, 2 of them with
+every bit of d transmitted, and the reset-exit checker found every control
+output known after each reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Run time (s)
+   * - ``single_cb``
+     - passes
+     - 63
+   * - ``multi_cb``
+     - passes
+     - 337
+   * - ``qm_all``
+     - passes
+     - 68
+   * - ``rv_all``
+     - passes
+     - 161
+   * - ``lbrm_rv3``
+     - passes
+     - 215
+   * - ``zc2_filler``
+     - passes
+     - 73
+   * - ``harq_new_data``
+     - passes
+     - 186
+   * - ``crc_types``
+     - passes
+     - 108
+   * - ``mixed_queues``
+     - passes
+     - 136
+   * - ``cq_full``
+     - passes
+     - 165
+   * - ``registers``
+     - passes
+     - 22
+   * - ``bad_desc_drain``
+     - passes
+     - 55
+   * - ``slverr_cpl``
+     - passes
+     - 139
+   * - ``slverr_harq_rd``
+     - passes
+     - 103
+   * - ``fetch_err``
+     - passes
+     - 163
+   * - ``abort_decode``
+     - passes
+     - 131
+   * - ``stop_idle``
+     - passes
+     - 130
+   * - ``reset_mid``
+     - passes
+     - 162
+   * - ``ed_queues``
+     - passes
+     - 195
+   * - ``enc_graphs``
+     - passes
+     - 84
+   * - ``enc_qm_rv``
+     - passes
+     - 168
+   * - ``enc_small``
+     - passes
+     - 78
+   * - ``enc_order``
+     - passes
+     - 100
+   * - ``enc_abort``
+     - passes
+     - 91
+   * - ``enc_slverr_in``
+     - passes
+     - 67
+   * - ``enc_slverr_out``
+     - passes
+     - 82
+   * - ``enc_stop_idle``
+     - passes
+     - 95
+   * - ``enc_reset_mid``
+     - passes
+     - 125
+   * - ``enc_loop``
+     - passes
+     - 218
+   * - ``ring_base``
+     - passes
+     - 412
 
 Measurements outside CI
 -----------------------
