@@ -41,7 +41,15 @@ the cycle of every iteration's first read and last write against the schedule
 model. A case can also require a count to be nonzero (the ``expect`` field):
 the bound checker's early-decision events (decisions, re-enables, fallbacks,
 passes ended by the limit or by a CRC mismatch), result fields, or figures of
-the model such as overturned decisions.
+the model that the results are checked against: overturned decisions,
+re-enables in the pass, how the pass ended, and decided bits carried into a
+continued fallback. A directed case whose event no longer happens fails the
+suite.
+
+Three abort actions are timed from the model's iteration figures into one
+phase of a decode that falls back: the middle of the early-decision pass, the
+cycle after its last write, and the first fallback iteration. The testbench
+checks the phase from the engine's iteration pulses when it raises the abort.
 
 .. list-table::
    :header-rows: 1
@@ -64,9 +72,14 @@ the model such as overturned decisions.
        ``ED_LIMIT``, termination on and off
    * - ``eng_ed_directed``
      - a wrong decision corrected by re-enable, a CRC mismatch at zero
-       syndrome that falls back, the limit reached, re-enables and then a
-       fallback that uses up the cap, a fallback with no iterations left,
-       ``MAX_ITER`` = 1, aborts in the pass and in the fallback
+       syndrome that reloads (``ed_crc_fallback_term0``,
+       ``ed_crc_fallback_term1``), a continued fallback with decided bits
+       that passes (``ed_limit_fallback``), re-enables in the pass and then a
+       continued fallback that uses up the cap (``ed_reenable_then_cap``,
+       ``ed_reenable_then_cap_bg2``), a fallback with no iterations left,
+       ``MAX_ITER`` = 1, and aborts in the pass, between the pass and the
+       fallback (after the limit and after a CRC mismatch) and in the
+       fallback
    * - ``ed_sample_ci``
      - eight blocks of the early-decision experiment at its operating point
        (``make ed-sample`` runs fifty)
@@ -249,7 +262,9 @@ status 0 or 1 and an OKAY response. The other points are:
 ``make cover-points`` sums the COVER lines of every top test's log and lists
 each point with its total and the tests that hit it. It fails when a point is
 unhit, or when a log is missing or has no COVER lines, and leaves out the hits
-of a test that did not pass. ``make top-tests`` runs every top test first.
+of a test that did not pass. A point left out of the target is listed with
+its reason in ``dv/coverage/cover_exclusions.txt``, which is empty today, and
+is printed with its hits. ``make top-tests`` runs every top test first.
 Over 82 top tests, 65 of the 66 points were hit, in a run made before
 ``ring_base`` and ``reads_max`` were added. ``reads_at_max`` is not hit.
 ``reads_max`` drives descriptor bursts on every queue, full-size HARQ
@@ -265,12 +280,48 @@ Coverage
 
 ``vl_eng_corner`` and ``vl_top_single_cb`` build the engine and top
 testbenches with Verilator and run one test of each under ``make test``.
-``make coverage`` builds every bench once with Verilator's line and user
-coverage, runs its tests on that build, merges the counts of the passing runs
-and reports them over ``rtl/``, per unit and in total, in
-``build/coverage/summary.txt``. It fails under 90 % of lines or of branches,
-on a failing run that is not listed as known, on an exclusion that matches
-nothing and on a line it cannot parse.
+Every helper and test of the top testbench is a method of one class
+(``mz_top_tests`` in ``tb_mz_ldpc_top.sv``), so that Verilator builds each as
+a function of its own. As module tasks they were inlined at every call, into
+one function of about 270,000 lines. A new test file included there must
+hold only methods, variables and types, and any module item (a DPI import, a
+continuous assignment, a generate loop) goes into the package or the module.
+
+The build of the top testbench with the options of ``vl_top_single_cb``
+(``make vl-top``), measured with ``/usr/bin/time`` on a shared machine under
+heavy load, so that the wall times are long:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Wall time
+     - Processor time
+     - Peak memory of one process
+   * - Tests as module tasks
+     - not finished after 43.6 minutes
+     - over 11 minutes (3.1 in Verilator, 8.3 in the compile unit of the
+       test function when it was stopped)
+     - 2.2 GB
+   * - Tests as class methods
+     - 15.0 minutes
+     - 8.2 minutes
+     - 1.6 GB
+
+``make coverage`` measures line and branch coverage of the default build
+(two engines, 384 lanes, 8-bit LLRs) under Verilator. It builds the top,
+encoder, rate-matcher and DMA testbenches once each with line and user
+coverage, runs the tests listed below on them, merges the counts of the
+passing runs and reports them over ``rtl/``, per unit and in total, in
+``build/coverage/summary.txt``. It then sums the top's cover points over the
+simulator logs of every top test, as ``make cover-points`` does, into
+``build/coverage/cover_points.txt``. A log that ``make test`` has left is
+used as it is, and a missing one is made by running its test. The target
+fails on a missing tool, a failed build, a failing run that is not listed as
+known, under 90 % of lines or of branches, on an exclusion that matches
+nothing, on a line it cannot parse, and on a cover point that no top test
+hits and that is neither excluded (``dv/coverage/cover_exclusions.txt``, each
+with its reason) nor listed as known (``COV_POINTS_KNOWN``).
 
 A Verilator line point is a block of statements and lists its source lines,
 and a line counts as reached when a point that lists it was counted. A branch
@@ -280,23 +331,69 @@ count. Bound checkers, functions evaluated only at elaboration and one
 unreachable state default are excluded, each with its reason in
 ``dv/coverage/exclusions.txt``.
 
-The benches are the top at its default parameters and at 96 lanes (the only
-build in which Zc exceeds the lanes at the top), the engine, the encoder, the
-rate matcher, the DMA and the common units. Tests that set other parameters
-or defines need builds of their own and are listed as not run.
+The runs are the 28 top tests of ``COV_TOP_TESTS`` in
+``dv/coverage/tests.mk``, the encoder suites at 384 lanes, the five
+rate-matcher suites and ``dma_outstanding``. The top tests were chosen so
+that together they hit every cover point of the top that any test hits, and
+each is among the shorter tests that hit its points. The other top tests, the
+engine bench and every test that sets parameters or defines are not run, and
+the summary lists each of them. The engine is reached through the top, and
+its own coverage build takes about four processor minutes. The 96-lane top
+and the macro models are no longer built, so the figures are those of the
+default build alone.
 
-The full target has not completed. The coverage build of the default top
-needs about 3 GB for each of its two compile units and was stopped by the
-out-of-memory killer on a loaded machine. With the top tests of the default
-list run on the 96-lane build in its place, outside the make target, the
-units reached 99.2 % of lines (4,301 of 4,335) and 97.6 % of branches (1,573
-of 1,612), each unit 93 % or more. Five checker cover points were never hit
-(``c_staging_full`` of the HARQ combiner, ``c_fetch_and_beat`` of the JFE,
-``c_data_stalled`` of the packer, ``c_walk_restart`` of rate recovery and
-``c_cbw_stalled`` of the TBM). Every suite of the rate-matcher bench writes
-wrong output bytes under Verilator, for a reason not yet found, so those runs
-are left out and the rate matcher is counted from the top tests. Five top
-tests fail at 96 lanes only because their limits are those of 384 lanes.
+Every build is compiled without optimization, and the coverage tables, which
+list every point of every instance, are split into functions of 2,000
+statements. Compiling the 384-lane engines and the tables is most of the cost
+of the target, and the runs are short (5 to 60 processor seconds for a top
+test), so optimization would cost more in the compiler than it saves in the
+runs.
+
+The rate-matcher bench failed every suite under Verilator and passed in the
+simulator. Its encoder stand-in cleared the column write enable after each
+column and set it again for the next column in the same time step. Verilator
+keeps the first of two non-blocking writes to one signal in a time step from
+a process that waits on the clock, where the standard keeps the last, so only
+the first column of each block reached the code-word buffer. The bench now
+writes each signal at most once per time step. The rate matcher's RTL was
+not at fault.
+
+The figures below were made by ``make coverage`` and ``make coverage-report``
+on this machine under heavy load from other work, with the runs made in
+several invocations while the target was finished, and not yet by one run
+from a clean build folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - Lines of ``rtl/``, default build
+     - 98.5 % (4,271 of 4,337), every unit 93 % or more
+     - 90 %
+   * - Branches of ``rtl/``, default build
+     - 94.8 % (1,522 of 1,606), every unit 90 % or more
+     - 90 %
+   * - Cover points of the top over the 28 top runs
+     - 64 of 66 with ``harq_slow_writes`` still running, ``reads_at_max``
+       known to be unhit and ``sq_wrap`` not yet hit
+     - every point hit, excluded or known
+   * - Processor time of the top runs
+     - 5 to 110 seconds a test, about 20 minutes in all
+     - about 20 minutes for the whole target
+   * - Coverage build of the top
+     - 11.6 minutes wall, 1.9 processor minutes in Verilator, 2.2 GB
+       peak in one compiler process
+     - 24 GB, two cores
+
+The builds of the four benches, the unit suites and the vectors took about
+9.5 processor minutes, so the target takes about 30 processor minutes, above
+the share of about 20 minutes that CI allows it. Six cover points of the unit
+checkers were never hit: ``c_drop`` of the ingress, ``c_staging_full`` of the
+HARQ combiner, ``c_fetch_and_beat`` of the job front end, ``c_data_stalled``
+of the packer, ``c_walk_restart`` of rate recovery and ``c_cbw_stalled`` of
+the TBM.
 
 Formal proofs
 -------------
@@ -337,11 +434,10 @@ simulations.
        2, read data to one client at a time
      - unbounded (k-induction, 12)
    * - ``formal_dma_rd_requests``
-     - ``mz_dma_rd`` with 4 reads outstanding, requests of 1 to 3 beats in
-       the first 4 KB
+     - ``mz_dma_rd`` with 4 reads outstanding
      - a client gets data only while it has a request open, and only data of
        its own ID
-     - 12 cycles
+     - unbounded (k-induction, 12)
    * - ``formal_dma_wr_limit``
      - ``mz_dma_wr``
      - at most 16 write bursts between AW and B
@@ -371,6 +467,18 @@ simulations.
      - a completion names a queue with a record taken and not yet done, and
        every record write belongs to such a queue
      - unbounded (k-induction, 8)
+   * - ``formal_hcb_wb``
+     - ``mz_hcb_wb`` with its staging FIFO one bit wide
+     - at most 64 combined beats are taken without a write request, and the
+       staging FIFO holds at most 64
+     - unbounded (PDR)
+   * - ``formal_harq_order``
+     - the block sequence of ``mz_rrc``, ``mz_hcb`` and ``mz_dma_hz`` with 3
+       entries
+     - when a block's first prefetch request is taken, the write-back of every
+       earlier HARQ block has an open hazard entry with its tag until its last
+       write request is answered
+     - unbounded (k-induction, 8)
    * - ``formal_jfe``
      - ``mz_jfe`` with 2 jobs per queue, software writing the global
        registers and queues 0 and 1, decode and encode jobs
@@ -378,7 +486,18 @@ simulations.
        record was not yet taken, with its job number, tag and cookie
      - unbounded (k-induction, 16)
 
-The two bounded proofs could not be closed by induction, so their sizes are
+In ``formal_dma_rd_requests`` helper assertions count each client's open
+requests as the last flags set in its flag FIFO plus the requests in its
+splitter, and each flag FIFO's entries as the bursts in the AR slice, at the
+slave and as last beats in the R FIFO. The newest flag of a client is clear
+only while its splitter still holds the request, and a beat in the R FIFO
+that is not last has its burst still open or its last beat behind it. The
+flag rule and a splitter's nonempty request are also assertions of the DMA
+checker (``a_read_last_flag``, ``a_read_pending_nonempty``). The depth of 12
+lets the base case reach a request split in two bursts, so a planted fault
+fails the proof rather than only its induction step.
+
+``formal_dma_wr_responses`` could not be closed by induction, so its sizes are
 reduced until 12 cycles reach two-burst requests and their responses. Per-queue
 completion order is proved in the packer and in ``mz_jfe``. In the front end's
 proof the descriptor contents and fetch errors are free, a descriptor beat
@@ -388,10 +507,44 @@ once after taking it. The depth of 16 lets the base case reach two fetches of
 one queue after the four register writes that enable it, which is where the
 planted fault shows.
 
+In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
+the previous walk has closed, and the DMA side is free.
+
+``formal_harq_order`` checks the order that the hazard snapshot relies on. The
+property is stronger than the one needed, because it leaves out the overlap
+test, so addresses play no part. The proof script cuts the transposer, the
+walk, the packer and the RAMs of rate recovery and of the combiner, so walk
+and transposer completion, the chunks and the stored data are free. The block
+sequence of ``mz_rrc``, all of ``mz_hcb``'s control and the tracker are the
+real RTL. The DMA's requests, read data and write responses are free, with
+these assumptions:
+
+- one block, chosen freely by its tag, is tracked, and no other block in the
+  trace uses that tag (a tag is the job and code-block number, which no two
+  blocks in flight share),
+- the tracked block's entry closes only after its last write request has
+  been taken, as the write engine closes it on that request's response,
+- Ncb is at most 25,344, which is 66 Zc at Zc = 384.
+
+Helper assertions tie the harness to the block state of ``mz_rrc`` and to the
+prefetch's first-request flag. The top checker states the same order with
+overlap on the running block (``a_harq_write_open_at_read`` in
+``mz_ldpc_top_checker``), against the tracker's own entries.
+
+The proof checks an entry's tag and not its range, and that the write engine
+closes an entry only on the response of its block's last request is assumed
+here and not proved by any of the DMA proofs. Reaching a later block's first
+request takes about 12 cycles from reset, more than the depth of 8, so its
+planted fault fails a helper assertion (step 6) rather than the property. A
+cover run of the same harness, made once outside ``make formal``, reached a
+first request checked against an open write-back in 12 steps.
+
 ``check-formal_faults`` plants one deliberate test bug per proof in a copy of
 the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in
 FAIL. The two limit proofs catch theirs through the counter invariant, because
-breaking the bound itself takes 33 or 17 bursts.
+breaking the bound itself takes 33 or 17 bursts. ``formal_dma_rd_requests``
+catches its fault through the request count helper, and PDR finds the fault of
+``formal_hcb_wb`` as a count above 64 after 79 cycles.
 
 Gate-level simulation
 ---------------------
