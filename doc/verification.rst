@@ -271,9 +271,9 @@ Over 82 top tests, 65 of the 66 points were hit, in a run made before
 prefetches and long encoder inputs together under read latency of 2,000 to
 3,000 cycles and reaches 18 reads outstanding, 4 of them descriptor fetches,
 12 HARQ prefetches and 2 encoder input reads (``make sim-top_reads_max``).
-Apart, the three clients peaked at 4, 13 and 3. The specification limits the
-block to 32 reads but gives no limit per read client, so it does not tell
-whether 32 can be reached at the top.
+Counted alone over the run, the three clients peaked at 4, 13 and 3. The
+specification limits the block to 32 reads but gives no limit per read
+client, so it does not tell whether 32 can be reached at the top.
 
 Coverage
 --------
@@ -573,6 +573,8 @@ mixes and the performance tests are left out for their length.
 
 The netlist of the RTL with the ring base refusal (1,429,052 cells, 286,437
 of them registers, and 631 macros) took 416 s to synthesize with two threads.
+It was made before the decoder control's early-decision pass moved into
+``mz_dct_ed`` with the continued fallback, so it does not hold that change.
 The tests below ran on it two at a time, with these results and run times. Over
 them the encoder monitor checked 133 code words at the ports, 2 of them with
 every bit of d transmitted, and the reset-exit checker found every control
