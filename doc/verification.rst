@@ -575,6 +575,10 @@ The netlist of the RTL with the ring base refusal (1,429,052 cells, 286,437
 of them registers, and 631 macros) took 416 s to synthesize with two threads.
 It was made before the decoder control's early-decision pass moved into
 ``mz_dct_ed`` with the continued fallback, so it does not hold that change.
+A netlist with it (1,429,822 cells, 631 macros, 382 s to synthesize) was
+then run with ``single_cb``, ``registers``, ``ed_queues`` and ``enc_graphs``
+only, which passed in 68, 22, 184 and 89 s. The other tests of the list have
+not been run on it.
 The tests below ran on it two at a time, with these results and run times. Over
 them the encoder monitor checked 133 code words at the ports, 2 of them with
 every bit of d transmitted, and the reset-exit checker found every control
