@@ -188,29 +188,36 @@ the macros.
      - Estimate slack (ps)
      - Failing endpoints
    * - Engine, 96 lanes
-     - 156,720
+     - 156,446
      - 84
-     - +158.8
-     - +15.5
+     - +113.4
+     - +8.2
      - 0
    * - Engine, 384 lanes
-     - 509,950
+     - 509,947
      - 195
-     - +277.5
-     - +20.3
+     - +228.7
+     - +65.1
      - 0
    * - Top, default build
-     - 1,427,911
+     - 1,429,822
      - 631
-     - +12.8
-     - +4.7
-     - 0
+     - -13.1
+     - +20.0
+     - 15
 
-Every design meets the clock. The estimate of both engines is set by the
-CNU's phase-2 sum of the APP value (``app_p2_q``), and that of the top by the
-column count of the rate matcher's walk (``u_rmt.u_walk.count_q``). The worst
-netlist path of the top runs from the read pointer of the DMA write path's
-order FIFO to a staging count (``u_dma.u_wr.g_client[0].u_stage``).
+These are the figures of this tree. Both engines meet the clock, and the top
+misses it by 13.1 ps of netlist slack, in two runs alike. Its 15 failing
+endpoints are transposer cells of ``u_rrc.u_tps``, reached from
+``fill_half_q`` through a select tree of fan-out 136 to 149, which synthesis
+left unbuffered. That unit has not changed since the top met the clock at
++12.8 ps (estimate +4.7 ps), and the trees with the job front end's base rule
+alone and with the decoder-control rework alone met it at +58.1 ps and
++74.9 ps, so the miss moves with the synthesis of other units. A copy of
+``fill_half_q`` for each transposer row, to cut the fan-out, is the planned
+fix and has not been made. The worst estimate of the 96-lane engine now runs
+from the hard-bit packer into the CRC of a readout, which moved into
+``mz_dct_ed`` unchanged.
 
 Before the first attempt the top missed the clock by 99.7 ps and the engine
 at 384 lanes by 87.7 ps. The first attempt made these changes to the RTL,
@@ -436,11 +443,15 @@ Figures
 ~~~~~~~
 
 The figures below are those of ``make pnr`` after the third hand floorplan
-(the first two are above), read from ``build/pnr/summary.txt``. ``make pnr``
-passed from an empty build folder in 15.5 minutes of wall time on a lightly
-loaded machine. An earlier layout of the same floorplan, on a loaded machine,
-took 1,177 s in the flow and gave the same database at every stage and the
-same figures. Slacks and clock figures are on the wires extracted after
+(the first two are above), read from ``build/pnr/summary.txt``. The first
+column is the RTL before the decoder control was split and its fallback
+changed, where ``make pnr`` passed from an empty build folder in 15.5 minutes
+of wall time on a lightly loaded machine. An earlier layout of that RTL and
+floorplan, on a loaded machine, took 1,177 s in the flow and gave the same
+database at every stage and the same figures. The second column is the RTL
+of this tree, laid out from an empty build folder on a clean clone, where
+``make pnr`` passed in 3,856 s of wall time on a machine shared with two CI
+runs and a synthesis of the top. Slacks and clock figures are on the wires extracted after
 routing. Latency is the clock arrival at the register and macro clock pins at
 WC, and skew the largest between two registers joined by a path, over both
 corners.
@@ -449,32 +460,45 @@ corners.
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Earlier RTL
+     - This tree
    * - Die and core
+     - 500 x 500 um, core 245,845 um2
      - 500 x 500 um, core 245,845 um2
    * - Utilization (cells and macros over the core)
      - 34.5 %
+     - 34.7 %
    * - Standard cells (without taps, end caps and fillers) and macros
      - 181,475 and 84
+     - 185,390 and 84
    * - Clock tree latency at WC
      - 431.2 to 487.2 ps
+     - 404.0 to 465.4 ps
    * - Clock skew (setup, hold)
      - 50.2 ps, 47.0 ps
+     - 43.4 ps, 50.2 ps
    * - Worst setup slack, WC and BC
      - +576.8 ps, +792.0 ps
+     - +375.1 ps, +679.8 ps
    * - Worst hold slack, WC and BC
      - +52.3 ps, +10.7 ps
+     - +25.7 ps, +14.7 ps
    * - Hold buffers
      - 3,074 (1,446 after the clock tree, 1,628 after global route)
+     - 5,247
    * - Router DRC violations, open nets
+     - 0, 0
      - 0, 0
    * - GDS
      - written (286 MB)
+     - written (287 MB)
    * - Equivalence with the RTL, synthesized and routed netlist
+     - proved for both (exit code 0)
      - proved for both (exit code 0)
    * - Run time (wall)
      - 15.5 minutes: synthesis 44 s, layout flow 510 s (detailed route
        143 s), equivalence 151 s (synthesized) and 168 s (routed)
+     - 3,856 s on a loaded machine
 
 The worst setup path runs from the reset input to an output
 (``mz_eng_iter_start_o``), and every path of the clock that does not start at
