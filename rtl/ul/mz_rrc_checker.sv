@@ -37,7 +37,13 @@ module mz_rrc_checker #(
     input logic [      3:0] inflight,
     input logic [      6:0] pack_cols,
     input logic [      1:0] pack_plog,
-    input logic             pack_busy
+    input logic             pack_busy,
+    input logic             tps_fill_half,
+    input logic [      1:0] tps_full,
+    input logic [      2:0] tps_fill_count,
+    input logic [      7:0] tps_row_half,
+    input logic [     15:0] tps_row_full,
+    input logic [     23:0] tps_row_count
 );
 
   `include "mz_defs.vh"
@@ -126,6 +132,16 @@ module mz_rrc_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dec_valid && !dec_ready |=> dec_valid);
 
+  // TRANSPOSER ROW COPIES
+  a_tps_row_half_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) tps_row_half == {8{tps_fill_half}});
+
+  a_tps_row_full_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) tps_row_full == {8{tps_full}});
+
+  a_tps_row_count_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) tps_row_count == {8{tps_fill_count}});
+
   // COVER
   c_walk_restart : cover property (@(posedge clk) disable iff (!rst_n) state == 3'd7);
   c_back_to_back : cover property (@(posedge clk) disable iff (!rst_n)
@@ -169,5 +185,11 @@ bind mz_rrc mz_rrc_checker #(
     .inflight        (u_walk.inflight_q),
     .pack_cols       (u_pack.cols_q),
     .pack_plog       (u_pack.plog_q),
-    .pack_busy       (u_pack.wr_busy_q)
+    .pack_busy       (u_pack.wr_busy_q),
+    .tps_fill_half   (u_tps.fill_half_q),
+    .tps_full        (u_tps.full_q),
+    .tps_fill_count  (u_tps.fill_count_q),
+    .tps_row_half    (u_tps.row_half_q),
+    .tps_row_full    (u_tps.row_full_q),
+    .tps_row_count   (u_tps.row_count_q)
 );

@@ -45,10 +45,10 @@ module mz_rrc_tps #(
   wire [2:0] qm_top = mz_rrc_tps_qm_i[2:0] - 3'd1;  // Qm - 1, Qm 8 wraps to 7
 
   // FILL SIDE
-  reg        fill_half_q;
-  reg  [2:0] fill_count_q;
+  (* dont_touch = "true" *) reg       fill_half_q;
+  (* dont_touch = "true" *) reg [2:0] fill_count_q;
+  (* dont_touch = "true" *) reg [1:0] full_q;
   reg  [8:0] fill_group_q;
-  reg  [1:0] full_q;
   reg  [1:0] half_last_q;
   reg  [8:0] half_group_q [0:1];
 
@@ -56,6 +56,14 @@ module mz_rrc_tps #(
   wire       group_end = beat_fire && (mz_rrc_tps_beat_last_i || (fill_count_q == qm_top));
 
   assign mz_rrc_tps_beat_ready_o = !full_q[fill_half_q];
+
+  // ROW COPIES OF THE FILL STATE
+  // Each transposer row runs its own copy of the fill half, full flags and beat count, so that the
+  // write enables of its cells fan out inside the row. The copies and their sources are under
+  // dont_touch because synthesis otherwise joins registers that are equal from reset on.
+  (* dont_touch = "true" *) reg [  ROWS-1:0] row_half_q;
+  (* dont_touch = "true" *) reg [2*ROWS-1:0] row_full_q;
+  (* dont_touch = "true" *) reg [3*ROWS-1:0] row_count_q;
 
   // DRAIN SIDE
   reg         drain_half_q;
@@ -111,6 +119,29 @@ module mz_rrc_tps #(
   genvar col;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      wire       row_half = row_half_q[row];
+      wire [1:0] row_full = row_full_q[row*2+:2];
+      wire [2:0] row_count = row_count_q[row*3+:3];
+      wire       row_fire = mz_rrc_tps_beat_valid_i && !row_full[row_half];
+      wire       row_end = row_fire && (mz_rrc_tps_beat_last_i || (row_count == qm_top));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_half_q[row]       <= 1'b0;
+          row_full_q[row*2+:2]  <= 2'b00;
+          row_count_q[row*3+:3] <= 3'd0;
+        end else begin
+          if (row_fire) begin
+            row_count_q[row*3+:3] <= row_end ? 3'd0 : row_count + 3'd1;
+          end
+          if (row_end) begin
+            row_half_q[row] <= !row_half;
+          end
+          row_full_q[row*2+:2] <= (row_full | ({1'b0, row_end} << row_half)) &
+              ~({1'b0, drain_fire && drain_row_last} << drain_half_q);
+        end
+      end
+
       for (col = 0; col < COLS; col = col + 1) begin : g_col
         localparam integer M1 = row + col;
         localparam integer B1 = M1 / 64;
@@ -123,28 +154,28 @@ module mz_rrc_tps #(
         localparam integer M8 = row + col * 8;
         localparam integer B8 = M8 / 64;
         reg  [7:0] cell_q[0:1];
-        wire       hit_1 = (row < 1) && qm_1 && (fill_count_q == B1[2:0]);
-        wire       hit_2 = (row < 2) && qm_2 && (fill_count_q == B2[2:0]);
-        wire       hit_4 = (row < 4) && qm_4 && (fill_count_q == B4[2:0]);
-        wire       hit_6 = (row < 6) && qm_6 && (fill_count_q == B6[2:0]);
-        wire       hit_8 = (row < 8) && qm_8 && (fill_count_q == B8[2:0]);
+        wire       hit_1 = (row < 1) && qm_1 && (row_count == B1[2:0]);
+        wire       hit_2 = (row < 2) && qm_2 && (row_count == B2[2:0]);
+        wire       hit_4 = (row < 4) && qm_4 && (row_count == B4[2:0]);
+        wire       hit_6 = (row < 6) && qm_6 && (row_count == B6[2:0]);
+        wire       hit_8 = (row < 8) && qm_8 && (row_count == B8[2:0]);
 
         always @(posedge clk) begin
-          if (beat_fire) begin
+          if (row_fire) begin
             if (hit_1) begin
-              cell_q[fill_half_q] <= beat_sat[(M1%64)*8+:8];
+              cell_q[row_half] <= beat_sat[(M1%64)*8+:8];
             end
             if (hit_2) begin
-              cell_q[fill_half_q] <= beat_sat[(M2%64)*8+:8];
+              cell_q[row_half] <= beat_sat[(M2%64)*8+:8];
             end
             if (hit_4) begin
-              cell_q[fill_half_q] <= beat_sat[(M4%64)*8+:8];
+              cell_q[row_half] <= beat_sat[(M4%64)*8+:8];
             end
             if (hit_6) begin
-              cell_q[fill_half_q] <= beat_sat[(M6%64)*8+:8];
+              cell_q[row_half] <= beat_sat[(M6%64)*8+:8];
             end
             if (hit_8) begin
-              cell_q[fill_half_q] <= beat_sat[(M8%64)*8+:8];
+              cell_q[row_half] <= beat_sat[(M8%64)*8+:8];
             end
           end
         end
