@@ -39,13 +39,14 @@ Case fields (key=value, defaults in DEFAULTS):
   seed       case seed, combined with the seed of the command line
 """
 import argparse
+import functools
 import os
 import sys
 
 import numpy as np
 from py3gpp.nrCRCEncode import nrCRCEncode
 from py3gpp.nrDLSCHInfo import getZlist
-from py3gpp.nrLDPCEncode import _encode, _gen_submat, _load_basegraph, nrLDPCEncode
+from py3gpp.nrLDPCEncode import _encode, _gen_submat, _load_basegraph
 
 SET_BASES = (2, 3, 5, 7, 9, 11, 13, 15)
 GRAPH = {1: {"kb": 22, "rows": 46, "cols": 68}, 2: {"kb": 10, "rows": 42, "cols": 52}}
@@ -101,26 +102,30 @@ def set_index(zc):
     raise ValueError(f"Zc = {zc} is not a lifting size")
 
 
-def encode(bg, zc, info):
-    """Whole codeword (N + 2Zc bits, filler as 0) of K info bits with -1 at filler."""
-    kb = GRAPH[bg]["kb"]
-    if bg == 1 or zc > 64:
-        coded = nrLDPCEncode(info.reshape(-1, 1), bg)[:, 0].astype(int)
-        word = np.concatenate([info[:2 * zc], coded])
-        word[word < 0] = 0
-        return word
+# Both are read once a lifting size, because parsing the table and lifting it cost far more than an
+# encoding and the FER samples encode the same code many times
+@functools.lru_cache(maxsize=None)
+def base_graph(bg, zc):
+    return _load_basegraph(set_index(zc), bg)
 
-    # nrLDPCEncode takes kb < 10 from K for BG2 with K <= 640 and cannot encode
-    # K = 10 Zc there, so its own encoder is called with the standard's set
-    # index and all ten systematic columns.
-    bm = _load_basegraph(set_index(zc), bg)
-    parts = _gen_submat(bm, kb, zc, bg)
+
+@functools.lru_cache(maxsize=None)
+def encoder_parts(bg, zc):
+    return _gen_submat(base_graph(bg, zc), GRAPH[bg]["kb"], zc, bg)
+
+
+def encode(bg, zc, info):
+    """Whole codeword (N + 2Zc bits, filler as 0) of K info bits with -1 at filler.
+
+    This is the encoder inside py3gpp's nrLDPCEncode with the standard's set index
+    and all kb systematic columns. nrLDPCEncode itself takes kb < 10 from K for BG2
+    with K <= 640 and cannot encode K = 10 Zc there."""
     message = np.where(info < 0, 0, info)
-    return _encode(message, *parts).astype(int)
+    return _encode(message, *encoder_parts(bg, zc)).astype(int)
 
 
 def syndrome_weight(bg, zc, word):
-    bm = _load_basegraph(set_index(zc), bg)
+    bm = base_graph(bg, zc)
     weight = 0
     for row in bm:
         parity = np.zeros(zc, dtype=int)
@@ -217,7 +222,7 @@ def resolve(name, fields, harq_w, rng):
 
     # APP lane writes of one iteration, from the degrees of the decoded rows
     layers = 4 + min(graph["rows"] - 4, max(0, cover - graph["kb"] - 4))
-    base = _load_basegraph(set_index(zc), bg)
+    base = base_graph(bg, zc)
     app_per_iter = zc * int((base[:layers] >= 0).sum())
 
     row = [name, bg, zc, kp, crc, int(fields["iter"]), term, offset, cover, app_per_iter, int(fields["hbbp"]),
