@@ -175,7 +175,9 @@ transmitted.
    * - ``ed_queues``, ``ed_crc_fallback``, ``ed_limit``, ``ed_abort_pass``,
        ``ed_abort_fallback``, ``ed_random_mix``
      - early-decision jobs on several queues and in the one- and four-engine,
-       96- and 192-lane and 6- and 7-bit builds
+       96- and 192-lane and 6- and 7-bit builds, and an abort in the
+       early-decision pass and in the fallback of a BG1 block at Zc = 384
+       whose cap is lowered from 16 to 6 iterations
    * - ``enc_graphs``, ``enc_qm_rv``, ``enc_small``
      - encode jobs on both base graphs, Zc = 2 with filler, Zc = 384, every
        Qm, rv 0 to 3, limited-buffer Ncb with rv 3 wrapping, CRC16 and

@@ -190,7 +190,8 @@ endtask
 // Abort of a block inside its early-decision pass or inside its fallback. The block cannot be
 // watched from the ports, so a first run of the same job gives the decode time, and the abort
 // comes half that time after the last LLR beat: past the one-iteration pass of the fallback
-// case, and inside the pass that takes the whole cap in the other.
+// case, and inside the pass that takes the whole cap in the other. The cap is lowered from the
+// vector's 16 to 6, which still leaves several iterations on each side of the abort.
 task automatic test_ed_abort(string when);
   mz_job reference;
   mz_job victim;
@@ -204,9 +205,10 @@ task automatic test_ed_abort(string when);
   setup_queue(0);
   setup_queue(1);
   reference = load("top_ed_long", 0);
-  cap = int'(reference.field(MZ_D_MAX_ITER, 8));
+  cap = 6;
   limit = when == "pass" ? cap : 1;
   place(reference, 1);
+  reference.set_field(MZ_D_MAX_ITER, 8, cap);
   reference.set_field(MZ_D_ED_LIMIT, 8, limit);
   run_job(reference);
   wait_done(reference);
@@ -225,6 +227,7 @@ task automatic test_ed_abort(string when);
   retransmission("top_full_rv2", 0, 1, retx);
   victim = load("top_ed_long", 0);
   place(victim, 1);
+  victim.set_field(MZ_D_MAX_ITER, 8, cap);
   victim.set_field(MZ_D_ED_LIMIT, 8, limit);
   victim.outcome = OUTCOME_ABORT;
   run_job(victim);
@@ -245,6 +248,7 @@ task automatic test_ed_abort(string when);
   run_job(job);
   wait_done(job);
   ed_check_job(job);
+  note($sformatf("queue 1 restarted after the abort, %s done", job.describe()));
   check_counters_at_end = 0;
 endtask
 
