@@ -206,6 +206,22 @@ transmitted.
      - descriptor bursts on every queue, full-size HARQ prefetches and long
        encoder inputs together under read latency of 2,000 to 3,000 cycles,
        with the depth of outstanding reads reported per client
+   * - ``cq_tail_halt``
+     - a descriptor read error behind a decode job that is still in its
+       iterations, then ``CQ_TAIL`` written once with ``ENABLE`` set (must be
+       ignored) and once with it cleared (must be taken, before the job's
+       record is issued). Both records must land from the written slot on,
+       no other slot may change, and the queue must stay halted with code 1
+       and its interrupt high until it is enabled again. A job of another
+       queue runs beside it
+   * - ``ed_abort_switch``
+     - a block whose one-iteration early-decision pass fails is aborted
+       after the third iteration start seen at the engines, the second of
+       its fallback. The record must be a status-3 record with ``FALLBACK``
+       0, and the block's CB status must carry ``FALLBACK`` 1, the model's
+       ``ED_ITER`` and ``DECIDED_SUM``, ``ITER`` equal to the iteration
+       starts seen, and ``APP_WRITES`` within the model's count for those
+       iterations. It fails today (known-issues list of the README)
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)

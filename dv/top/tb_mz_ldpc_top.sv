@@ -386,6 +386,7 @@ module tb_mz_ldpc_top;
   `include "tb_mz_top_tests_gaps.svh"
   `include "tb_mz_top_tests_cover.svh"
   `include "tb_mz_top_tests_closure.svh"
+  `include "tb_mz_top_tests_corners.svh"
 
   endclass
 

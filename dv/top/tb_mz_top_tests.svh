@@ -1823,6 +1823,7 @@ task automatic run_test(string name);
       if (!found) run_test_gaps(name, found);
       if (!found) run_test_cover(name, found);
       if (!found) run_test_closure(name, found);
+      if (!found) run_test_corners(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -1,0 +1,264 @@
+// Top-level tests of a ring write on a queue halted by a fetch error and of an abort in the fallback
+
+`ifndef MZ_LOOPBACK
+
+// CQ_TAIL OF A HALTED QUEUE
+// Cycle of the first record AW into a ring, for the window of a register write
+longint unsigned corner_record_aw;
+bit corner_watching;
+
+task automatic corner_record_monitor(int q);
+  corner_record_aw = 0;
+  corner_watching = 1;
+  fork
+    while (corner_watching) begin
+      @(posedge clk);
+      if (rst_n === 1'b1 && axi.awvalid === 1'b1 && axi.awready === 1'b1 && axi.awid == 4'(q) &&
+          axi.awaddr >= host.cq_base[q] && axi.awaddr < host.cq_base[q] + 64 * host.cq_size[q] &&
+          corner_record_aw == 0)
+        corner_record_aw = cycle;
+    end
+  join_none
+endtask
+
+// A long decode job of queue 2 is in its iterations when the fetch of the job behind it fails.
+// CQ_TAIL is written once while ENABLE is set, which must be ignored, and once with ENABLE
+// cleared, which must be taken because the queue is halted. Both records must then land from the
+// written position on, and the queue must stay halted with code 1 until it is enabled again. A
+// job of queue 4 runs beside it.
+task automatic test_cq_tail_halt();
+  localparam int Q = 2;
+  localparam int OTHER = 4;
+  localparam int NEW_TAIL = 5;
+  localparam byte FILL = 8'h5A;
+  mz_job long_job;
+  mz_job refused;
+  mz_job beside;
+  mz_job after;
+  bit [31:0] data;
+  longint unsigned written_at;
+  setup_queue(Q, 8, 8);
+  setup_queue(OTHER, 8, 8);
+  host.service_on[Q] = 0;
+  for (int i = 0; i < 64 * 8; i++) ddr.write_byte(host.cq_base[Q] + i, FILL);
+  corner_record_monitor(Q);
+
+  // Job in its iterations
+  long_job = load("top_ed_long", 0);
+  place(long_job, Q);
+  run_job(long_job);
+  while (long_job.packets_sent != long_job.packet_len.size()) @(posedge clk);
+
+  // Failed fetch behind it
+  refused = load("top_small", 0);
+  place(refused, Q);
+  ddr.inject(host.sq_base[Q] + 64 * host.sq_tail[Q], 64, 0, 1, "descriptor behind a live job");
+  host.submit(refused);
+  refused.exp_cpl = host.short_record(refused, MZ_ST_FETCH_ERR);
+  refused.cpl_mask = '1;
+  refused.exp_num_cbs = 0;
+  refused.exp_tb.delete();
+  refused.exp_cbs.delete();
+  refused.exp_harq.delete();
+  poll(host.qreg(Q, MZ_RQ_STATUS), 32'hFF01, 32'h0101, 20000, data);
+  beside = load("top_c2_bg2", 0);
+  place(beside, OTHER);
+  run_job(beside);
+
+  // Enabled: ignored
+  expect_reg(host.qreg(Q, MZ_RQ_STATUS), 32'hFF07, 32'h0105, "Q_STATUS halted by the fetch error with a job in flight");
+  check(axil.irq[Q] === 1'b1, "no interrupt from the halted queue");
+  host.qwrite(Q, MZ_RQ_CQ_TAIL, NEW_TAIL);
+  expect_reg(host.qreg(Q, MZ_RQ_CQ_TAIL), '1, 0, "CQ_TAIL after a write while enabled");
+
+  // Disabled, halted and busy: taken
+  set_queue_enable(Q, 0);
+  expect_reg(host.qreg(Q, MZ_RQ_STATUS), 32'hFF07, 32'h0105, "Q_STATUS once disabled");
+  host.qwrite(Q, MZ_RQ_CQ_TAIL, NEW_TAIL);
+  written_at = cycle;
+  expect_reg(host.qreg(Q, MZ_RQ_CQ_TAIL), '1, NEW_TAIL, "CQ_TAIL after a write while disabled and halted");
+  check(corner_record_aw == 0,
+        "the live job's record was issued before CQ_TAIL was written, so the window was missed");
+
+  // Both records from the written position on
+  poll(host.qreg(Q, MZ_RQ_CQ_TAIL), '1, NEW_TAIL + 2, 200000, data);
+  check(corner_record_aw > written_at, "no record issued after the CQ_TAIL write");
+  $display("CQ TAIL HALT: CQ_TAIL written in cycle %0d, first record AW in cycle %0d", written_at,
+           corner_record_aw);
+  poll(host.qreg(Q, MZ_RQ_STATUS), 32'h4, 0, 2000, data);
+  expect_reg(host.qreg(Q, MZ_RQ_STATUS), 32'hFF07, 32'h0101, "Q_STATUS once both records are written");
+  expect_reg(host.qreg(Q, MZ_RQ_CTRL), 32'h3, 0, "Q_CTRL of the disabled queue");
+  expect_reg(MZ_R_ERR, 32'hFF, 1 << Q, "ERR queue-halted bits");
+  for (int slot = 0; slot < 8; slot++) begin
+    int unchanged = 0;
+    if (slot == NEW_TAIL || slot == NEW_TAIL + 1) continue;
+    for (int i = 0; i < 64; i++) if (ddr.read_byte(host.cq_base[Q] + 64 * slot + i) == FILL) unchanged++;
+    check(unchanged == 64, $sformatf("completion ring slot %0d written (%0d of 64 bytes changed)", slot,
+                                     64 - unchanged));
+  end
+  host.cq_head[Q] = NEW_TAIL;
+  host.service_queue(Q);
+  check(long_job.done && refused.done, "records of the live job and of the failed fetch not both read");
+  check(ddr.injection_hits("descriptor behind a live job") == 1, "the descriptor read error did not hit");
+  wait_cycles(32);
+  check(axil.irq[Q] === 1'b1, "interrupt of the halted queue fell with CQ_HEAD at CQ_TAIL");
+
+  // Restart past the failed entry
+  host.qwrite(Q, MZ_RQ_SQ_HEAD, host.sq_tail[Q]);
+  set_queue_enable(Q, 1);
+  expect_reg(host.qreg(Q, MZ_RQ_STATUS), 32'hFF01, 0, "Q_STATUS after the restart");
+  wait_cycles(32);
+  check(axil.irq[Q] === 1'b0, "interrupt still high after the restart with no record waiting");
+  host.halted[Q] = 0;
+  host.service_on[Q] = 1;
+  after = load("top_small", 0);
+  place(after, Q);
+  run_job(after);
+  wait_done(after);
+  wait_done(beside);
+  check(host.cq_head[Q] == (NEW_TAIL + 3) % host.cq_size[Q],
+        $sformatf("record after the restart read up to slot %0d", host.cq_head[Q]));
+  corner_watching = 0;
+endtask
+
+// ABORT AFTER THE SWITCH TO FALLBACK
+// A BG1 block with a one-iteration early-decision pass that fails and a cap of 16 falls back. The
+// queue is aborted once the engines show the third iteration start, which is the second iteration
+// of the fallback. The completion record must be a status-3 record with FALLBACK and every other
+// field zero, and the block's CB status must carry FALLBACK, the early-decision iterations and
+// decided count of the model and the iterations issued.
+task automatic test_ed_abort_switch();
+  localparam int Q = 1;
+  localparam byte FILL = 8'hA5;
+  mz_job victim;
+  mz_job single;
+  mz_job double;
+  mz_job after;
+  logic [127:0] full;
+  logic [127:0] pass_only;
+  logic [127:0] one_more;
+  logic [127:0] seen;
+  bit [31:0] data;
+  int starts;
+  int issued;
+  int iterations;
+  int waited;
+  int cap;
+  longint unsigned pass_writes;
+  longint unsigned iteration_writes;
+  longint unsigned app_low;
+  longint unsigned app_high;
+  bit counting;
+  setup_queue(Q, 8, 8);
+
+  // Model of the whole job, of the pass alone, and of the pass with one fallback iteration
+  victim = load("top_ed_long", 0);
+  place(victim, Q);
+  cap = int'(victim.field(MZ_D_MAX_ITER, 8));
+  single = copy(victim, ".pass");
+  double = copy(victim, ".pass1");
+  single.set_field(MZ_D_HARQ_ADDR, 64, alloc(victim.stride()));
+  double.set_field(MZ_D_HARQ_ADDR, 64, alloc(victim.stride()));
+  single.set_field(MZ_D_MAX_ITER, 8, victim.field(MZ_D_ED_LIMIT, 8));
+  double.set_field(MZ_D_MAX_ITER, 8, victim.field(MZ_D_ED_LIMIT, 8) + 1);
+  host.predict(single);
+  host.predict(double);
+  host.predict(victim);
+  full = ed_status_expected(victim, 0);
+  pass_only = ed_status_expected(single, 0);
+  one_more = ed_status_expected(double, 0);
+  check(victim.field(MZ_D_ED_LIMIT, 8) == 1 && cap > 4 && full[MZ_S_FALLBACK] && full[MZ_S_ED_ITER+:8] == 1 &&
+        full[MZ_S_ITER+:8] == cap && full[MZ_S_DECIDED_SUM+:32] != 0,
+        $sformatf("model: no one-iteration pass with decided bits and a fallback to the cap (%s)",
+                  ed_status_text(full)));
+  check(!pass_only[MZ_S_FALLBACK] && pass_only[MZ_S_DECIDED_SUM+:32] == full[MZ_S_DECIDED_SUM+:32] &&
+        one_more[MZ_S_FALLBACK] && one_more[MZ_S_DECIDED_SUM+:32] == full[MZ_S_DECIDED_SUM+:32],
+        $sformatf("model: the pass differs between caps\n  cap 1 %s\n  cap 2 %s", ed_status_text(pass_only),
+                  ed_status_text(one_more)));
+  pass_writes = pass_only[MZ_S_APP_WRITES+:32];
+  iteration_writes = one_more[MZ_S_APP_WRITES+:32] - pass_writes;
+
+  // Iteration starts of every engine from the job's first beat
+  victim.outcome = OUTCOME_ABORT;
+  for (int i = 0; i < 16; i++) ddr.write_byte(victim.cbs_addr() + i, FILL);
+  starts = 0;
+  counting = 1;
+  fork
+    while (counting) begin
+      @(posedge clk);
+      if (victim.beats_sent != 0) starts += $countones(engine_iter_start);
+    end
+  join_none
+  run_job(victim);
+  waited = 0;
+  while (starts < 3 && !victim.done && waited < 400000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(!victim.done, "the job completed before the abort");
+  note($sformatf("abort of queue %0d after %0d iteration starts", Q, starts));
+  set_queue_enable(Q, 1, 1);
+  wait_done(victim);
+  poll(host.qreg(Q, MZ_RQ_STATUS), 32'h2, 32'h2, 20000, data);
+  wait_cycles(100);
+  counting = 0;
+  issued = starts;
+
+  // Completion record
+  check(victim.seen_cpl[MZ_C_STATUS+:8] == MZ_ST_ABORTED && victim.seen_cpl[MZ_C_FALLBACK] === 1'b0,
+        $sformatf("%s: record status %0d FALLBACK %0b, expected status 3 with FALLBACK 0",
+                  victim.describe(), victim.seen_cpl[MZ_C_STATUS+:8], victim.seen_cpl[MZ_C_FALLBACK]));
+
+  // CB status of the aborted block
+  // A decode job writes a CB status record for every block, and the specification gives these
+  // fields for a block aborted after its pass, so the record must be there.
+  seen = ed_status_seen(victim, 0);
+  iterations = int'(seen[MZ_S_ITER+:8]);
+  app_low = pass_writes + longint'(iterations > 2 ? iterations - 2 : 0) * iteration_writes;
+  app_high = pass_writes + longint'(iterations > 1 ? iterations - 1 : 0) * iteration_writes;
+  $display("ED ABORT SWITCH: %0d iteration starts seen, model pass %0d APP writes and %0d per fallback iteration",
+           issued, pass_writes, iteration_writes);
+  if (seen === {16{FILL}}) begin
+    fail($sformatf("%s: no CB status record written for the aborted block, so its FALLBACK, ITER, ED_ITER and counters are not seen",
+                   victim.describe()));
+  end else begin
+    $display("ED ABORT SWITCH: CB status %s skipped %0b", ed_status_text(seen), seen[MZ_S_SKIPPED]);
+    check(seen[MZ_S_CB_INDEX+:16] == 0, $sformatf("%s: CB status with CB_INDEX %0d", victim.describe(),
+                                                  seen[MZ_S_CB_INDEX+:16]));
+    check(seen[MZ_S_FALLBACK] === 1'b1, $sformatf("%s: CB status FALLBACK %0b of a block aborted in its fallback",
+                                                 victim.describe(), seen[MZ_S_FALLBACK]));
+    check(seen[MZ_S_ED_ITER+:8] === full[MZ_S_ED_ITER+:8] &&
+          seen[MZ_S_DECIDED_SUM+:32] === full[MZ_S_DECIDED_SUM+:32],
+          $sformatf("%s: early-decision iterations %0d and decided sum %0d, model %0d and %0d",
+                    victim.describe(), seen[MZ_S_ED_ITER+:8], seen[MZ_S_DECIDED_SUM+:32],
+                    full[MZ_S_ED_ITER+:8], full[MZ_S_DECIDED_SUM+:32]));
+    check(iterations == issued && issued >= 3 && issued < cap,
+          $sformatf("%s: ITER %0d against %0d iteration starts seen (cap %0d)", victim.describe(),
+                    iterations, issued, cap));
+    check(seen[MZ_S_APP_WRITES+:32] >= app_low && seen[MZ_S_APP_WRITES+:32] <= app_high,
+          $sformatf("%s: APP_WRITES %0d outside %0d to %0d for the iterations issued",
+                    victim.describe(), seen[MZ_S_APP_WRITES+:32], app_low, app_high));
+  end
+
+  // The queue runs again
+  restart_queue(Q);
+  after = load("top_ed_crc", 0);
+  place(after, Q);
+  run_job(after);
+  wait_done(after);
+  ed_check_job(after);
+  check_counters_at_end = 0;
+endtask
+
+`endif
+
+task automatic run_test_corners(string name, output bit found);
+  found = 1;
+  case (name)
+`ifndef MZ_LOOPBACK
+    "cq_tail_halt": test_cq_tail_halt();
+    "ed_abort_switch": test_ed_abort_switch();
+`endif
+    default: found = 0;
+  endcase
+endtask
