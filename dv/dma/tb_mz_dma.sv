@@ -424,13 +424,15 @@ module tb_mz_dma;
     end
   end
 
+  // An entry leaves hz_valid high for the next one, which is given in the same time step, and the
+  // caller lowers it after the last. Lowering it here would make two writes in one time step with
+  // the next call's, and Verilator keeps the first of those once the calls sit in a loop.
   task automatic open_entry(longint unsigned addr, int bytes, int tag);
     hz_valid <= 1'b1;
     hz_addr <= addr;
     hz_bytes <= 16'(bytes);
     hz_tag <= 16'(tag);
     do @(posedge clk); while (!(hz_valid === 1'b1 && hz_ready === 1'b1));
-    hz_valid <= 1'b0;
   endtask
 
   function automatic void add_block_read(longint unsigned addr, int beats, int area);
@@ -486,6 +488,7 @@ module tb_mz_dma;
     add_first_read(beside + bytes, 4);
 
     open_entry(far + bytes, bytes, 'hF004);
+    hz_valid <= 1'b0;
     add_write_at(0, far + bytes, bytes / 64, 'hF004, 1);
     add_block_read(far, bytes / 64, 2 * bytes / 64);
     add_later_read(far + bytes, bytes / 64);
