@@ -214,6 +214,13 @@ transmitted.
        no other slot may change, and the queue must stay halted with code 1
        and its interrupt high until it is enabled again. A job of another
        queue runs beside it
+   * - ``cq_tail_flight``
+     - the same halt with ``CQ_TAIL`` written between the AW of the live
+       job's record and its response, under write responses of 400 cycles.
+       The record must stay at the slot of its AW, the fetch-error record
+       must be written at the written ``CQ_TAIL`` and ``CQ_TAIL`` must end
+       one past it, with no other slot written. It fails today
+       (known-issues list of the README)
    * - ``ed_abort_switch``
      - a block whose one-iteration early-decision pass fails is aborted
        after the third iteration start seen at the engines, the second of

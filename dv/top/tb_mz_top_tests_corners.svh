@@ -4,7 +4,9 @@
 
 // CQ_TAIL OF A HALTED QUEUE
 // Cycle of the first record AW into a ring, for the window of a register write
+// (cleared to watch for the next one)
 longint unsigned corner_record_aw;
+longint unsigned corner_record_addr;
 bit corner_watching;
 
 task automatic corner_record_monitor(int q);
@@ -15,10 +17,52 @@ task automatic corner_record_monitor(int q);
       @(posedge clk);
       if (rst_n === 1'b1 && axi.awvalid === 1'b1 && axi.awready === 1'b1 && axi.awid == 4'(q) &&
           axi.awaddr >= host.cq_base[q] && axi.awaddr < host.cq_base[q] + 64 * host.cq_size[q] &&
-          corner_record_aw == 0)
+          corner_record_aw == 0) begin
         corner_record_aw = cycle;
+        corner_record_addr = axi.awaddr;
+      end
     end
   join_none
+endtask
+
+function automatic logic [511:0] corner_slot(int q, int slot);
+  logic [511:0] record;
+  for (int i = 0; i < 64; i++) record[8*i+:8] = ddr.read_byte(host.cq_base[q] + 64 * slot + i);
+  return record;
+endfunction
+
+// Slots of a ring other than those given that no longer hold the fill
+function automatic int corner_changed(int q, byte fill, int keep_first, int keep_second);
+  int changed = 0;
+  for (int slot = 0; slot < host.cq_size[q]; slot++) begin
+    if (slot == keep_first || slot == keep_second) continue;
+    for (int i = 0; i < 64; i++)
+    if (ddr.read_byte(host.cq_base[q] + 64 * slot + i) != fill) begin
+      changed++;
+      break;
+    end
+  end
+  return changed;
+endfunction
+
+// A long decode job of queue q in its iterations, with the fetch of a job behind it failing
+task automatic corner_halt_behind(int q, string injection, output mz_job long_job, output mz_job refused);
+  bit [31:0] data;
+  long_job = load("top_ed_long", 0);
+  place(long_job, q);
+  run_job(long_job);
+  while (long_job.packets_sent != long_job.packet_len.size()) @(posedge clk);
+  refused = load("top_small", 0);
+  place(refused, q);
+  ddr.inject(host.sq_base[q] + 64 * host.sq_tail[q], 64, 0, 1, injection);
+  host.submit(refused);
+  refused.exp_cpl = host.short_record(refused, MZ_ST_FETCH_ERR);
+  refused.cpl_mask = '1;
+  refused.exp_num_cbs = 0;
+  refused.exp_tb.delete();
+  refused.exp_cbs.delete();
+  refused.exp_harq.delete();
+  poll(host.qreg(q, MZ_RQ_STATUS), 32'hFF01, 32'h0101, 20000, data);
 endtask
 
 // A long decode job of queue 2 is in its iterations when the fetch of the job behind it fails.
@@ -43,24 +87,8 @@ task automatic test_cq_tail_halt();
   for (int i = 0; i < 64 * 8; i++) ddr.write_byte(host.cq_base[Q] + i, FILL);
   corner_record_monitor(Q);
 
-  // Job in its iterations
-  long_job = load("top_ed_long", 0);
-  place(long_job, Q);
-  run_job(long_job);
-  while (long_job.packets_sent != long_job.packet_len.size()) @(posedge clk);
-
-  // Failed fetch behind it
-  refused = load("top_small", 0);
-  place(refused, Q);
-  ddr.inject(host.sq_base[Q] + 64 * host.sq_tail[Q], 64, 0, 1, "descriptor behind a live job");
-  host.submit(refused);
-  refused.exp_cpl = host.short_record(refused, MZ_ST_FETCH_ERR);
-  refused.cpl_mask = '1;
-  refused.exp_num_cbs = 0;
-  refused.exp_tb.delete();
-  refused.exp_cbs.delete();
-  refused.exp_harq.delete();
-  poll(host.qreg(Q, MZ_RQ_STATUS), 32'hFF01, 32'h0101, 20000, data);
+  // Failed fetch behind a job in its iterations
+  corner_halt_behind(Q, "descriptor behind a live job", long_job, refused);
   beside = load("top_c2_bg2", 0);
   place(beside, OTHER);
   run_job(beside);
@@ -89,13 +117,8 @@ task automatic test_cq_tail_halt();
   expect_reg(host.qreg(Q, MZ_RQ_STATUS), 32'hFF07, 32'h0101, "Q_STATUS once both records are written");
   expect_reg(host.qreg(Q, MZ_RQ_CTRL), 32'h3, 0, "Q_CTRL of the disabled queue");
   expect_reg(MZ_R_ERR, 32'hFF, 1 << Q, "ERR queue-halted bits");
-  for (int slot = 0; slot < 8; slot++) begin
-    int unchanged = 0;
-    if (slot == NEW_TAIL || slot == NEW_TAIL + 1) continue;
-    for (int i = 0; i < 64; i++) if (ddr.read_byte(host.cq_base[Q] + 64 * slot + i) == FILL) unchanged++;
-    check(unchanged == 64, $sformatf("completion ring slot %0d written (%0d of 64 bytes changed)", slot,
-                                     64 - unchanged));
-  end
+  check(corner_changed(Q, FILL, NEW_TAIL, NEW_TAIL + 1) == 0, $sformatf(
+        "slots other than %0d and %0d written", NEW_TAIL, NEW_TAIL + 1));
   host.cq_head[Q] = NEW_TAIL;
   host.service_queue(Q);
   check(long_job.done && refused.done, "records of the live job and of the failed fetch not both read");
@@ -118,6 +141,82 @@ task automatic test_cq_tail_halt();
   wait_done(beside);
   check(host.cq_head[Q] == (NEW_TAIL + 3) % host.cq_size[Q],
         $sformatf("record after the restart read up to slot %0d", host.cq_head[Q]));
+  corner_watching = 0;
+endtask
+
+// The same halt, with CQ_TAIL written between the live job's record AW and its response. That
+// record must stay at the slot of its AW. The fetch-error record is issued after the write, so it
+// must be written from the new CQ_TAIL on, and every slot from the written CQ_TAIL up to the
+// final one must hold a record, or software reading from there finds a slot with none.
+task automatic test_cq_tail_flight();
+  localparam int Q = 2;
+  localparam int NEW_TAIL = 5;
+  localparam byte FILL = 8'h5A;
+  mz_job long_job;
+  mz_job refused;
+  bit [31:0] data;
+  int first_slot;
+  int final_tail;
+  int last_slot;
+  bit b_due;
+  int waited;
+  longint unsigned written_at;
+  logic [511:0] first_record;
+  logic [511:0] last_record;
+  setup_queue(Q, 8, 8);
+  host.service_on[Q] = 0;
+  for (int i = 0; i < 64 * 8; i++) ddr.write_byte(host.cq_base[Q] + i, FILL);
+  corner_record_monitor(Q);
+
+  // Slow write responses keep the record's B due while CQ_TAIL is written
+  ddr.fixed_latency = 1;
+  ddr.fixed_wr_lat = 400;
+  corner_halt_behind(Q, "descriptor behind a record in flight", long_job, refused);
+  set_queue_enable(Q, 0);
+  first_slot = host.cq_head[Q];
+  waited = 0;
+  while (corner_record_aw == 0 && waited < 200000) begin
+    @(posedge clk);
+    waited++;
+  end
+  host.qwrite(Q, MZ_RQ_CQ_TAIL, NEW_TAIL);
+  written_at = cycle;
+  b_due = ddr.last_b_addr[Q] != corner_record_addr || ddr.last_b_cycle[Q] < corner_record_aw;
+  $display("CQ TAIL FLIGHT: record AW at slot %0d in cycle %0d, CQ_TAIL written in cycle %0d, record response %s",
+           (corner_record_addr - host.cq_base[Q]) / 64, corner_record_aw, written_at,
+           b_due ? "still due" : "already seen");
+  check(corner_record_aw != 0 && b_due, "CQ_TAIL not written between the record's AW and its response");
+  check(corner_record_addr == host.cq_base[Q] + 64 * first_slot, $sformatf(
+        "record AW at %h, not at slot %0d of CQ_TAIL", corner_record_addr, first_slot));
+
+  // Ring against CQ_TAIL once both records are written
+  poll(host.qreg(Q, MZ_RQ_STATUS), 32'h4, 0, 20000, data);
+  host.qread(Q, MZ_RQ_CQ_TAIL, data);
+  final_tail = int'(data);
+  last_slot = (final_tail + host.cq_size[Q] - 1) % host.cq_size[Q];
+  $display("CQ TAIL FLIGHT: CQ_TAIL %0d once both records are written", final_tail);
+  expect_reg(host.qreg(Q, MZ_RQ_STATUS), 32'hFF07, 32'h0101, "Q_STATUS once both records are written");
+  check(final_tail == NEW_TAIL + 1, $sformatf(
+        "CQ_TAIL %0d after one record issued behind a write of %0d, so slots %0d to %0d hold no record",
+        final_tail, NEW_TAIL, NEW_TAIL, last_slot - 1));
+  check(corner_changed(Q, FILL, first_slot, last_slot) == 0, $sformatf(
+        "slots other than %0d and %0d written", first_slot, last_slot));
+  first_record = corner_slot(Q, first_slot);
+  last_record = corner_slot(Q, last_slot);
+  host.check_record(Q, first_record);
+  host.check_record(Q, last_record);
+  check(long_job.done && refused.done, "records of the live job and of the failed fetch not both read");
+  check(ddr.injection_hits("descriptor behind a record in flight") == 1, "the descriptor read error did not hit");
+  host.cq_head[Q] = final_tail % host.cq_size[Q];
+  host.qwrite(Q, MZ_RQ_CQ_HEAD, host.cq_head[Q]);
+
+  // Restart past the failed entry
+  ddr.fixed_latency = 0;
+  host.qwrite(Q, MZ_RQ_SQ_HEAD, host.sq_tail[Q]);
+  set_queue_enable(Q, 1);
+  expect_reg(host.qreg(Q, MZ_RQ_STATUS), 32'hFF01, 0, "Q_STATUS after the restart");
+  host.halted[Q] = 0;
+  host.service_on[Q] = 1;
   corner_watching = 0;
 endtask
 
@@ -257,6 +356,7 @@ task automatic run_test_corners(string name, output bit found);
   case (name)
 `ifndef MZ_LOOPBACK
     "cq_tail_halt": test_cq_tail_halt();
+    "cq_tail_flight": test_cq_tail_flight();
     "ed_abort_switch": test_ed_abort_switch();
 `endif
     default: found = 0;
