@@ -183,8 +183,7 @@ Datapath notes
   and reloads the APP memory from the input buffer.
 * An abort seen in the cycle that decides the last iteration of the pass ends
   the decode there, without a fallback. An abort seen after that cycle stops
-  the fallback at its next layer boundary, and the result carries
-  ``FALLBACK``.
+  the fallback at its next layer boundary.
 * The abort input is registered before the issue logic, so an abort stops one
   cycle later than the port shows it.
 
@@ -364,7 +363,9 @@ them from its lists and leaves their drain entries. TBM waits until the level
 has held for 7 cycles, because DSP raises ``mz_dsp_cbq_valid`` within 6 cycles
 of accepting a first beat, so a block whose packet has started is always
 counted. ``mz_dsp_drop_*`` marks a block released without entering an engine.
-A block stopped inside an engine returns through OPK with ``aborted`` set.
+A block stopped inside an engine returns through OPK with ``aborted`` set, and
+OPK writes no CB status record for it, so the other fields of that result are
+not used.
 
 A fetch error leaves no drain entry, because the descriptor and its tag are
 unknown.

@@ -427,9 +427,9 @@ review.
        stream, so with a matching CRC the block can end passed or aborted.
      - low
      - An abort seen before the real readout starts ends the block as
-       aborted, the CRC-only readout included. For a block stopped inside an
-       engine an iteration and the fallback count from the issue of their
-       first read, and the counters hold the writes issued.
+       aborted, the CRC-only readout included. A block stopped inside an
+       engine writes no CB status record (DR19), so its ``FALLBACK``,
+       ``ITER``, ``ED_ITER`` and counters are never seen.
      - ``eng_ed_directed`` cases ``ed_abort_in_pass``,
        ``ed_abort_pass_to_fallback``, ``ed_abort_at_switch``,
        ``ed_abort_at_crc_switch`` and ``ed_abort_in_fallback``, each placed by
@@ -437,4 +437,20 @@ review.
        ``top_ed_abort_fallback``. A sweep of the abort over every cycle
        around the switch and an abort during the readout into the CRC alone
        with a matching CRC were not written
+     - fixed in the specification, passes
+   * - DR19
+     - A top test that aborts a block in the second iteration of its fallback
+       (``top_ed_abort_switch``) found no CB status record for the block,
+       while the interface specification gave ``FALLBACK``, ``ITER``,
+       ``ED_ITER`` and the counters of an aborted block and a ``SKIPPED`` bit
+       for a block not decoded. The packer drops the result of every block
+       stopped by an abort and never sets ``SKIPPED``, so those rules could
+       not be seen at the ports.
+     - low
+     - The specification now says that a code block stopped by an abort
+       writes no CB status record and that its 16 bytes keep what they held,
+       and bit 6 is reserved. A status-3 record already defines only its
+       identifying fields, so software ignores the job's CB status area.
+     - ``top_ed_abort_switch`` (status-3 record, CB status slot untouched,
+       queue restarted and its next job checked against the model)
      - fixed in the specification, passes

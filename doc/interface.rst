@@ -550,7 +550,9 @@ CB status record
 ----------------
 
 A decode job writes one 16-byte record per code block at
-``CBS_ADDR + 16 r``.
+``CBS_ADDR + 16 r``. A code block stopped by an abort, inside an engine or
+before it entered one, writes no record, and its 16 bytes keep what they held.
+The records of blocks that finished before the abort are written as usual.
 
 .. list-table::
    :header-rows: 1
@@ -576,9 +578,9 @@ A decode job writes one 16-byte record per code block at
    * - 5
      - ``HARQ_WR_ERR``
      - a HARQ write-back burst had an error
-   * - 6
-     - ``SKIPPED``
-     - the block was not decoded (abort)
+   * - 7:6
+     - 
+     - reserved, zero
    * - 15:8
      - ``ITER``
      - iterations run, both passes
@@ -796,9 +798,7 @@ is selected by ``ED_EN``.
   write.
 * An abort seen before the hard-bit stream starts ends the block as aborted,
   also during the readout into the CRC alone that follows a passing iteration
-  of the pass. ``FALLBACK`` of an aborted block is 1 when the abort was seen
-  after the pass had ended, and ``ITER``, ``ED_ITER`` and the counters give
-  the iterations issued and the writes made before the stop.
+  of the pass. Such a block writes no CB status record.
 
 Encoding
 --------

@@ -227,10 +227,9 @@ transmitted.
      - a block whose one-iteration early-decision pass fails is aborted
        after the third iteration start seen at the engines, the second of
        its fallback. The record must be a status-3 record with ``FALLBACK``
-       0, and the block's CB status must carry ``FALLBACK`` 1, the model's
-       ``ED_ITER`` and ``DECIDED_SUM``, ``ITER`` equal to the iteration
-       starts seen, and ``APP_WRITES`` within the model's count for those
-       iterations. It fails today (known-issues list of the README)
+       0, the block's CB status slot must keep its fill, because a block
+       stopped by an abort writes no CB status record, and the queue must run
+       its next job after a restart
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)

@@ -197,7 +197,6 @@ struct mz_cbs {
 #define MZ_S_FALLBACK        (1u << 3)
 #define MZ_S_HARQ_RD_ERR     (1u << 4)
 #define MZ_S_HARQ_WR_ERR     (1u << 5)
-#define MZ_S_SKIPPED         (1u << 6)
 #define MZ_S_ITER(v)         (((v) >> 8) & 0xFFu)
 #define MZ_S_CB_INDEX(v)     (((v) >> 16) & 0xFFFFu)
 #define MZ_S_CB_CRC(v)       ((v) & 0xFFFFFFu)

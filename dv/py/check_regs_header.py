@@ -75,7 +75,7 @@ int main(void) {
     /* CB status record */
     SHOW("MZ_S_PASS", lowest(MZ_S_PASS)); SHOW("MZ_S_CRC_OK", lowest(MZ_S_CRC_OK)); SHOW("MZ_S_SYN_ZERO", lowest(MZ_S_SYN_ZERO));
     SHOW("MZ_S_FALLBACK", lowest(MZ_S_FALLBACK)); SHOW("MZ_S_HARQ_RD_ERR", lowest(MZ_S_HARQ_RD_ERR));
-    SHOW("MZ_S_HARQ_WR_ERR", lowest(MZ_S_HARQ_WR_ERR)); SHOW("MZ_S_SKIPPED", lowest(MZ_S_SKIPPED));
+    SHOW("MZ_S_HARQ_WR_ERR", lowest(MZ_S_HARQ_WR_ERR));
     SHOW("MZ_S_ITER", 8); SHOW("MZ_S_CB_INDEX", 16);
     SHOW("MZ_S_DECIDED_SUM", 8 * offsetof(struct mz_cbs, decided_sum));
     SHOW("MZ_S_APP_WRITES", 8 * offsetof(struct mz_cbs, app_writes));

@@ -121,7 +121,6 @@ localparam integer MZ_S_SYN_ZERO = 2;
 localparam integer MZ_S_FALLBACK = 3;
 localparam integer MZ_S_HARQ_RD_ERR = 4;
 localparam integer MZ_S_HARQ_WR_ERR = 5;
-localparam integer MZ_S_SKIPPED = 6;
 localparam integer MZ_S_ITER = 8;  // 8 bits
 localparam integer MZ_S_CB_INDEX = 16;  // 16 bits
 localparam integer MZ_S_DECIDED_SUM = 32;  // 32 bits
