@@ -176,6 +176,12 @@ module mz_top_checker (
   int r_beats[16];
   int unsigned ar_lens[16][$];
 
+  // Read bursts each client can have outstanding by design, and their sum
+  localparam int READS_DESC_CAP = 4;
+  localparam int READS_HARQ_CAP = 13;
+  localparam int READS_ENC_CAP = 10;
+  localparam int READS_SUM = READS_DESC_CAP + READS_HARQ_CAP + READS_ENC_CAP;
+
   function automatic int sum16(int values[16]);
     int total = 0;
     foreach (values[i]) total += values[i];
@@ -248,6 +254,22 @@ module mz_top_checker (
                                                             reads_total));
       check(writes_total <= MZ_MAX_WR_OUTSTANDING, $sformatf("%0d write bursts outstanding",
                                                              writes_total));
+`ifndef MZ_LOOPBACK
+      // The loop-back stand-in spreads 32 reads over the IDs at random, so these hold for the
+      // block alone.
+      check(reads_out[MZ_RID_DESC] <= READS_DESC_CAP, $sformatf(
+            "%0d descriptor fetches outstanding, above the cap of %0d", reads_out[MZ_RID_DESC],
+            READS_DESC_CAP));
+      check(reads_out[MZ_RID_HARQ] <= READS_HARQ_CAP, $sformatf(
+            "%0d HARQ prefetch bursts outstanding, above the cap of %0d", reads_out[MZ_RID_HARQ],
+            READS_HARQ_CAP));
+      check(reads_out[MZ_RID_ENC] <= READS_ENC_CAP, $sformatf(
+            "%0d encoder input bursts outstanding, above the cap of %0d", reads_out[MZ_RID_ENC],
+            READS_ENC_CAP));
+      check(reads_total <= READS_SUM, $sformatf(
+            "%0d read bursts outstanding, above the sum of the read clients' caps, %0d",
+            reads_total, READS_SUM));
+`endif
     end
   end
 

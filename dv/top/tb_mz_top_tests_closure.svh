@@ -404,35 +404,67 @@ task automatic test_ring_base();
   check(refused > 0 && taken_count > 0, "the sweep did not see both a refused and a taken write");
 endtask
 
-// 32 READS OUTSTANDING
-// Descriptor bursts on every queue, full-size HARQ prefetches and long encoder inputs at once,
-// under long read latency. The depth reached and the share of each read client are reported,
-// and the three clients must have had reads outstanding together.
+// READ DEPTH
+// An input of two beats across a 4 KB boundary, so that its block is read in two bursts
+function automatic mz_job straddling_encode(string name, int queue);
+  mz_job job = encode_job(name, 2, 1024, 2, 2400, 0);
+  longint unsigned area = alloc(8192);
+  place_encode(job, queue);
+  job.set_field(MZ_D_IN_ADDR, 64, (area >> 12 << 12) + 4096 - 64);
+  return job;
+endfunction
+
+// A read latency that every burst gets until the next call
+function automatic void set_read_latency(int cycles);
+  ddr.rd_lat_min = cycles;
+  ddr.rd_lat_max = cycles;
+endfunction
+
+// Every read client is driven to its cap while the other two are at theirs, and the depth reached
+// must be the sum of the caps, which the checker holds. Read latency is fixed and set per phase, so
+// that the peaks overlap whatever the seed:
+// - the descriptors of a HARQ job (queue 1) and an encode job (queue 2) come back in 40 cycles
+// - the encode job's input read takes 3,500 cycles, which holds its block in the loader
+// - with reads of 1,500 cycles, four queue-0 encode jobs fill the loader's FIFO, small decode
+//   jobs on queues 3 to 6 keep the fetch FIFO full, and the HARQ job's packet starts its prefetch
+// The HARQ buffer starts 16 beats into a page, so that every other request of 32 beats splits.
+// Its block is 396 beats, and the last request, of 12, issues with 256 beats in flight, which then
+// span nine requests and four 4 KB boundaries. That needs the walk to keep the prefetch FIFO
+// nearly empty, so read data is given on a quarter of the cycles while the stored values return.
 task automatic test_reads_max();
-  int rounds = 1;
+  int caps[3] = '{4, 13, 10};  // fetch FIFO, prefetch FIFO over 32-beat requests, loader blocks
+  string names[3] = '{"descriptor", "HARQ", "encoder input"};
+  int depth = caps[0] + caps[1] + caps[2];
   int reads_out;
   int id_out[3];
   int id_max[3];
   int max_seen;
   int max_mix[3];
+  int fetches_back;
+  int waited;
+  longint unsigned max_cycle;
+  longint unsigned at_depth;
   longint unsigned together;
-  longint unsigned at_max;
+  longint unsigned at_limit;
+  longint unsigned area;
   bit watching;
-  ddr.rd_lat_min = 2000;
-  ddr.rd_lat_max = 3000;
-  ddr.wr_lat_min = 4;
-  ddr.wr_lat_max = 40;
+  mz_job first;
+  mz_job retx;
+  mz_job decode[$];
+
   ddr.ar_ready_pct = 100;
-  void'($value$plusargs("ROUNDS=%d", rounds));
-  void'($value$plusargs("RD_LAT_MIN=%d", ddr.rd_lat_min));
-  void'($value$plusargs("RD_LAT_MAX=%d", ddr.rd_lat_max));
+  ddr.r_valid_pct = 100;
+  set_read_latency(40);
   dl_start();
-  for (int q = 0; q < 8; q++) setup_queue(q, 16, 16);
+  for (int q = 0; q < 7; q++) setup_queue(q, 16, 16);
 
   reads_out = 0;
   max_seen = 0;
+  fetches_back = 0;
+  max_cycle = 0;
+  at_depth = 0;
   together = 0;
-  at_max = 0;
+  at_limit = 0;
   foreach (id_out[i]) begin
     id_out[i] = 0;
     id_max[i] = 0;
@@ -449,54 +481,77 @@ task automatic test_reads_max();
       if (axi.rvalid === 1'b1 && axi.rready === 1'b1 && axi.rlast === 1'b1) begin
         reads_out--;
         if (axi.rid < 3) id_out[axi.rid]--;
+        if (axi.rid == MZ_RID_DESC) fetches_back++;
       end
       foreach (id_out[i]) if (id_out[i] > id_max[i]) id_max[i] = id_out[i];
       if (reads_out > max_seen) begin
         max_seen = reads_out;
         max_mix = id_out;
+        max_cycle = cycle;
       end
       if (id_out[0] > 0 && id_out[1] > 0 && id_out[2] > 0) together++;
-      if (reads_out == MZ_MAX_RD_OUTSTANDING) at_max++;
+      if (reads_out == depth) at_depth++;
+      if (reads_out == MZ_MAX_RD_OUTSTANDING) at_limit++;
     end
   join_none
 
-  for (int round = 0; round < rounds; round++) begin
-    mz_job retx[$];
-    mz_job decode[$];
-
-    // Stored buffers of full size on queues 1 and 2, long encoder inputs on queues 3 to 7
-    for (int q = 1; q <= 2; q++)
-    for (int n = 0; n < 2; n++) begin
-      mz_job job;
-      retransmission(q == 1 ? "top_tput" : "top_latency", q, 1, job);
-      host.submit(job, 0);
-      retx.push_back(job);
-    end
-    for (int q = 3; q < 8; q++)
-    for (int n = 0; n < 2; n++)
-    run_encode(encode_job($sformatf("round %0d q%0d long %0d", round, q, n), 1, 33672, 2,
-                          4 * 2400, n), q, 0);
-
-    // Small decode jobs on every queue, so that each doorbell starts a descriptor burst
-    for (int q = 0; q < 8; q++)
-    for (int n = 0; n < 2; n++) begin
-      mz_job job = load("top_small", 0);
-      place(job, q);
-      host.submit(job, 0);
-      decode.push_back(job);
-    end
-    for (int q = 0; q < 8; q++) host.doorbell(q);
-    foreach (retx[i]) source.send(retx[i], 0, retx[i].packet_len.size());
-    foreach (decode[i]) source.send(decode[i], 0, decode[i].packet_len.size());
-    wait_all();
+  // JOBS
+  first = load("top_latency", 0);
+  place(first, 1);
+  area = alloc(first.stride() + 8192);
+  first.set_field(MZ_D_HARQ_ADDR, 64, ((area + 4095) >> 12 << 12) + 64 * 16);
+  preload(first);
+  retx = load("top_latency", 1);
+  place(retx, 1);
+  share_harq(retx, first);
+  host.submit(retx, 0);
+  host.submit(straddling_encode("held block", 2), 0);
+  for (int n = 0; n < 4; n++)
+  host.submit(straddling_encode($sformatf("queue-0 block %0d", n), 0), 0);
+  for (int q = 3; q < 7; q++)
+  for (int n = 0; n < 2; n++) begin
+    mz_job job = load("top_small", 0);
+    place(job, q);
+    host.submit(job, 0);
+    decode.push_back(job);
   end
+
+  // HELD BLOCK
+  host.doorbell(1);
+  host.doorbell(2);
+  for (waited = 0; fetches_back < 2 && waited < 20000; waited++) @(posedge clk);
+  check(fetches_back >= 2, "the descriptors of queues 1 and 2 did not come back");
+  set_read_latency(3500);
+  for (waited = 0; id_out[MZ_RID_ENC] == 0 && waited < 20000; waited++) @(posedge clk);
+  check(id_out[MZ_RID_ENC] != 0, "no input read for the encode job of queue 2");
+
+  // PEAK
+  set_read_latency(1500);
+  ddr.r_valid_pct = 25;
+  host.doorbell(0);
+  for (int q = 3; q < 7; q++) host.doorbell(q);
+  source.send(retx, 0, retx.packet_len.size());
+  for (waited = 0; max_seen < depth && waited < 8000; waited++) @(posedge clk);
+
+  // DRAIN
+  set_read_latency(40);
+  ddr.r_valid_pct = 100;
+  foreach (decode[i]) source.send(decode[i], 0, decode[i].packet_len.size());
+  wait_all();
   watching = 0;
   dl_finish();
 
-  $display("READS MAX: at most %0d reads outstanding (%0d descriptor, %0d HARQ, %0d encoder input at that time), limit %0d",
-           max_seen, max_mix[0], max_mix[1], max_mix[2], MZ_MAX_RD_OUTSTANDING);
-  $display("READS MAX: at most %0d descriptor, %0d HARQ and %0d encoder input reads outstanding alone, %0d cycles with all three, %0d cycles at the limit",
-           id_max[0], id_max[1], id_max[2], together, at_max);
+  $display("READS MAX: at most %0d reads outstanding, in cycle %0d (%0d descriptor, %0d HARQ, %0d encoder input), %0d cycles at that depth",
+           max_seen, max_cycle, max_mix[0], max_mix[1], max_mix[2], at_depth);
+  $display("READS MAX: at most %0d descriptor, %0d HARQ and %0d encoder input reads outstanding alone, caps %0d, %0d and %0d",
+           id_max[0], id_max[1], id_max[2], caps[0], caps[1], caps[2]);
+  $display("READS MAX: %0d cycles with all three clients, %0d cycles at the limit of %0d",
+           together, at_limit, MZ_MAX_RD_OUTSTANDING);
+  foreach (caps[i])
+  check(id_max[i] == caps[i], $sformatf("at most %0d %s reads outstanding, not the cap of %0d",
+                                        id_max[i], names[i], caps[i]));
+  check(max_seen == depth, $sformatf("at most %0d reads outstanding, not the sum of the caps, %0d",
+                                     max_seen, depth));
   check(max_seen == ddr.max_reads_out, $sformatf(
         "%0d reads outstanding at most at the ports, %0d in the memory model", max_seen,
         ddr.max_reads_out));
