@@ -144,6 +144,33 @@ slave, and the block accepts any interleaving. Read IDs and write IDs are:
      - 
      - HARQ write-back
 
+Each read client is held below the limit of 32 by its own buffers, so the
+block never has more than 27 read bursts outstanding. Software and the SoC
+can rely on these caps, whatever the parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Client
+     - Read bursts outstanding
+     - Held by
+   * - 0
+     - descriptor fetch
+     - at most 4
+     - four fetches of one beat in flight
+   * - 1
+     - HARQ prefetch
+     - at most 13
+     - a 256-beat prefetch buffer, filled one block at a time in requests of
+       32 beats (the last one shorter). The beats in flight span at most
+       nine requests and four 4 KB boundaries
+   * - 2
+     - encoder input
+     - at most 10
+     - one read per code block, for at most five blocks (four queued in the
+       loader and one loading), each split at most once at 4 KB
+
 A response of SLVERR or DECERR is an error. What an error does is given under
 Errors.
 

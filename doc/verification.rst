@@ -203,9 +203,9 @@ transmitted.
        each cycle from a completion record's AW to past the fall of ``BUSY``,
        with the job retried for every cycle and both outcomes required
    * - ``reads_max``
-     - descriptor bursts on every queue, full-size HARQ prefetches and long
-       encoder inputs together under read latency of 2,000 to 3,000 cycles,
-       with the depth of outstanding reads reported per client
+     - every read client at its cap of outstanding reads while the other two
+       are at theirs, with the read latency set per phase, so that 27 reads
+       are outstanding, the sum of the caps
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)
@@ -263,17 +263,16 @@ status 0 or 1 and an OKAY response. The other points are:
 each point with its total and the tests that hit it. It fails when a point is
 unhit, or when a log is missing or has no COVER lines, and leaves out the hits
 of a test that did not pass. A point left out of the target is listed with
-its reason in ``dv/coverage/cover_exclusions.txt``, which is empty today, and
-is printed with its hits. ``make top-tests`` runs every top test first.
-Over 82 top tests, 65 of the 66 points were hit, in a run made before
-``ring_base`` and ``reads_max`` were added. ``reads_at_max`` is not hit.
-``reads_max`` drives descriptor bursts on every queue, full-size HARQ
-prefetches and long encoder inputs together under read latency of 2,000 to
-3,000 cycles and reaches 18 reads outstanding, 4 of them descriptor fetches,
-12 HARQ prefetches and 2 encoder input reads (``make sim-top_reads_max``).
-Counted alone over the run, the three clients peaked at 4, 13 and 3. The
-specification limits the block to 32 reads but gives no limit per read
-client, so it does not tell whether 32 can be reached at the top.
+its reason in ``dv/coverage/cover_exclusions.txt`` and is printed with its
+hits. ``make top-tests`` runs every top test first. Over 82 top tests, 65 of
+the 66 points were hit, in a run made before ``ring_base`` and ``reads_max``
+were added. The point not hit, ``reads_at_max``, is excluded, because the
+read clients are capped at 4, 13 and 10 read bursts by their own buffers
+(AXI4 master in ``doc/interface.rst``), so the block never has more than 27
+reads outstanding. The top checker holds each client to its cap and the total
+to 27 in every top test. ``reads_max`` reaches each cap, and all three at
+once (``make sim-top_reads_max``). The limit of 32 is reached by the DMA's
+own bench (``dma_outstanding``).
 
 Coverage
 --------

@@ -22,7 +22,7 @@ COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) 
 COV_KNOWN_FAILS :=
 
 # Cover points of the top that no top test reaches today, each in the known-issues list of the README
-COV_POINTS_KNOWN := reads_at_max
+COV_POINTS_KNOWN :=
 
 # BENCHES
 # A bench is built once at its default parameters, as TOP FILE_LIST [OPTIONS]. Every unit of the default
