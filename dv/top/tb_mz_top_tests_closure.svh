@@ -424,8 +424,8 @@ endfunction
 // must be the sum of the caps, which the checker holds. Read latency is fixed and set per phase, so
 // that the peaks overlap whatever the seed:
 // - the descriptors of a HARQ job (queue 1) and an encode job (queue 2) come back in 40 cycles
-// - the encode job's input read takes 3,500 cycles, which holds its block in the loader
-// - with reads of 1,500 cycles, four queue-0 encode jobs fill the loader's FIFO, small decode
+// - the encode job's input read takes 2,500 cycles, which holds its block in the loader
+// - with reads of 1,000 cycles, four queue-0 encode jobs fill the loader's FIFO, small decode
 //   jobs on queues 3 to 6 keep the fetch FIFO full, and the HARQ job's packet starts its prefetch
 // The HARQ buffer starts 16 beats into a page, so that every other request of 32 beats splits.
 // Its block is 396 beats, and the last request, of 12, issues with 256 beats in flight, which then
@@ -496,12 +496,12 @@ task automatic test_reads_max();
   join_none
 
   // JOBS
-  first = load("top_latency", 0);
+  first = load("top_full_rv2", 0);
   place(first, 1);
   area = alloc(first.stride() + 8192);
   first.set_field(MZ_D_HARQ_ADDR, 64, ((area + 4095) >> 12 << 12) + 64 * 16);
   preload(first);
-  retx = load("top_latency", 1);
+  retx = load("top_full_rv2", 1);
   place(retx, 1);
   share_harq(retx, first);
   host.submit(retx, 0);
@@ -521,12 +521,12 @@ task automatic test_reads_max();
   host.doorbell(2);
   for (waited = 0; fetches_back < 2 && waited < 20000; waited++) @(posedge clk);
   check(fetches_back >= 2, "the descriptors of queues 1 and 2 did not come back");
-  set_read_latency(3500);
+  set_read_latency(2500);
   for (waited = 0; id_out[MZ_RID_ENC] == 0 && waited < 20000; waited++) @(posedge clk);
   check(id_out[MZ_RID_ENC] != 0, "no input read for the encode job of queue 2");
 
   // PEAK
-  set_read_latency(1500);
+  set_read_latency(1000);
   ddr.r_valid_pct = 25;
   host.doorbell(0);
   for (int q = 3; q < 7; q++) host.doorbell(q);
