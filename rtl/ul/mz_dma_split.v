@@ -77,8 +77,10 @@ module mz_dma_split #(
   wire [   LEN_W-1:0] next_beats = next_last ? left_after[LEN_W-1:0] : PAGE_LEN;
   wire                held = |act_mask_q;
   wire                burst_fire = mz_dma_burst_take_i && act_valid_q && !held;
-  wire                act_free = !act_valid_q || (burst_fire && act_last_q);
-  wire                act_load = pend_valid_q && (pend_step_q == STEP_NONE) && act_free;
+  wire                pend_ready = pend_valid_q && (pend_step_q == STEP_NONE);
+  wire                fire_load = pend_ready && act_last_q;
+  wire                hold_load = pend_ready && !act_valid_q;
+  wire                act_load = burst_fire ? fire_load : hold_load;
 
   // NEXT PAGE
   // The page number is incremented in two halves, the high one chosen by the carry of the low one,
@@ -174,7 +176,25 @@ module mz_dma_split #(
   end
 
   // ACTIVE REQUEST
-  // A zero-beat request is consumed without a burst.
+  // A zero-beat request is consumed without a burst. The take arrives late from the arbiter, so
+  // each field is chosen both for a burst that fires and for none, and the take selects last.
+  wire                load_valid = (pend_beats_q != {BEATS_W{1'b0}});
+  wire [  BEAT_W-1:0] step_addr = {page_high_next, page_low_next, {PAGE_W{1'b0}}};
+
+  wire                fire_valid = fire_load ? load_valid : !act_last_q;
+  wire [  BEAT_W-1:0] fire_addr = fire_load ? pend_addr_q : act_last_q ? act_addr_q : step_addr;
+  wire [ BEATS_W-1:0] fire_left = fire_load ? pend_beats_q : act_last_q ? act_left_q : left_after;
+  wire [  SIDE_W-1:0] fire_side = fire_load ? pend_side_q : act_side_q;
+  wire [   LEN_W-1:0] fire_beats = fire_load ? load_beats : act_last_q ? act_beats_q : next_beats;
+  wire                fire_last = fire_load ? load_last : act_last_q || next_last;
+
+  wire                hold_valid = hold_load ? load_valid : act_valid_q;
+  wire [  BEAT_W-1:0] hold_addr = hold_load ? pend_addr_q : act_addr_q;
+  wire [ BEATS_W-1:0] hold_left = hold_load ? pend_beats_q : act_left_q;
+  wire [  SIDE_W-1:0] hold_side = hold_load ? pend_side_q : act_side_q;
+  wire [   LEN_W-1:0] hold_beats = hold_load ? load_beats : act_beats_q;
+  wire                hold_last = hold_load ? load_last : act_last_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_valid_q <= 1'b0;
@@ -184,24 +204,14 @@ module mz_dma_split #(
       act_mask_q  <= {HZ_N{1'b0}};
       act_beats_q <= {LEN_W{1'b0}};
       act_last_q  <= 1'b0;
-    end else if (act_load) begin
-      act_valid_q <= (pend_beats_q != {BEATS_W{1'b0}});
-      act_addr_q  <= pend_addr_q;
-      act_left_q  <= pend_beats_q;
-      act_side_q  <= pend_side_q;
-      act_mask_q  <= pend_mask_q & ~mz_dma_hz_close_i;
-      act_beats_q <= load_beats;
-      act_last_q  <= load_last;
     end else begin
-      act_mask_q <= act_mask_q & ~mz_dma_hz_close_i;
-      if (act_free) begin
-        act_valid_q <= 1'b0;
-      end else if (burst_fire) begin
-        act_addr_q  <= {page_high_next, page_low_next, {PAGE_W{1'b0}}};
-        act_left_q  <= left_after;
-        act_beats_q <= next_beats;
-        act_last_q  <= next_last;
-      end
+      act_valid_q <= burst_fire ? fire_valid : hold_valid;
+      act_addr_q  <= burst_fire ? fire_addr : hold_addr;
+      act_left_q  <= burst_fire ? fire_left : hold_left;
+      act_side_q  <= burst_fire ? fire_side : hold_side;
+      act_mask_q  <= (act_load ? pend_mask_q : act_mask_q) & ~mz_dma_hz_close_i;
+      act_beats_q <= burst_fire ? fire_beats : hold_beats;
+      act_last_q  <= burst_fire ? fire_last : hold_last;
     end
   end
 
