@@ -200,24 +200,49 @@ the macros.
      - +65.1
      - 0
    * - Top, default build
-     - 1,429,822
+     - 1,431,298
      - 631
-     - -13.1
-     - +20.0
-     - 15
+     - +49.6
+     - +23.4
+     - 0
 
-These are the figures of this tree. Both engines meet the clock, and the top
-misses it by 13.1 ps of netlist slack, in two runs alike. Its 15 failing
-endpoints are transposer cells of ``u_rrc.u_tps``, reached from
-``fill_half_q`` through a select tree of fan-out 136 to 149, which synthesis
-left unbuffered. That unit has not changed since the top met the clock at
-+12.8 ps (estimate +4.7 ps), and the trees with the job front end's base rule
-alone and with the decoder-control rework alone met it at +58.1 ps and
-+74.9 ps, so the miss moves with the synthesis of other units. A copy of
-``fill_half_q`` for each transposer row, to cut the fan-out, is the planned
-fix and has not been made. The worst estimate of the 96-lane engine now runs
-from the hard-bit packer into the CRC of a readout, which moved into
-``mz_dct_ed`` unchanged.
+These are the figures of this tree, and all three designs meet the clock. The
+top's worst netlist path runs from ``u_tbm.u_k0.bg_q`` into
+``u_tbm.u_k0.remainder_q``, and its worst estimate from ``ed_thr_q`` of engine
+0 into the early-decision count of ``u_ddp``. The run took 379 s of CPU and
+7 minutes of wall time, with a peak of 4.2 GB. The worst estimate of the
+96-lane engine runs from the hard-bit packer into the CRC of a readout, which
+moved into ``mz_dct_ed`` unchanged.
+
+The top met the clock after two changes to the RTL, each measured by
+``make build/synth/top/summary.txt``:
+
+- Before them the top missed by 13.1 ps of netlist slack (estimate +20.0 ps),
+  in two runs alike. All 15 failing endpoints were transposer cells of
+  ``u_rrc.u_tps``, reached from ``fill_half_q`` through select trees of
+  fan-out 136 to 149 that synthesis left unbuffered. Each transposer row now
+  runs its own copy of ``fill_half_q``, ``full_q`` and ``fill_count_q``, and
+  its cells read only the row's copy, so the write enables fan out inside a
+  row. Synthesis joins registers that are equal from reset on, so the copies
+  and their sources carry the ``dont_touch`` attribute, and all 48 copy bits
+  are in the netlist. The checker of ``mz_rrc`` asserts that every copy equals
+  its source.
+- The top then missed by 51.6 ps (estimate +15.6 ps) on 19 endpoints, all on
+  ``act_addr_q`` of the DMA write splitters (14) and read splitters (5),
+  while the worst transposer endpoint had +339.5 ps. The burst take of the
+  arbiter reached that register through the fire, free and load terms of
+  ``mz_dma_split`` in turn, each read by every field of the active request.
+  Each field is now formed for a burst that fires and for one that does not,
+  and the take selects last. The registers and their next values are
+  unchanged, which eqy proved for the splitter with and without the hazard
+  hold, in a check run once by hand and not kept as a make target. After this
+  change the worst transposer endpoint has +373.8 ps and the worst splitter
+  address +235.0 ps.
+
+The transposer and the DMA splitter keep their cycle behaviour. The first
+synthesis with the transposer change took 29 minutes of wall time on the
+loaded machine. A second, with both changes, was stopped after 9 minutes by
+the out-of-memory killer, and the run of the table above followed it.
 
 Before the first attempt the top missed the clock by 99.7 ps and the engine
 at 384 lanes by 87.7 ps. The first attempt made these changes to the RTL,
