@@ -6,6 +6,9 @@ SIM_TOP := --top
 SIM_SEED := --seed
 SIM_COMPILE_ONLY := --lint-only
 
+# Ends a run at its first $error, with a failing exit code
+SIM_FIRST_ERROR := --stop-after-errors 1
+
 # DPI-C code built as a shared library, named by its path without the .so suffix
 SIM_DPI_LIBRARY := -sv_lib
 
