@@ -4,6 +4,9 @@ JOBS := $(shell nproc)
 # The wall-clock limit of a simulation only catches a simulator that hangs. A test's own cycle
 # watchdog ends a hung design, and the longest tests take over 900 s on a loaded machine.
 SIM_TIMEOUT := 2400
+# With FIRST_ERROR=1 a simulation ends at its first error. The mutant runs need only the first one, and
+# make test counts them all.
+FIRST_ERROR := 0
 
 # A test G/T runs bench tb_T from dv/G/tb_T.f. Optional per-test variables: T_PRE (a target made
 # first), T_ARGS (simulator arguments), T_SEED, and T_BENCH (run tb_B of dv/G/tb_B.f instead).
@@ -81,7 +84,7 @@ $(BUILD)/sim/dpi/%.so: $$(call library_sources,$$*) $$(wildcard $$(addsuffix *.h
 $(BUILD)/sim/%.rc: FORCE $$($$*_PRE) $$(call test_library,$$*) | $(BUILD)/sim
 	@echo "sim   $*"
 	@status=0; start=$$(date +%s); \
-	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) $(SIM_CACHE) $(SIM_CACHE_DIR) \
+	timeout $(SIM_TIMEOUT) $(SIM) $(SIM_FLAGS) $(if $(filter 1,$(FIRST_ERROR)),$(SIM_FIRST_ERROR)) $(SIM_CACHE) $(SIM_CACHE_DIR) \
 	  $(SIM_FILES) dv/$(call test_group,$*)/$(call test_bench,$*).f \
 	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $(call sim_args,$($*_ARGS)) \
 	  > $(BUILD)/sim/$*.log 2>&1 || status=$$?; \

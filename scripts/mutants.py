@@ -198,8 +198,9 @@ def run_one(row, work):
         built = subprocess.run(["make", "-C", copy, "compile-check"], stdout=handle,
                                stderr=subprocess.STDOUT).returncode == 0
         # Copies run side by side on a loaded machine, so the wall-clock limit is raised well past a
-        # test's own length; the testbench's cycle watchdog still ends a hung mutant
-        status = subprocess.run(["make", "-C", copy, f"SIM_TIMEOUT={MUTANT_TIMEOUT}", row["test"]],
+        # test's own length; the testbench's cycle watchdog still ends a hung mutant. A run ends at its
+        # first error, which is all that a kill needs.
+        status = subprocess.run(["make", "-C", copy, f"SIM_TIMEOUT={MUTANT_TIMEOUT}", "FIRST_ERROR=1", row["test"]],
                                 stdout=handle, stderr=subprocess.STDOUT).returncode if built else None
     # A run stopped by the wall-clock limit is no kill; only the testbench's own checks count
     codes = [open(os.path.join(folder, name)).read().strip()
