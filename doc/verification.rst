@@ -278,8 +278,11 @@ client, so it does not tell whether 32 can be reached at the top.
 Coverage
 --------
 
-``vl_eng_corner`` and ``vl_top_single_cb`` build the engine and top
-testbenches with Verilator and run one test of each under ``make test``.
+``vl_eng_corner`` builds the engine testbench with Verilator and runs one
+suite on it under ``make test``. ``vl_top_single_cb`` runs ``single_cb`` with
+the plusargs of the simulator on the top's coverage build (``make
+cov-build-top``), so that CI builds the top testbench under Verilator once.
+Its counts go to ``build/verilator/top_single_cb.dat`` and are not merged.
 Every helper and test of the top testbench is a method of one class
 (``mz_top_tests`` in ``tb_mz_ldpc_top.sv``), so that Verilator builds each as
 a function of its own. As module tasks they were inlined at every call, into
@@ -287,8 +290,7 @@ one function of about 270,000 lines. A new test file included there must
 hold only methods, variables and types, and any module item (a DPI import, a
 continuous assignment, a generate loop) goes into the package or the module.
 
-The build of the top testbench with the options of ``vl_top_single_cb``
-(``make vl-top``), measured with ``/usr/bin/time`` on a shared machine under
+The build of the top testbench without coverage (``make vl-top``), measured with ``/usr/bin/time`` on a shared machine under
 heavy load, so that the wall times are long:
 
 .. list-table::

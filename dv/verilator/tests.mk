@@ -41,7 +41,9 @@ vl_eng_corner_PRE := vl-engine $(ENGINE_VECTORS)/eng_corner/run.txt $(ENGINE_TAB
 vl_eng_corner_CMD := MZ_BG_TABLES=$(ENGINE_TABLES) timeout $(SIM_TIMEOUT) $(VL_BUILD)/engine/Vtb_mz_dec_engine \
   +run=$(ENGINE_VECTORS)/eng_corner $(VL_RUN) +verilator+rand+reset+2
 
+# single_cb on the top's coverage build, so that the top bench is built once under Verilator. Its counts go
+# to a file of its own and are not merged by make coverage.
 CHECKS += vl_top_single_cb
-vl_top_single_cb_PRE := vl-top $(TOP_VECTORS)/done
-vl_top_single_cb_CMD := timeout $(SIM_TIMEOUT) $(VL_BUILD)/top/Vtb_mz_ldpc_top +VEC=$(TOP_VECTORS) +BG_TABLES=$(TOP_VECTORS)/bg_tables.txt \
-  +TEST=single_cb $(VL_RUN)
+vl_top_single_cb_PRE := cov-build-top $(TOP_VECTORS)/done
+vl_top_single_cb_CMD := timeout $(SIM_TIMEOUT) $(COV_DIR)/top/Vtb_mz_ldpc_top +VEC=$(TOP_VECTORS) +BG_TABLES=$(TOP_VECTORS)/bg_tables.txt \
+  +TEST=single_cb $(VL_RUN) +verilator+coverage+file+$(VL_BUILD)/top_single_cb.dat
