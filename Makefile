@@ -28,6 +28,17 @@ REGRESS_TESTS :=
 LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc \
   rtl/mz_dec_engine.f:mz_dec_engine rtl/mz_ldpc_top.f:mz_ldpc_top rtl/mz_ldpc_top.f:mz_ldpc_top:NUM_ENGINES=1
 
+# The longest builds of the goals given: the top's coverage build, which vl_top_single_cb also runs, the
+# engine's Verilator build, and the lint and elaboration of the top. make starts jobs goal by goal, in the
+# order of each goal's prerequisites, so these lead the list of every goal and start first whichever goal
+# comes first. A goal only lists builds that some goal given needs.
+top_builds := rtl.mz_ldpc_top.f.mz_ldpc_top rtl.mz_ldpc_top.f.mz_ldpc_top.NUM_ENGINES1
+goals_given = $(patsubst all,lint test elab,$(or $(MAKECMDGOALS),all))
+FIRST_BUILDS = $(if $(filter test coverage,$(goals_given)),cov-build-top) \
+  $(if $(filter test,$(goals_given)),vl-engine) \
+  $(if $(filter lint,$(goals_given)),$(foreach build,$(top_builds),lint-verilator.$(build) lint-slang.$(build))) \
+  $(if $(filter elab,$(goals_given)),$(addprefix elab.,$(top_builds)))
+
 include tools/tools.mk
 -include $(sort $(wildcard dv/*/tests.mk))
 
@@ -36,6 +47,7 @@ SLANG_LINT := slang -Wextra -Werror --quiet
 OPEN_COMMANDS := verilator slang python3 timeout gcc eqy sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla tar git shuf
 
 .PHONY: all lint test elab synth check-tools FORCE
+.DEFAULT_GOAL := all
 all: lint test elab
 
 check-tools:
@@ -137,7 +149,7 @@ test $$failed = 0 -a $$passed -gt 0
 endef
 
 .PHONY: regress
-test: check-tools $(foreach name,$(call slow_first,$(ci_names)),$(call test_rc,$(name)))
+test: $(FIRST_BUILDS) check-tools $(foreach name,$(call slow_first,$(ci_names)),$(call test_rc,$(name)))
 	$(call test_summary,$(ci_names))
 
 regress: check-tools $(foreach name,$(call slow_first,$(REGRESS_TESTS)),$(call test_rc,$(name)))
@@ -168,9 +180,9 @@ endef
 
 $(foreach build,$(LINT_BUILDS),$(eval $(call BUILD_RULES,$(build))))
 
-lint: $(foreach build,$(LINT_BUILDS),lint-verilator.$(call build_name,$(build)) lint-slang.$(call build_name,$(build)))
+lint: $(FIRST_BUILDS) $(foreach build,$(LINT_BUILDS),lint-verilator.$(call build_name,$(build)) lint-slang.$(call build_name,$(build)))
 
-elab: $(foreach build,$(LINT_BUILDS),elab.$(call build_name,$(build)))
+elab: $(FIRST_BUILDS) $(foreach build,$(LINT_BUILDS),elab.$(call build_name,$(build)))
 
 # SYNTHESIS
 # make synth builds the engine at ENGINE_LANES and the default top at the slow corner with the RAM

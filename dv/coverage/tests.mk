@@ -110,7 +110,7 @@ cov_report = status=0; printf '%s\n' $(COV_RUNS) > $(COV_DIR)/runs.txt && \
   --known $(COV_POINTS_KNOWN) -- $(COV_TOP_TESTS) > $(COV_DIR)/cover_points.txt 2>&1 || status=1; \
   tail -n 1 $(COV_DIR)/cover_points.txt; exit $$status
 
-coverage: cov-tools $$(addprefix $(COV_DIR)/runs/,$$(addsuffix .rc,$$(COV_RUNS)))
+coverage: $$(FIRST_BUILDS) cov-tools $$(addprefix $(COV_DIR)/runs/,$$(addsuffix .rc,$$(COV_RUNS)))
 	@$(cov_report)
 
 # The report alone, from the runs already made
