@@ -351,6 +351,19 @@ of the target, and the runs are short (5 to 60 processor seconds for a top
 test), so optimization would cost more in the compiler than it saves in the
 runs.
 
+We measured ``make cov-build-top`` from an empty folder with
+``/usr/bin/time`` on cores 2 and 3 of the shared machine, at a load average
+of about 50. It took 704 processor seconds (667 user, 37 system) and 53
+minutes wall, with a peak of 2.2 GB in one compiler process. Verilator's own
+report gives 17 s of elaboration, 331 s of conversion and 2,781 s of C++
+build in wall time, and 124 processor seconds in Verilator itself on two
+threads, so the compiler takes about 580 of the 704 seconds. Verilator 5.052
+already joins the 245 generated files into two fast and two slow compile
+units and precompiles the model's header, so fewer files would gain nothing.
+Other function splits and other optimization levels of the compiler were not
+built, so their effect on the build and on the 29 top runs is not known.
+``vl_top_single_cb`` on this build passed in 19 processor seconds.
+
 The rate-matcher bench failed every suite under Verilator and passed in the
 simulator. Its encoder stand-in cleared the column write enable after each
 column and set it again for the next column in the same time step. Verilator
@@ -703,13 +716,88 @@ planted only in copies of the committed tree by ``make mutants``. A row names
 the make target that must fail on it, a single test where the test that
 kills it is known, otherwise a short set that stops at its first failure. A
 copy that does not compile is a build error, never a kill, and a run stopped
-by the wall-clock limit is no kill either. Rows that survived their tests and
-were then proved equal to the product by eqy are marked ``eqy``, where a note
-may name nets that the proof leaves unmatched. Rows marked ``seq`` change a
-reset value that eqy cannot match, and are proved by a sequential miter of the
-product and the mutant, flattened from the module named in their harness in
-``dv/mutants``. Both copies leave the same reset, every other register is held
-once for both, and SymbiYosys proves by k-induction that the outputs stay
+by the wall-clock limit is no kill either. A mutant's simulations end at
+their first error (``make FIRST_ERROR=1``), because one error decides a kill,
+and a failed test stops the row's set. ``make test`` runs every test to its
+end and counts every error.
+
+Rows that survived their tests and were then proved equal to the product by
+eqy are marked ``eqy``. Rows marked ``seq`` are proved by a sequential miter
+of the product and the mutant, flattened from the module named in their
+harness in ``dv/mutants``. They are the reset values that eqy cannot match
+(M01, M15 and M17) and the rows whose miter decides sooner than eqy did
+(M02, M12, M22, M27 and M39). Both copies leave the same reset, every register
+that the harness does not list is held once for both, and SymbiYosys proves
+by k-induction that the outputs and the next values of those registers stay
 equal. A run that decides nothing, or only to a bound, is not a proof.
 ``python3 scripts/mutants.py miter`` runs each harness on faults that it must
 find before its own row. No row is waived and none survives.
+
+The lines of M02 and M27 do not reach the logic of the default build. M02
+changes the start value of a function that is evaluated at elaboration and
+returns the same rows in both copies, and M27 sits in a generate branch that
+is built only below 384 lanes. Both copies then elaborate to the same logic,
+which the miter proves in seconds. M27 is therefore proved at 384 lanes only,
+and at 96 or 192 lanes, where its branch is built, it is not checked.
+
+The four rows moved from eqy were timed with ``/usr/bin/time`` on cores 6 and
+7 of the shared machine, at a load average of 40 to 64, as ``make mutants``
+proves them: eqy as the script ran it before the move, and ``python3
+scripts/mutants.py equiv`` after it. The load makes the wall times long, and
+the processor times are the ones to compare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Module of the miter
+     - eqy, wall and processor
+     - Miter, wall and processor
+   * - M02
+     - ``mz_tbm_tbcrc``
+     - 665 s, 122 s
+     - 164 s, 33 s
+   * - M22
+     - ``mz_opk``
+     - 922 s, 155 s
+     - 231 s, 36 s
+   * - M27
+     - ``mz_dec_hbpack``
+     - 1,129 s, 194 s
+     - 45 s, 9 s
+   * - M39
+     - ``mz_enc_jobs``
+     - 666 s, 96 s
+     - 441 s, 68 s
+
+The first-error stop was timed on the planted copies of three killed rows,
+with the row's make target run twice side by side on cores 4 and 5, once with
+``FIRST_ERROR=1`` and once without. Both runs of each row failed and printed
+no ``PASS`` line. Where the kill comes from the testbench's cycle watchdog,
+the first error is the watchdog itself, so the stop gains nothing. Both runs
+of M04 stopped at the same cycle (142,484), so the 60 % between their
+processor times is the noise of the machine's load, and the figures of this
+section carry noise of that size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row and test
+     - Errors without the stop
+     - Processor time without the stop
+     - Processor time with the stop
+   * - M03, ``top_multi_cb``
+     - 2 (watchdog)
+     - 104 s
+     - 104 s
+   * - M04, ``top_desc_checks``
+     - 2 (watchdog)
+     - 189 s
+     - 305 s
+   * - M31, ``top_enc_graphs``
+     - 86
+     - 26 s
+     - 16 s
+
+The other 25 killed rows were not run again with the stop. A run that ends
+at its first error still exits with an error, so a killed row stays killed.
