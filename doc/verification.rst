@@ -432,16 +432,16 @@ simulations.
      - ``mz_dma_rd``
      - at most 32 read bursts between AR and their last R beat, AR IDs 0 to
        2, read data to one client at a time
-     - unbounded (k-induction, 12)
+     - unbounded (k-induction, 2)
    * - ``formal_dma_rd_requests``
      - ``mz_dma_rd`` with 4 reads outstanding
      - a client gets data only while it has a request open, and only data of
        its own ID
-     - unbounded (k-induction, 12)
+     - unbounded (k-induction, 3)
    * - ``formal_dma_wr_limit``
      - ``mz_dma_wr``
      - at most 16 write bursts between AW and B
-     - unbounded (k-induction, 12)
+     - unbounded (k-induction, 2)
    * - ``formal_dma_wr_responses``
      - ``mz_dma_wr`` with 4 writes outstanding and bursts of 4 beats,
        requests of 1 to 3 beats in the first 4 KB
@@ -454,7 +454,7 @@ simulations.
        addresses below 2^63
      - a first request taken while an overlapping area is open issues no
        burst before that area closes
-     - unbounded (k-induction, 12)
+     - unbounded (k-induction, 4)
    * - ``formal_dsp_sch``
      - ``mz_dsp_sch``, 2 engines and 4 buffers
      - one command start per cycle, of a ready buffer not started since its
@@ -466,7 +466,7 @@ simulations.
      - ``mz_opk``, 2 engines
      - a completion names a queue with a record taken and not yet done, and
        every record write belongs to such a queue
-     - unbounded (k-induction, 8)
+     - unbounded (k-induction, 3)
    * - ``formal_hcb_wb``
      - ``mz_hcb_wb`` with its staging FIFO one bit wide
      - at most 64 combined beats are taken without a write request, and the
@@ -478,13 +478,13 @@ simulations.
      - when a block's first prefetch request is taken, the write-back of every
        earlier HARQ block has an open hazard entry with its tag until its last
        write request is answered
-     - unbounded (k-induction, 8)
+     - unbounded (k-induction, 2)
    * - ``formal_jfe``
      - ``mz_jfe`` with 2 jobs per queue, software writing the global
        registers and queues 0 and 1, decode and encode jobs
      - every record of a queue names the oldest job event of the queue whose
        record was not yet taken, with its job number, tag and cookie
-     - unbounded (k-induction, 16)
+     - unbounded (k-induction, 2)
 
 In ``formal_dma_rd_requests`` helper assertions count each client's open
 requests as the last flags set in its flag FIFO plus the requests in its
@@ -493,9 +493,7 @@ slave and as last beats in the R FIFO. The newest flag of a client is clear
 only while its splitter still holds the request, and a beat in the R FIFO
 that is not last has its burst still open or its last beat behind it. The
 flag rule and a splitter's nonempty request are also assertions of the DMA
-checker (``a_read_last_flag``, ``a_read_pending_nonempty``). The depth of 12
-lets the base case reach a request split in two bursts, so a planted fault
-fails the proof rather than only its induction step.
+checker (``a_read_last_flag``, ``a_read_pending_nonempty``).
 
 ``formal_dma_wr_responses`` could not be closed by induction, so its sizes are
 reduced until 12 cycles reach two-burst requests and their responses. Per-queue
@@ -503,9 +501,8 @@ completion order is proved in the packer and in ``mz_jfe``. In the front end's
 proof the descriptor contents and fetch errors are free, a descriptor beat
 comes only for a request taken, a unit reports a job done once and only for a
 job it was given without a descriptor error, and the packer answers a record
-once after taking it. The depth of 16 lets the base case reach two fetches of
-one queue after the four register writes that enable it, which is where the
-planted fault shows.
+once after taking it. Its planted fault shows only after two fetches of one
+queue that follow the four register writes enabling it.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
 the previous walk has closed, and the DMA side is free.
@@ -534,14 +531,65 @@ overlap on the running block (``a_harq_write_open_at_read`` in
 The proof checks an entry's tag and not its range, and that the write engine
 closes an entry only on the response of its block's last request is assumed
 here and not proved by any of the DMA proofs. Reaching a later block's first
-request takes about 12 cycles from reset, more than the depth of 8, so its
-planted fault fails a helper assertion (step 6) rather than the property. A
-cover run of the same harness, made once outside ``make formal``, reached a
+request takes about 12 cycles from reset, and the planted fault already fails
+a helper assertion at step 6, where its bounded run stops. A cover run of the same harness, made once outside ``make formal``, reached a
 first request checked against an open write-back in 12 steps.
 
+The depth of a k-induction proof is the number of steps that its induction
+needs, and its base case covers the same steps from reset. A base case that
+short does not reach the planted faults, so those are checked by bounded runs.
+
 ``check-formal_faults`` plants one deliberate test bug per proof in a copy of
-the RTL (``dv/formal/faults.tsv``) and passes only when each proof ends in
-FAIL. The two limit proofs catch theirs through the counter invariant, because
+the RTL (``dv/formal/faults.tsv``) and passes only when each run ends in
+FAIL. A PDR proof runs as it is. A k-induction proof runs as a bounded check
+with the depth and engine of its row, which must reach the step where the
+fault's counterexample fails, so a bounded run that passes leaves the fault
+uncaught and fails the check. The steps found are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault run
+     - Failing step
+   * - ``formal_fifo_flops``
+     - PDR
+     - 3
+   * - ``formal_fifo_ram``
+     - PDR
+     - 8 and 7
+   * - ``formal_dma_rd_limit``
+     - bounded to 8
+     - 6
+   * - ``formal_dma_rd_requests``
+     - bounded to 9
+     - 7
+   * - ``formal_dma_wr_limit``
+     - bounded to 12
+     - 10
+   * - ``formal_dma_wr_responses``
+     - bounded to 12
+     - 10
+   * - ``formal_dma_hz``
+     - bounded to 9
+     - 7
+   * - ``formal_dsp_sch``
+     - PDR
+     - 6
+   * - ``formal_opk``
+     - bounded to 6
+     - 4
+   * - ``formal_hcb_wb``
+     - PDR
+     - 79
+   * - ``formal_harq_order``
+     - bounded to 8
+     - 6
+   * - ``formal_jfe``
+     - bounded to 17
+     - 15
+
+The two limit proofs catch theirs through the counter invariant, because
 breaking the bound itself takes 33 or 17 bursts. ``formal_dma_rd_requests``
 catches its fault through the request count helper, and PDR finds the fault of
 ``formal_hcb_wb`` as a count above 64 after 79 cycles.

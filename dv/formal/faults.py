@@ -1,8 +1,10 @@
 """Check that every formal proof fails on its planted fault.
 
 Each row of the table names a proof, a file and one text replacement. The replacement is made in a
-copy of rtl/ and dv/formal/ under the work folder, and the proof is run there. A fault counts as
-caught only when SymbiYosys ends with FAIL, so an error or a time-out is not a kill.
+copy of rtl/ and dv/formal/ under the work folder, and the proof is run there. A row may give a
+depth and an engine, and the copied proof then runs as a bounded check to that depth, which must
+reach the fault's counterexample. A fault counts as caught only when SymbiYosys ends with FAIL, so
+a bounded run that passes, an error or a time-out is not a kill.
 """
 
 import argparse
@@ -11,6 +13,8 @@ import shutil
 import subprocess
 import sys
 
+FIELDS = ("proof", "sby", "task", "file", "original", "replacement", "depth", "engine")
+
 
 def read_table(path):
     rows = []
@@ -18,10 +22,41 @@ def read_table(path):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != 6:
-            raise SystemExit(f"{path}: expected 6 tab-separated fields: {line!r}")
-        rows.append(dict(zip(("proof", "sby", "task", "file", "original", "replacement"), fields)))
+        if len(fields) != len(FIELDS):
+            raise SystemExit(f"{path}: expected {len(FIELDS)} tab-separated fields: {line!r}")
+        row = dict(zip(FIELDS, fields))
+        if row["depth"] != "-" and (not row["depth"].isdigit() or row["engine"] == "-"):
+            raise SystemExit(f"{path}: a bounded row needs a depth and an engine: {line!r}")
+        rows.append(row)
     return rows
+
+
+def bound(path, task, depth, engine):
+    """Turn the copied proof of one task into a bounded check with the given engine."""
+    lines = []
+    section = None
+    for line in path.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("[") and stripped.endswith("]"):
+            section = stripped
+            lines.append(line)
+            if section == "[options]":
+                lines += ["mode bmc", f"depth {depth}"]
+            elif section == "[engines]":
+                lines.append(engine)
+            continue
+        words = stripped.split()
+        if words and words[0].endswith(":"):
+            if words[0] != task + ":":
+                if section in ("[options]", "[engines]"):
+                    continue
+            words = words[1:]
+        if section == "[options]" and words and words[0] in ("mode", "depth"):
+            continue
+        if section == "[engines]" and words:
+            continue
+        lines.append(line)
+    path.write_text("\n".join(lines) + "\n")
 
 
 def plant(tree, row):
@@ -65,8 +100,12 @@ def main():
         for folder in ("rtl", "dv/formal"):
             shutil.copytree(root / folder, tree / folder)
         plant(tree, row)
+        if row["depth"] != "-":
+            bound(tree / row["sby"], row["task"], row["depth"], row["engine"])
         verdict = run(tree, row, work / row["proof"] / "sby")
-        print(f"{verdict:9} {row['proof']}: {row['file']}: {row['replacement']}", flush=True)
+        run_kind = "proof" if row["depth"] == "-" else f"bounded to {row['depth']}"
+        print(f"{verdict:9} {row['proof']} ({run_kind}): {row['file']}: {row['replacement']}",
+              flush=True)
         if verdict != "KILLED":
             failed += 1
 

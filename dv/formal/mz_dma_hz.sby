@@ -1,7 +1,7 @@
 [options]
 timeout 900
 mode prove
-depth 12
+depth 4
 
 [engines]
 smtbmc yices

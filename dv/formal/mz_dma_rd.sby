@@ -5,9 +5,9 @@ requests
 [options]
 timeout 900
 limit: mode prove
-limit: depth 12
+limit: depth 2
 requests: mode prove
-requests: depth 12
+requests: depth 3
 
 [engines]
 limit: smtbmc yices

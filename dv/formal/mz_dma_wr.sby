@@ -5,7 +5,7 @@ responses
 [options]
 timeout 900
 limit: mode prove
-limit: depth 12
+limit: depth 2
 responses: mode bmc
 responses: depth 12
 

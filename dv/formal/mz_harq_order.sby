@@ -1,10 +1,10 @@
 [options]
 timeout 900
 mode prove
-depth 8
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_verilog -lib -I. mz_rrc_tps.v mz_rrc_walk.v mz_rrc_pack.v mz_ram_sp.v mz_ram_1r1w.v

@@ -1,7 +1,7 @@
 [options]
 timeout 900
 mode prove
-depth 16
+depth 2
 
 [engines]
 smtbmc yices

@@ -1,7 +1,7 @@
 [options]
 timeout 900
 mode prove
-depth 8
+depth 3
 
 [engines]
 smtbmc yices
