@@ -495,14 +495,47 @@ that is not last has its burst still open or its last beat behind it. The
 flag rule and a splitter's nonempty request are also assertions of the DMA
 checker (``a_read_last_flag``, ``a_read_pending_nonempty``).
 
-``formal_dma_wr_responses`` could not be closed by induction, so its sizes are
-reduced until 12 cycles reach two-burst requests and their responses. Per-queue
-completion order is proved in the packer and in ``mz_jfe``. In the front end's
-proof the descriptor contents and fetch errors are free, a descriptor beat
-comes only for a request taken, a unit reports a job done once and only for a
-job it was given without a descriptor error, and the packer answers a record
-once after taking it. Its planted fault shows only after two fetches of one
-queue that follow the four register writes enabling it.
+``formal_dma_wr_responses`` is bounded, at sizes reduced so that a short
+bound reaches responses of requests split in two bursts. We tried to close it
+by induction with helper assertions that count each client's open requests as
+the requests in its splitter, the last bursts of its requests in the burst
+FIFOs of all IDs and its response in flight, that count each ID's FIFO entries
+as its bursts in the AW slice, at the slave and in the B FIFO, and that hold
+the tracked tag in exactly one of these places between its request and its
+response. The one-step induction did not end within 15 minutes with yices, nor
+in shorter runs with bitwuzla and boolector, and PDR did not end within 15
+minutes. With those assertions a bounded run to the planted fault's step did
+not end within 15 minutes either, so the harness keeps only the counter
+helpers.
+
+The longest path of a request through the unit is worked out from the RTL for
+a client and a slave that answer at once. A request taken at step 1, the first
+after reset, is in its splitter's pending stage at step 2 and its active stage
+at step 3. Its data can be pushed from step 2, when the staging FIFO first
+takes data, and a beat counts as staged four steps after its push, so the
+third beat is staged at step 8. A request of three beats, in one burst or in
+two at the end of a page, issues its last burst at step 8. The AW slice hands
+it to the slave at step 9, the slave answers at step 10, the B FIFO holds the
+answer at step 11 and the response reaches the client at step 12. A two-beat
+request, also when split in two one-beat bursts at a page end, is answered at
+step 11, and a one-beat request at step 10, which is where the planted fault
+fails.
+
+The proof runs to depth 12, which covers steps 0 to 11. It therefore checks
+the responses of one- and two-beat requests, but not the last response of a
+three-beat request, which needs a depth of 13. A run to depth 13 with yices
+was stopped after 13 minutes in step 11, and one with ABC's bmc3 after 4
+minutes in step 10, so the longer bound does not fit the time that CI
+allows. A request taken
+later, or one that waits for the slave, its data or another client's burst,
+is followed only as far as the depth.
+
+Per-queue completion order is proved in the packer and in ``mz_jfe``. In the
+front end's proof the descriptor contents and fetch errors are free, a
+descriptor beat comes only for a request taken, a unit reports a job done once
+and only for a job it was given without a descriptor error, and the packer
+answers a record once after taking it. Its planted fault shows only after two
+fetches of one queue that follow the four register writes enabling it.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
 the previous walk has closed, and the DMA side is free.
