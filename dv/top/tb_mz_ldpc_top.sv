@@ -367,8 +367,8 @@ module tb_mz_ldpc_top;
 
   function automatic void report();
     int outstanding = host.outstanding_jobs();
-    $display("test %s: %0d jobs, %0d records, %0d checks, %0d errors", test_name, host.jobs.size(),
-             host.records_seen, check_count, error_count);
+    $display("test %s: %0d jobs, %0d records, %0d checks, %0d errors in %0d cycles", test_name,
+             host.jobs.size(), host.records_seen, check_count, error_count, cycle);
     foreach (host.bytes_compared[kind])
       $display("compared: %0d %s bytes against the model", host.bytes_compared[kind], kind);
     $display("memory: %0d read and %0d write bursts, %0d and %0d failed, at most %0d and %0d outstanding",
