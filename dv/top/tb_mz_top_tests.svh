@@ -1180,16 +1180,20 @@ task automatic test_perf_latency();
   check(latency <= 6000, $sformatf("latency %0d cycles above the 6000-cycle target", latency));
 endtask
 
-// Two engines, BG1 K = 8448, E = 16896, 6 iterations, no termination, combining on
+// Two engines, BG1 K = 8448, E = 16896, 6 iterations, no termination, combining on. A block
+// counts when its CB status is written. Blocks end in pairs, one on each engine, so the rate is
+// taken over an even number of blocks from the second block's status on, when both engines decode
+// back to back, and once more over the last half of that span to show that it holds.
 task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count);
   mz_job jobs[$];
+  longint unsigned ends[$];
   longint unsigned start;
   longint unsigned finish;
-  real bits;
-  real steady_bits;
   real whole;
-  real steady;
-  int blocks = 0;
+  real half;
+  int blocks;
+  int first;
+  int half_first;
   for (int n = 0; n < jobs_count; n++) begin
     mz_job job;
     if (retransmit) retransmission("top_tput", n % 2, 1, job);
@@ -1201,31 +1205,48 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
   end
   foreach (jobs[n]) run_job(jobs[n]);
   foreach (jobs[n]) wait_done(jobs[n]);
+
+  // Block ends
   start = jobs[0].first_beat_cycle;
   finish = 0;
   foreach (jobs[n]) begin
-    blocks += jobs[n].cbs();
     if (jobs[n].done_cycle > finish) finish = jobs[n].done_cycle;
+    for (int r = 0; r < jobs[n].cbs(); r++) begin
+      longint unsigned granule = (jobs[n].cbs_addr() + 16 * r) >> 4;
+      if (ddr.granule_written.exists(granule)) ends.push_back(ddr.granule_written[granule]);
+    end
   end
-  bits = 8424.0 * blocks;
-  whole = 0.384 * bits / real'(finish - start);
-  steady_bits = 8424.0 * (blocks - jobs[0].cbs());
-  steady = 0.384 * steady_bits / real'(finish - jobs[0].done_cycle);
+  blocks = ends.size();
+  check(blocks >= 6, $sformatf("throughput %s: %0d block ends seen, 6 or more needed", label,
+                               blocks));
+  if (blocks < 6) return;
+  ends.sort();
+  first = 1 + (blocks % 2);
+  half_first = blocks - 1 - 2 * ((blocks - first + 2) / 4);
+
   foreach (jobs[n])
     $display("PERF throughput %s: job %0d on queue %0d done %0d cycles after the first beat", label, n,
              jobs[n].queue, jobs[n].done_cycle - start);
-  $display("PERF throughput %s: %0d code blocks in %0d cycles from the first beat: %s", label,
-           blocks, finish - start, gbps(bits, real'(finish - start)));
-  $display("PERF throughput %s: after the first job, %s (target 2.000 Gb/s): %s", label, gbps(
-           steady_bits, real'(finish - jobs[0].done_cycle)), steady >= 2.0 ? "met" : "MISSED");
-  check(steady >= 2.0, $sformatf("throughput %s %0.3f Gb/s below the 2 Gb/s target", label,
-                                 steady));
+  $display("PERF throughput %s: %0d code blocks in %0d cycles from the first beat to the last record: %s",
+           label, blocks, finish - start, gbps(8424.0 * blocks, real'(finish - start)));
+  whole = 0.384 * 8424.0 * (blocks - 1 - first) / real'(ends[blocks-1] - ends[first]);
+  half = 0.384 * 8424.0 * (blocks - 1 - half_first) / real'(ends[blocks-1] - ends[half_first]);
+  $display("PERF throughput %s: last %0d blocks, %s",
+           label, blocks - 1 - half_first, gbps(8424.0 * (blocks - 1 - half_first),
+                                                real'(ends[blocks-1] - ends[half_first])));
+  $display("PERF throughput %s: steady, %0d blocks from the end of block %0d, %s (target 2.000 Gb/s): %s",
+           label, blocks - 1 - first, first + 1, gbps(8424.0 * (blocks - 1 - first),
+                                                      real'(ends[blocks-1] - ends[first])),
+           whole >= 2.0 ? "met" : "MISSED");
+  check(whole >= 2.0, $sformatf("throughput %s %0.3f Gb/s below the 2 Gb/s target", label, whole));
+  check(half >= 0.97 * whole && half <= 1.03 * whole, $sformatf(
+        "throughput %s not steady: %0.3f Gb/s over the last half, %0.3f over the span", label,
+        half, whole));
 endtask
 
-// Three jobs a phase: the first fills both engines, and the two after it are measured. A fourth
-// job raised the figures by 2 to 4 %.
+// Two jobs a phase, eight blocks, of which the six after the second block's end are measured
 task automatic test_perf_throughput();
-  int jobs_count = 3;
+  int jobs_count = 2;
   ddr.ar_ready_pct = 100;
   ddr.aw_ready_pct = 100;
   ddr.w_ready_pct = 100;
