@@ -285,7 +285,8 @@ task automatic test_single_cb();
 endtask
 
 // Several multi-CB transport blocks on two queues, decode lengths mixed so that
-// code blocks finish out of order on two engines
+// code blocks finish out of order on two engines. The noisy blocks fail at any cap, and the
+// blocks without termination run to theirs, so both caps are kept low.
 task automatic test_multi_cb();
   mz_job job;
   check_after_reset();
@@ -302,10 +303,12 @@ task automatic test_multi_cb();
   run_job(job);
   job = load("top_c2_bg2_noisy", 0);
   place(job, 2);
+  job.set_field(MZ_D_MAX_ITER, 8, 6);
   run_job(job);
   job = load("top_c3_bg1", 0);
   place(job, 0);
   job.set_field(MZ_D_TERM_EN, 1, 0);
+  job.set_field(MZ_D_MAX_ITER, 8, 4);
   run_job(job);
   wait_all();
   check(status_writes_out_of_order() > 0, "every CB status was written in submission order");
