@@ -353,18 +353,21 @@ task automatic test_qm_all();
 endtask
 
 // rv 0, 2, 3, 1 of one HARQ process back to back, each combining onto the
-// write-back of the one before while it may still be in flight
+// write-back of the one before while it may still be in flight. The first two do not decode within
+// the case's cap and are held to 3 iterations, and the last two decode once combined.
 task automatic test_rv_all();
   mz_job first;
   mz_job job;
   setup_queue(0);
   first = load("top_rv_chain", 0);
   place(first, 0);
+  first.set_field(MZ_D_MAX_ITER, 8, 3);
   run_job(first);
   for (int t = 1; t < 4; t++) begin
     job = load("top_rv_chain", t);
     place(job, 0);
     share_harq(job, first);
+    if (t == 1) job.set_field(MZ_D_MAX_ITER, 8, 3);
     run_job(job);
   end
   wait_all();
