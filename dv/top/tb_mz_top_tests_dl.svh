@@ -587,6 +587,7 @@ endfunction
 // Encode by the block, channel, decode by the block: the transport block comes back
 task automatic test_enc_loop();
   mz_job enc[3];
+  mz_job decs[$];
   int qms[3] = '{2, 1, 2};
   int snrs[3] = '{800, 400, 600};
   dl_start();
@@ -597,6 +598,8 @@ task automatic test_enc_loop();
   enc[2] = encode_job("loop bg1 c2 lbrm", 1, 8440, 2, 2 * 9000, 0, 10000);
   foreach (enc[i]) run_encode(enc[i], 1);
   foreach (enc[i]) wait_done(enc[i]);
+
+  // Every decode job is posted at once
   foreach (enc[i]) begin
     for (int noisy = 0; noisy < 2; noisy++) begin
       mz_job dec = decode_of(enc[i], qms[i], noisy ? snrs[i] : -1, $sformatf(
@@ -606,17 +609,20 @@ task automatic test_enc_loop();
       check(dec.exp_status == MZ_ST_OK && dec.exp_tb == dec.sent_tb, $sformatf(
             "%s: the model does not decode the block's output (status %0d)", dec.name,
             dec.exp_status));
-      wait_done(dec);
-      for (int b = 0; b < dec.sent_tb.size(); b++) begin
-        if (ddr.read_byte(dec.out_addr() + b) !== dec.sent_tb[b]) begin
-          fail($sformatf("%s: decoded byte %0d differs from the transport block encoded", dec.name,
-                         b));
-          break;
-        end
-      end
+      decs.push_back(dec);
     end
   end
   wait_all();
+  foreach (decs[d]) begin
+    check(decs[d].done, $sformatf("%s: no record", decs[d].name));
+    for (int b = 0; b < decs[d].sent_tb.size(); b++) begin
+      if (ddr.read_byte(decs[d].out_addr() + b) !== decs[d].sent_tb[b]) begin
+        fail($sformatf("%s: decoded byte %0d differs from the transport block encoded",
+                       decs[d].name, b));
+        break;
+      end
+    end
+  end
   dl_finish();
 endtask
 
