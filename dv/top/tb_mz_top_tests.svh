@@ -966,12 +966,17 @@ function automatic int status_writes_between(int q, longint unsigned from, longi
 endfunction
 
 // Queue 1 fills both engines and the pool until the ingress holds its next packet, then one
-// queue-0 block arrives behind it and must take the next engine that frees
+// queue-0 block arrives behind it and must take the next engine that frees. The first job runs 20
+// iterations a block. The second job's packets follow the held one, and it runs 2, so that the
+// test ends soon after the queue-0 record.
 task automatic test_q0_preempt();
   mz_job loaded[2];
+  mz_job packet_job[$];
+  int packet_index[$];
   mz_job urgent;
   mz_job held_job;
   int held_packet;
+  int held_at;
   int taken;
   longint unsigned held_from;
   longint unsigned first_beat;
@@ -988,12 +993,17 @@ task automatic test_q0_preempt();
   setup_queue(0);
   setup_queue(1);
 
-  // Long queue-1 decodes, a short queue-0 decode
+  // Long queue-1 decodes, short ones behind them, a short queue-0 decode
+  loaded[0] = load("top_tput", 0);
+  loaded[1] = load("top_tput", 0);
   foreach (loaded[n]) begin
-    loaded[n] = load("top_tput", 0);
     place(loaded[n], 1);
-    loaded[n].set_field(MZ_D_MAX_ITER, 8, 20);
+    loaded[n].set_field(MZ_D_MAX_ITER, 8, n == 0 ? 20 : 2);
     host.submit(loaded[n]);
+    for (int r = 0; r < loaded[n].cbs(); r++) begin
+      packet_job.push_back(loaded[n]);
+      packet_index.push_back(r);
+    end
   end
   urgent = load("top_abort", 0);
   place(urgent, 0);
@@ -1003,9 +1013,10 @@ task automatic test_q0_preempt();
   // Queue-1 packets one at a time until one is held
   taken = 0;
   held_job = null;
-  for (int p = 0; p < 8 && held_job == null; p++) begin
-    mz_job job = loaded[p / 4];
-    int r = p % 4;
+  held_at = packet_job.size();
+  for (int p = 0; p < packet_job.size() && held_job == null; p++) begin
+    mz_job job = packet_job[p];
+    int r = packet_index[p];
     int beats_before = job.beats_sent;
     source.send(job, r, 1);
     held_from = cycle;
@@ -1017,6 +1028,7 @@ task automatic test_q0_preempt();
     if (job.packets_sent <= r) begin
       held_job = job;
       held_packet = r;
+      held_at = p;
       check(job.beats_sent == beats_before, $sformatf(
             "%0d beats of the held queue-1 packet taken before a buffer was free for it",
             job.beats_sent - beats_before));
@@ -1029,9 +1041,11 @@ task automatic test_q0_preempt();
     if (p == 0) wait_cycles(1000);
   end
   if (held_job == null) begin
-    fail("the ingress took eight full-size queue-1 blocks without holding one");
+    fail($sformatf("the ingress took %0d full-size queue-1 blocks without holding one", taken));
     return;
   end
+  check(taken >= NUM_ENGINES, $sformatf("queue-1 packet held after %0d blocks, fewer than the engines",
+                                        taken));
   note($sformatf("queue-1 packet %0d of %s held after %0d blocks were taken", held_packet,
                  held_job.name, taken));
 
@@ -1040,8 +1054,7 @@ task automatic test_q0_preempt();
   source.pause_packet = 0;
   source.pause_beat = 1;
   source.send(urgent, 0, 1);
-  for (int p = 4 * (held_job == loaded[1]) + held_packet + 1; p < 8; p++)
-    source.send(loaded[p / 4], p % 4, 1);
+  for (int p = held_at + 1; p < packet_job.size(); p++) source.send(packet_job[p], packet_index[p], 1);
   while (!source.paused) @(posedge clk);
   first_beat = urgent.first_beat_cycle;
   note($sformatf("queue-0 first beat %0d cycles after the held queue-1 packet was presented",
@@ -1066,19 +1079,18 @@ task automatic test_q0_preempt();
   during = status_writes_between(1, first_beat, record_cycle);
   after_last = status_writes_between(1, last_beat, record_cycle);
   wait_all();
+
+  // The long block on the other engine
   next_status = 0;
-  foreach (loaded[n]) begin
-    for (int r = 0; r < 4; r++) begin
-      longint unsigned written = ddr.granule_written[(loaded[n].cbs_addr() + 16 * r) >> 4];
-      if (written > record_cycle && (next_status == 0 || written < next_status))
-        next_status = written;
-    end
+  for (int r = 0; r < loaded[0].cbs(); r++) begin
+    longint unsigned written = ddr.granule_written[(loaded[0].cbs_addr() + 16 * r) >> 4];
+    if (written > record_cycle && (next_status == 0 || written < next_status)) next_status = written;
   end
   $display("PREEMPT: queue-0 record %0d cycles after its last beat, %0d after its first",
            record_cycle - last_beat, record_cycle - first_beat);
   $display("PREEMPT: %0d queue-1 blocks completed between the queue-0 first beat and its record, %0d after its last beat (engine freed %0d cycles after the first beat)",
            during, after_last, freed_cycle - first_beat);
-  $display("PREEMPT: next queue-1 block completed %0d cycles after the queue-0 record",
+  $display("PREEMPT: the long queue-1 block on the other engine completed %0d cycles after the queue-0 record",
            next_status - record_cycle);
   check(during <= NUM_ENGINES, $sformatf(
         "%0d queue-1 blocks completed between the queue-0 first beat and its record, at most %0d were decoding",
