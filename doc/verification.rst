@@ -215,13 +215,13 @@ the builds draw different jobs. A wait for completions fails, and ends the
 test, after 100,000 cycles without a memory burst, a stream beat or a record.
 
 A test caps the iterations of blocks whose decoding is not its case: the
-retransmissions of ``read_stall`` (2), the second queue-1 job of
-``q0_preempt``, whose packets follow the held one (2), the noisy and the
-unterminated blocks of ``multi_cb`` (6 and 4), and the first two
-transmissions of the rv chain in ``rv_all`` (3), which do not decode within
-the chain's own cap. Their records and data are compared with the model like
-any others. ``read_stall`` runs one round, and ``+ROUNDS`` repeats it.
-``enc_loop`` posts its six decode jobs together.
+second queue-1 job of ``q0_preempt``, whose packets follow the held one (2),
+the noisy and the unterminated blocks of ``multi_cb`` (6 and 4), and the
+first two transmissions of the rv chain in ``rv_all`` (3), which do not
+decode within the chain's own cap. Their records and data are compared with
+the model like any others. ``enc_loop`` posts its six decode jobs together.
+``read_stall`` keeps both of its rounds. With one round and its
+retransmissions at 2 iterations, mutant M10 survived it.
 
 ``perf_throughput`` runs two jobs of four blocks in each phase and counts a
 block when its CB status is written. Blocks end in pairs, one on each engine.

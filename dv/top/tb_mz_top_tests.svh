@@ -1623,14 +1623,12 @@ endtask
 // READ CHANNEL AT ITS LIMIT
 
 // Long read latency with full-size HARQ prefetches on queues 1 and 2, while bursts of
-// descriptors are posted on the other six queues within a few cycles of each other. One round
-// shows the case, and +ROUNDS repeats it. The retransmissions are capped at 2 iterations, because
-// only their prefetches load the read channel.
+// descriptors are posted on the other six queues within a few cycles of each other
 task automatic test_read_stall();
   string names[4] = '{"top_small", "top_qm2", "top_qm4", "top_c2_bg2"};
   int burst_queues[6] = '{0, 3, 4, 5, 6, 7};
   int harq_queues[2] = '{1, 2};
-  int rounds = 1;
+  int rounds = 2;
   int per_burst = 4;
   bit watching;
   int reads_out;
@@ -1759,7 +1757,6 @@ task automatic test_read_stall();
       for (int n = 0; n < 2; n++) begin
         mz_job job;
         retransmission(h == 0 ? "top_tput" : "top_latency", q, 1, job);
-        job.set_field(MZ_D_MAX_ITER, 8, 2);
         host.submit(job, 0);
         retx.push_back(job);
       end
