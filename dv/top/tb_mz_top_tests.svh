@@ -285,7 +285,8 @@ task automatic test_single_cb();
 endtask
 
 // Several multi-CB transport blocks on two queues, decode lengths mixed so that
-// code blocks finish out of order on two engines
+// code blocks finish out of order on two engines. The noisy blocks fail at any cap, and the
+// blocks without termination run to theirs, so both caps are kept low.
 task automatic test_multi_cb();
   mz_job job;
   check_after_reset();
@@ -302,10 +303,12 @@ task automatic test_multi_cb();
   run_job(job);
   job = load("top_c2_bg2_noisy", 0);
   place(job, 2);
+  job.set_field(MZ_D_MAX_ITER, 8, 6);
   run_job(job);
   job = load("top_c3_bg1", 0);
   place(job, 0);
   job.set_field(MZ_D_TERM_EN, 1, 0);
+  job.set_field(MZ_D_MAX_ITER, 8, 4);
   run_job(job);
   wait_all();
   check(status_writes_out_of_order() > 0, "every CB status was written in submission order");
@@ -350,18 +353,21 @@ task automatic test_qm_all();
 endtask
 
 // rv 0, 2, 3, 1 of one HARQ process back to back, each combining onto the
-// write-back of the one before while it may still be in flight
+// write-back of the one before while it may still be in flight. The first two do not decode within
+// the case's cap and are held to 3 iterations, and the last two decode once combined.
 task automatic test_rv_all();
   mz_job first;
   mz_job job;
   setup_queue(0);
   first = load("top_rv_chain", 0);
   place(first, 0);
+  first.set_field(MZ_D_MAX_ITER, 8, 3);
   run_job(first);
   for (int t = 1; t < 4; t++) begin
     job = load("top_rv_chain", t);
     place(job, 0);
     share_harq(job, first);
+    if (t == 1) job.set_field(MZ_D_MAX_ITER, 8, 3);
     run_job(job);
   end
   wait_all();
@@ -960,12 +966,17 @@ function automatic int status_writes_between(int q, longint unsigned from, longi
 endfunction
 
 // Queue 1 fills both engines and the pool until the ingress holds its next packet, then one
-// queue-0 block arrives behind it and must take the next engine that frees
+// queue-0 block arrives behind it and must take the next engine that frees. The first job runs 20
+// iterations a block. The second job's packets follow the held one, and it runs 2, so that the
+// test ends soon after the queue-0 record.
 task automatic test_q0_preempt();
   mz_job loaded[2];
+  mz_job packet_job[$];
+  int packet_index[$];
   mz_job urgent;
   mz_job held_job;
   int held_packet;
+  int held_at;
   int taken;
   longint unsigned held_from;
   longint unsigned first_beat;
@@ -982,12 +993,17 @@ task automatic test_q0_preempt();
   setup_queue(0);
   setup_queue(1);
 
-  // Long queue-1 decodes, a short queue-0 decode
+  // Long queue-1 decodes, short ones behind them, a short queue-0 decode
+  loaded[0] = load("top_tput", 0);
+  loaded[1] = load("top_tput", 0);
   foreach (loaded[n]) begin
-    loaded[n] = load("top_tput", 0);
     place(loaded[n], 1);
-    loaded[n].set_field(MZ_D_MAX_ITER, 8, 20);
+    loaded[n].set_field(MZ_D_MAX_ITER, 8, n == 0 ? 20 : 2);
     host.submit(loaded[n]);
+    for (int r = 0; r < loaded[n].cbs(); r++) begin
+      packet_job.push_back(loaded[n]);
+      packet_index.push_back(r);
+    end
   end
   urgent = load("top_abort", 0);
   place(urgent, 0);
@@ -997,9 +1013,10 @@ task automatic test_q0_preempt();
   // Queue-1 packets one at a time until one is held
   taken = 0;
   held_job = null;
-  for (int p = 0; p < 8 && held_job == null; p++) begin
-    mz_job job = loaded[p / 4];
-    int r = p % 4;
+  held_at = packet_job.size();
+  for (int p = 0; p < packet_job.size() && held_job == null; p++) begin
+    mz_job job = packet_job[p];
+    int r = packet_index[p];
     int beats_before = job.beats_sent;
     source.send(job, r, 1);
     held_from = cycle;
@@ -1011,6 +1028,7 @@ task automatic test_q0_preempt();
     if (job.packets_sent <= r) begin
       held_job = job;
       held_packet = r;
+      held_at = p;
       check(job.beats_sent == beats_before, $sformatf(
             "%0d beats of the held queue-1 packet taken before a buffer was free for it",
             job.beats_sent - beats_before));
@@ -1023,9 +1041,11 @@ task automatic test_q0_preempt();
     if (p == 0) wait_cycles(1000);
   end
   if (held_job == null) begin
-    fail("the ingress took eight full-size queue-1 blocks without holding one");
+    fail($sformatf("the ingress took %0d full-size queue-1 blocks without holding one", taken));
     return;
   end
+  check(taken >= NUM_ENGINES, $sformatf("queue-1 packet held after %0d blocks, fewer than the engines",
+                                        taken));
   note($sformatf("queue-1 packet %0d of %s held after %0d blocks were taken", held_packet,
                  held_job.name, taken));
 
@@ -1034,8 +1054,7 @@ task automatic test_q0_preempt();
   source.pause_packet = 0;
   source.pause_beat = 1;
   source.send(urgent, 0, 1);
-  for (int p = 4 * (held_job == loaded[1]) + held_packet + 1; p < 8; p++)
-    source.send(loaded[p / 4], p % 4, 1);
+  for (int p = held_at + 1; p < packet_job.size(); p++) source.send(packet_job[p], packet_index[p], 1);
   while (!source.paused) @(posedge clk);
   first_beat = urgent.first_beat_cycle;
   note($sformatf("queue-0 first beat %0d cycles after the held queue-1 packet was presented",
@@ -1060,19 +1079,18 @@ task automatic test_q0_preempt();
   during = status_writes_between(1, first_beat, record_cycle);
   after_last = status_writes_between(1, last_beat, record_cycle);
   wait_all();
+
+  // The long block on the other engine
   next_status = 0;
-  foreach (loaded[n]) begin
-    for (int r = 0; r < 4; r++) begin
-      longint unsigned written = ddr.granule_written[(loaded[n].cbs_addr() + 16 * r) >> 4];
-      if (written > record_cycle && (next_status == 0 || written < next_status))
-        next_status = written;
-    end
+  for (int r = 0; r < loaded[0].cbs(); r++) begin
+    longint unsigned written = ddr.granule_written[(loaded[0].cbs_addr() + 16 * r) >> 4];
+    if (written > record_cycle && (next_status == 0 || written < next_status)) next_status = written;
   end
   $display("PREEMPT: queue-0 record %0d cycles after its last beat, %0d after its first",
            record_cycle - last_beat, record_cycle - first_beat);
   $display("PREEMPT: %0d queue-1 blocks completed between the queue-0 first beat and its record, %0d after its last beat (engine freed %0d cycles after the first beat)",
            during, after_last, freed_cycle - first_beat);
-  $display("PREEMPT: next queue-1 block completed %0d cycles after the queue-0 record",
+  $display("PREEMPT: the long queue-1 block on the other engine completed %0d cycles after the queue-0 record",
            next_status - record_cycle);
   check(during <= NUM_ENGINES, $sformatf(
         "%0d queue-1 blocks completed between the queue-0 first beat and its record, at most %0d were decoding",
@@ -1180,16 +1198,20 @@ task automatic test_perf_latency();
   check(latency <= 6000, $sformatf("latency %0d cycles above the 6000-cycle target", latency));
 endtask
 
-// Two engines, BG1 K = 8448, E = 16896, 6 iterations, no termination, combining on
+// Two engines, BG1 K = 8448, E = 16896, 6 iterations, no termination, combining on. A block
+// counts when its CB status is written. Blocks end in pairs, one on each engine, so the rate is
+// taken over an even number of blocks from the second block's status on, when both engines decode
+// back to back, and once more over the last half of that span to show that it holds.
 task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count);
   mz_job jobs[$];
+  longint unsigned ends[$];
   longint unsigned start;
   longint unsigned finish;
-  real bits;
-  real steady_bits;
   real whole;
-  real steady;
-  int blocks = 0;
+  real half;
+  int blocks;
+  int first;
+  int half_first;
   for (int n = 0; n < jobs_count; n++) begin
     mz_job job;
     if (retransmit) retransmission("top_tput", n % 2, 1, job);
@@ -1201,31 +1223,48 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
   end
   foreach (jobs[n]) run_job(jobs[n]);
   foreach (jobs[n]) wait_done(jobs[n]);
+
+  // Block ends
   start = jobs[0].first_beat_cycle;
   finish = 0;
   foreach (jobs[n]) begin
-    blocks += jobs[n].cbs();
     if (jobs[n].done_cycle > finish) finish = jobs[n].done_cycle;
+    for (int r = 0; r < jobs[n].cbs(); r++) begin
+      longint unsigned granule = (jobs[n].cbs_addr() + 16 * r) >> 4;
+      if (ddr.granule_written.exists(granule)) ends.push_back(ddr.granule_written[granule]);
+    end
   end
-  bits = 8424.0 * blocks;
-  whole = 0.384 * bits / real'(finish - start);
-  steady_bits = 8424.0 * (blocks - jobs[0].cbs());
-  steady = 0.384 * steady_bits / real'(finish - jobs[0].done_cycle);
+  blocks = ends.size();
+  check(blocks >= 6, $sformatf("throughput %s: %0d block ends seen, 6 or more needed", label,
+                               blocks));
+  if (blocks < 6) return;
+  ends.sort();
+  first = 1 + (blocks % 2);
+  half_first = blocks - 1 - 2 * ((blocks - first + 2) / 4);
+
   foreach (jobs[n])
     $display("PERF throughput %s: job %0d on queue %0d done %0d cycles after the first beat", label, n,
              jobs[n].queue, jobs[n].done_cycle - start);
-  $display("PERF throughput %s: %0d code blocks in %0d cycles from the first beat: %s", label,
-           blocks, finish - start, gbps(bits, real'(finish - start)));
-  $display("PERF throughput %s: after the first job, %s (target 2.000 Gb/s): %s", label, gbps(
-           steady_bits, real'(finish - jobs[0].done_cycle)), steady >= 2.0 ? "met" : "MISSED");
-  check(steady >= 2.0, $sformatf("throughput %s %0.3f Gb/s below the 2 Gb/s target", label,
-                                 steady));
+  $display("PERF throughput %s: %0d code blocks in %0d cycles from the first beat to the last record: %s",
+           label, blocks, finish - start, gbps(8424.0 * blocks, real'(finish - start)));
+  whole = 0.384 * 8424.0 * (blocks - 1 - first) / real'(ends[blocks-1] - ends[first]);
+  half = 0.384 * 8424.0 * (blocks - 1 - half_first) / real'(ends[blocks-1] - ends[half_first]);
+  $display("PERF throughput %s: last %0d blocks, %s",
+           label, blocks - 1 - half_first, gbps(8424.0 * (blocks - 1 - half_first),
+                                                real'(ends[blocks-1] - ends[half_first])));
+  $display("PERF throughput %s: steady, %0d blocks from the end of block %0d, %s (target 2.000 Gb/s): %s",
+           label, blocks - 1 - first, first + 1, gbps(8424.0 * (blocks - 1 - first),
+                                                      real'(ends[blocks-1] - ends[first])),
+           whole >= 2.0 ? "met" : "MISSED");
+  check(whole >= 2.0, $sformatf("throughput %s %0.3f Gb/s below the 2 Gb/s target", label, whole));
+  check(half >= 0.97 * whole && half <= 1.03 * whole, $sformatf(
+        "throughput %s not steady: %0.3f Gb/s over the last half, %0.3f over the span", label,
+        half, whole));
 endtask
 
-// Three jobs a phase: the first fills both engines, and the two after it are measured. A fourth
-// job raised the figures by 2 to 4 %.
+// Two jobs a phase, eight blocks, of which the six after the second block's end are measured
 task automatic test_perf_throughput();
-  int jobs_count = 3;
+  int jobs_count = 2;
   ddr.ar_ready_pct = 100;
   ddr.aw_ready_pct = 100;
   ddr.w_ready_pct = 100;
