@@ -343,6 +343,20 @@ Each was worked through and fixed the same way.
      - ``harq_slow_writes``, ``outstanding_limits``,
        ``outstanding_limits_q1``
      - passes
+   * - B8
+     - On a queue halted by a descriptor fetch error and disabled, a
+       ``CQ_TAIL`` write between a record's AW and its response was taken,
+       and the response then advanced the written tail. The next record went
+       one past the written slot, which software read as a record.
+     - high
+     - A ``CQ_TAIL`` or ``CQ_SIZE`` write is refused with SLVERR from the
+       choice of a record of the queue until its response moves ``CQ_TAIL``
+       or halts the queue, and the register keeps its value.
+     - ``top_cq_tail_flight`` (refused in the window, retry taken after the
+       response), ``top_cq_tail_halt``, and the JFE checker's assertions
+       that a refused write leaves the register unchanged and that no
+       response advances a tail written after its record's AW
+     - fixed, passes
 
 Continued fallback
 ------------------

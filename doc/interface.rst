@@ -153,9 +153,9 @@ AXI4-Lite slave
 Registers are 32 bits wide at 4-byte aligned offsets. Writes honour ``WSTRB``
 per byte. A read of an unmapped offset returns 0, and a write to one is
 ignored, both with OKAY. Every response is OKAY except that of a refused ring
-base write (see Queue registers), which is SLVERR. The slave serves one
-transaction at a time. When a read and a write arrive in the same cycle the
-write is served first.
+base, ``CQ_TAIL`` or ``CQ_SIZE`` write (see Queue registers), which is SLVERR.
+The slave serves one transaction at a time. When a read and a write arrive in
+the same cycle the write is served first.
 
 Register map
 ------------
@@ -300,6 +300,22 @@ a halted queue still holds are then completed from the new ``CQ_TAIL``. ``SQ_TAI
 the next cycle. A ring is empty when head equals tail and holds at most
 size - 1 entries. Software must keep every index below the size, and the
 block does not check it.
+
+A ``CQ_TAIL`` or ``CQ_SIZE`` write that these rules would take is refused with
+SLVERR while a completion record of the queue is out, and the register keeps
+its value. A record is out from the cycle before it is offered on the write
+address channel until ``CQ_TAIL`` moves on its OKAY response or the queue
+halts with code 2, so the window closes within 16 cycles of the record's
+response. The rule is needed because the response advances ``CQ_TAIL`` from
+wherever it stands, and a tail written in the window would be moved past a
+slot that holds no record. A refused write is retried after ``CQ_TAIL`` is
+read again, since a record may have landed at the old position. A queue halted
+with code 1 chooses its next record in the cycle after a response. To place
+the records that follow at a new ``CQ_TAIL``, software first writes
+``CQ_HEAD`` to leave the ring no room past the record that is out, waits for
+``CQ_TAIL`` to move, and then writes ``CQ_TAIL``. ``SQ_HEAD`` and ``SQ_SIZE``
+need no such rule, because ``SQ_HEAD`` moves when a fetch is requested, and a
+queue whose ``SQ_HEAD`` can be written requests none.
 
 A queue takes no new job while ``ENABLE`` is 0, so once software reads
 ``ENABLE`` and ``BUSY`` as 0 its base writes are taken until it sets

@@ -77,6 +77,10 @@
  * value. A disabled queue takes no new job, so once both read 0 the base
  * writes that follow are taken. Size, SQ_HEAD and CQ_TAIL writes are ignored
  * with OKAY unless ENABLE is 0 and either BUSY is 0 or the queue is halted.
+ * A CQ_TAIL or CQ_SIZE write that would be taken is still refused with SLVERR
+ * while a completion record of the queue is out, which ends within 16 cycles
+ * of that record's response, when CQ_TAIL moves or the queue halts with code
+ * 2. Read CQ_TAIL again before the retry, since the record may have landed.
  */
 #define MZ_Q_BASE_WRITABLE(ctrl, status) \
     ((((ctrl) & MZ_QCTRL_ENABLE) == 0u) && (((status) & MZ_QSTATUS_BUSY) == 0u))

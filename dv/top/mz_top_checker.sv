@@ -302,6 +302,9 @@ module mz_top_checker (
   logic [11:0] base_write_addr;
   logic [31:0] base_write_data;
   bit base_write_due;
+  logic [11:0] ring_write_addr;
+  logic [31:0] ring_write_data;
+  bit ring_write_due;
 
   function automatic bit is_base_offset(logic [11:0] addr);
     logic [11:0] offset = (addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE;
@@ -310,10 +313,18 @@ module mz_top_checker (
          offset == MZ_RQ_CQ_BASE_HI);
   endfunction
 
-  // A ring base write may be refused with SLVERR, and takes effect only with OKAY
+  function automatic bit is_cq_ring_offset(logic [11:0] addr);
+    logic [11:0] offset = (addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE;
+    return addr >= MZ_R_QUEUE && addr < MZ_R_QUEUE + 8 * MZ_R_QUEUE_STRIDE &&
+        (offset == MZ_RQ_CQ_TAIL || offset == MZ_RQ_CQ_SIZE);
+  endfunction
+
+  // A ring base write, and a CQ_TAIL or CQ_SIZE write while a record is out, may be refused with
+  // SLVERR, and takes effect only with OKAY
   a_lite_b_okay :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |->
-      s_axil_bresp == 2'b00 || (is_base_offset(lite_aw_addr) && s_axil_bresp == 2'b10))
+      s_axil_bresp == 2'b00 ||
+      ((is_base_offset(lite_aw_addr) || is_cq_ring_offset(lite_aw_addr)) && s_axil_bresp == 2'b10))
   else fail("AXI4-Lite write answered with an error");
 
   always @(posedge clk or negedge rst_n) begin
@@ -322,6 +333,7 @@ module mz_top_checker (
       lite_w_count = 0;
       lite_ar_count = 0;
       base_write_due = 0;
+      ring_write_due = 0;
     end else begin
       // A register write is taken as done once its address and data are both in
       if (lite_aw_fire) begin
@@ -339,7 +351,9 @@ module mz_top_checker (
       if (lite_b_fire) begin
         check(lite_aw_count > 0 && lite_w_count > 0, "AXI4-Lite B before its address and data");
         if (base_write_due && s_axil_bresp == 2'b00) apply_base(base_write_addr, base_write_data);
+        if (ring_write_due && s_axil_bresp == 2'b00) take_cq_ring(ring_write_addr, ring_write_data);
         base_write_due = 0;
+        ring_write_due = 0;
         lite_aw_count--;
         lite_w_count--;
       end
@@ -396,6 +410,9 @@ module mz_top_checker (
   int unsigned failures_seen[8];
   int last_index[8];
   bit any_record[8];
+  int records_open[8];  // records whose AW is in and whose data is not yet checked
+  bit tail_due[8];  // a taken CQ_TAIL write waiting for the records issued before it
+  int tail_due_value[8];
   typedef struct {
     int q;
     longint unsigned addr;
@@ -431,13 +448,12 @@ module mz_top_checker (
         base_write_data = data;
         base_write_due = 1;
       end
-      MZ_RQ_CQ_SIZE: if (!enabled[q]) cq_size[q] = data;
       MZ_RQ_SQ_SIZE: if (!enabled[q]) sq_size[q] = data;
-      MZ_RQ_CQ_TAIL:
+      MZ_RQ_CQ_SIZE, MZ_RQ_CQ_TAIL:
       if (!enabled[q]) begin
-        next_slot[q] = data;
-        any_record[q] = 0;
-        cq_tail[q] = data;
+        ring_write_addr = addr;
+        ring_write_data = data;
+        ring_write_due = 1;
       end
       MZ_RQ_SQ_HEAD:
       if (!enabled[q]) begin
@@ -455,6 +471,27 @@ module mz_top_checker (
       end
       default: ;
     endcase
+  endfunction
+
+  // A taken CQ_TAIL write moves the slot model once the records issued before it are checked
+  function automatic void set_tail(int q, int value);
+    next_slot[q] = value;
+    any_record[q] = 0;
+  endfunction
+
+  function automatic void take_cq_ring(logic [11:0] addr, logic [31:0] data);
+    int q = (addr - MZ_R_QUEUE) / MZ_R_QUEUE_STRIDE;
+    if ((addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE == MZ_RQ_CQ_SIZE) begin
+      cq_size[q] = data;
+      return;
+    end
+    cq_tail[q] = data;
+    if (records_open[q] == 0) begin
+      set_tail(q, data);
+    end else begin
+      tail_due[q] = 1;
+      tail_due_value[q] = data;
+    end
   endfunction
 
   function automatic int ring_of(longint unsigned addr);
@@ -488,6 +525,11 @@ module mz_top_checker (
     any_record[q] = 1;
     next_slot[q] = (slot + 1) % (cq_size[q] > 0 ? cq_size[q] : 1);
     next_index[q] = (index + 1) % (sq_size[q] > 0 ? sq_size[q] : 1);
+    records_open[q]--;
+    if (records_open[q] == 0 && tail_due[q]) begin
+      set_tail(q, tail_due_value[q]);
+      tail_due[q] = 0;
+    end
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -500,6 +542,8 @@ module mz_top_checker (
         next_index[q] = 0;
         any_record[q] = 0;
         failures_seen[q] = 0;
+        records_open[q] = 0;
+        tail_due[q] = 0;
       end
       aw_notes.delete();
       w_first_data.delete();
@@ -512,6 +556,7 @@ module mz_top_checker (
         note.addr = m_axi_awaddr;
         aw_notes.push_back(note);
         if (note.q >= 0) begin
+          records_open[note.q]++;
           check(m_axi_awid == 4'(note.q), $sformatf("queue %0d record written with ID %0d",
                                                     note.q, m_axi_awid));
           check(m_axi_awlen == 0, $sformatf("queue %0d record burst of %0d beats", note.q,

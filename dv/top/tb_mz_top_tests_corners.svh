@@ -144,10 +144,12 @@ task automatic test_cq_tail_halt();
   corner_watching = 0;
 endtask
 
-// The same halt, with CQ_TAIL written between the live job's record AW and its response. That
-// record must stay at the slot of its AW. The fetch-error record is issued after the write, so it
-// must be written from the new CQ_TAIL on, and every slot from the written CQ_TAIL up to the
-// final one must hold a record, or software reading from there finds a slot with none.
+// The same halt, with CQ_TAIL written between the live job's record AW and its response. The write
+// must be refused with SLVERR and leave CQ_TAIL alone, so that the record's response moves it one
+// past the record. CQ_HEAD is then set two past the record's slot, so that the ring is full once
+// that response lands and the fetch-error record is held. The retry, made once CQ_TAIL has moved,
+// must be taken, and the fetch-error record must then land at the written slot with CQ_TAIL one
+// past it.
 task automatic test_cq_tail_flight();
   localparam int Q = 2;
   localparam int NEW_TAIL = 5;
@@ -155,12 +157,14 @@ task automatic test_cq_tail_flight();
   mz_job long_job;
   mz_job refused;
   bit [31:0] data;
+  bit [1:0] response;
+  longint unsigned taken;
   int first_slot;
-  int final_tail;
-  int last_slot;
+  int held_head;
   bit b_due;
   int waited;
   longint unsigned written_at;
+  longint unsigned first_aw;
   logic [511:0] first_record;
   logic [511:0] last_record;
   setup_queue(Q, 8, 8);
@@ -174,40 +178,57 @@ task automatic test_cq_tail_flight();
   corner_halt_behind(Q, "descriptor behind a record in flight", long_job, refused);
   set_queue_enable(Q, 0);
   first_slot = host.cq_head[Q];
+  held_head = (first_slot + 2) % host.cq_size[Q];
   waited = 0;
   while (corner_record_aw == 0 && waited < 200000) begin
     @(posedge clk);
     waited++;
   end
-  host.qwrite(Q, MZ_RQ_CQ_TAIL, NEW_TAIL);
-  written_at = cycle;
-  b_due = ddr.last_b_addr[Q] != corner_record_addr || ddr.last_b_cycle[Q] < corner_record_aw;
+  first_aw = corner_record_aw;
+
+  // Written in the window: refused
+  write_with_response(host.qreg(Q, MZ_RQ_CQ_TAIL), NEW_TAIL, response, written_at);
+  b_due = ddr.last_b_addr[Q] != corner_record_addr || ddr.last_b_cycle[Q] < first_aw;
   $display("CQ TAIL FLIGHT: record AW at slot %0d in cycle %0d, CQ_TAIL written in cycle %0d, record response %s",
-           (corner_record_addr - host.cq_base[Q]) / 64, corner_record_aw, written_at,
+           (corner_record_addr - host.cq_base[Q]) / 64, first_aw, written_at,
            b_due ? "still due" : "already seen");
-  check(corner_record_aw != 0 && b_due, "CQ_TAIL not written between the record's AW and its response");
+  check(first_aw != 0 && b_due, "CQ_TAIL not written between the record's AW and its response");
   check(corner_record_addr == host.cq_base[Q] + 64 * first_slot, $sformatf(
         "record AW at %h, not at slot %0d of CQ_TAIL", corner_record_addr, first_slot));
+  check(response == 2'b10, $sformatf("CQ_TAIL write with a record out answered %0d, not SLVERR",
+                                     response));
+  corner_record_aw = 0;
+  expect_reg(host.qreg(Q, MZ_RQ_CQ_TAIL), '1, first_slot, "CQ_TAIL after the refused write");
+  host.cq_head[Q] = held_head;
+  host.qwrite(Q, MZ_RQ_CQ_HEAD, held_head);
+  b_due = ddr.last_b_addr[Q] != corner_record_addr || ddr.last_b_cycle[Q] < first_aw;
+  check(b_due, "the record's response came before CQ_HEAD was set to hold the next record");
 
-  // Ring against CQ_TAIL once both records are written
+  // Retried once the response has moved CQ_TAIL: taken
+  poll(host.qreg(Q, MZ_RQ_CQ_TAIL), '1, (first_slot + 1) % host.cq_size[Q], 20000, data);
+  write_with_response(host.qreg(Q, MZ_RQ_CQ_TAIL), NEW_TAIL, response, taken);
+  check(response == 2'b00, $sformatf("CQ_TAIL retry after the record's response answered %0d, not OKAY",
+                                     response));
+  check(corner_record_aw == 0, "the fetch-error record was issued before the retry, on a full ring");
+  expect_reg(host.qreg(Q, MZ_RQ_CQ_TAIL), '1, NEW_TAIL, "CQ_TAIL after the retry");
+  $display("CQ TAIL FLIGHT: retry taken in cycle %0d", taken);
+
+  // The fetch-error record at the written slot
   poll(host.qreg(Q, MZ_RQ_STATUS), 32'h4, 0, 20000, data);
-  host.qread(Q, MZ_RQ_CQ_TAIL, data);
-  final_tail = int'(data);
-  last_slot = (final_tail + host.cq_size[Q] - 1) % host.cq_size[Q];
-  $display("CQ TAIL FLIGHT: CQ_TAIL %0d once both records are written", final_tail);
+  check(corner_record_aw > taken, "no record issued after the retry");
+  check(corner_record_addr == host.cq_base[Q] + 64 * NEW_TAIL, $sformatf(
+        "fetch-error record AW at %h, not at the written slot %0d", corner_record_addr, NEW_TAIL));
+  expect_reg(host.qreg(Q, MZ_RQ_CQ_TAIL), '1, NEW_TAIL + 1, "CQ_TAIL once both records are written");
   expect_reg(host.qreg(Q, MZ_RQ_STATUS), 32'hFF07, 32'h0101, "Q_STATUS once both records are written");
-  check(final_tail == NEW_TAIL + 1, $sformatf(
-        "CQ_TAIL %0d after one record issued behind a write of %0d, so slots %0d to %0d hold no record",
-        final_tail, NEW_TAIL, NEW_TAIL, last_slot - 1));
-  check(corner_changed(Q, FILL, first_slot, last_slot) == 0, $sformatf(
-        "slots other than %0d and %0d written", first_slot, last_slot));
+  check(corner_changed(Q, FILL, first_slot, NEW_TAIL) == 0, $sformatf(
+        "slots other than %0d and %0d written", first_slot, NEW_TAIL));
   first_record = corner_slot(Q, first_slot);
-  last_record = corner_slot(Q, last_slot);
+  last_record = corner_slot(Q, NEW_TAIL);
   host.check_record(Q, first_record);
   host.check_record(Q, last_record);
   check(long_job.done && refused.done, "records of the live job and of the failed fetch not both read");
   check(ddr.injection_hits("descriptor behind a record in flight") == 1, "the descriptor read error did not hit");
-  host.cq_head[Q] = final_tail % host.cq_size[Q];
+  host.cq_head[Q] = (NEW_TAIL + 1) % host.cq_size[Q];
   host.qwrite(Q, MZ_RQ_CQ_HEAD, host.cq_head[Q]);
 
   // Restart past the failed entry

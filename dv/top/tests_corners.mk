@@ -1,6 +1,5 @@
 # CQ_TAIL written on a queue halted by a fetch error with a record due, and an abort in the fallback
 TOP_TESTS += cq_tail_halt cq_tail_flight ed_abort_switch
 
-# A record in flight moves the written CQ_TAIL on, and a block aborted in its fallback gets no CB
-# status record (known-issues list of the README)
-TOP_KNOWN_FAILS += top_cq_tail_flight top_ed_abort_switch
+# A block aborted in its fallback gets no CB status record (known-issues list of the README)
+TOP_KNOWN_FAILS += top_ed_abort_switch

@@ -168,6 +168,8 @@ module mz_jfe #(
   reg  [       NQ-1:0] halt;
   reg  [     NQ*8-1:0] halt_code;
   wire [       NQ-1:0] busy;
+  wire [       NQ-1:0] cq_write;
+  reg  [       NQ-1:0] cpl_busy_q;  // record chosen and not yet answered
   wire                 idle;
   reg                  job_written;
   wire                 enc_done_fire;
@@ -216,6 +218,7 @@ module mz_jfe #(
       .mz_jfe_regs_abort_o       (abort),
       .mz_jfe_regs_halted_o      (halted),
       .mz_jfe_regs_cpl_halt_o    (cpl_halt),
+      .mz_jfe_regs_cq_write_o    (cq_write),
       .mz_jfe_regs_stop_o        (mz_jfe_stop_o),
       .mz_jfe_regs_discard_o     (mz_jfe_discard_o),
       .mz_jfe_regs_drain_clear_o (mz_jfe_drain_clear_o),
@@ -225,6 +228,7 @@ module mz_jfe #(
       .mz_jfe_regs_halt_i        (halt),
       .mz_jfe_regs_halt_code_i   (halt_code),
       .mz_jfe_regs_busy_i        (busy),
+      .mz_jfe_regs_cpl_out_i     (cpl_busy_q),
       .mz_jfe_regs_idle_i        (idle),
       .mz_jfe_regs_held_i        (mz_jfe_held_i),
       .mz_jfe_regs_held_tag_i    (mz_jfe_held_tag_i),
@@ -248,7 +252,6 @@ module mz_jfe #(
   reg  [ SLOT_W-1:0] alloc_slot_q  [0:NQ-1];
   reg  [ SLOT_W-1:0] retire_slot_q [0:NQ-1];
   reg  [COUNT_W-1:0] count_q       [0:NQ-1];
-  reg  [     NQ-1:0] cpl_busy_q;
 
   // FETCH CHOICE
   wire [NQ-1:0] fetch_ready;
@@ -476,7 +479,9 @@ module mz_jfe #(
   );
 
   // COMPLETION CHOICE
-  // The oldest job of each queue is written once its record is known and the ring has room.
+  // The oldest job of each queue is written once its record is known and the ring has room. A tail
+  // or size write that is being taken holds the choice for a cycle, so that the room is checked
+  // against the new tail.
   wire [NQ-1:0] cpl_ready;
   wire [NQ-1:0] cpl_first;
 
@@ -485,7 +490,7 @@ module mz_jfe #(
       wire [INDEX_W-1:0] head_index = {queue[2:0], retire_slot_q[queue]};
 
       assign cpl_ready[queue] = slot_occ[head_index] && slot_done[head_index] &&
-          !cpl_busy_q[queue] && !cpl_halt[queue] && cq_room[queue];
+          !cpl_busy_q[queue] && !cpl_halt[queue] && cq_room[queue] && !cq_write[queue];
     end
   endgenerate
 

@@ -51,7 +51,9 @@ module mz_jfe_checker #(
     input logic [127:0] sq_head,
     input logic [511:0] cq_base,
     input logic [127:0] cq_tail,
-    input logic [  7:0] enable
+    input logic [127:0] cq_size,
+    input logic [  7:0] enable,
+    input logic [  7:0] halted
 );
 
   localparam int NQ = 8;
@@ -226,36 +228,53 @@ module mz_jfe_checker #(
   logic [511:0] cq_base_q;
   logic [127:0] sq_head_q;
   logic [127:0] cq_tail_q;
+  logic [127:0] cq_size_q;
+  logic [  7:0] halted_q;
+  logic [  7:0] record_out_q;  // a record offered or written and not yet answered
+  logic         done_q;
+  logic [  2:0] done_queue_q;
   logic         rdreq_wait;
   logic         cpl_wait;
   logic [  2:0] rdreq_queue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_addr  <= 12'd0;
-      bvalid_q    <= 1'b0;
-      enable_q    <= 8'd0;
-      busy_q      <= 8'd0;
-      sq_base_q   <= '0;
-      cq_base_q   <= '0;
-      sq_head_q   <= '0;
-      cq_tail_q   <= '0;
-      rdreq_wait  <= 1'b0;
-      cpl_wait    <= 1'b0;
-      rdreq_queue <= 3'd0;
+      write_addr   <= 12'd0;
+      bvalid_q     <= 1'b0;
+      enable_q     <= 8'd0;
+      busy_q       <= 8'd0;
+      sq_base_q    <= '0;
+      cq_base_q    <= '0;
+      sq_head_q    <= '0;
+      cq_tail_q    <= '0;
+      cq_size_q    <= '0;
+      halted_q     <= 8'd0;
+      record_out_q <= 8'd0;
+      done_q       <= 1'b0;
+      done_queue_q <= 3'd0;
+      rdreq_wait   <= 1'b0;
+      cpl_wait     <= 1'b0;
+      rdreq_queue  <= 3'd0;
     end else begin
       if (awvalid && awready) begin
         write_addr <= awaddr;
       end
-      bvalid_q   <= bvalid;
-      enable_q   <= enable;
-      busy_q     <= busy;
-      sq_base_q  <= sq_base;
-      cq_base_q  <= cq_base;
-      sq_head_q  <= sq_head;
-      cq_tail_q  <= cq_tail;
-      rdreq_wait <= rdreq_valid && !rdreq_ready;
-      cpl_wait   <= cpl_valid && !cpl_ready;
+      bvalid_q     <= bvalid;
+      enable_q     <= enable;
+      busy_q       <= busy;
+      sq_base_q    <= sq_base;
+      cq_base_q    <= cq_base;
+      sq_head_q    <= sq_head;
+      cq_tail_q    <= cq_tail;
+      cq_size_q    <= cq_size;
+      halted_q     <= halted;
+      done_q       <= cpl_done_valid;
+      done_queue_q <= cpl_done_queue;
+      rdreq_wait   <= rdreq_valid && !rdreq_ready;
+      cpl_wait     <= cpl_valid && !cpl_ready;
+      for (int q = 0; q < NQ; q++) begin
+        record_out_q[q] <= in_flight[q] != 0 || (cpl_valid && cpl_queue == q);
+      end
       if (fetch_load) begin
         rdreq_queue <= fetch_queue;
       end
@@ -267,6 +286,9 @@ module mz_jfe_checker #(
   wire       write_to_queue = (write_addr[11:8] == 4'h1) || (write_addr[11:8] == 4'h2);
   wire       write_sq_base = write_to_queue && (write_addr[5:0] == 6'h00 || write_addr[5:0] == 6'h04);
   wire       write_cq_base = write_to_queue && (write_addr[5:0] == 6'h14 || write_addr[5:0] == 6'h18);
+  wire       write_cq_tail = write_to_queue && (write_addr[5:0] == 6'h24);
+  wire       write_cq_size = write_to_queue && (write_addr[5:0] == 6'h1C);
+  wire       write_cq_ring = write_cq_tail || write_cq_size;
   wire       base_closed = enable_q[write_queue] || busy_q[write_queue];
 
   a_base_refused :
@@ -276,7 +298,8 @@ module mz_jfe_checker #(
 
   a_base_taken_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_answer && !((write_sq_base || write_cq_base) && base_closed) |-> bresp == RESP_OKAY);
+      write_answer && !((write_sq_base || write_cq_base) && base_closed) && !write_cq_ring |->
+      bresp == RESP_OKAY);
 
   a_bresp_held :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && bvalid_q |-> $stable(bresp));
@@ -292,6 +315,91 @@ module mz_jfe_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           cq_base[q*64+:64] != cq_base_q[q*64+:64] |->
           write_answer && write_cq_base && write_queue == q && !base_closed);
+    end
+  endgenerate
+
+  // CQ_TAIL AND CQ_SIZE WRITES
+  // A write that a disabled queue, idle or halted, would take is refused while a record of the queue
+  // is out. A record's response advances CQ_TAIL by one, so a tail written after the record's AW
+  // would be moved on past a slot that holds no record.
+  wire ring_open = !enable_q[write_queue] && (!busy_q[write_queue] || halted_q[write_queue]);
+  wire cq_refused = write_answer && write_cq_ring && bresp == RESP_SLVERR;
+  wire tail_taken = write_answer && write_cq_tail && bresp == RESP_OKAY && ring_open;
+  wire advance_of_write = done_q && done_queue_q == write_queue;
+
+  a_cq_out_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_answer && write_cq_ring && ring_open && record_out_q[write_queue] |->
+      bresp == RESP_SLVERR);
+
+  a_cq_closed_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_answer && write_cq_ring && !ring_open |-> bresp == RESP_OKAY);
+
+  // A record refuses from the cycle after its choice, one cycle before it is offered, so a refusal
+  // with no record out must see one offered by the cycle after the response.
+  logic       refused_q;
+  logic       refused_out_q;
+  logic [2:0] refused_queue_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q       <= 1'b0;
+      refused_out_q   <= 1'b0;
+      refused_queue_q <= 3'd0;
+    end else begin
+      refused_q       <= cq_refused;
+      refused_out_q   <= record_out_q[write_queue] || (cpl_valid && cpl_queue == write_queue);
+      refused_queue_q <= write_queue;
+    end
+  end
+
+  a_cq_refused_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refused_q |-> refused_out_q || in_flight[refused_queue_q] != 0 ||
+      (cpl_valid && cpl_queue == refused_queue_q));
+
+  a_cq_refused_open :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_refused |-> ring_open);
+
+  a_cq_refused_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cq_refused |-> cq_size == cq_size_q &&
+      (cq_tail[write_queue*16+:16] == cq_tail_q[write_queue*16+:16] || advance_of_write));
+
+  // The tail a record's response advances was not written after that record's AW
+  logic [NQ-1:0] tail_written_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_written_out <= '0;
+    end else begin
+      for (int q = 0; q < NQ; q++) begin
+        if (cpl_done_valid && cpl_done_queue == q) begin
+          tail_written_out[q] <= 1'b0;
+        end else if (tail_taken && write_queue == q && record_out_q[q]) begin
+          tail_written_out[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_record_keeps_written_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_done_valid |-> !tail_written_out[cpl_done_queue] &&
+      !(tail_taken && write_queue == cpl_done_queue && record_out_q[cpl_done_queue]));
+
+  generate
+    for (genvar q = 0; q < NQ; q++) begin : g_cq_ring
+      a_cq_tail_by_write_or_record :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cq_tail[q*16+:16] != cq_tail_q[q*16+:16] |->
+          (tail_taken && write_queue == q) || (done_q && done_queue_q == q));
+
+      a_cq_size_by_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cq_size[q*16+:16] != cq_size_q[q*16+:16] |->
+          write_answer && write_cq_size && write_queue == q && bresp == RESP_OKAY && ring_open);
     end
   endgenerate
 
@@ -322,7 +430,11 @@ module mz_jfe_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) rdreq_fire && rd_fire);
 
   c_base_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) write_answer && bresp == RESP_SLVERR);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_answer && (write_sq_base || write_cq_base) && bresp == RESP_SLVERR);
+
+  c_cq_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_refused);
 
 endmodule
 
@@ -370,5 +482,7 @@ bind mz_jfe mz_jfe_checker #(
     .sq_head       (sq_head),
     .cq_base       (cq_base_unused),
     .cq_tail       (cq_tail_unused),
-    .enable        (enable)
+    .cq_size       (cq_size_unused),
+    .enable        (enable),
+    .halted        (halted)
 );

@@ -51,6 +51,7 @@ module mz_jfe_regs #(
     output wire [   7:0] mz_jfe_regs_abort_o,
     output wire [   7:0] mz_jfe_regs_halted_o,
     output wire [   7:0] mz_jfe_regs_cpl_halt_o,  // halted by a completion write error
+    output wire [   7:0] mz_jfe_regs_cq_write_o,  // CQ_TAIL or CQ_SIZE write that would be taken
     output reg           mz_jfe_regs_stop_o,
     output reg           mz_jfe_regs_discard_o,
     output reg           mz_jfe_regs_drain_clear_o,
@@ -62,6 +63,7 @@ module mz_jfe_regs #(
     input  wire [   7:0] mz_jfe_regs_halt_i,
     input  wire [  63:0] mz_jfe_regs_halt_code_i,
     input  wire [   7:0] mz_jfe_regs_busy_i,
+    input  wire [   7:0] mz_jfe_regs_cpl_out_i,   // a record chosen and not yet answered
     input  wire          mz_jfe_regs_idle_i,
 
     // STATUS AND EVENTS
@@ -122,7 +124,7 @@ module mz_jfe_regs #(
   wire        aw_fire = s_axil_awvalid && s_axil_awready;
   wire        w_fire = s_axil_wvalid && s_axil_wready;
   wire        write_now = aw_held_q && w_held_q;
-  wire        base_refused;
+  wire        write_refused;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +149,7 @@ module mz_jfe_regs #(
         aw_held_q     <= 1'b0;
         w_held_q      <= 1'b0;
         s_axil_bvalid <= 1'b1;
-        s_axil_bresp  <= base_refused ? RESP_SLVERR : RESP_OKAY;
+        s_axil_bresp  <= write_refused ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bvalid && s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
       end
@@ -280,6 +282,7 @@ module mz_jfe_regs #(
   wire [NQ*32-1:0] queue_read_status;
   wire [NQ-1:0] queue_irq_en;
   wire [NQ-1:0] queue_base_refused;
+  wire [NQ-1:0] queue_cq_refused;
 
   genvar queue;
 
@@ -311,9 +314,13 @@ module mz_jfe_regs #(
       wire        hit = write_queue && (write_queue_index == queue);
       wire        ring_open = !enable_q && (!mz_jfe_regs_busy_i[queue] || halted_q);
       wire        base_open = !enable_q && !mz_jfe_regs_busy_i[queue];
+      // CQ_TAIL and CQ_SIZE are refused while a record is out, because its response advances the tail.
+      wire        cq_open = ring_open && !mz_jfe_regs_cpl_out_i[queue];
       wire        base_offset = (write_offset == MZ_RQ_SQ_BASE_LO[5:0]) ||
           (write_offset == MZ_RQ_SQ_BASE_HI[5:0]) || (write_offset == MZ_RQ_CQ_BASE_LO[5:0]) ||
           (write_offset == MZ_RQ_CQ_BASE_HI[5:0]);
+      wire        cq_offset = (write_offset == MZ_RQ_CQ_SIZE[5:0]) ||
+          (write_offset == MZ_RQ_CQ_TAIL[5:0]);
       wire [31:0] ctrl_value = merge({30'd0, abort_q, enable_q}, w_data_q, strb_mask);
       wire        enabling = hit && (write_offset == MZ_RQ_CTRL[5:0]) && ctrl_value[MZ_QCTRL_ENABLE] &&
           !enable_q;
@@ -353,10 +360,10 @@ module mz_jfe_regs #(
               MZ_RQ_CQ_BASE_HI[5:0]:
               if (base_open) cq_base_q[63:32] <= merge(cq_base_q[63:32], w_data_q, strb_mask);
               MZ_RQ_CQ_SIZE[5:0]:
-              if (ring_open) cq_size_q <= merge16(cq_size_q);
+              if (cq_open) cq_size_q <= merge16(cq_size_q);
               MZ_RQ_CQ_HEAD[5:0]: cq_head_q <= merge16(cq_head_q);
               MZ_RQ_CQ_TAIL[5:0]:
-              if (ring_open) cq_tail_q <= merge16(cq_tail_q);
+              if (cq_open) cq_tail_q <= merge16(cq_tail_q);
               MZ_RQ_CTRL[5:0]: begin
                 enable_q <= ctrl_value[MZ_QCTRL_ENABLE];
                 abort_q  <= ctrl_value[MZ_QCTRL_ABORT];
@@ -441,7 +448,7 @@ module mz_jfe_regs #(
       // The room flag is computed from the pointers' next values, so that it holds in every cycle. The
       // flag and the tail's step and wrap registers are worked out for an advance and for a held tail
       // in parallel, and the advance selects between them last, because it arrives late.
-      wire        cq_write = hit && ring_open;
+      wire        cq_write = hit && cq_open;
       wire [15:0] cq_size_d = (cq_write && write_offset == MZ_RQ_CQ_SIZE[5:0]) ? merge16(cq_size_q) :
           cq_size_q;
       wire [15:0] cq_head_d = (hit && write_offset == MZ_RQ_CQ_HEAD[5:0]) ? merge16(cq_head_q) : cq_head_q;
@@ -487,6 +494,8 @@ module mz_jfe_regs #(
       assign mz_jfe_regs_cpl_halt_o[queue] = halted_q && (err_code_q == 8'd2);
       assign queue_irq_en[queue] = irq_en_q;
       assign queue_base_refused[queue] = hit && base_offset && !base_open;
+      assign queue_cq_refused[queue] = hit && cq_offset && ring_open && mz_jfe_regs_cpl_out_i[queue];
+      assign mz_jfe_regs_cq_write_o[queue] = hit && cq_offset && ring_open;
       assign queue_read_sq_base_lo[queue*32+:32] = sq_base_q[31:0];
       assign queue_read_sq_base_hi[queue*32+:32] = sq_base_q[63:32];
       assign queue_read_cq_base_lo[queue*32+:32] = cq_base_q[31:0];
@@ -503,7 +512,7 @@ module mz_jfe_regs #(
     end
   endgenerate
 
-  assign base_refused = |queue_base_refused;
+  assign write_refused = (|queue_base_refused) || (|queue_cq_refused);
 
   // INTERRUPTS
   integer irq_index;
