@@ -330,10 +330,14 @@ block does not check it.
 
 A ``CQ_TAIL`` or ``CQ_SIZE`` write that these rules would take is refused with
 SLVERR while a completion record of the queue is out, and the register keeps
-its value. A record is out from the cycle before it is offered on the write
-address channel until ``CQ_TAIL`` moves on its OKAY response or the queue
-halts with code 2, so the window closes within 16 cycles of the record's
-response. The rule is needed because the response advances ``CQ_TAIL`` from
+its value. A record is out from the cycle after the block chooses it until
+``CQ_TAIL`` moves on its OKAY response or the queue halts with code 2, so the
+window closes within 16 cycles of the record's response. The choice comes
+before the record's address is offered on the AXI write address channel, and
+the record can wait there behind data writes. A ``CQ_TAIL`` or ``CQ_SIZE``
+write taken in the cycle in which a record of the queue would be chosen delays
+that choice by one cycle, so the room and the record's slot are those of the
+written value. The rule is needed because the response advances ``CQ_TAIL`` from
 wherever it stands, and a tail written in the window would be moved past a
 slot that holds no record. A refused write is retried after ``CQ_TAIL`` is
 read again, since a record may have landed at the old position. A queue halted
