@@ -219,10 +219,11 @@ transmitted.
    * - ``cq_tail_flight``
      - the same halt with ``CQ_TAIL`` written between the AW of the live
        job's record and its response, under write responses of 400 cycles.
-       The record must stay at the slot of its AW, the fetch-error record
-       must be written at the written ``CQ_TAIL`` and ``CQ_TAIL`` must end
-       one past it, with no other slot written. It fails today
-       (known-issues list of the README)
+       The write must be refused with SLVERR and leave ``CQ_TAIL`` at the
+       record's slot. ``CQ_HEAD`` is then set so that the ring is full once
+       the response lands, and the retry made after ``CQ_TAIL`` moves must be
+       taken. The fetch-error record must be written at the written slot and
+       ``CQ_TAIL`` must end one past it, with no other slot written
    * - ``ed_abort_switch``
      - a block whose one-iteration early-decision pass fails is aborted
        after the third iteration start seen at the engines, the second of
