@@ -536,7 +536,9 @@ simulations.
      - ``mz_jfe`` with 2 jobs per queue, software writing the global
        registers and queues 0 and 1, decode and encode jobs
      - every record of a queue names the oldest job event of the queue whose
-       record was not yet taken, with its job number, tag and cookie
+       record was not yet taken, with its job number, tag and cookie, and
+       ``CQ_TAIL`` keeps the value the record was formed from until the
+       record's response
      - unbounded (k-induction, 2)
 
 In ``formal_dma_rd_requests`` helper assertions count each client's open
@@ -588,7 +590,9 @@ front end's proof the descriptor contents and fetch errors are free, a
 descriptor beat comes only for a request taken, a unit reports a job done once
 and only for a job it was given without a descriptor error, and the packer
 answers a record once after taking it. Its planted fault shows only after two
-fetches of one queue that follow the four register writes enabling it.
+fetches of one queue that follow the four register writes enabling it. The
+proof reads its own harness and does not bind the JFE checker, so the
+checker's ``CQ_TAIL`` and ``CQ_SIZE`` assertions run in the top tests only.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
 the previous walk has closed, and the DMA side is free.

@@ -81,6 +81,7 @@ connect -set probe_commit u_dut.commit_q
 connect -set probe_select_valid u_dut.select_valid_q
 connect -set probe_select_queue u_dut.select_queue_q
 connect -set probe_aw_addr u_dut.u_regs.aw_addr_q
+connect -set probe_cq_tail u_dut.cq_tail_unused
 prep -top mz_jfe_formal
 setundef -anyseq
 

@@ -298,6 +298,7 @@ module mz_jfe_formal (
   (* keep *) wire         probe_select_valid;
   (* keep *) wire [  2:0] probe_select_queue;
   (* keep *) wire [ 11:0] probe_aw_addr;
+  (* keep *) wire [127:0] probe_cq_tail;
 
   genvar probe;
 
@@ -466,6 +467,22 @@ module mz_jfe_formal (
 
       if (q < QUEUES) begin : g_order
         wire       head = record_open ? !retire : retire;
+        reg [15:0] record_tail_q;  // CQ_TAIL the record was formed from
+
+        // A record's response advances CQ_TAIL from where it stands, so the tail must not move
+        // between the record's choice and its response.
+        always @(posedge clk) begin
+          if (select_here) begin
+            record_tail_q <= probe_cq_tail[q*16+:16];
+          end
+        end
+
+        always @(*) begin
+          if (rst_n && (offer_here || record_open)) begin
+            assert(probe_cq_tail[q*16+:16] == record_tail_q);
+          end
+        end
+
         wire [3:0] index_h = {QUEUE, head};
         wire [3:0] index_t = {QUEUE, !head};
         wire [1:0] expected = fetched - {1'b0, job_valid && job_queue == QUEUE} - {1'b0, record_open};
