@@ -355,7 +355,9 @@ Each was worked through and fixed the same way.
      - ``top_cq_tail_flight`` (refused in the window, retry taken after the
        response), ``top_cq_tail_halt``, and the JFE checker's assertions
        that a refused write leaves the register unchanged and that no
-       response advances a tail written after its record's AW
+       response advances a tail written after its record's AW, and
+       ``formal_jfe``, which proves that ``CQ_TAIL`` holds from a record's
+       choice to its response
      - fixed, passes
 
 Continued fallback
