@@ -593,6 +593,11 @@ answers a record once after taking it. Its planted fault shows only after two
 fetches of one queue that follow the four register writes enabling it. The
 proof reads its own harness and does not bind the JFE checker, so the
 checker's ``CQ_TAIL`` and ``CQ_SIZE`` assertions run in the top tests only.
+A deliberate test bug that takes a ``CQ_TAIL`` write while a record is out,
+planted in a copy of ``mz_jfe_regs.v``, fails the ``CQ_TAIL`` property at
+step 19 of a run bounded to 32 with ABC's bmc3. That run took 8 minutes on a
+loaded machine, so it is not a row of ``formal_faults``, which keeps one fault
+for each proof.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
 the previous walk has closed, and the DMA side is free.
