@@ -495,12 +495,18 @@ simulations.
      - at most 16 write bursts between AW and B
      - unbounded (k-induction, 2)
    * - ``formal_dma_wr_responses``
-     - ``mz_dma_wr`` with 4 writes outstanding and bursts of 4 beats,
-       requests of 1 to 3 beats in the first 4 KB
+     - ``mz_dma_wr`` with 2 writes outstanding and bursts of 4 beats,
+       requests of 1 to 3 beats starting at beat 0, 62 or 63 of the first
+       4 KB, IDs 0, 1 and 8
      - a response goes to a client with a request open, and the response of
        a freely chosen tag goes once to the one client that sent it, after
        the request
-     - 12 cycles
+     - 13 cycles
+   * - ``formal_dma_wr_reach``
+     - as above
+     - the response of a three-beat request, in one burst and in two, is
+       reached at step 12
+     - cover at step 12
    * - ``formal_dma_hz``
      - ``mz_dma_hz`` with 2 entries and a read splitter that holds on them,
        addresses below 2^63
@@ -547,17 +553,16 @@ that is not last has its burst still open or its last beat behind it. The
 flag rule and a splitter's nonempty request are also assertions of the DMA
 checker (``a_read_last_flag``, ``a_read_pending_nonempty``).
 
-``formal_dma_wr_responses`` is bounded, at sizes reduced so that a short
-bound reaches responses of requests split in two bursts. We tried to close it
-by induction with helper assertions that count each client's open requests as
-the requests in its splitter, the last bursts of its requests in the burst
-FIFOs of all IDs and its response in flight, that count each ID's FIFO entries
-as its bursts in the AW slice, at the slave and in the B FIFO, and that hold
-the tracked tag in exactly one of these places between its request and its
-response. The one-step induction did not end within 15 minutes with yices, nor
-in shorter runs with bitwuzla and boolector, and PDR did not end within 15
-minutes. With those assertions a bounded run to the planted fault's step did
-not end within 15 minutes either, so the harness keeps only the counter
+``formal_dma_wr_responses`` is bounded. We tried to close it by induction
+with helper assertions that count each client's open requests as the
+requests in its splitter, the last bursts of its requests in the burst FIFOs
+of all IDs and its response in flight, that count each ID's FIFO entries as
+its bursts in the AW slice, at the slave and in the B FIFO, and that hold the
+tracked tag in exactly one of these places between its request and its
+response. The one-step induction did not end within 15 minutes with yices,
+nor in shorter runs with bitwuzla and boolector, and PDR did not end within
+15 minutes. With those assertions a bounded run to the planted fault's step
+did not end within 15 minutes either, so the harness keeps only the counter
 helpers.
 
 The longest path of a request through the unit is worked out from the RTL for
@@ -569,18 +574,45 @@ third beat is staged at step 8. A request of three beats, in one burst or in
 two at the end of a page, issues its last burst at step 8. The AW slice hands
 it to the slave at step 9, the slave answers at step 10, the B FIFO holds the
 answer at step 11 and the response reaches the client at step 12. A two-beat
-request, also when split in two one-beat bursts at a page end, is answered at
-step 11, and a one-beat request at step 10, which is where the planted fault
-fails.
+request is answered at step 11 and a one-beat request at step 10, which is
+where the planted fault fails. The longest path is therefore 12 cycles from
+reset, and the proof runs to depth 13, which covers steps 0 to 12. The
+harness's slave may answer a burst before its W data, which AXI does not
+allow, and the path counts that. The unit's response side does not read the
+W engine. A slave that waits for the last W beat answers later, and such a
+trace is followed only as far as the depth.
 
-The proof runs to depth 12, which covers steps 0 to 11. It therefore checks
-the responses of one- and two-beat requests, but not the last response of a
-three-beat request, which needs a depth of 13. A run to depth 13 with yices
-was stopped after 13 minutes in step 11, and one with ABC's bmc3 after 4
-minutes in step 10, so the longer bound does not fit the time that CI
-allows. A request taken
-later, or one that waits for the slave, its data or another client's burst,
-is followed only as far as the depth.
+``formal_dma_wr_reach`` checks that path on the same harness. It covers the
+response of a tracked three-beat request and looks only at step 12, so it
+fails if the path grows past the bound. Its planted fault stages a beat one
+cycle later. Two cover runs of the harness were made once outside ``make
+formal``, with one cover for a request in one burst and one for a request in
+two. The run without the skip found neither reachable before step 12 and
+reached the two-burst request at step 12. The run for the one-burst request
+reached it at step 12.
+
+To fit depth 13 into the time of one proof, the harness is narrowed further
+than the bound needed at depth 12:
+
+- At most 2 writes are outstanding. A request of up to three beats has at
+  most two bursts, so every fastest path above still fits, and the limit
+  still holds back a client while two bursts are open. The limit itself is
+  proved at full size by ``formal_dma_wr_limit``.
+- A request starts at beat 0, 62 or 63 of its page. With at most three beats
+  only a start on the last two beats splits the request, and a start below
+  62 gives the same bursts as beat 0 and differs only in the AW address.
+- The packer and the rate matcher use IDs 0 and 1 only, and HARQ write-back
+  ID 8. This keeps one ID shared by two clients and one that is not. The
+  burst FIFOs of IDs 2 to 7 are the same RTL as those of 0 and 1.
+
+With all three, ``make check-formal_dma_wr_responses`` passed in 517 s, of
+which 124 s were processor time, and ``make check-formal_dma_wr_reach`` in
+244 s with 106 s of processor time, on a machine running about 40 jobs on 8
+cores. On the same machine a run to depth 13 at 4 writes outstanding and
+without the other two restrictions was stopped after 13 minutes, 8 of them
+in step 12, and one at 2 writes outstanding alone after 8 minutes, 4 of them
+in step 12. A request taken later, or one that waits for the slave, its data
+or another client's burst, is followed only as far as the depth.
 
 Per-queue completion order is proved in the packer and in ``mz_jfe``. In the
 front end's proof the descriptor contents and fetch errors are free, a
@@ -655,6 +687,9 @@ uncaught and fails the check. The steps found are:
    * - ``formal_dma_wr_responses``
      - bounded to 12
      - 10
+   * - ``formal_dma_wr_reach``
+     - cover at step 12
+     - not reached
    * - ``formal_dma_hz``
      - bounded to 9
      - 7

@@ -1,23 +1,28 @@
 [tasks]
 limit
-responses
+responses small
+reach small
 
 [options]
 timeout 900
 limit: mode prove
 limit: depth 2
 responses: mode bmc
-responses: depth 12
+responses: depth 13
+reach: mode cover
+reach: depth 13
+reach: skip 12
+reach: vcd off
 
 [engines]
 limit: smtbmc yices
-responses: smtbmc bitwuzla
+small: smtbmc bitwuzla
 
 [script]
-responses: !sed -i 's/MZ_MAX_WR_OUTSTANDING = 16;/MZ_MAX_WR_OUTSTANDING = 4;/; s/MZ_MAX_BURST = 64;/MZ_MAX_BURST = 4;/' mz_defs.vh
+small: !sed -i 's/MZ_MAX_WR_OUTSTANDING = 16;/MZ_MAX_WR_OUTSTANDING = 2;/; s/MZ_MAX_BURST = 64;/MZ_MAX_BURST = 4;/' mz_defs.vh
 read_verilog -formal -I. mz_ram_1r1w.v mz_fifo.v mz_dma_skid.v mz_dma_split.v mz_dma_wr.v
 limit: read_verilog -sv -formal mz_dma_wr_formal.sv
-responses: read_verilog -sv -formal -DMZ_FORMAL_RESPONSES mz_dma_wr_formal.sv
+small: read_verilog -sv -formal -DMZ_FORMAL_RESPONSES mz_dma_wr_formal.sv
 hierarchy -top mz_dma_wr_formal
 proc
 flatten

@@ -138,14 +138,20 @@ module mz_dma_wr_formal (
   endgenerate
 
 `ifdef MZ_FORMAL_RESPONSES
-  // Requests of at most 3 beats in the first 4 KB page keep the bounded proof short. One that starts
-  // on the last beats of the page still splits into two bursts.
+  // Requests of at most 3 beats in the first 4 KB page keep the bounded proof short. Only a start on
+  // the last two beats of the page splits such a request, and any start below beat 62 bursts like
+  // beat 0, so those three starts are kept. The packer and the rate matcher use IDs 0 and 1, which
+  // keeps one ID shared by two clients.
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_small
       always @(*) begin
         if (wrreq_valid[client]) begin
           assume(wrreq_addr[client*64+12+:52] == 52'd0);
           assume(wrreq_beats[client*16+:16] <= 16'd3);
+          assume(wrreq_addr[client*64+6+:6] == 6'd0 || wrreq_addr[client*64+6+:6] >= 6'd62);
+          if (client != 0) begin
+            assume(wrreq_id[client*4+:4] <= 4'd1);
+          end
         end
       end
     end
@@ -201,6 +207,7 @@ module mz_dma_wr_formal (
   (* anyconst *) reg [ 1:0] track_client;
   reg track_sent_q;
   reg track_answered_q;
+  reg [1:0] track_beats_q;
   wire [CLIENTS-1:0] req_fire = wrreq_valid & wrreq_ready;
   reg [17:0] req_open_q[0:CLIENTS-1];
 
@@ -217,12 +224,14 @@ module mz_dma_wr_formal (
     if (!rst_n) begin
       track_sent_q     <= 1'b0;
       track_answered_q <= 1'b0;
+      track_beats_q    <= 2'd0;
       for (index = 0; index < CLIENTS; index = index + 1) begin
         req_open_q[index] <= 18'd0;
       end
     end else begin
       if (|req_fire && wrreq_tag[track_client*16+:16] == track_tag && req_fire[track_client]) begin
-        track_sent_q <= 1'b1;
+        track_sent_q  <= 1'b1;
+        track_beats_q <= wrreq_beats[track_client*16+:2];
       end
       if (|wrrsp_valid && wrrsp_tag == track_tag) begin
         track_answered_q <= 1'b1;
@@ -245,6 +254,15 @@ module mz_dma_wr_formal (
       end
     end
   endgenerate
+
+  // The response of a three-beat request sets the depth the bound must reach.
+  wire track_done = |wrrsp_valid && wrrsp_tag == track_tag && track_sent_q && !track_answered_q;
+
+  always @(*) begin
+    if (rst_n) begin
+      cover(track_done && track_beats_q == 2'd3);
+    end
+  end
 `endif
 
   // INTERNALS

@@ -27,6 +27,8 @@ depth=$(awk -v task="$task" '
 if [ "$status" -eq 0 ] && grep -q 'DONE (PASS' "$work/logfile.txt"; then
   if [ "$kind" = "bmc" ]; then
     echo "PASS formal_$name bounded to $depth cycles"
+  elif [ "$kind" = "cover" ]; then
+    echo "PASS formal_$name covered within $depth cycles"
   else
     echo "PASS formal_$name unbounded"
   fi

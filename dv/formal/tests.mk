@@ -7,6 +7,7 @@ FORMAL_PROOFS := \
   dma_rd_requests:dv/formal/mz_dma_rd.sby:requests \
   dma_wr_limit:dv/formal/mz_dma_wr.sby:limit \
   dma_wr_responses:dv/formal/mz_dma_wr.sby:responses \
+  dma_wr_reach:dv/formal/mz_dma_wr.sby:reach \
   dma_hz:dv/formal/mz_dma_hz.sby: \
   dsp_sch:dv/formal/mz_dsp_sch.sby: \
   opk:dv/formal/mz_opk.sby: \
