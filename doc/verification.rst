@@ -504,8 +504,7 @@ simulations.
      - 13 cycles
    * - ``formal_dma_wr_reach``
      - as above
-     - the response of a three-beat request, in one burst and in two, is
-       reached at step 12
+     - the response of a three-beat request is reached at step 12
      - cover at step 12
    * - ``formal_dma_hz``
      - ``mz_dma_hz`` with 2 entries and a read splitter that holds on them,
@@ -611,7 +610,8 @@ which 124 s were processor time, and ``make check-formal_dma_wr_reach`` in
 cores. On the same machine a run to depth 13 at 4 writes outstanding and
 without the other two restrictions was stopped after 13 minutes, 8 of them
 in step 12, and one at 2 writes outstanding alone after 8 minutes, 4 of them
-in step 12. A request taken later, or one that waits for the slave, its data
+in step 12. Earlier runs to depth 13 at 4 writes outstanding were stopped
+after 13 minutes with yices and after 4 minutes with ABC's bmc3. A request taken later, or one that waits for the slave, its data
 or another client's burst, is followed only as far as the depth.
 
 Per-queue completion order is proved in the packer and in ``mz_jfe``. In the
