@@ -607,7 +607,9 @@ than the bound needed at depth 12:
 With all three, ``make check-formal_dma_wr_responses`` passed in 517 s, of
 which 124 s were processor time, and ``make check-formal_dma_wr_reach`` in
 244 s with 106 s of processor time, on a machine running about 40 jobs on 8
-cores. On the same machine a run to depth 13 at 4 writes outstanding and
+cores. A run to depth 14, made once outside ``make formal``, passed in 363 s
+with 240 s of processor time, so we keep depth 13 to stay within the time of
+one proof. On the same machine a run to depth 13 at 4 writes outstanding and
 without the other two restrictions was stopped after 13 minutes, 8 of them
 in step 12, and one at 2 writes outstanding alone after 8 minutes, 4 of them
 in step 12. Earlier runs to depth 13 at 4 writes outstanding were stopped
