@@ -31,7 +31,7 @@ Plan review
      - Iteration budget of 380 cycles (316 edges, at most 64 stalls) at 46
        layers, confirmed by the generator. Information bits used.
      - ``make throughput`` (rv 0 alone and rv 2 onto rv 0, two engines)
-     - passes: 3.35 Gb/s for rv 0 and 2.68 Gb/s for rv 2 onto rv 0 (``top_perf_throughput``)
+     - passes: 3.56 Gb/s for rv 0 and 2.83 Gb/s for rv 2 onto rv 0 (``top_perf_throughput``)
    * - DR2
      - Phase 2 read Q from a FIFO, so the write order equalled the read order.
        Rows 0 to 9 of BG1 all hold column 0, which costs at least 46 stall
@@ -262,8 +262,8 @@ Each was worked through and fixed the same way.
      - high
      - The rate matcher completes a job only after every write request of
        the job has had its issued pulse from the AW queue.
-     - ``a_encode_record_after_output`` in the top checker, ``rmt_*``,
-       ``top_enc_*``
+     - ``a_encode_record_after_output`` in ``mz_ldpc_top_checker``,
+       ``rmt_*``, ``top_enc_*``
      - passes
    * - B4
      - A queue-0 encode job waited for three blocks of the running job,
@@ -311,7 +311,8 @@ Each was worked through and fixed the same way.
        with the advance selecting last, the window count kept off the block
        take.
      - ``make synth``
-     - passes: top +12.8 ps, engines +277.5 and +158.8 ps, no failing
+     - passes in the last run, made before the job front end's last
+       change: top +49.6 ps, engines +228.7 and +113.4 ps, no failing
        endpoint
    * - F1
      - The RTL model of the 1R1W RAM holds its read data and the macros do
@@ -327,10 +328,11 @@ Each was worked through and fixed the same way.
        96-lane engine's APP register files, with a 5 um and a 12 by 3 um
        halo.
      - high
-     - None yet. Placing the APP files with their pin edges toward open core
-       is the next step.
+     - Every register file is placed at an x where the M3 and M5 tracks
+       clear the APP files' rails, with its pins on M4 tracks.
      - ``make pnr``
-     - open, 3,173 violations after six passes
+     - passes in the last run: no violation, setup and hold met at WC and
+       BC
    * - B7
      - With write responses 2,500 to 3,500 cycles late, HCB's write-back
        requests wait at the outstanding-write limit while the DMA's write
@@ -340,8 +342,8 @@ Each was worked through and fixed the same way.
      - high
      - HCB takes no combined beat while 64 beats have no write request,
        unless a request issues in the same cycle.
-     - ``harq_slow_writes``, ``outstanding_limits``,
-       ``outstanding_limits_q1``
+     - ``top_harq_slow_writes``, ``top_outstanding_limits``,
+       ``top_outstanding_limits_q1``, ``formal_hcb_wb``
      - passes
    * - B8
      - On a queue halted by a descriptor fetch error and disabled, a
@@ -422,8 +424,8 @@ review.
        Q entry carries the decided flag is written with the re-enable value
        and counted, so every fallback iteration adds Zc times the sum of the
        decoded row degrees to ``APP_WRITES``.
-     - The model's self-test (every lane written in the first fallback
-       iteration), ``eng_ed_directed`` cases ``ed_limit_fallback``,
+     - The model's self-test in ``model_check`` (every lane written in the
+       first fallback iteration), ``eng_ed_directed`` cases ``ed_limit_fallback``,
        ``ed_reenable_then_cap`` and ``ed_reenable_then_cap_bg2`` (``APP_WRITES``
        and hard bits against the model), and the decoder control checker's
        assertion that no write keeps a decided lane while early decision is
