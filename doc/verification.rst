@@ -219,10 +219,11 @@ transmitted.
    * - ``cq_tail_flight``
      - the same halt with ``CQ_TAIL`` written between the AW of the live
        job's record and its response, under write responses of 400 cycles.
-       The record must stay at the slot of its AW, the fetch-error record
-       must be written at the written ``CQ_TAIL`` and ``CQ_TAIL`` must end
-       one past it, with no other slot written. It fails today
-       (known-issues list of the README)
+       That write must be answered with SLVERR and leave ``CQ_TAIL``
+       unchanged, and the record must stay at the slot of its AW. The same
+       write retried after the response must be taken, and the fetch-error
+       record must then be written at the written ``CQ_TAIL``, which ends one
+       past it, with no other slot written
    * - ``ed_abort_switch``
      - a block whose one-iteration early-decision pass fails is aborted
        after the third iteration start seen at the engines, the second of
@@ -370,7 +371,7 @@ count. Bound checkers, functions evaluated only at elaboration and one
 unreachable state default are excluded, each with its reason in
 ``dv/coverage/exclusions.txt``.
 
-The runs are the 28 top tests of ``COV_TOP_TESTS`` in
+The runs are the 29 top tests of ``COV_TOP_TESTS`` in
 ``dv/coverage/tests.mk``, the encoder suites at 384 lanes, the five
 rate-matcher suites and ``dma_outstanding``. The top tests were chosen so
 that together they hit every cover point of the top that any test hits, and
