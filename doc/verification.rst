@@ -712,7 +712,9 @@ It was made before the decoder control's early-decision pass moved into
 A netlist with it (1,429,822 cells, 631 macros, 382 s to synthesize) was
 then run with ``single_cb``, ``registers``, ``ed_queues`` and ``enc_graphs``
 only, which passed in 68, 22, 184 and 89 s. The other tests of the list have
-not been run on it.
+not been run on it. Neither netlist holds the transposer's per-row copies,
+the DMA splitter change or the refusal of ``CQ_TAIL`` writes while a record
+is out, and no netlist of this tree has been simulated.
 The tests below ran on it two at a time, with these results and run times. Over
 them the encoder monitor checked 133 code words at the ports, 2 of them with
 every bit of d transmitted, and the reset-exit checker found every control
