@@ -79,7 +79,7 @@ Plan review
        block is received, walked and written back, then released.
      - top tests: abort at ingress beat 100 of 264, mid-walk and mid-decode,
        each followed by a queue-0 job
-     - passes: ``top_abort_ingress``, ``top_abort_walk``, ``top_abort_decode``, and ``top_abort_decode_seen_l384`` and ``top_abort_walk_seen``, which see the abort reach a decoding engine (aborted result 39 cycles later, against the longest layer's 59) and a walk in progress (the block walked to its end and released without decoding)
+     - passes: ``top_abort_ingress``, ``top_abort_walk``, ``top_abort_decode``, and ``top_abort_decode_seen_l384`` and ``top_abort_walk_seen``, which see the abort reach a decoding engine (aborted result 40 cycles later, against the longest layer's 59) and a walk in progress (the block walked to its end and released without decoding)
    * - DR7
      - A HARQ write-back error was reported nowhere.
      - medium
