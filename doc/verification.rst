@@ -371,7 +371,7 @@ count. Bound checkers, functions evaluated only at elaboration and one
 unreachable state default are excluded, each with its reason in
 ``dv/coverage/exclusions.txt``.
 
-The runs are the 28 top tests of ``COV_TOP_TESTS`` in
+The runs are the 29 top tests of ``COV_TOP_TESTS`` in
 ``dv/coverage/tests.mk``, the encoder suites at 384 lanes, the five
 rate-matcher suites and ``dma_outstanding``. The top tests were chosen so
 that together they hit every cover point of the top that any test hits, and
@@ -758,7 +758,9 @@ It was made before the decoder control's early-decision pass moved into
 A netlist with it (1,429,822 cells, 631 macros, 382 s to synthesize) was
 then run with ``single_cb``, ``registers``, ``ed_queues`` and ``enc_graphs``
 only, which passed in 68, 22, 184 and 89 s. The other tests of the list have
-not been run on it.
+not been run on it. Neither netlist holds the transposer's per-row copies,
+the DMA splitter change or the refusal of ``CQ_TAIL`` writes while a record
+is out, and no netlist of this tree has been simulated.
 The tests below ran on it two at a time, with these results and run times. Over
 them the encoder monitor checked 133 code words at the ports, 2 of them with
 every bit of d transmitted, and the reset-exit checker found every control
