@@ -45,21 +45,25 @@ module mz_ddp_checker #(
   localparam [APP_W-1:0] APP_MAX = (1 << (APP_W - 1)) - 1;
   localparam [APP_W-1:0] APP_MIN = -APP_MAX;
 
-  wire [LANES-1:0] read_forced;
-  wire [LANES-1:0] write_forced;
-
-  genvar lane;
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [APP_W-1:0] read_value = app_s3[lane*LANE_W+:APP_W];
-      wire [APP_W-1:0] write_value = app_wdata[lane*LANE_W+:APP_W];
-
-      assign read_forced[lane] = !app_s3[lane*LANE_W+APP_W] || read_value == APP_MAX || read_value == APP_MIN;
-      assign write_forced[lane] = app_wdata[lane*LANE_W+APP_W] && !changed[lane] &&
-          (write_value == APP_MAX || write_value == APP_MIN);
+  // The lanes are tested in a loop, and only on the cycles that the assertions sample, because a
+  // continuous assignment for each lane is evaluated on every change of the lane-wide words.
+  function automatic logic [LANES-1:0] read_forced(input logic [LANES*LANE_W-1:0] word);
+    logic [APP_W-1:0] value;
+    for (int lane = 0; lane < LANES; lane++) begin
+      value = word[lane*LANE_W+:APP_W];
+      read_forced[lane] = !word[lane*LANE_W+APP_W] || value == APP_MAX || value == APP_MIN;
     end
-  endgenerate
+  endfunction
+
+  function automatic logic [LANES-1:0] write_forced(input logic [LANES*LANE_W-1:0] word,
+                                                    input logic [LANES-1:0] changed_lanes);
+    logic [APP_W-1:0] value;
+    for (int lane = 0; lane < LANES; lane++) begin
+      value = word[lane*LANE_W+:APP_W];
+      write_forced[lane] = word[lane*LANE_W+APP_W] && !changed_lanes[lane] &&
+          (value == APP_MAX || value == APP_MIN);
+    end
+  endfunction
 
   // ONE READ AND ONE WRITE A CYCLE
   a_cm_single_port :
@@ -89,12 +93,12 @@ module mz_ddp_checker #(
   // A decided lane reads as +-A, and a write that does not re-enable it leaves it decided with the same
   // value, whether the lane is rewritten in a new rotation or not written at all.
   a_decided_reads_forced :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> (~read_forced & window_q) == {LANES{1'b0}})
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> (~read_forced(app_s3) & window_q) == {LANES{1'b0}})
   else $error("ddp: decided lane read with a value other than +-A");
 
   a_decided_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mz_dct_wr_en_i |-> (kept_p2 & app_lane_we & ~write_forced) == {LANES{1'b0}})
+      mz_dct_wr_en_i |-> (kept_p2 & app_lane_we & ~write_forced(app_wdata, changed)) == {LANES{1'b0}})
   else $error("ddp: decided lane written with a new value without a re-enable");
 
   a_decide_in_pass :
