@@ -250,23 +250,23 @@ module mz_top_checker (
       end
       reads_total = sum16(reads_out);
       writes_total = sum16(writes_out);
-      check(reads_total <= MZ_MAX_RD_OUTSTANDING, $sformatf("%0d read bursts outstanding",
-                                                            reads_total));
-      check(writes_total <= MZ_MAX_WR_OUTSTANDING, $sformatf("%0d write bursts outstanding",
-                                                             writes_total));
+      if (!passed(reads_total <= MZ_MAX_RD_OUTSTANDING))
+        fail($sformatf("%0d read bursts outstanding", reads_total));
+      if (!passed(writes_total <= MZ_MAX_WR_OUTSTANDING))
+        fail($sformatf("%0d write bursts outstanding", writes_total));
 `ifndef MZ_LOOPBACK
       // The loop-back stand-in spreads 32 reads over the IDs at random, so these hold for the
       // block alone.
-      check(reads_out[MZ_RID_DESC] <= READS_DESC_CAP, $sformatf(
+      if (!passed(reads_out[MZ_RID_DESC] <= READS_DESC_CAP)) fail($sformatf(
             "%0d descriptor fetches outstanding, above the cap of %0d", reads_out[MZ_RID_DESC],
             READS_DESC_CAP));
-      check(reads_out[MZ_RID_HARQ] <= READS_HARQ_CAP, $sformatf(
+      if (!passed(reads_out[MZ_RID_HARQ] <= READS_HARQ_CAP)) fail($sformatf(
             "%0d HARQ prefetch bursts outstanding, above the cap of %0d", reads_out[MZ_RID_HARQ],
             READS_HARQ_CAP));
-      check(reads_out[MZ_RID_ENC] <= READS_ENC_CAP, $sformatf(
+      if (!passed(reads_out[MZ_RID_ENC] <= READS_ENC_CAP)) fail($sformatf(
             "%0d encoder input bursts outstanding, above the cap of %0d", reads_out[MZ_RID_ENC],
             READS_ENC_CAP));
-      check(reads_total <= READS_SUM, $sformatf(
+      if (!passed(reads_total <= READS_SUM)) fail($sformatf(
             "%0d read bursts outstanding, above the sum of the read clients' caps, %0d",
             reads_total, READS_SUM));
 `endif
@@ -669,7 +669,7 @@ module mz_top_checker (
         irq_expected_last[q] = expected;
 `ifndef MZ_LOOPBACK
         if (!halted[q] && !tail_uncertain[q] && irq_stable[q] >= IRQ_LAG)
-          check(irq[q] == expected, $sformatf(
+          if (!passed(irq[q] == expected)) fail($sformatf(
                 "irq[%0d] = %0b with IRQ_EN %0b, CQ_TAIL %0d and CQ_HEAD %0d", q, irq[q],
                 irq_enable[q], cq_tail[q], cq_head[q]));
 `endif

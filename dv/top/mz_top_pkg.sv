@@ -67,6 +67,12 @@ package mz_top_pkg;
     if (!ok) fail(message);
   endfunction
 
+  // Counts a check and gives its result, so that a message is formatted only for a failure
+  function automatic bit passed(input bit ok);
+    check_count++;
+    return ok;
+  endfunction
+
   function automatic void note(input string message);
     $display("cycle %0d: %s", cycle, message);
   endfunction
