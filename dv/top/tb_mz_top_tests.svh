@@ -311,6 +311,12 @@ task automatic test_multi_cb();
   job.set_field(MZ_D_MAX_ITER, 8, 4);
   run_job(job);
   wait_all();
+  note_cb_statuses();
+
+  // Outcomes the lowered caps must keep
+  check(cbs_ending(0, 1, 1) > 0, "no block failed at its cap");
+  check(cbs_ending(1, 1, 0) > 0, "no block without termination passed at its cap");
+  check(cbs_ending(1, 0, 1) > 0, "no block terminated before its cap");
   check(status_writes_out_of_order() > 0, "every CB status was written in submission order");
 endtask
 
@@ -328,6 +334,35 @@ function automatic int status_writes_out_of_order();
   foreach (written[a]) for (int b = a + 1; b < written.size(); b++) if (written[b] < written[a]) pairs++;
   note($sformatf("%0d pairs of code blocks had their status written out of order", pairs));
   return pairs;
+endfunction
+
+// Every CB status record of the test as written, with the job's cap and termination enable
+function automatic void note_cb_statuses();
+  foreach (host.jobs[j]) begin
+    mz_job job = host.jobs[j];
+    if (!job.done || job.op() != 0 || job.exp_desc_err != 0) continue;
+    for (int r = 0; r < job.exp_num_cbs; r++)
+      note($sformatf("%s CB %0d (cap %0d, termination %0d): %s", job.describe(), r,
+                     job.field(MZ_D_MAX_ITER, 8), job.field(MZ_D_TERM_EN, 1),
+                     ed_status_text(ed_status_seen(job, r))));
+  end
+endfunction
+
+// Code blocks of the test whose record shows this outcome, counted so that a test can require the
+// cases it is written for
+function automatic int cbs_ending(bit pass, bit at_cap, bit terminated);
+  int count = 0;
+  foreach (host.jobs[j]) begin
+    mz_job job = host.jobs[j];
+    if (!job.done || job.op() != 0 || job.exp_desc_err != 0) continue;
+    if (job.field(MZ_D_TERM_EN, 1) != terminated) continue;
+    for (int r = 0; r < job.exp_num_cbs; r++) begin
+      logic [127:0] status = ed_status_seen(job, r);
+      bit ended_at_cap = status[MZ_S_ITER+:8] == job.field(MZ_D_MAX_ITER, 8);
+      if (status[MZ_S_PASS] == pass && ended_at_cap == at_cap) count++;
+    end
+  end
+  return count;
 endfunction
 
 // K' - L not a multiple of 8 (TBS 8432, C = 2) is refused by check 5, and its packets drain
@@ -371,6 +406,9 @@ task automatic test_rv_all();
     run_job(job);
   end
   wait_all();
+  note_cb_statuses();
+  check(cbs_ending(0, 1, 1) == 2, "the first two transmissions did not both fail at their cap");
+  check(cbs_ending(1, 0, 1) == 2, "the last two transmissions did not both decode before the cap");
 endtask
 
 task automatic test_lbrm_rv3();
@@ -1079,6 +1117,7 @@ task automatic test_q0_preempt();
   during = status_writes_between(1, first_beat, record_cycle);
   after_last = status_writes_between(1, last_beat, record_cycle);
   wait_all();
+  note_cb_statuses();
 
   // The long block on the other engine
   next_status = 0;
