@@ -31,7 +31,7 @@ Plan review
      - Iteration budget of 380 cycles (316 edges, at most 64 stalls) at 46
        layers, confirmed by the generator. Information bits used.
      - ``make throughput`` (rv 0 alone and rv 2 onto rv 0, two engines)
-     - passes: 3.35 Gb/s for rv 0 and 2.68 Gb/s for rv 2 onto rv 0 (``top_perf_throughput``)
+     - passes: 3.56 Gb/s for rv 0 and 2.83 Gb/s for rv 2 onto rv 0 (``make throughput``)
    * - DR2
      - Phase 2 read Q from a FIFO, so the write order equalled the read order.
        Rows 0 to 9 of BG1 all hold column 0, which costs at least 46 stall

@@ -247,6 +247,90 @@ the model like any others. ``enc_loop`` posts its six decode jobs together.
 ``read_stall`` keeps both of its rounds. With one round and its
 retransmissions at 2 iterations, mutant M10 survived it.
 
+The tests now print every CB status record. We ran ``multi_cb`` and
+``rv_all`` before and after their caps were lowered, and the other shortened
+tests after the change only. No outcome was lost:
+
+- ``multi_cb``: the noisy blocks fail at their cap with neither a matching
+  CRC nor a zero syndrome, at 6 as they did at 20. The unterminated blocks
+  pass at their cap, at 4 as they did at 12. The others terminate after 3 to
+  5 iterations, and 4 pairs of status records are written out of order, as
+  before. No block of either run has a zero syndrome with a failed CRC.
+- ``rv_all``: rv 0 and rv 2 fail at their cap (3, before 10), and rv 3 and
+  rv 1 decode after 7 and 5 iterations in both runs.
+- ``q0_preempt``: the queue-0 block takes the engine freed while the other
+  engine is still in a 20-iteration queue-1 block, which ends 1,063 cycles
+  after the queue-0 record. Two blocks of the first queue-1 job pass and two
+  fail at that cap. The second job carries the same transmission, so at 20
+  iterations it added no other outcome.
+- ``ed_abort_pass`` and ``ed_abort_fallback`` require the pass over the
+  whole cap, or the single early-decision iteration and the fallback to the
+  cap, in their own checks, and both pass at the cap of 6.
+
+``multi_cb`` and ``rv_all`` now check these outcomes, so that a later change
+of caps or vectors cannot drop them unseen. ``multi_cb`` requires a block
+that fails at its cap, an unterminated block that passes at its cap and a
+block that terminates early. ``rv_all`` requires both first transmissions to
+fail at the cap and both later ones to decode before it.
+
+The cycle counts and run times of the changed tests are below, each from
+``make sim-<name>`` with its end line. The tree before the change is the
+parent of the first shortening commit, whose RTL lacks the changes merged
+since. The runs shared the machine with others at a load average near 40 on
+eight cores, so the run times are a rough guide and the cycle counts are the
+measure. ``read_stall``, whose body is the same as before, was stopped after
+1,683 s at the start of its second round (cycle 55,643), because it could not
+finish within its wall-clock limit at that load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles before
+     - Cycles after
+     - Run time before (s)
+     - Run time after (s)
+   * - ``multi_cb``
+     - 13,948
+     - 8,446
+     - 638
+     - 353
+   * - ``rv_all``
+     - 6,697
+     - 4,271
+     - 364
+     - 198
+   * - ``enc_loop``
+     - 11,494
+     - 6,857
+     - 386
+     - 308
+   * - ``ed_abort_fallback``
+     - 9,645
+     - 7,147
+     - 354
+     - 228
+   * - ``ed_abort_pass``
+     - not run
+     - 7,147
+     - not run
+     - 219
+   * - ``q0_preempt``
+     - not run
+     - 15,065
+     - not run
+     - 585
+   * - ``perf_throughput``
+     - not run
+     - 19,799
+     - not run
+     - 594
+   * - ``perf_latency``, ``perf_latency_ed`` (unchanged)
+     - not run
+     - 4,316 and 4,386
+     - not run
+     - 222 and 124
+
 ``perf_throughput`` runs two jobs of four blocks in each phase and counts a
 block when its CB status is written. Blocks end in pairs, one on each engine.
 The figure is taken over the six blocks after the second block's end, and
