@@ -331,6 +331,11 @@ finish within its wall-clock limit at that load.
      - not run
      - 222 and 124
 
+Of the mutant rows whose test was shortened, M08 (``rv_all``), M16 and M24
+(``multi_cb``) were run again by ``scripts/mutants.py run --ids`` against the
+shortened tests, and all three are killed. The other rows of ``multi_cb``
+were not run again.
+
 ``perf_throughput`` runs two jobs of four blocks in each phase and counts a
 block when its CB status is written. Blocks end in pairs, one on each engine.
 The figure is taken over the six blocks after the second block's end, and
