@@ -247,9 +247,10 @@ the model like any others. ``enc_loop`` posts its six decode jobs together.
 ``read_stall`` keeps both of its rounds. With one round and its
 retransmissions at 2 iterations, mutant M10 survived it.
 
-The tests now print every CB status record. We ran ``multi_cb`` and
-``rv_all`` before and after their caps were lowered, and the other shortened
-tests after the change only. No outcome was lost:
+``multi_cb``, ``rv_all`` and ``q0_preempt`` print every CB status record.
+We ran ``multi_cb`` and ``rv_all`` before and after their caps were
+lowered, and the other shortened tests after the change only. No outcome was
+lost:
 
 - ``multi_cb``: the noisy blocks fail at their cap with neither a matching
   CRC nor a zero syndrome, at 6 as they did at 20. The unterminated blocks
@@ -279,8 +280,8 @@ parent of the first shortening commit, whose RTL lacks the changes merged
 since. The runs shared the machine with others at a load average near 40 on
 eight cores, so the run times are a rough guide and the cycle counts are the
 measure. ``read_stall``, whose body is the same as before, was stopped after
-1,683 s at the start of its second round (cycle 55,643), because it could not
-finish within its wall-clock limit at that load.
+1,683 s in its second round, which began at cycle 55,643, because it could
+not finish within its 2,400 s wall-clock limit at that load.
 
 .. list-table::
    :header-rows: 1
