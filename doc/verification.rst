@@ -279,7 +279,8 @@ The cycle counts and run times of the changed tests are below, each from
 parent of the first shortening commit, whose RTL lacks the changes merged
 since. The runs shared the machine with others at a load average near 40 on
 eight cores, so the run times are a rough guide and the cycle counts are the
-measure. ``read_stall``, whose body is the same as before, was stopped after
+measure. The two ``perf_throughput`` runs of the table ran side by side.
+``read_stall``, whose body is the same as before, was stopped after
 1,683 s in its second round, which began at cycle 55,643, because it could
 not finish within its 2,400 s wall-clock limit at that load.
 
@@ -322,10 +323,10 @@ not finish within its 2,400 s wall-clock limit at that load.
      - not run
      - 585
    * - ``perf_throughput``
-     - not run
+     - 29,526
      - 19,799
-     - not run
-     - 594
+     - 465
+     - 382
    * - ``perf_latency``, ``perf_latency_ed`` (unchanged)
      - not run
      - 4,316 and 4,386
