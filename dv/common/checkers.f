@@ -1,3 +1,4 @@
+dv/common/mz_check_pkg.sv
 dv/common/mz_fifo_checker.sv
 dv/common/mz_ram_sp_checker.sv
 dv/common/mz_ram_1r1w_checker.sv

@@ -26,30 +26,37 @@ module mz_fifo_checker #(
 
   // RESET
   a_closed_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !push_ready && !pop_valid && count == 0);
+  assert property (@(posedge clk) !rst_n |-> !push_ready && !pop_valid && count == 0)
+  else mz_check_pkg::fail("fifo: a_closed_in_reset");
 
   // HANDSHAKES
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push_fire |-> count < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) push_fire |-> count < DEPTH)
+  else mz_check_pkg::fail("fifo: a_no_push_when_full");
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> count != 0)
+  else mz_check_pkg::fail("fifo: a_no_pop_when_empty");
 
   a_pop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop_valid && !pop_ready |=> pop_valid && $stable(
       pop_data
-  ));
+  ))
+  else mz_check_pkg::fail("fifo: a_pop_held");
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_ready, pop_valid, count}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_ready, pop_valid, count}))
+  else mz_check_pkg::fail("fifo: a_known_controls");
 
   // OCCUPANCY
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  else mz_check_pkg::fail("fifo: a_count_range");
 
   a_full_means_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) count == DEPTH |-> !push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) count == DEPTH |-> !push_ready)
+  else mz_check_pkg::fail("fifo: a_full_means_not_ready");
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
@@ -60,19 +67,22 @@ module mz_fifo_checker #(
       push_fire
   ) - $past(
       pop_fire
-  ));
+  ))
+  else mz_check_pkg::fail("fifo: a_count_step");
 
   a_ready_tracks_count :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> push_ready == (count != DEPTH));
+  ) |-> push_ready == (count != DEPTH))
+  else mz_check_pkg::fail("fifo: a_ready_tracks_count");
 
   // OUTPUT PROGRESS
   // A stored word reaches the output within two cycles, which covers the RAM read and the output
   // stage of the large build.
   a_output_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (count != 0 && !pop_valid) [* 2] |=> pop_valid);
+      (count != 0 && !pop_valid) [* 2] |=> pop_valid)
+  else mz_check_pkg::fail("fifo: a_output_progress");
 
   // ORDER
   // A model queue of the words taken. Every word popped must be the oldest one, so none is lost,
@@ -96,6 +106,7 @@ module mz_fifo_checker #(
   end
 
   a_pop_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !order_bad);
+  assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
+  else mz_check_pkg::fail("fifo: a_pop_in_order");
 
 endmodule

@@ -12,18 +12,23 @@ module mz_ram_1r1w_checker #(
 );
 
   a_known_enables :
-  assert property (@(posedge clk) !$isunknown({re, we}));
+  assert property (@(posedge clk) !$isunknown({re, we}))
+  else mz_check_pkg::fail("ram_1r1w: a_known_enables");
 
   a_known_read :
-  assert property (@(posedge clk) re |-> !$isunknown(raddr));
+  assert property (@(posedge clk) re |-> !$isunknown(raddr))
+  else mz_check_pkg::fail("ram_1r1w: a_known_read");
 
   a_known_write :
-  assert property (@(posedge clk) |we |-> !$isunknown(waddr));
+  assert property (@(posedge clk) |we |-> !$isunknown(waddr))
+  else mz_check_pkg::fail("ram_1r1w: a_known_write");
 
   a_raddr_in_range :
-  assert property (@(posedge clk) re |-> raddr < DEPTH);
+  assert property (@(posedge clk) re |-> raddr < DEPTH)
+  else mz_check_pkg::fail("ram_1r1w: a_raddr_in_range");
 
   a_waddr_in_range :
-  assert property (@(posedge clk) |we |-> waddr < DEPTH);
+  assert property (@(posedge clk) |we |-> waddr < DEPTH)
+  else mz_check_pkg::fail("ram_1r1w: a_waddr_in_range");
 
 endmodule

@@ -11,12 +11,15 @@ module mz_ram_sp_checker #(
 );
 
   a_known_enable :
-  assert property (@(posedge clk) !$isunknown(en));
+  assert property (@(posedge clk) !$isunknown(en))
+  else mz_check_pkg::fail("ram_sp: a_known_enable");
 
   a_known_access :
-  assert property (@(posedge clk) en |-> !$isunknown({we, addr}));
+  assert property (@(posedge clk) en |-> !$isunknown({we, addr}))
+  else mz_check_pkg::fail("ram_sp: a_known_access");
 
   a_addr_in_range :
-  assert property (@(posedge clk) en |-> addr < DEPTH);
+  assert property (@(posedge clk) en |-> addr < DEPTH)
+  else mz_check_pkg::fail("ram_sp: a_addr_in_range");
 
 endmodule

@@ -225,7 +225,9 @@ module tb_mz_crc;
     disable fork;
 
     if (resets == 0) fail("no reset in mid-message");
-    if (errors != 0) $fatal(1, "FAIL tb_mz_crc: %0d errors in %0d checks", errors, checks);
+    if (errors != 0 || mz_check_pkg::failures != 0)
+      $fatal(1, "FAIL tb_mz_crc: %0d errors in %0d checks, %0d failed assertions", errors, checks,
+             mz_check_pkg::failures);
     $display("PASS tb_mz_crc: %0d known answers, %0d checks, %0d resets in mid-message",
              known_answers, checks, resets);
     $finish;

@@ -140,8 +140,9 @@ module tb_mz_ram;
       total_errors += errors[agent];
       total_checks += checks[agent];
     end
-    if (total_errors != 0 || total_checks == 0) begin
-      $fatal(1, "FAIL tb_mz_ram: %0d errors in %0d checks", total_errors, total_checks);
+    if (total_errors != 0 || total_checks == 0 || mz_check_pkg::failures != 0) begin
+      $fatal(1, "FAIL tb_mz_ram: %0d errors in %0d checks, %0d failed assertions", total_errors,
+             total_checks, mz_check_pkg::failures);
     end
     $display("PASS tb_mz_ram (%s build): %0d reads checked", MACROS ? "macro" : "flop",
              total_checks);

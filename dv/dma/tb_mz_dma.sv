@@ -639,8 +639,8 @@ module tb_mz_dma;
     check(max_reads == ddr.max_reads_out && max_writes == ddr.max_writes_out,
           "the port monitor and the memory model disagree on the outstanding counts");
     check(read_beats_checked > 0 && write_requests_answered > 0, "nothing was transferred");
-    if (error_count == 0) $display("PASS dma_outstanding");
-    else $error("FAIL dma_outstanding: %0d errors", error_count);
+    if (error_count == 0 && mz_check_pkg::failures == 0) $display("PASS dma_outstanding");
+    else $error("FAIL dma_outstanding: %0d errors, %0d failed assertions", error_count, mz_check_pkg::failures);
     $finish;
   end
 

@@ -559,7 +559,8 @@ module tb_mz_enc #(
               begun_after[j]), j, -1);
       end
     end
-    if (errors != 0) $fatal(1, "FAIL %s: %0d errors", suite, errors);
+    if (errors != 0 || mz_check_pkg::failures != 0)
+      $fatal(1, "FAIL %s: %0d errors, %0d failed assertions", suite, errors, mz_check_pkg::failures);
     $display("PASS %s: %0d jobs, %0d code blocks, %0d cycles, LANES=%0d", suite, jobs,
              header_cycles.size(), cycle, LANES);
     $finish;

@@ -388,7 +388,8 @@ module tb_mz_rmt;
     while (jobs_seen < jobs_expected) @(posedge clk);
     repeat (20) @(posedge clk);
     if (!idle) fail("not idle after the last job");
-    if (errors != 0) $fatal(1, "tb_mz_rmt: %0d errors", errors);
+    if (errors != 0 || mz_check_pkg::failures != 0)
+      $fatal(1, "tb_mz_rmt: %0d errors, %0d failed assertions", errors, mz_check_pkg::failures);
     $display("PASS tb_mz_rmt: %0d jobs, %0d code blocks", jobs_seen, blocks.size());
     $finish;
   end

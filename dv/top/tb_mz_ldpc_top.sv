@@ -134,6 +134,32 @@ module tb_mz_ldpc_top;
   end
 `endif
 
+  // ASSERTION FAILURES
+  // The gate-level and loopback builds bind no unit checkers. The top checker reports through fail(),
+  // so its failures are already in error_count.
+`ifndef MZ_LOOPBACK
+`ifndef MZ_GLS
+  integer engine_fails[NUM_ENGINES];
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine_fails
+    assign engine_fails[e] = u_dut.g_engine[e].u_engine.u_dct.u_dct_checker.fail_count +
+                             u_dut.g_engine[e].u_engine.u_dct.u_ed.u_dct_ed_checker.fail_count +
+                             u_dut.g_engine[e].u_engine.u_dct.u_wrseq.u_wrseq_checker.fail_count +
+                             u_dut.g_engine[e].u_engine.u_ddp.u_ddp_checker.fail_count;
+  end
+`endif
+`endif
+
+  function automatic int unsigned assertion_fails();
+    int unsigned total = 0;
+`ifndef MZ_LOOPBACK
+`ifndef MZ_GLS
+    total = mz_check_pkg::failures;
+    foreach (engine_fails[e]) total += engine_fails[e];
+`endif
+`endif
+    return total;
+  endfunction
+
   // HELPERS AND TESTS
   // Every helper and test is a method of this class, so that Verilator builds each as a function
   // of its own. As module tasks they were inlined at every call, into one function too large to
@@ -367,6 +393,7 @@ module tb_mz_ldpc_top;
 
   function automatic void report();
     int outstanding = host.outstanding_jobs();
+    int unsigned failed_assertions = assertion_fails();
     $display("test %s: %0d jobs, %0d records, %0d checks, %0d errors in %0d cycles", test_name,
              host.jobs.size(), host.records_seen, check_count, error_count, cycle);
     foreach (host.bytes_compared[kind])
@@ -374,8 +401,12 @@ module tb_mz_ldpc_top;
     $display("memory: %0d read and %0d write bursts, %0d and %0d failed, at most %0d and %0d outstanding",
              ddr.rd_bursts, ddr.wr_bursts, ddr.rd_error_bursts, ddr.wr_error_bursts,
              ddr.max_reads_out, ddr.max_writes_out);
-    if (error_count == 0 && outstanding == 0 && !source.busy()) $display("PASS %s", test_name);
-    else $error("FAIL %s: %0d errors, %0d jobs outstanding", test_name, error_count, outstanding);
+    if (failed_assertions != 0) $display("unit checkers: %0d failed assertions", failed_assertions);
+    if (error_count == 0 && failed_assertions == 0 && outstanding == 0 && !source.busy())
+      $display("PASS %s", test_name);
+    else
+      $error("FAIL %s: %0d errors, %0d failed assertions, %0d jobs outstanding", test_name, error_count,
+             failed_assertions, outstanding);
     $finish;
   endfunction
 

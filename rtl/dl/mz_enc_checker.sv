@@ -50,35 +50,42 @@ module mz_enc_checker (
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rdreq_valid && !cw_wr_en && !cb_valid);
+  assert property (@(posedge clk) !rst_n |-> !rdreq_valid && !cw_wr_en && !cb_valid)
+  else mz_check_pkg::fail("enc: a_quiet_in_reset");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {rdreq_valid, rd_ready, cw_wr_en, cb_valid}
-  ));
+  ))
+  else mz_check_pkg::fail("enc: a_known_controls");
 
   // READS
   a_rdreq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable(
       {rdreq_addr, rdreq_beats}
-  ));
+  ))
+  else mz_check_pkg::fail("enc: a_rdreq_hold");
 
   a_rdreq_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdreq_valid |-> (rdreq_addr[5:0] == 6'd0) && (rdreq_beats >= 16'd1) &&
-      (rdreq_beats <= 16'd18) && !rdreq_first);
+      (rdreq_beats <= 16'd18) && !rdreq_first)
+  else mz_check_pkg::fail("enc: a_rdreq_shape");
 
   // The shared read data path is never held: every beat asked for has a place.
   a_rd_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_ready)
+  else mz_check_pkg::fail("enc: a_rd_taken");
 
   a_read_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_reserved <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) read_reserved <= 6'd32)
+  else mz_check_pkg::fail("enc: a_read_room");
 
   // PREEMPTION
   a_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 3'd4)
+  else mz_check_pkg::fail("enc: a_flight_bound");
 
   // From a queue-0 job event to the first block of that job, the loader begins at most one block
   // of the job in slot 0. An abort of either job ends the count, since an aborted job runs its
@@ -125,7 +132,8 @@ module mz_enc_checker (
   end
 
   a_preempt_one_block :
-  assert property (@(posedge clk) disable iff (!rst_n) watch_q |-> watch_begun_q <= 3'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) watch_q |-> watch_begun_q <= 3'd1)
+  else mz_check_pkg::fail("enc: a_preempt_one_block");
 
   // HEADERS
   a_cb_hold :
@@ -133,26 +141,32 @@ module mz_enc_checker (
       cb_valid && !cb_ready |=>
       cb_valid && $stable(
       {cb_buf, cb_skip, cb_first, cb_last, cb_bg, cb_fields}
-  ));
+  ))
+  else mz_check_pkg::fail("enc: a_cb_hold");
 
   a_skip_ends_job :
-  assert property (@(posedge clk) disable iff (!rst_n) cb_valid && cb_skip |-> cb_last);
+  assert property (@(posedge clk) disable iff (!rst_n) cb_valid && cb_skip |-> cb_last)
+  else mz_check_pkg::fail("enc: a_skip_ends_job");
 
   // CODE-WORD BUFFERS
   a_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> cw_free[cw_wr_buf]);
+  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> cw_free[cw_wr_buf])
+  else mz_check_pkg::fail("enc: a_write_free");
 
   a_write_col :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> cw_wr_col < 7'd66);
+  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> cw_wr_col < 7'd66)
+  else mz_check_pkg::fail("enc: a_write_col");
 
   // A buffer stays free from its release by RMT to the header that hands it over.
   a_free_until_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cw_free[0] && !(block_fire && !cb_buf) |=> cw_free[0]);
+      cw_free[0] && !(block_fire && !cb_buf) |=> cw_free[0])
+  else mz_check_pkg::fail("enc: a_free_until_header");
 
   a_free_until_header_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cw_free[1] && !(block_fire && cb_buf) |=> cw_free[1]);
+      cw_free[1] && !(block_fire && cb_buf) |=> cw_free[1])
+  else mz_check_pkg::fail("enc: a_free_until_header_1");
 
   // One block at a time: a buffer takes the columns of one code word, its header follows them,
   // and the other buffer is not written while a block is half written.
@@ -178,14 +192,17 @@ module mz_enc_checker (
 
   a_one_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cw_wr_en |-> (written_q[!cw_wr_buf] == 7'd0) || (written_q[!cw_wr_buf] >= 7'd50));
+      cw_wr_en |-> (written_q[!cw_wr_buf] == 7'd0) || (written_q[!cw_wr_buf] >= 7'd50))
+  else mz_check_pkg::fail("enc: a_one_block");
 
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> (written_q[cw_wr_buf] < 7'd66));
+  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> (written_q[cw_wr_buf] < 7'd66))
+  else mz_check_pkg::fail("enc: a_no_overwrite");
 
   a_header_after_columns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cb_valid && !cb_skip |-> (written_q[cb_buf] == written_full));
+      cb_valid && !cb_skip |-> (written_q[cb_buf] == written_full))
+  else mz_check_pkg::fail("enc: a_header_after_columns");
 
   // DESCRIPTOR READS
   // The scheduler keeps the descriptor of the slot it last loaded, so a job's descriptor is read
@@ -211,11 +228,13 @@ module mz_enc_checker (
   // The loader's byte window is cleared by draining, not by the block take, so it must be empty
   // whenever the loader is outside its payload state.
   a_window_empty_outside_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) !load_payload |-> load_window == 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !load_payload |-> load_window == 6'd0)
+  else mz_check_pkg::fail("enc: a_window_empty_outside_payload");
 
   a_desc_read_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_read && desc_seen_q && (desc_job == desc_last_job_q) |-> desc_start_q);
+      desc_read && desc_seen_q && (desc_job == desc_last_job_q) |-> desc_start_q)
+  else mz_check_pkg::fail("enc: a_desc_read_once");
 endmodule
 
 bind mz_enc mz_enc_checker u_enc_checker (

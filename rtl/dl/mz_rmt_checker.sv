@@ -33,58 +33,72 @@ module mz_rmt_checker (
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cb_ready && !wrreq_valid && !wr_valid && !done_valid);
+  assert property (@(posedge clk) !rst_n |-> !cb_ready && !wrreq_valid && !wr_valid && !done_valid)
+  else mz_check_pkg::fail("rmt: a_quiet_in_reset");
 
   // CODE WORDS
   a_cw_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> cw_free[cw_wr_buf] && cw_wr_col < 7'd68);
+  assert property (@(posedge clk) disable iff (!rst_n) cw_wr_en |-> cw_free[cw_wr_buf] && cw_wr_col < 7'd68)
+  else mz_check_pkg::fail("rmt: a_cw_write_free");
 
   a_cb_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cb_valid && !cb_ready |=> cb_valid && $stable(cb_fields));
+      cb_valid && !cb_ready |=> cb_valid && $stable(cb_fields))
+  else mz_check_pkg::fail("rmt: a_cb_held");
 
   // WRITE REQUESTS
   a_wrreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_id, wrreq_tag}));
+      wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_id, wrreq_tag}))
+  else mz_check_pkg::fail("rmt: a_wrreq_held");
 
   a_wrreq_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       wrreq_valid |-> wrreq_addr[5:0] == 6'd0 && wrreq_beats != 16'd0 && wrreq_id < 4'd8 &&
-      wrreq_tag[15:6] == 10'd0 && wrreq_id[2:0] == wrreq_tag[5:3]);
+      wrreq_tag[15:6] == 10'd0 && wrreq_id[2:0] == wrreq_tag[5:3])
+  else mz_check_pkg::fail("rmt: a_wrreq_shape");
 
   a_wr_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable({wr_data, wr_strb}));
+      wr_valid && !wr_ready |=> wr_valid && $stable({wr_data, wr_strb}))
+  else mz_check_pkg::fail("rmt: a_wr_held");
 
   // A partial beat is only the job's last, with whole low bytes written.
   a_wr_strobe_prefix :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid |-> wr_strb != 64'd0 && ((wr_strb + 64'd1) & wr_strb) == 64'd0);
+      wr_valid |-> wr_strb != 64'd0 && ((wr_strb + 64'd1) & wr_strb) == 64'd0)
+  else mz_check_pkg::fail("rmt: a_wr_strobe_prefix");
 
   a_issued_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_issued |-> unissued != 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) wrreq_issued |-> unissued != 6'd0)
+  else mz_check_pkg::fail("rmt: a_issued_expected");
 
   // COMPLETION
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_ready |=> done_valid && $stable({done_job, done_rec}));
+      done_valid && !done_ready |=> done_valid && $stable({done_job, done_rec}))
+  else mz_check_pkg::fail("rmt: a_done_held");
 
   a_done_after_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !wrreq_valid || wrreq_tag[5:0] != done_job);
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !wrreq_valid || wrreq_tag[5:0] != done_job)
+  else mz_check_pkg::fail("rmt: a_done_after_issue");
 
   a_done_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> done_rec[7:0] inside {8'd0, 8'd3, 8'd6} && done_rec[63:8] == 56'd0);
+      done_valid |-> done_rec[7:0] inside {8'd0, 8'd3, 8'd6} && done_rec[63:8] == 56'd0)
+  else mz_check_pkg::fail("rmt: a_done_status");
 
   // IDLE
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> !wrreq_valid && !wr_valid && !done_valid && tps_full == 2'd0 && cw_free == 2'b11);
+      idle |-> !wrreq_valid && !wr_valid && !done_valid && tps_full == 2'd0 && cw_free == 2'b11)
+  else mz_check_pkg::fail("rmt: a_idle_quiet");
 
   // The walk takes the first column's length from these fields over the two cycles before its start
+  a_walk_fields_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_start |-> $stable(walk_fields) && $past($stable(walk_fields)));
+      walk_start |-> $stable(walk_fields) && $past($stable(walk_fields)))
+  else mz_check_pkg::fail("rmt: a_walk_fields_stable");
 
 endmodule
 

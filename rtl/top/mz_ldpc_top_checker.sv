@@ -118,65 +118,77 @@ module mz_ldpc_top_checker #(
   assert property (@(posedge clk)
       !rst_n |-> !s_axis_llr_tready && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready &&
                  !m_axi_arvalid && !m_axi_rready && !s_axil_awready && !s_axil_wready &&
-                 !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid && irq == 8'd0);
+                 !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid && irq == 8'd0)
+  else mz_check_pkg::fail("ldpc_top: a_quiet_in_reset");
 
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({s_axis_llr_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid,
                    m_axi_rready, s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
-                   s_axil_rvalid, irq}));
+                   s_axil_rvalid, irq}))
+  else mz_check_pkg::fail("ldpc_top: a_known_outputs");
 
   // AXI4 REQUESTS
   a_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
       $stable({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache,
-               m_axi_arprot}));
+               m_axi_arprot}))
+  else mz_check_pkg::fail("ldpc_top: a_ar_held");
 
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
       $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst, m_axi_awcache,
-               m_axi_awprot}));
+               m_axi_awprot}))
+  else mz_check_pkg::fail("ldpc_top: a_aw_held");
 
   a_w_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
-      $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+      $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
+  else mz_check_pkg::fail("ldpc_top: a_w_held");
 
   a_ar_form :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 &&
                         m_axi_arcache == 4'b0011 && m_axi_arprot == 3'd0 &&
                         m_axi_araddr[5:0] == 6'd0 && m_axi_arlen < 8'(MAX_BEATS) &&
-                        {1'b0, m_axi_araddr[11:6]} + m_axi_arlen < 8'd64);
+                        {1'b0, m_axi_araddr[11:6]} + m_axi_arlen < 8'd64)
+  else mz_check_pkg::fail("ldpc_top: a_ar_form");
 
   a_aw_form :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01 &&
                         m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0 &&
                         m_axi_awaddr[5:0] == 6'd0 && m_axi_awlen < 8'(MAX_BEATS) &&
-                        {1'b0, m_axi_awaddr[11:6]} + m_axi_awlen < 8'd64);
+                        {1'b0, m_axi_awaddr[11:6]} + m_axi_awlen < 8'd64)
+  else mz_check_pkg::fail("ldpc_top: a_aw_form");
 
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid <= 4'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid <= 4'd2)
+  else mz_check_pkg::fail("ldpc_top: a_ar_id");
 
   a_aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid <= 4'd8)
+  else mz_check_pkg::fail("ldpc_top: a_aw_id");
 
   // The write data of a burst is staged before its address goes out, so W has no bubbles.
   a_w_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !m_axi_wlast |=> m_axi_wvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !m_axi_wlast |=> m_axi_wvalid)
+  else mz_check_pkg::fail("ldpc_top: a_w_no_gap");
 
   // AXI4 RESPONSES FROM THE MEMORY
   a_r_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid && !m_axi_rready |=> m_axi_rvalid &&
-      $stable({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}));
+      $stable({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast}))
+  else mz_check_pkg::fail("ldpc_top: a_r_held");
 
   a_b_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable({m_axi_bid, m_axi_bresp}));
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable({m_axi_bid, m_axi_bresp}))
+  else mz_check_pkg::fail("ldpc_top: a_b_held");
 
   // OUTSTANDING BURSTS PER ID
   int reads_open[IDS];
@@ -233,51 +245,63 @@ module mz_ldpc_top_checker #(
   end
 
   a_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_total <= MAX_READS);
+  assert property (@(posedge clk) disable iff (!rst_n) reads_total <= MAX_READS)
+  else mz_check_pkg::fail("ldpc_top: a_reads_bounded");
 
   a_writes_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_total <= MAX_WRITES);
+  assert property (@(posedge clk) disable iff (!rst_n) writes_total <= MAX_WRITES)
+  else mz_check_pkg::fail("ldpc_top: a_writes_bounded");
 
   a_w_len :
-  assert property (@(posedge clk) disable iff (!rst_n) !w_len_bad);
+  assert property (@(posedge clk) disable iff (!rst_n) !w_len_bad)
+  else mz_check_pkg::fail("ldpc_top: a_w_len");
 
   a_w_beats_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) w_beats < MAX_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n) w_beats < MAX_BEATS)
+  else mz_check_pkg::fail("ldpc_top: a_w_beats_bounded");
 
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) !r_unexpected);
+  assert property (@(posedge clk) disable iff (!rst_n) !r_unexpected)
+  else mz_check_pkg::fail("ldpc_top: a_r_expected");
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) !b_unexpected);
+  assert property (@(posedge clk) disable iff (!rst_n) !b_unexpected)
+  else mz_check_pkg::fail("ldpc_top: a_b_expected");
 
   // AXI4-LITE
   a_lite_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid &&
-      $stable({s_axil_awaddr, s_axil_awprot}));
+      $stable({s_axil_awaddr, s_axil_awprot}))
+  else mz_check_pkg::fail("ldpc_top: a_lite_aw_held");
 
   a_lite_w_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable({s_axil_wdata, s_axil_wstrb}));
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable({s_axil_wdata, s_axil_wstrb}))
+  else mz_check_pkg::fail("ldpc_top: a_lite_w_held");
 
   a_lite_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid &&
-      $stable({s_axil_araddr, s_axil_arprot}));
+      $stable({s_axil_araddr, s_axil_arprot}))
+  else mz_check_pkg::fail("ldpc_top: a_lite_ar_held");
 
   a_lite_b_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else mz_check_pkg::fail("ldpc_top: a_lite_b_held");
 
   a_lite_r_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}));
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
+  else mz_check_pkg::fail("ldpc_top: a_lite_r_held");
 
   // A refused ring base write answers SLVERR, which the JFE checker ties to the refusal
   a_lite_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
       (s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10) and
-      (s_axil_rvalid |-> s_axil_rresp == 2'b00));
+      (s_axil_rvalid |-> s_axil_rresp == 2'b00))
+  else mz_check_pkg::fail("ldpc_top: a_lite_okay");
 
   // The slave serves one transaction at a time, so each channel pair has at most one open.
   int lite_aw_open;
@@ -297,23 +321,28 @@ module mz_ldpc_top_checker #(
   end
 
   a_lite_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) lite_aw_open <= 1 && lite_w_open <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n) lite_aw_open <= 1 && lite_w_open <= 1)
+  else mz_check_pkg::fail("ldpc_top: a_lite_one_write");
 
   a_lite_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) lite_ar_open <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n) lite_ar_open <= 1)
+  else mz_check_pkg::fail("ldpc_top: a_lite_one_read");
 
   a_lite_b_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid |-> lite_aw_open == 1 && lite_w_open == 1);
+      s_axil_bvalid |-> lite_aw_open == 1 && lite_w_open == 1)
+  else mz_check_pkg::fail("ldpc_top: a_lite_b_after_write");
 
   a_lite_r_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> lite_ar_open == 1);
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> lite_ar_open == 1)
+  else mz_check_pkg::fail("ldpc_top: a_lite_r_after_read");
 
   // LLR INGRESS
   a_stream_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_llr_tvalid && !s_axis_llr_tready |=> s_axis_llr_tvalid &&
-      $stable({s_axis_llr_tdata, s_axis_llr_tuser, s_axis_llr_tlast}));
+      $stable({s_axis_llr_tdata, s_axis_llr_tuser, s_axis_llr_tlast}))
+  else mz_check_pkg::fail("ldpc_top: a_stream_held");
 
   // The tag is the same on every beat of a packet.
   logic       in_packet;
@@ -331,7 +360,8 @@ module mz_ldpc_top_checker #(
 
   a_stream_tag_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stream_fire && in_packet |-> s_axis_llr_tuser == packet_tag);
+      stream_fire && in_packet |-> s_axis_llr_tuser == packet_tag)
+  else mz_check_pkg::fail("ldpc_top: a_stream_tag_steady");
 
   // ENCODE RECORD AFTER ITS OUTPUT
   // An encode job completes only once every output request of it has its last burst in AW, so
@@ -361,7 +391,8 @@ module mz_ldpc_top_checker #(
   end
 
   a_encode_record_after_output :
-  assert property (@(posedge clk) disable iff (!rst_n) !record_early);
+  assert property (@(posedge clk) disable iff (!rst_n) !record_early)
+  else mz_check_pkg::fail("ldpc_top: a_encode_record_after_output");
 
   // HARQ WRITE-BACK OPEN AT THE NEXT PREFETCH
   // Every block passes the prefetch handshake in stream order, HARQ or not, and its write-back is
@@ -475,10 +506,12 @@ module mz_ldpc_top_checker #(
   end
 
   a_harq_write_open_at_read :
-  assert property (@(posedge clk) disable iff (!rst_n) !harq_unguarded);
+  assert property (@(posedge clk) disable iff (!rst_n) !harq_unguarded)
+  else mz_check_pkg::fail("ldpc_top: a_harq_write_open_at_read");
 
   a_harq_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !harq_response_unknown);
+  assert property (@(posedge clk) disable iff (!rst_n) !harq_response_unknown)
+  else mz_check_pkg::fail("ldpc_top: a_harq_response_known");
 
   c_harq_read_behind_write :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -94,46 +94,56 @@ module mz_dma_checker (
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready);
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready)
+  else mz_check_pkg::fail("dma: a_quiet_in_reset");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({arvalid, awvalid, wvalid, rready, bready, rdreq_ready, rd_valid, wrreq_ready,
-                   wr_ready, wrrsp_valid, hz_ready}));
+                   wr_ready, wrrsp_valid, hz_ready}))
+  else mz_check_pkg::fail("dma: a_known_controls");
 
   // AXI BURST FORM
   a_ar_form :
   assert property (@(posedge clk) disable iff (!rst_n)
       arvalid |-> arsize == 3'd6 && arburst == 2'b01 && arcache == 4'b0011 && arprot == 3'd0 &&
-                  araddr[5:0] == 6'd0 && arlen < 8'd64 && {1'b0, araddr[11:6]} + arlen < 8'd64);
+                  araddr[5:0] == 6'd0 && arlen < 8'd64 && {1'b0, araddr[11:6]} + arlen < 8'd64)
+  else mz_check_pkg::fail("dma: a_ar_form");
 
   a_aw_form :
   assert property (@(posedge clk) disable iff (!rst_n)
       awvalid |-> awsize == 3'd6 && awburst == 2'b01 && awcache == 4'b0011 && awprot == 3'd0 &&
-                  awaddr[5:0] == 6'd0 && awlen < 8'd64 && {1'b0, awaddr[11:6]} + awlen < 8'd64);
+                  awaddr[5:0] == 6'd0 && awlen < 8'd64 && {1'b0, awaddr[11:6]} + awlen < 8'd64)
+  else mz_check_pkg::fail("dma: a_aw_form");
 
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arid < 4'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arid < 4'd3)
+  else mz_check_pkg::fail("dma: a_ar_id");
 
   a_aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awid <= HARQ_WRITE_ID);
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awid <= HARQ_WRITE_ID)
+  else mz_check_pkg::fail("dma: a_aw_id");
 
   // AXI HANDSHAKES
   a_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arvalid && !arready |=> arvalid && $stable({arid, araddr, arlen}));
+      arvalid && !arready |=> arvalid && $stable({arid, araddr, arlen}))
+  else mz_check_pkg::fail("dma: a_ar_held");
 
   a_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid && !awready |=> awvalid && $stable({awid, awaddr, awlen}));
+      awvalid && !awready |=> awvalid && $stable({awid, awaddr, awlen}))
+  else mz_check_pkg::fail("dma: a_aw_held");
 
   a_w_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}));
+      wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
+  else mz_check_pkg::fail("dma: a_w_held");
 
   // Write staging: once a burst has started on W its beats follow back to back.
   a_w_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !wlast |=> wvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !wlast |=> wvalid)
+  else mz_check_pkg::fail("dma: a_w_no_gap");
 
   // OUTSTANDING BURSTS
   int reads_open;
@@ -150,13 +160,16 @@ module mz_dma_checker (
   end
 
   a_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= MAX_READS);
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= MAX_READS)
+  else mz_check_pkg::fail("dma: a_reads_bounded");
 
   a_writes_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= MAX_WRITES);
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= MAX_WRITES)
+  else mz_check_pkg::fail("dma: a_writes_bounded");
 
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> reads_open > 0 || ar_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> reads_open > 0 || ar_fire)
+  else mz_check_pkg::fail("dma: a_r_expected");
 
   // W BURST LENGTHS
   // AW lengths and W burst lengths are paired in order, whichever comes first.
@@ -191,10 +204,12 @@ module mz_dma_checker (
   end
 
   a_w_len :
-  assert property (@(posedge clk) disable iff (!rst_n) !w_len_bad);
+  assert property (@(posedge clk) disable iff (!rst_n) !w_len_bad)
+  else mz_check_pkg::fail("dma: a_w_len");
 
   a_w_beats_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) w_beats < 64);
+  assert property (@(posedge clk) disable iff (!rst_n) w_beats < 64)
+  else mz_check_pkg::fail("dma: a_w_beats_bounded");
 
   // CLIENT HANDSHAKES
   genvar client;
@@ -203,17 +218,20 @@ module mz_dma_checker (
       a_rdreq_held :
       assert property (@(posedge clk) disable iff (!rst_n)
           rdreq_valid[client] && !rdreq_ready[client] |=> rdreq_valid[client] &&
-          $stable({rdreq_addr[client*64+:64], rdreq_beats[client*16+:16], rdreq_first[client]}));
+          $stable({rdreq_addr[client*64+:64], rdreq_beats[client*16+:16], rdreq_first[client]}))
+      else mz_check_pkg::fail("dma: a_rdreq_held");
 
       a_rdreq_form :
       assert property (@(posedge clk) disable iff (!rst_n)
           rdreq_valid[client] |-> rdreq_addr[client*64+:6] == 6'd0 &&
-                                  rdreq_beats[client*16+:16] != 16'd0);
+                                  rdreq_beats[client*16+:16] != 16'd0)
+      else mz_check_pkg::fail("dma: a_rdreq_form");
 
       a_rd_held :
       assert property (@(posedge clk) disable iff (!rst_n)
           rd_valid[client] && !rd_ready[client] |=> rd_valid[client] &&
-          $stable({rd_data, rd_err, rd_last}));
+          $stable({rd_data, rd_err, rd_last}))
+      else mz_check_pkg::fail("dma: a_rd_held");
 
       // The last flag closes each request after exactly its beats.
       int req_beats[$];
@@ -246,7 +264,8 @@ module mz_dma_checker (
       end
 
       a_rd_last :
-      assert property (@(posedge clk) disable iff (!rst_n) !last_bad);
+      assert property (@(posedge clk) disable iff (!rst_n) !last_bad)
+      else mz_check_pkg::fail("dma: a_rd_last");
     end
 
     for (client = 0; client < WR_CLIENTS; client++) begin : g_wr
@@ -254,17 +273,20 @@ module mz_dma_checker (
       assert property (@(posedge clk) disable iff (!rst_n)
           wrreq_valid[client] && !wrreq_ready[client] |=> wrreq_valid[client] &&
           $stable({wrreq_addr[client*64+:64], wrreq_beats[client*16+:16], wrreq_id[client*4+:4],
-                   wrreq_tag[client*16+:16], wrreq_last[client]}));
+                   wrreq_tag[client*16+:16], wrreq_last[client]}))
+      else mz_check_pkg::fail("dma: a_wrreq_held");
 
       a_wrreq_form :
       assert property (@(posedge clk) disable iff (!rst_n)
           wrreq_valid[client] |-> wrreq_addr[client*64+:6] == 6'd0 &&
-                                  wrreq_beats[client*16+:16] != 16'd0);
+                                  wrreq_beats[client*16+:16] != 16'd0)
+      else mz_check_pkg::fail("dma: a_wrreq_form");
 
       a_wr_held :
       assert property (@(posedge clk) disable iff (!rst_n)
           wr_valid[client] && !wr_ready[client] |=> wr_valid[client] &&
-          $stable({wr_data[client*512+:512], wr_strb[client*64+:64]}));
+          $stable({wr_data[client*512+:512], wr_strb[client*64+:64]}))
+      else mz_check_pkg::fail("dma: a_wr_held");
 
       // Every response names a request of its client that has none yet.
       int open_tags[$];
@@ -289,7 +311,8 @@ module mz_dma_checker (
       end
 
       a_wrrsp_matches :
-      assert property (@(posedge clk) disable iff (!rst_n) !rsp_bad);
+      assert property (@(posedge clk) disable iff (!rst_n) !rsp_bad)
+      else mz_check_pkg::fail("dma: a_wrrsp_matches");
 
       // Every issued pulse ends a request taken earlier, in order.
       int unissued;
@@ -304,43 +327,53 @@ module mz_dma_checker (
       end
 
       a_issued_after_request :
-      assert property (@(posedge clk) disable iff (!rst_n) wrreq_issued[client] |-> unissued > 0);
+      assert property (@(posedge clk) disable iff (!rst_n) wrreq_issued[client] |-> unissued > 0)
+      else mz_check_pkg::fail("dma: a_issued_after_request");
     end
   endgenerate
 
   a_wrreq_harq_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid[0] |-> wrreq_id[3:0] == HARQ_WRITE_ID);
+      wrreq_valid[0] |-> wrreq_id[3:0] == HARQ_WRITE_ID)
+  else mz_check_pkg::fail("dma: a_wrreq_harq_id");
 
   a_wrreq_queue_id :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[1] |-> wrreq_id[7:4] < 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[1] |-> wrreq_id[7:4] < 4'd8)
+  else mz_check_pkg::fail("dma: a_wrreq_queue_id");
 
   a_wrreq_output_id :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[2] |-> wrreq_id[11:8] < 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[2] |-> wrreq_id[11:8] < 4'd8)
+  else mz_check_pkg::fail("dma: a_wrreq_output_id");
 
   // An issued pulse follows the AW push of the request's last burst, and that burst leaves AW
   // before any burst pushed later, so a write taken after the pulse cannot overtake it.
   a_issued_in_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) |wrreq_issued |-> awvalid || $past(aw_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) |wrreq_issued |-> awvalid || $past(aw_fire))
+  else mz_check_pkg::fail("dma: a_issued_in_aw");
 
   a_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wrrsp_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wrrsp_valid))
+  else mz_check_pkg::fail("dma: a_one_response");
 
   a_one_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_valid))
+  else mz_check_pkg::fail("dma: a_one_reader");
 
   a_hz_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}));
+      hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}))
+  else mz_check_pkg::fail("dma: a_hz_held");
 
   a_rdreq_area_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid[HARQ_CLIENT] && !rdreq_ready[HARQ_CLIENT] |=> $stable(rdreq_area));
+      rdreq_valid[HARQ_CLIENT] && !rdreq_ready[HARQ_CLIENT] |=> $stable(rdreq_area))
+  else mz_check_pkg::fail("dma: a_rdreq_area_held");
 
   a_rdreq_area_form :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdreq_valid[HARQ_CLIENT] && rdreq_first[HARQ_CLIENT] |->
-      rdreq_area >= rdreq_beats[HARQ_CLIENT*16+:16]);
+      rdreq_area >= rdreq_beats[HARQ_CLIENT*16+:16])
+  else mz_check_pkg::fail("dma: a_rdreq_area_form");
 
   // HARQ ORDERING
   // A shadow of the hazard entries by serial number. A HARQ read request with rdreq_first takes a
@@ -445,15 +478,18 @@ module mz_dma_checker (
   for (genvar client = 0; client < 3; client++) begin : g_read_split
     a_read_pending_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_pend_valid[client] |-> rd_pend_beats[client*16+:16] != 16'd0);
+        rd_pend_valid[client] |-> rd_pend_beats[client*16+:16] != 16'd0)
+    else mz_check_pkg::fail("dma: a_read_pending_nonempty");
 
     a_read_last_flag :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_last_count[client*6+:6] != 6'd0 |-> rd_last_newest[client] || rd_act_valid[client]);
+        rd_last_count[client*6+:6] != 6'd0 |-> rd_last_newest[client] || rd_act_valid[client])
+    else mz_check_pkg::fail("dma: a_read_last_flag");
   end
 
   a_harq_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !order_bad);
+  assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
+  else mz_check_pkg::fail("dma: a_harq_read_after_write");
 
 endmodule
 

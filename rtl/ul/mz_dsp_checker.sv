@@ -65,31 +65,38 @@ module mz_dsp_checker #(
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !tready && !cbq_valid && !rx_valid && cmd_valid == '0 && !drop_valid && drain_valid == 8'd0);
+      !tready && !cbq_valid && !rx_valid && cmd_valid == '0 && !drop_valid && drain_valid == 8'd0)
+  else mz_check_pkg::fail("dsp: a_quiet_in_reset");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({tready, held, closed, cbq_valid, cbp_ready, rx_valid, cmd_valid, eng_abort,
-                   drop_valid, drain_valid}));
+                   drop_valid, drain_valid}))
+  else mz_check_pkg::fail("dsp: a_known_controls");
 
   // INGRESS
   a_stream_source_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid && !tready |=> tvalid && $stable(tuser));
+      tvalid && !tready |=> tvalid && $stable(tuser))
+  else mz_check_pkg::fail("dsp: a_stream_source_rule");
 
   a_accept_only_matched :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tready |-> ing_state inside {ST_STREAM, ST_DROP, ST_DISCARD});
+      tready |-> ing_state inside {ST_STREAM, ST_DROP, ST_DISCARD})
+  else mz_check_pkg::fail("dsp: a_accept_only_matched");
 
   a_closed_takes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) closed |-> !tready && !held);
+  assert property (@(posedge clk) disable iff (!rst_n) closed |-> !tready && !held)
+  else mz_check_pkg::fail("dsp: a_closed_takes_nothing");
 
   a_rx_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> rx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> rx_valid)
+  else mz_check_pkg::fail("dsp: a_rx_held");
 
   a_cbq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbq_valid && !cbq_ready |=> cbq_valid && $stable({cbq_job, cbq_cb}));
+      cbq_valid && !cbq_ready |=> cbq_valid && $stable({cbq_job, cbq_cb}))
+  else mz_check_pkg::fail("dsp: a_cbq_held");
 
   // The match takes the abort level registered, two cycles before the request. The delayed
   // levels are indexed by the current job, because $past of an indexed level delays the index too.
@@ -101,59 +108,71 @@ module mz_dsp_checker #(
 
   a_cbq_of_open_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(cbq_valid) |-> !abort_d2[cbq_job[5:3]]);
+      $rose(cbq_valid) |-> !abort_d2[cbq_job[5:3]])
+  else mz_check_pkg::fail("dsp: a_cbq_of_open_queue");
 
   // DRAIN TABLE
   for (genvar entry = 0; entry < 8; entry++) begin : g_drain
     a_live_entry_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
-        drain_valid[entry] |-> drain_count[entry*16+:16] != 16'd0);
+        drain_valid[entry] |-> drain_count[entry*16+:16] != 16'd0)
+    else mz_check_pkg::fail("dsp: a_live_entry_counts");
   end
 
   // POOL
   // Queues other than 0 never hold the last buffer, so a queue-0 block always finds one.
   a_reserved_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(buf_low) <= BUFFERS - 1);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(buf_low) <= BUFFERS - 1)
+  else mz_check_pkg::fail("dsp: a_reserved_buffer");
 
   a_claim_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      claim |-> buf_free[claim_buf] && (claim_queue == 3'd0 || $countones(buf_low) < BUFFERS - 1));
+      claim |-> buf_free[claim_buf] && (claim_queue == 3'd0 || $countones(buf_low) < BUFFERS - 1))
+  else mz_check_pkg::fail("dsp: a_claim_free");
 
   a_done_of_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cb_done_valid |-> !buf_free[cb_done_buf] && !buf_ready[cb_done_buf] && !buf_run[cb_done_buf]);
+      cb_done_valid |-> !buf_free[cb_done_buf] && !buf_ready[cb_done_buf] && !buf_run[cb_done_buf])
+  else mz_check_pkg::fail("dsp: a_done_of_claimed");
 
   a_write_to_receiving :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ib_wr_en |-> !buf_free[ib_wr_buf] && !buf_ready[ib_wr_buf] && !buf_run[ib_wr_buf]);
+      ib_wr_en |-> !buf_free[ib_wr_buf] && !buf_ready[ib_wr_buf] && !buf_run[ib_wr_buf])
+  else mz_check_pkg::fail("dsp: a_write_to_receiving");
 
   // ENGINES
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_eng
     a_cmd_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         cmd_valid[engine] && !cmd_ready[engine] |=> cmd_valid[engine] &&
-        $stable(eng_prm[engine*CBP_W+:CBP_W]));
+        $stable(eng_prm[engine*CBP_W+:CBP_W]))
+    else mz_check_pkg::fail("dsp: a_cmd_held");
 
     a_result_of_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        res_valid[engine] && res_ready[engine] |-> eng_busy[engine]);
+        res_valid[engine] && res_ready[engine] |-> eng_busy[engine])
+    else mz_check_pkg::fail("dsp: a_result_of_busy");
 
     a_reads_of_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) ib_rd_en[engine] |-> eng_busy[engine]);
+    assert property (@(posedge clk) disable iff (!rst_n) ib_rd_en[engine] |-> eng_busy[engine])
+    else mz_check_pkg::fail("dsp: a_reads_of_busy");
 
     a_abort_of_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) eng_abort[engine] |-> eng_busy[engine]);
+    assert property (@(posedge clk) disable iff (!rst_n) eng_abort[engine] |-> eng_busy[engine])
+    else mz_check_pkg::fail("dsp: a_abort_of_busy");
   end
 
   // START ORDER
   // A block starts only when no older block of its queue waits, and never ahead of a waiting
   // queue-0 block, which keeps blocks of a queue in arrival order across the engines.
   a_oldest_of_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> start_older == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> start_older == '0)
+  else mz_check_pkg::fail("dsp: a_oldest_of_queue");
 
   a_queue0_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start && start_queue != 3'd0 |-> q0_ready == '0);
+      start && start_queue != 3'd0 |-> q0_ready == '0)
+  else mz_check_pkg::fail("dsp: a_queue0_first");
 
   // OWNERSHIP
   // An engine that is not idle owns exactly one running buffer, no two engines share one, and
@@ -166,22 +185,26 @@ module mz_dsp_checker #(
   end
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_valid & ~cmd_valid_d));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_valid & ~cmd_valid_d))
+  else mz_check_pkg::fail("dsp: a_one_grant");
 
   a_start_of_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> buf_ready[start_buf]);
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> buf_ready[start_buf])
+  else mz_check_pkg::fail("dsp: a_start_of_ready");
 
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_owner
     a_engine_owns_buffer :
     assert property (@(posedge clk) disable iff (!rst_n)
         !eng_idle[engine] |-> eng_buf[engine*3+:3] < BUFFERS && buf_run[eng_buf[engine*3+:3]] &&
-                              buf_eng[eng_buf[engine*3+:3]*2+:2] == engine);
+                              buf_eng[eng_buf[engine*3+:3]*2+:2] == engine)
+    else mz_check_pkg::fail("dsp: a_engine_owns_buffer");
 
     for (genvar peer = 0; peer < NUM_ENGINES; peer++) begin : g_peer
       if (peer != engine) begin : g_other
         a_buffer_not_shared :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !eng_idle[engine] && !eng_idle[peer] |-> eng_buf[engine*3+:3] != eng_buf[peer*3+:3]);
+            !eng_idle[engine] && !eng_idle[peer] |-> eng_buf[engine*3+:3] != eng_buf[peer*3+:3])
+        else mz_check_pkg::fail("dsp: a_buffer_not_shared");
       end
     end
   end
@@ -194,7 +217,8 @@ module mz_dsp_checker #(
     end
 
     a_running_buffer_owned :
-    assert property (@(posedge clk) disable iff (!rst_n) buf_run[buffer] |-> holder != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) buf_run[buffer] |-> holder != '0)
+    else mz_check_pkg::fail("dsp: a_running_buffer_owned");
   end
 
   // COVER

@@ -55,86 +55,106 @@ module mz_hcb_checker (
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !rdreq_valid && !wrreq_valid && !hz_valid && !wr_valid && !dec_valid && !wb_valid);
+      !rdreq_valid && !wrreq_valid && !hz_valid && !wr_valid && !dec_valid && !wb_valid)
+  else mz_check_pkg::fail("hcb: a_quiet_in_reset");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({rdreq_valid, rd_ready, wrreq_valid, wr_valid, hz_valid, pf_ready,
-                   walk_ready, chk_ready, dec_valid, verdict_valid, wb_valid}));
+                   walk_ready, chk_ready, dec_valid, verdict_valid, wb_valid}))
+  else mz_check_pkg::fail("hcb: a_known_controls");
 
   // REQUEST HANDSHAKES
   a_rdreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable({rdreq_addr, rdreq_beats,
-                                                                 rdreq_first, rdreq_area}));
+                                                                 rdreq_first, rdreq_area}))
+  else mz_check_pkg::fail("hcb: a_rdreq_held");
 
   a_wrreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_tag,
-                                                                 wrreq_last}));
+                                                                 wrreq_last}))
+  else mz_check_pkg::fail("hcb: a_wrreq_held");
 
   a_hz_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}));
+      hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}))
+  else mz_check_pkg::fail("hcb: a_hz_held");
 
   a_wr_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid)
+  else mz_check_pkg::fail("hcb: a_wr_held");
 
   a_dec_held :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid)
+  else mz_check_pkg::fail("hcb: a_dec_held");
 
   a_read_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid |-> rdreq_beats >= 16'd1 && rdreq_beats <= 16'd32 && rdreq_addr[5:0] == 6'd0);
+      rdreq_valid |-> rdreq_beats >= 16'd1 && rdreq_beats <= 16'd32 && rdreq_addr[5:0] == 6'd0)
+  else mz_check_pkg::fail("hcb: a_read_shape");
 
   // The first request of a block gives the whole area, which its own beats never exceed
   a_read_area :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && rdreq_first |-> rdreq_area >= rdreq_beats && rdreq_area <= 16'd1024);
+      rdreq_valid && rdreq_first |-> rdreq_area >= rdreq_beats && rdreq_area <= 16'd1024)
+  else mz_check_pkg::fail("hcb: a_read_area");
 
   a_write_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid |-> wrreq_beats >= 16'd1 && wrreq_beats <= 16'd32 && wrreq_addr[5:0] == 6'd0);
+      wrreq_valid |-> wrreq_beats >= 16'd1 && wrreq_beats <= 16'd32 && wrreq_addr[5:0] == 6'd0)
+  else mz_check_pkg::fail("hcb: a_write_shape");
 
   a_hazard_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hz_valid |-> hz_addr[5:0] == 6'd0 && hz_bytes[5:0] == 6'd0 && hz_bytes != 16'd0);
+      hz_valid |-> hz_addr[5:0] == 6'd0 && hz_bytes[5:0] == 6'd0 && hz_bytes != 16'd0)
+  else mz_check_pkg::fail("hcb: a_hazard_shape");
 
   // PREFETCH
   // Requests are made only into free FIFO space, so read data is never refused.
   a_prefetch_space :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_inflight + pf_count <= 10'd256);
+  assert property (@(posedge clk) disable iff (!rst_n) pf_inflight + pf_count <= 10'd256)
+  else mz_check_pkg::fail("hcb: a_prefetch_space");
 
   a_read_data_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_ready)
+  else mz_check_pkg::fail("hcb: a_read_data_taken");
 
   a_stored_when_popped :
-  assert property (@(posedge clk) disable iff (!rst_n) st_pop |-> st_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) st_pop |-> st_valid)
+  else mz_check_pkg::fail("hcb: a_stored_when_popped");
 
   a_stored_only_when_combining :
   assert property (@(posedge clk) disable iff (!rst_n)
-      st_pop |-> chk_valid && chk_ready && chk_read && chk_stride);
+      st_pop |-> chk_valid && chk_ready && chk_read && chk_stride)
+  else mz_check_pkg::fail("hcb: a_stored_only_when_combining");
 
   // WRITE-BACK
   // Write-backs share ID 8, so responses return in request order and belong to the oldest block.
   a_response_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrrsp_valid && !wb_head_done |-> wb_used != 3'd0 && wrrsp_tag == wb_head_tag);
+      wrrsp_valid && !wb_head_done |-> wb_used != 3'd0 && wrrsp_tag == wb_head_tag)
+  else mz_check_pkg::fail("hcb: a_response_in_order");
 
   a_block_queue_range :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_used <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_used <= 3'd4)
+  else mz_check_pkg::fail("hcb: a_block_queue_range");
 
   a_unrequested_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_unreq <= 7'd64 && wb_staged <= 7'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_unreq <= 7'd64 && wb_staged <= 7'd64)
+  else mz_check_pkg::fail("hcb: a_unrequested_staged");
 
   // A walk's first beat is taken only once the previous walk is fully requested, so no request
   // waits on the address sum with more than that beat unrequested.
   a_settle_after_first :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_settle |-> wb_unreq == 7'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_settle |-> wb_unreq == 7'd1)
+  else mz_check_pkg::fail("hcb: a_settle_after_first");
 
   a_walk_open_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hz_valid && hz_ready |-> walk_valid && walk_ready && wb_used < 3'd4);
+      hz_valid && hz_ready |-> walk_valid && walk_ready && wb_used < 3'd4)
+  else mz_check_pkg::fail("hcb: a_walk_open_needs_room");
 
   // COVER
   c_refill : cover property (@(posedge clk) disable iff (!rst_n)

@@ -72,54 +72,68 @@ module mz_jfe_checker #(
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
       !awready && !wready && !bvalid && !arready && !rvalid && !rdreq_valid && !rd_ready &&
-      !job_valid && !cpl_valid && irq == 8'd0);
+      !job_valid && !cpl_valid && irq == 8'd0)
+  else mz_check_pkg::fail("jfe: a_quiet_in_reset");
 
   // AXI4-LITE
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid)
+  else mz_check_pkg::fail("jfe: a_b_held");
 
   a_r_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rvalid && !rready |=> rvalid && $stable(rdata));
+      rvalid && !rready |=> rvalid && $stable(rdata))
+  else mz_check_pkg::fail("jfe: a_r_held");
 
   a_one_transaction :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rvalid && bvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rvalid && bvalid))
+  else mz_check_pkg::fail("jfe: a_one_transaction");
 
   // DESCRIPTOR FETCH
   a_rdreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable(rdreq_addr));
+      rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable(rdreq_addr))
+  else mz_check_pkg::fail("jfe: a_rdreq_held");
 
   a_rdreq_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) rdreq_valid |-> rdreq_beats == 16'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) rdreq_valid |-> rdreq_beats == 16'd1)
+  else mz_check_pkg::fail("jfe: a_rdreq_one_beat");
 
   a_rdreq_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) rdreq_valid |-> rdreq_addr[5:0] == 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) rdreq_valid |-> rdreq_addr[5:0] == 6'd0)
+  else mz_check_pkg::fail("jfe: a_rdreq_aligned");
 
   a_beat_has_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ready |-> fetch_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ready |-> fetch_pending)
+  else mz_check_pkg::fail("jfe: a_beat_has_fetch");
 
   // JOB EVENTS
   a_job_slot_in_table :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_id[2:0] < JOBS_PER_QUEUE);
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_id[2:0] < JOBS_PER_QUEUE)
+  else mz_check_pkg::fail("jfe: a_job_slot_in_table");
 
   a_job_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_valid, cpl_valid, cpl_done_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_valid, cpl_valid, cpl_done_valid}))
+  else mz_check_pkg::fail("jfe: a_job_known");
 
   // COMPLETION RECORDS
   a_cpl_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && !cpl_ready |=> cpl_valid && $stable({cpl_addr, cpl_queue, cpl_job, cpl_rec}));
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable({cpl_addr, cpl_queue, cpl_job, cpl_rec}))
+  else mz_check_pkg::fail("jfe: a_cpl_held");
 
   a_cpl_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_addr[5:0] == 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_addr[5:0] == 6'd0)
+  else mz_check_pkg::fail("jfe: a_cpl_aligned");
 
   a_cpl_queue_field :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> cpl_rec[50:48] == cpl_queue && cpl_job[5:3] == cpl_queue);
+      cpl_valid |-> cpl_rec[50:48] == cpl_queue && cpl_job[5:3] == cpl_queue)
+  else mz_check_pkg::fail("jfe: a_cpl_queue_field");
 
   a_cpl_status_code :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_rec[7:0] <= 8'd6);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_rec[7:0] <= 8'd6)
+  else mz_check_pkg::fail("jfe: a_cpl_status_code");
 
   // ORDER PER QUEUE
   // Jobs are fetched and completed in slot order, so the record of a queue always names the slot
@@ -157,27 +171,33 @@ module mz_jfe_checker #(
 
   a_job_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> job_id[2:0] == fetched_slot[job_id[5:3]]);
+      job_valid |-> job_id[2:0] == fetched_slot[job_id[5:3]])
+  else mz_check_pkg::fail("jfe: a_job_slot_order");
 
   a_cpl_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> cpl_job[2:0] == written_slot[cpl_queue]);
+      cpl_valid |-> cpl_job[2:0] == written_slot[cpl_queue])
+  else mz_check_pkg::fail("jfe: a_cpl_slot_order");
 
   a_cpl_after_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> issued[cpl_queue] < events[cpl_queue]);
+      cpl_valid |-> issued[cpl_queue] < events[cpl_queue])
+  else mz_check_pkg::fail("jfe: a_cpl_after_job");
 
   a_one_record_per_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_fire |-> in_flight[cpl_queue] == 0);
+      cpl_fire |-> in_flight[cpl_queue] == 0)
+  else mz_check_pkg::fail("jfe: a_one_record_per_queue");
 
   a_done_has_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_done_valid |-> in_flight[cpl_done_queue] == 1);
+      cpl_done_valid |-> in_flight[cpl_done_queue] == 1)
+  else mz_check_pkg::fail("jfe: a_done_has_record");
 
   a_busy_while_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> busy[cpl_queue]);
+      cpl_valid |-> busy[cpl_queue])
+  else mz_check_pkg::fail("jfe: a_busy_while_in_flight");
 
   // RECORDS IN QUEUE ORDER
   // A record names the oldest job event of its queue whose record was not yet taken, with that job's
@@ -215,7 +235,8 @@ module mz_jfe_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid |-> order_count[cpl_queue] != 0 &&
       cpl_job == order_job[cpl_queue][order_read[cpl_queue]] &&
-      {cpl_rec[C_TAG+:8], cpl_rec[C_COOKIE+:16]} == order_ident[cpl_queue][order_read[cpl_queue]]);
+      {cpl_rec[C_TAG+:8], cpl_rec[C_COOKIE+:16]} == order_ident[cpl_queue][order_read[cpl_queue]])
+  else mz_check_pkg::fail("jfe: a_cpl_oldest_job");
 
   // RING BASE WRITES
   // The response rises in the cycle after the write is taken, so the enable, busy and base values of
@@ -294,27 +315,32 @@ module mz_jfe_checker #(
   a_base_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_answer && (write_sq_base || write_cq_base) && base_closed |->
-      bresp == RESP_SLVERR && sq_base == sq_base_q && cq_base == cq_base_q);
+      bresp == RESP_SLVERR && sq_base == sq_base_q && cq_base == cq_base_q)
+  else mz_check_pkg::fail("jfe: a_base_refused");
 
   a_base_taken_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_answer && !((write_sq_base || write_cq_base) && base_closed) && !write_cq_ring |->
-      bresp == RESP_OKAY);
+      bresp == RESP_OKAY)
+  else mz_check_pkg::fail("jfe: a_base_taken_okay");
 
   a_bresp_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bvalid_q |-> $stable(bresp));
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bvalid_q |-> $stable(bresp))
+  else mz_check_pkg::fail("jfe: a_bresp_held");
 
   generate
     for (genvar q = 0; q < NQ; q++) begin : g_base
       a_sq_base_by_write :
       assert property (@(posedge clk) disable iff (!rst_n)
           sq_base[q*64+:64] != sq_base_q[q*64+:64] |->
-          write_answer && write_sq_base && write_queue == q && !base_closed);
+          write_answer && write_sq_base && write_queue == q && !base_closed)
+      else mz_check_pkg::fail("jfe: a_sq_base_by_write");
 
       a_cq_base_by_write :
       assert property (@(posedge clk) disable iff (!rst_n)
           cq_base[q*64+:64] != cq_base_q[q*64+:64] |->
-          write_answer && write_cq_base && write_queue == q && !base_closed);
+          write_answer && write_cq_base && write_queue == q && !base_closed)
+      else mz_check_pkg::fail("jfe: a_cq_base_by_write");
     end
   endgenerate
 
@@ -330,11 +356,13 @@ module mz_jfe_checker #(
   a_cq_out_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_answer && write_cq_ring && ring_open && record_out_q[write_queue] |->
-      bresp == RESP_SLVERR);
+      bresp == RESP_SLVERR)
+  else mz_check_pkg::fail("jfe: a_cq_out_refused");
 
   a_cq_closed_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_answer && write_cq_ring && !ring_open |-> bresp == RESP_OKAY);
+      write_answer && write_cq_ring && !ring_open |-> bresp == RESP_OKAY)
+  else mz_check_pkg::fail("jfe: a_cq_closed_okay");
 
   // A record refuses from the cycle after its choice, one cycle before it is offered, so a refusal
   // with no record out must see one offered by the cycle after the response.
@@ -357,15 +385,18 @@ module mz_jfe_checker #(
   a_cq_refused_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       refused_q |-> refused_out_q || in_flight[refused_queue_q] != 0 ||
-      (cpl_valid && cpl_queue == refused_queue_q));
+      (cpl_valid && cpl_queue == refused_queue_q))
+  else mz_check_pkg::fail("jfe: a_cq_refused_out");
 
   a_cq_refused_open :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_refused |-> ring_open);
+  assert property (@(posedge clk) disable iff (!rst_n) cq_refused |-> ring_open)
+  else mz_check_pkg::fail("jfe: a_cq_refused_open");
 
   a_cq_refused_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
       cq_refused |-> cq_size == cq_size_q &&
-      (cq_tail[write_queue*16+:16] == cq_tail_q[write_queue*16+:16] || advance_of_write));
+      (cq_tail[write_queue*16+:16] == cq_tail_q[write_queue*16+:16] || advance_of_write))
+  else mz_check_pkg::fail("jfe: a_cq_refused_unchanged");
 
   // The tail a record's response advances was not written after that record's AW
   logic [NQ-1:0] tail_written_out;
@@ -387,19 +418,22 @@ module mz_jfe_checker #(
   a_record_keeps_written_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_done_valid |-> !tail_written_out[cpl_done_queue] &&
-      !(tail_taken && write_queue == cpl_done_queue && record_out_q[cpl_done_queue]));
+      !(tail_taken && write_queue == cpl_done_queue && record_out_q[cpl_done_queue]))
+  else mz_check_pkg::fail("jfe: a_record_keeps_written_tail");
 
   generate
     for (genvar q = 0; q < NQ; q++) begin : g_cq_ring
       a_cq_tail_by_write_or_record :
       assert property (@(posedge clk) disable iff (!rst_n)
           cq_tail[q*16+:16] != cq_tail_q[q*16+:16] |->
-          (tail_taken && write_queue == q) || (done_q && done_queue_q == q));
+          (tail_taken && write_queue == q) || (done_q && done_queue_q == q))
+      else mz_check_pkg::fail("jfe: a_cq_tail_by_write_or_record");
 
       a_cq_size_by_write :
       assert property (@(posedge clk) disable iff (!rst_n)
           cq_size[q*16+:16] != cq_size_q[q*16+:16] |->
-          write_answer && write_cq_size && write_queue == q && bresp == RESP_OKAY && ring_open);
+          write_answer && write_cq_size && write_queue == q && bresp == RESP_OKAY && ring_open)
+      else mz_check_pkg::fail("jfe: a_cq_size_by_write");
     end
   endgenerate
 
@@ -411,16 +445,19 @@ module mz_jfe_checker #(
 
   a_cpl_from_base :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> (cpl_addr - cpl_base) < 64'h40_0000);
+      cpl_valid |-> (cpl_addr - cpl_base) < 64'h40_0000)
+  else mz_check_pkg::fail("jfe: a_cpl_from_base");
 
   a_cpl_at_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && !cpl_wait |-> cpl_addr == cpl_base + {42'd0, cq_tail_q[cpl_queue*16+:16], 6'd0});
+      cpl_valid && !cpl_wait |-> cpl_addr == cpl_base + {42'd0, cq_tail_q[cpl_queue*16+:16], 6'd0})
+  else mz_check_pkg::fail("jfe: a_cpl_at_tail");
 
   a_fetch_at_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       rdreq_valid && !rdreq_wait |->
-      rdreq_addr == fetch_base + {42'd0, sq_head_q[rdreq_queue*16+:16], 6'd0});
+      rdreq_addr == fetch_base + {42'd0, sq_head_q[rdreq_queue*16+:16], 6'd0})
+  else mz_check_pkg::fail("jfe: a_fetch_at_head");
 
   // COVER
   c_two_queues_busy :

@@ -41,30 +41,37 @@ module mz_opk_checker #(
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
       hb_ready == '0 && res_ready == '0 && !cbw_valid && !cpl_ready && !cpl_done_valid &&
-      !wrreq_valid && !wr_valid);
+      !wrreq_valid && !wr_valid)
+  else mz_check_pkg::fail("opk: a_quiet_in_reset");
 
   // ENGINES
   a_one_engine_streams :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hb_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hb_ready))
+  else mz_check_pkg::fail("opk: a_one_engine_streams");
 
   a_result_taken_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(res_ready) && ((res_ready & ~res_valid) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(res_ready) && ((res_ready & ~res_valid) == '0))
+  else mz_check_pkg::fail("opk: a_result_taken_once");
 
   // WRITE REQUESTS
   a_wrreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_id, wrreq_tag}));
+      wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_id, wrreq_tag}))
+  else mz_check_pkg::fail("opk: a_wrreq_held");
 
   a_wrreq_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid |-> wrreq_addr[5:0] == 6'd0 && wrreq_beats != 16'd0 && wrreq_id < 4'd8);
+      wrreq_valid |-> wrreq_addr[5:0] == 6'd0 && wrreq_beats != 16'd0 && wrreq_id < 4'd8)
+  else mz_check_pkg::fail("opk: a_wrreq_shape");
 
   a_wr_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable({wr_data, wr_strb, wr_last}));
+      wr_valid && !wr_ready |=> wr_valid && $stable({wr_data, wr_strb, wr_last}))
+  else mz_check_pkg::fail("opk: a_wr_held");
 
   a_wr_strobed :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_strb != 64'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_strb != 64'd0)
+  else mz_check_pkg::fail("opk: a_wr_strobed");
 
   // Beats of a request follow its acceptance, and the last one is the request's beat count.
   int unsigned beats_due;
@@ -85,39 +92,48 @@ module mz_opk_checker #(
   end
 
   a_beat_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> beats_sent < beats_due);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> beats_sent < beats_due)
+  else mz_check_pkg::fail("opk: a_beat_after_request");
 
   a_last_on_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid |-> wr_last == (beats_sent + 1 == beats_due));
+      wr_valid |-> wr_last == (beats_sent + 1 == beats_due))
+  else mz_check_pkg::fail("opk: a_last_on_count");
 
   a_no_request_mid_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid |-> beats_sent == beats_due);
+  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid |-> beats_sent == beats_due)
+  else mz_check_pkg::fail("opk: a_no_request_mid_burst");
 
   // EVENTS AND RECORDS
   a_cbw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbw_valid && !cbw_ready |=> cbw_valid && $stable(cbw_fields));
+      cbw_valid && !cbw_ready |=> cbw_valid && $stable(cbw_fields))
+  else mz_check_pkg::fail("opk: a_cbw_held");
 
   a_wb_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> !wb_full);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> !wb_full)
+  else mz_check_pkg::fail("opk: a_wb_entry_free");
 
   a_one_record_per_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && cpl_ready |-> !record_valid[cpl_queue]);
+      cpl_valid && cpl_ready |-> !record_valid[cpl_queue])
+  else mz_check_pkg::fail("opk: a_one_record_per_queue");
 
   a_done_for_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_done_valid |-> $past(record_valid) [cpl_done_queue]);
+      cpl_done_valid |-> $past(record_valid) [cpl_done_queue])
+  else mz_check_pkg::fail("opk: a_done_for_record");
 
   // A record write, first or rewrite, belongs to a queue whose record is in flight.
   a_record_write_of_open_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
       wrreq_valid && wrreq_tag[15:14] == 2'd2 |->
-      record_valid[wrreq_tag[2:0]] && wrreq_tag[13:3] == 11'd0);
+      record_valid[wrreq_tag[2:0]] && wrreq_tag[13:3] == 11'd0)
+  else mz_check_pkg::fail("opk: a_record_write_of_open_queue");
 
   a_pack_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> pack_count < 4'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> pack_count < 4'd4)
+  else mz_check_pkg::fail("opk: a_pack_room");
 
   // COVER
   c_data_stalled :

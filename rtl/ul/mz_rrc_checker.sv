@@ -56,33 +56,40 @@ module mz_rrc_checker #(
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !rx_ready && !pf_valid && !walk_valid && !chk_valid && !ib_wr_en && !cb_done_valid);
+      !rx_ready && !pf_valid && !walk_valid && !chk_valid && !ib_wr_en && !cb_done_valid)
+  else mz_check_pkg::fail("rrc: a_quiet_in_reset");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({rx_ready, pf_valid, walk_valid, chk_valid, dec_ready, ib_wr_en,
-                   cb_done_valid}));
+                   cb_done_valid}))
+  else mz_check_pkg::fail("rrc: a_known_controls");
 
   // HANDSHAKES
   a_pf_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pf_valid && !pf_ready |=> pf_valid && $stable(pf_prm));
+      pf_valid && !pf_ready |=> pf_valid && $stable(pf_prm))
+  else mz_check_pkg::fail("rrc: a_pf_held");
 
   a_walk_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid && !walk_ready |=> walk_valid && $stable(walk_prm));
+      walk_valid && !walk_ready |=> walk_valid && $stable(walk_prm))
+  else mz_check_pkg::fail("rrc: a_walk_held");
 
   a_chk_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_valid && !chk_ready |=> chk_valid);
+      chk_valid && !chk_ready |=> chk_valid)
+  else mz_check_pkg::fail("rrc: a_chk_held");
 
   // The dispatcher forwards the stream, so its source rules hold here too.
   a_rx_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_valid && !rx_ready |=> rx_valid);
+      rx_valid && !rx_ready |=> rx_valid)
+  else mz_check_pkg::fail("rrc: a_rx_held");
 
   a_rx_only_when_receiving :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> state == ST_RECV);
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ready |-> state == ST_RECV)
+  else mz_check_pkg::fail("rrc: a_rx_only_when_receiving");
 
   // PACKET LENGTH
   // A packet carries ceil(E/64) beats, which the transposer relies on to close its last group.
@@ -97,50 +104,62 @@ module mz_rrc_checker #(
 
   a_packet_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_valid && rx_ready && rx_last |-> beats + 1 == expected_beats);
+      rx_valid && rx_ready && rx_last |-> beats + 1 == expected_beats)
+  else mz_check_pkg::fail("rrc: a_packet_length");
 
   // RECEIVE BUFFER
   a_no_write_during_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tps_wr_valid && walk_rd_en));
+  assert property (@(posedge clk) disable iff (!rst_n) !(tps_wr_valid && walk_rd_en))
+  else mz_check_pkg::fail("rrc: a_no_write_during_walk");
 
   // The last read issues in the cycle after the walk state ends.
   a_walk_reads_only_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_rd_en |-> state == ST_WALK || $past(state) == ST_WALK);
+      walk_rd_en |-> state == ST_WALK || $past(state) == ST_WALK)
+  else mz_check_pkg::fail("rrc: a_walk_reads_only_in_walk");
 
   // CHUNK FIFO
   a_chunk_room :
-  assert property (@(posedge clk) disable iff (!rst_n) chunk_push |-> chunk_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_push |-> chunk_push_ready)
+  else mz_check_pkg::fail("rrc: a_chunk_room");
 
   a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) inflight <= 4'd8)
+  else mz_check_pkg::fail("rrc: a_credit_range");
 
   a_verdict_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_valid |-> state == ST_WALK || state == ST_VERDICT);
+      verdict_valid |-> state == ST_WALK || state == ST_VERDICT)
+  else mz_check_pkg::fail("rrc: a_verdict_expected");
 
   // POOL WRITES
   a_pool_write_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ib_wr_en |-> ib_wr_addr < ({2'b00, pack_cols} << pack_plog));
+      ib_wr_en |-> ib_wr_addr < ({2'b00, pack_cols} << pack_plog))
+  else mz_check_pkg::fail("rrc: a_pool_write_in_range");
 
   a_done_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cb_done_valid |-> ib_wr_en && (cb_done_buf == ib_wr_buf) && !pack_busy);
+      cb_done_valid |-> ib_wr_en && (cb_done_buf == ib_wr_buf) && !pack_busy)
+  else mz_check_pkg::fail("rrc: a_done_after_writes");
 
   a_dec_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_valid && !dec_ready |=> dec_valid);
+      dec_valid && !dec_ready |=> dec_valid)
+  else mz_check_pkg::fail("rrc: a_dec_held");
 
   // TRANSPOSER ROW COPIES
   a_tps_row_half_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) tps_row_half == {8{tps_fill_half}});
+  assert property (@(posedge clk) disable iff (!rst_n) tps_row_half == {8{tps_fill_half}})
+  else mz_check_pkg::fail("rrc: a_tps_row_half_copies");
 
   a_tps_row_full_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) tps_row_full == {8{tps_full}});
+  assert property (@(posedge clk) disable iff (!rst_n) tps_row_full == {8{tps_full}})
+  else mz_check_pkg::fail("rrc: a_tps_row_full_copies");
 
   a_tps_row_count_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) tps_row_count == {8{tps_fill_count}});
+  assert property (@(posedge clk) disable iff (!rst_n) tps_row_count == {8{tps_fill_count}})
+  else mz_check_pkg::fail("rrc: a_tps_row_count_copies");
 
   // COVER
   c_walk_restart : cover property (@(posedge clk) disable iff (!rst_n) state == 3'd7);

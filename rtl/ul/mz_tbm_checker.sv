@@ -44,91 +44,112 @@ module mz_tbm_checker #(
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cbq_ready && !cbp_valid && !cbw_ready && !done_valid);
+  assert property (@(posedge clk) !rst_n |-> !cbq_ready && !cbp_valid && !cbw_ready && !done_valid)
+  else mz_check_pkg::fail("tbm: a_quiet_in_reset");
 
   // HANDSHAKES
   a_cbp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid && !cbp_ready |=> cbp_valid && $stable(cbp_prm));
+      cbp_valid && !cbp_ready |=> cbp_valid && $stable(cbp_prm))
+  else mz_check_pkg::fail("tbm: a_cbp_held");
 
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_ready |=> done_valid && $stable({done_job, done_rec}));
+      done_valid && !done_ready |=> done_valid && $stable({done_job, done_rec}))
+  else mz_check_pkg::fail("tbm: a_done_held");
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({cbq_ready, cbp_valid, cbw_ready, done_valid}));
+      !$isunknown({cbq_ready, cbp_valid, cbw_ready, done_valid}))
+  else mz_check_pkg::fail("tbm: a_known");
 
   // EVENTS NAME LIVE JOBS
   a_new_job_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && job_err == 8'd0 |-> !slot_valid[index_of(job_id)]);
+      job_valid && job_err == 8'd0 |-> !slot_valid[index_of(job_id)])
+  else mz_check_pkg::fail("tbm: a_new_job_free");
 
   a_cbq_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbq_valid && cbq_ready |-> slot_valid[index_of(cbq_job)]);
+      cbq_valid && cbq_ready |-> slot_valid[index_of(cbq_job)])
+  else mz_check_pkg::fail("tbm: a_cbq_live");
 
   a_wb_live :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> slot_valid[index_of(wb_job)]);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> slot_valid[index_of(wb_job)])
+  else mz_check_pkg::fail("tbm: a_wb_live");
 
   a_drop_live :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> slot_valid[index_of(drop_job)]);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> slot_valid[index_of(drop_job)])
+  else mz_check_pkg::fail("tbm: a_drop_live");
 
   a_cbw_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbw_valid && cbw_ready |-> slot_valid[index_of(cbw_job)]);
+      cbw_valid && cbw_ready |-> slot_valid[index_of(cbw_job)])
+  else mz_check_pkg::fail("tbm: a_cbw_live");
 
   a_job_id_in_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> (job_id[2:0] & ~slot_bits[2:0]) == 3'd0);
+      job_valid |-> (job_id[2:0] & ~slot_bits[2:0]) == 3'd0)
+  else mz_check_pkg::fail("tbm: a_job_id_in_table");
 
   // PARAMETERS
   a_cbp_block_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       cbp_valid |-> cbp_prm[MZ_P_CB+:8] < cbp_prm[MZ_P_C+:8] &&
-      cbp_prm[MZ_P_LAST_CB] == (cbp_prm[MZ_P_CB+:8] == cbp_prm[MZ_P_C+:8] - 8'd1));
+      cbp_prm[MZ_P_LAST_CB] == (cbp_prm[MZ_P_CB+:8] == cbp_prm[MZ_P_C+:8] - 8'd1))
+  else mz_check_pkg::fail("tbm: a_cbp_block_in_job");
 
   a_cbp_k0_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> cbp_prm[MZ_P_K0+:16] < cbp_prm[MZ_P_NCB+:16]);
+      cbp_valid |-> cbp_prm[MZ_P_K0+:16] < cbp_prm[MZ_P_NCB+:16])
+  else mz_check_pkg::fail("tbm: a_cbp_k0_in_buffer");
 
   a_cbp_harq_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> cbp_prm[MZ_P_HARQ_ADDR+:6] == 6'd0 && cbp_prm[MZ_P_CBS_ADDR+:4] == 4'd0);
+      cbp_valid |-> cbp_prm[MZ_P_HARQ_ADDR+:6] == 6'd0 && cbp_prm[MZ_P_CBS_ADDR+:4] == 4'd0)
+  else mz_check_pkg::fail("tbm: a_cbp_harq_aligned");
 
   a_cbp_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
       cbp_valid |-> cbp_prm[MZ_P_PAYLOAD_BITS+:16] <= cbp_prm[MZ_P_SEG_BITS+:16] &&
-      cbp_prm[MZ_P_SEG_BITS+:16] <= cbp_prm[MZ_P_KP+:16]);
+      cbp_prm[MZ_P_SEG_BITS+:16] <= cbp_prm[MZ_P_KP+:16])
+  else mz_check_pkg::fail("tbm: a_cbp_payload");
 
   a_cbw_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbw_valid |-> cbw_cb != 8'hFF && !$isunknown(cbw_tbcrc));
+      cbw_valid |-> cbw_cb != 8'hFF && !$isunknown(cbw_tbcrc))
+  else mz_check_pkg::fail("tbm: a_cbw_known");
 
   // COMPLETION
   a_one_done_selected :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select_onehot));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select_onehot))
+  else mz_check_pkg::fail("tbm: a_one_done_selected");
 
   a_done_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> done_rec[7:0] inside {MZ_ST_OK, MZ_ST_DECODE_FAIL, MZ_ST_ABORTED, MZ_ST_WRITE_ERR});
+      done_valid |-> done_rec[7:0] inside {MZ_ST_OK, MZ_ST_DECODE_FAIL, MZ_ST_ABORTED, MZ_ST_WRITE_ERR})
+  else mz_check_pkg::fail("tbm: a_done_status");
 
   a_done_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> done_rec[511:160] == '0 && done_rec[63:8] == '0);
+      done_valid |-> done_rec[511:160] == '0 && done_rec[63:8] == '0)
+  else mz_check_pkg::fail("tbm: a_done_reserved_zero");
 
   a_done_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid && done_rec[7:0] != MZ_ST_ABORTED |->
-      done_rec[MZ_C_CB_PASSED+:8] <= done_rec[MZ_C_NUM_CB+:8] && done_rec[MZ_C_NUM_CB+:8] != 8'd0);
+      done_rec[MZ_C_CB_PASSED+:8] <= done_rec[MZ_C_NUM_CB+:8] && done_rec[MZ_C_NUM_CB+:8] != 8'd0)
+  else mz_check_pkg::fail("tbm: a_done_counts");
 
   a_done_ok_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid && done_rec[7:0] == MZ_ST_OK |->
-      done_rec[MZ_C_TB_CRC_OK] && done_rec[MZ_C_CB_PASSED+:8] == done_rec[MZ_C_NUM_CB+:8]);
+      done_rec[MZ_C_TB_CRC_OK] && done_rec[MZ_C_CB_PASSED+:8] == done_rec[MZ_C_NUM_CB+:8])
+  else mz_check_pkg::fail("tbm: a_done_ok_rule");
 
   a_k0_known :
-  assert property (@(posedge clk) disable iff (!rst_n) k0_done |-> !$isunknown({k0_value, k0_job}));
+  assert property (@(posedge clk) disable iff (!rst_n) k0_done |-> !$isunknown({k0_value, k0_job}))
+  else mz_check_pkg::fail("tbm: a_k0_known");
 
   // COVER
   c_two_jobs_ready :

@@ -1,0 +1,14 @@
+// Failure count shared by the bound checkers and the benches that read it.
+package mz_check_pkg;
+
+  int unsigned failures = 0;
+
+  // Every assertion of a checker outside the engine reports here, so that a bench can refuse its
+  // PASS line after a failed assertion. The engine's checkers are read by synthesis and keep a
+  // count of their own.
+  function automatic void fail(input string message);
+    failures++;
+    $error("%s", message);
+  endfunction
+
+endpackage
