@@ -842,8 +842,9 @@ thirty across the uplink units and the engine, then ten in the encoder and
 rate matcher once their tests passed. M33 left the table when the retiming of
 the rate matcher's walk rewrote its line. They are deliberate test bugs,
 planted only in copies of the committed tree by ``make mutants``. A row names
-the make target that must fail on it, a single test where the test that
-kills it is known, otherwise a short set that stops at its first failure. A
+the make target that must fail on it, the cheapest test of ``make test`` found
+to kill it where one is known, otherwise a short set that stops at its first
+failure. A
 copy that does not compile is a build error, never a kill, and a run stopped
 by the wall-clock limit is no kill either. A mutant's simulations end at
 their first error (``make FIRST_ERROR=1``), because one error decides a kill,
@@ -930,3 +931,103 @@ section carry noise of that size.
 
 The other 25 killed rows were not run again with the stop. A run that ends
 at its first error still exits with an error, so a killed row stays killed.
+
+Mutant run time
+~~~~~~~~~~~~~~~
+
+``make mutants JOBS=3`` ran once on the merged tree, bound to cores 2 to 7 of
+the shared machine at a load average of 35 to 57. It killed all 28 simulated
+rows and proved all 11 ``eqy`` and ``seq`` rows, in 4,045 s of wall time and
+3,215 s of processor time. The row times, each the wall time of one row from
+the copy's compile check to its verdict, add up to 12,032 s. The watchdog
+kills are the longest rows: M04 (``top_desc_checks``) took 2,742 s, M10
+(``top_read_stall``) 1,602 s and M07 (``top_multi_cb``) 1,322 s. The vectors
+and the DPI-C library were not yet in ``build`` when the run started, so each
+row up to M20 made its own in its copy. The later rows found them in ``build``,
+as in CI, where ``make test`` runs first. From the fifth simulated row on, up
+to two other simulations ran beside it on the same cores.
+
+Each row whose test took more than about 30 s was then planted in a copy with
+the functions of ``scripts/mutants.py`` and run against shorter tests of
+``make test``, cheapest first, with ``FIRST_ERROR=1``. Each of these tests
+passed on the product in a CI run of the same commit. A test counted when it
+failed on a check or on the bench's watchdog. Where it also beat the old test in a run of ``python3
+scripts/mutants.py run --ids`` on the same rows, once with the old tests and
+once with the new ones, at a load average of 25 to 35, the row now names it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Old test, row time
+     - New test, row time
+     - First failure
+   * - M03
+     - ``top_multi_cb``, 141 s
+     - ``rmt_small``, 5 s
+     - the bench's watchdog, no job done
+   * - M05
+     - ``top_multi_cb``, 254 s
+     - ``top_single_cb``, 74 s
+     - a register poll of the second job times out
+   * - M06
+     - ``top_multi_cb``, 27 s
+     - ``top_desc_tiny_tbs``, 16 s
+     - the job's record differs from the model's
+   * - M07
+     - ``top_multi_cb``, 296 s
+     - ``top_single_cb``, 67 s
+     - the first job does not complete in 100,000 cycles
+   * - M08
+     - ``top_rv_all``, 17 s
+     - ``dma_outstanding``, 13 s
+     - a read overlaps an open write entry
+   * - M11
+     - ``top_multi_cb``, 16 s
+     - ``top_registers``, 9 s
+     - ``a_quiet_in_reset`` of the job front end's checker
+   * - M13
+     - ``top_multi_cb``, 104 s
+     - ``top_desc_tiny_tbs``, 31 s
+     - the job's record differs from the model's
+   * - M20
+     - ``top_multi_cb``, 26 s
+     - ``top_desc_tiny_tbs``, 12 s
+     - ``a_known_enable`` of a RAM checker
+   * - M24
+     - ``top_multi_cb``, 102 s
+     - ``top_desc_tiny_tbs``, 29 s
+     - a write outside every buffer
+   * - M25
+     - ``top_multi_cb``, 176 s
+     - ``top_registers``, 45 s
+     - a register poll times out
+   * - M31
+     - ``top_enc_graphs``, 25 s
+     - ``rmt_qm``, 9 s
+     - output bytes differ from the model's
+   * - M32
+     - ``top_enc_graphs``, 122 s
+     - ``rmt_small``, 7 s
+     - the bench's watchdog, no job done
+   * - M35
+     - ``top_enc_graphs``, 46 s
+     - ``rmt_qm``, 7 s
+     - output bytes differ from the model's
+
+Measured this way, the thirteen rows took 1,352 s with their old tests and
+324 s with the new ones. In the full run above, at the higher load, the same
+rows took 4,382 s of the 12,032 s. ``make mutants`` was not run again in full
+with the new table, so the new total of a whole run is not measured. The
+pairs of figures were taken minutes apart on a shared machine, and a row of a
+few seconds carries noise of its own size.
+
+Cheaper tests that kill M14, M16 and M18 were found (``top_desc_tiny_tbs``
+and ``top_single_cb``), but they were no faster than ``top_multi_cb`` in the
+same pair of runs, so those rows keep it. M19 fails ``top_desc_tiny_tbs``
+only at the bench's wait limit, later than ``top_multi_cb``. No shorter test
+was found for M04 and M09, whose checks only ``top_desc_checks`` reaches
+(NCB above N for base graph 1, and E equal to QM). M04 is still killed only
+by the watchdog. M10 was not tried against a shorter test. M34, M36 and M38
+also fail ``rmt_small`` or ``enc_basic``, but their rows took under 40 s and
+were not measured again, so they keep ``top_enc_graphs``.
