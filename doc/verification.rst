@@ -1167,7 +1167,12 @@ and ``top_single_cb``), but they were no faster than ``top_multi_cb`` in the
 same pair of runs, so those rows keep it. M19 fails ``top_desc_tiny_tbs``
 only at the bench's wait limit, later than ``top_multi_cb``. No shorter test
 was found for M04 and M09, whose checks only ``top_desc_checks`` reaches
-(NCB above N for base graph 1, and E equal to QM). M04 is still killed only
-by the watchdog. M10 was not tried against a shorter test. M34, M36 and M38
+(NCB above N for base graph 1, and E equal to QM). M04 was killed only by
+the watchdog until a checker of ``mz_jfe_check`` was added, which works out
+codes 3, 6 and 10 again from the descriptor and compares them with the unit's
+result. On a planted copy ``top_desc_checks`` with ``FIRST_ERROR=1`` then
+stopped at that checker's code-10 assertion (NCB 11,617 against N = 11,616 for
+Zc = 176) after 145 s of wall time and 203 s of processor time, on the same
+shared machine. M10 was not tried against a shorter test. M34, M36 and M38
 also fail ``rmt_small`` or ``enc_basic``, but their rows took under 40 s and
 were not measured again, so they keep ``top_enc_graphs``.

@@ -1,5 +1,6 @@
 -f dv/common/checkers.f
 rtl/ul/mz_jfe_checker.sv
+rtl/ul/mz_jfe_check_checker.sv
 rtl/ul/mz_tbm_checker.sv
 rtl/ul/mz_opk_checker.sv
 rtl/ul/mz_dsp_checker.sv
