@@ -17,6 +17,11 @@ GLS_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) 
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GLS_SOURCES = $(wildcard rtl/*.f rtl/include/* rtl/*/*.v rtl/*/*.vh) syn/mz.sdc tools/synth.tcl
 
+# Folder of the netlist under test. GLS_SYNTH=$(BUILD)/synth/top takes the default top of make synth,
+# which the same command builds, instead of synthesizing it again. That netlist is used as it
+# stands, so it is refused when a source is newer than its summary.
+GLS_SYNTH = $(GLS_DIR)/synth
+
 # Timing checks are off because the netlist carries no delays. No start value is given, so every
 # register and macro word starts unknown.
 GLS_SIM_FLAGS := $(SIM_FLAGS) -nospecify
@@ -34,11 +39,18 @@ $(GLS_DIR)/synth/summary.txt: $(GLS_SOURCES) | check-tools
 	  $(addprefix $(SYNTH_PARAM),$(GLS_PARAMETERS)),$(GLS_DIR)/synth.log,synth gls); \
 	echo $$(( $$(date +%s) - start )) > $(GLS_DIR)/synth.time
 
+$(GLS_DIR)/synth/netlist.v: $(GLS_DIR)/synth/summary.txt ;
+
 # The bench wraps the netlist in a module of the top's name, so the netlist's top is renamed.
-$(GLS_DIR)/netlist.v: $(GLS_DIR)/synth/summary.txt
-	@grep -q '^module mz_ldpc_top(' $(GLS_DIR)/synth/netlist.v || { echo "FAIL gls: no top in the netlist"; exit 1; }
-	@sed '0,/^module mz_ldpc_top(/s//module mz_ldpc_top_netlist(/' $(GLS_DIR)/synth/netlist.v > $@.part
+$(GLS_DIR)/netlist.v: $(GLS_SYNTH)/netlist.v FORCE
+	@mkdir -p $(@D)
+	@test -f $(GLS_SYNTH)/summary.txt || { echo "FAIL gls: no summary in $(GLS_SYNTH)"; exit 1; }
+	@newer="$$(find $(GLS_SOURCES) -newer $(GLS_SYNTH)/summary.txt)"; \
+	test -z "$$newer" || { echo "FAIL gls: the netlist of $(GLS_SYNTH) is older than $$newer"; exit 1; }
+	@grep -q '^module mz_ldpc_top(' $< || { echo "FAIL gls: no top in the netlist"; exit 1; }
+	@sed '0,/^module mz_ldpc_top(/s//module mz_ldpc_top_netlist(/' $< > $@.part
 	@mv $@.part $@
+	@echo "$(GLS_SYNTH)" > $(GLS_DIR)/netlist.from
 
 # A test passes when the simulator exits 0, the bench prints PASS, and the reset-exit checker saw
 # no unknown control output after a release. Every run records its verdict, so that make gls reports
@@ -60,6 +72,6 @@ $(GLS_DIR)/%.verdict: $(GLS_DIR)/netlist.v $(GLS_DIR)/vectors FORCE | check-tool
 	else echo "FAIL $* $$(cat $(GLS_DIR)/$*.time) s (log $(GLS_DIR)/$*.log)" > $@; fi
 
 gls: $(addprefix $(GLS_DIR)/,$(addsuffix .verdict,$(GLS_TESTS)))
-	@echo "gls   $$(grep '^cells' $(GLS_DIR)/synth/summary.txt | awk '{print $$2}') cells and $$(grep '^macros' $(GLS_DIR)/synth/summary.txt | awk '{print $$2}') macros, synthesized in $$(cat $(GLS_DIR)/synth.time) s"
+	@echo "gls   netlist of $(GLS_SYNTH), $$(grep '^cells' $(GLS_SYNTH)/summary.txt | awk '{print $$2}') cells and $$(grep '^macros' $(GLS_SYNTH)/summary.txt | awk '{print $$2}') macros"
 	@for test in $(GLS_TESTS); do grep '^reset exit' $(GLS_DIR)/$$test.log | sed "s/^/$$test: /"; cat $(GLS_DIR)/$$test.verdict; done
 	@! grep -q '^FAIL' $(addprefix $(GLS_DIR)/,$(addsuffix .verdict,$(GLS_TESTS)))
