@@ -172,7 +172,8 @@ Results
 -------
 
 Figures of the RTL as committed. The top was measured by the top's part of
-``make synth`` (``make build/synth/top/summary.txt``) on the final RTL. The
+``make synth`` (``make build/synth/top/summary.txt``) on the RTL of this tree,
+with the job front end's ``CQ_TAIL`` and ``CQ_SIZE`` refusal merged. The
 engines were measured earlier by ``make synth`` and ``make synth
 ENGINE_LANES=96`` on the engine RTL as committed, which the later changes to
 the encoder, the rate matcher, the DMA and the JFE do not touch. Cells exclude
@@ -200,19 +201,25 @@ the macros.
      - +65.1
      - 0
    * - Top, default build
-     - 1,431,298
+     - 1,430,063
      - 631
-     - +49.6
-     - +23.4
+     - +60.5
+     - +0.7
      - 0
 
 These are the figures of this tree, and all three designs meet the clock. The
-top's worst netlist path runs from ``u_tbm.u_k0.bg_q`` into
-``u_tbm.u_k0.remainder_q``, and its worst estimate from ``ed_thr_q`` of engine
-0 into the early-decision count of ``u_ddp``. The run took 379 s of CPU and
-7 minutes of wall time, with a peak of 4.2 GB. The worst estimate of the
-96-lane engine runs from the hard-bit packer into the CRC of a readout, which
-moved into ``mz_dct_ed`` unchanged.
+top's cells take 204,014.1 um² and its macros 418,361.1 um², 622,375.2 um² in
+all. Its worst netlist path runs from ``u_rmt.in_e_q`` into
+``u_rmt.in_row_bits_q``. Its worst estimate runs from ``ed_thr_q`` of engine 1,
+whose inverters drive about 190 inputs each, into the early-decision count of
+``u_ddp``. These paths gave +23.4 ps before the job front end's change, which
+touches no unit on them, so the estimate there moves with the synthesis of
+other units and leaves the top almost no margin. The run took 571 s of CPU and
+14.5 minutes of wall time on a heavily loaded machine, with a peak of 4.1 GB.
+An earlier run of the same tree reported the same netlist slack and estimate
+and was then stopped in its reports by the out-of-memory killer at 4.7 GB. The
+worst estimate of the 96-lane engine runs from the hard-bit packer into the
+CRC of a readout, which moved into ``mz_dct_ed`` unchanged.
 
 The top met the clock after two changes to the RTL, each measured by
 ``make build/synth/top/summary.txt``:
