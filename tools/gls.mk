@@ -54,9 +54,10 @@ $(GLS_DIR)/netlist.v: $(GLS_SYNTH)/netlist.v FORCE
 
 # A test passes when the simulator exits 0, the bench prints PASS, and the reset-exit checker saw
 # no unknown control output after a release. Every run records its verdict, so that make gls reports
-# each test. The vectors come from the top tests' own rule, which is read after this file.
+# each test. The vectors, the early-decision tests' wrong-CRC words among them, come from the top
+# tests' own rules, which are read after this file.
 $(GLS_DIR)/vectors: FORCE
-	@$(MAKE) --no-print-directory $(TOP_VECTORS)/done
+	@$(MAKE) --no-print-directory $(TOP_VECTORS)/done $(TOP_ED_VECTORS)
 
 $(GLS_DIR)/%.verdict: $(GLS_DIR)/netlist.v $(GLS_DIR)/vectors FORCE | check-tools
 	@echo "gls   $* $(GLS_PARAMETERS)"
