@@ -15,7 +15,7 @@ gls_space := $(gls_empty) $(gls_empty)
 GLS_DIR = $(BUILD)/gls/$(or $(subst =,,$(subst $(gls_space),.,$(strip $(GLS_PARAMETERS)))),default)
 GLS_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
-GLS_SOURCES = $(wildcard rtl/*.f rtl/include/* rtl/*/*.v rtl/*/*.vh) syn/mz.sdc tools/synth.tcl
+GLS_SOURCES = $(wildcard rtl/*.f rtl/include/* rtl/*/*.v rtl/*/*.vh rtl/*/*.sv rtl/*/*.f) syn/mz.sdc tools/synth.tcl
 
 # Folder of the netlist under test. GLS_SYNTH=$(BUILD)/synth/top takes the default top of make synth,
 # which the same command builds, instead of synthesizing it again. That netlist is used as it
