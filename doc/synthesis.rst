@@ -217,7 +217,10 @@ touches no unit on them, so the estimate there moves with the synthesis of
 other units and leaves the top almost no margin. The run took 571 s of CPU and
 14.5 minutes of wall time on a heavily loaded machine, with a peak of 4.1 GB.
 An earlier run of the same tree reported the same netlist slack and estimate
-and was then stopped in its reports by the out-of-memory killer at 4.7 GB. The
+and was then stopped in its reports by the out-of-memory killer at 4.7 GB.
+After the datapath checker of the engine changed, a third run gave a netlist
+identical to the byte, in 520 s of CPU and 12.9 minutes, with a peak of
+4.0 GB. The
 worst estimate of the 96-lane engine runs from the hard-bit packer into the
 CRC of a readout, which moved into ``mz_dct_ed`` unchanged.
 
