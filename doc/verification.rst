@@ -743,7 +743,11 @@ and fails the run on an unknown value. It also fails a run in which no
 control output is unknown before the reset, since the registers then did not
 start unknown. ``GLS_TESTS`` can be set on the command line, the tests run
 side by side under ``make -j``, and ``GLS_PARAMETERS`` builds another
-configuration.
+configuration. With ``GLS_SYNTH=build/synth/top`` the tests take the netlist
+of ``make build/synth/top/summary.txt``, which the same command builds, instead
+of synthesizing the top again. That netlist is refused when an RTL source, a
+checker, a file list, the constraints or the synthesis script is newer than its
+summary.
 
 The bench defines ``MZ_GLS``, which leaves out the encoder's column probe,
 and the unit checkers bind to internal names and are left out too. The list
@@ -751,20 +755,20 @@ therefore leaves out the four gap tests that read unit signals and
 ``enc_preempt``, which compares the probe's code-block headers. The random
 mixes and the performance tests are left out for their length.
 
-The netlist of the RTL with the ring base refusal (1,429,052 cells, 286,437
-of them registers, and 631 macros) took 416 s to synthesize with two threads.
-It was made before the decoder control's early-decision pass moved into
-``mz_dct_ed`` with the continued fallback, so it does not hold that change.
-A netlist with it (1,429,822 cells, 631 macros, 382 s to synthesize) was
-then run with ``single_cb``, ``registers``, ``ed_queues`` and ``enc_graphs``
-only, which passed in 68, 22, 184 and 89 s. The other tests of the list have
-not been run on it. Neither netlist holds the transposer's per-row copies,
-the DMA splitter change or the refusal of ``CQ_TAIL`` writes while a record
-is out, and no netlist of this tree has been simulated.
-The tests below ran on it two at a time, with these results and run times. Over
-them the encoder monitor checked 133 code words at the ports, 2 of them with
-every bit of d transmitted, and the reset-exit checker found every control
-output known after each reset.
+The encoder monitor is bound to the ports of the wrapper, which are the
+netlist's ports, so it checks the code words that leave the netlist.
+
+The netlist of this tree was synthesized by ``make
+build/synth/top/summary.txt`` (1,430,063 cells, 286,489 of them registers, and
+631 macros) and run by ``make gls GLS_SYNTH=build/synth/top``, two tests at a
+time on a heavily loaded machine, so the run times below are longer than on a
+quiet one. 28 tests pass and 2 were not run for lack of time. Over the tests
+that ran, the encoder monitor checked 133 code words at the ports, two of them
+with every bit of d transmitted, and the reset-exit checker found every
+control output known after each reset. The first run of ``ed_queues`` stopped
+at its first load, because ``make gls`` had not built the early-decision
+tests' wrong-CRC vectors. The target now builds them, and the test passed when
+run again. The table lists the 30 tests of ``GLS_TESTS``.
 
 .. list-table::
    :header-rows: 1
@@ -774,94 +778,94 @@ output known after each reset.
      - Run time (s)
    * - ``single_cb``
      - passes
-     - 63
+     - 99
    * - ``multi_cb``
      - passes
-     - 337
+     - 606
    * - ``qm_all``
      - passes
-     - 68
+     - 155
    * - ``rv_all``
      - passes
-     - 161
+     - 79
    * - ``lbrm_rv3``
      - passes
-     - 215
+     - 509
    * - ``zc2_filler``
      - passes
-     - 73
+     - 180
    * - ``harq_new_data``
      - passes
-     - 186
+     - 468
    * - ``crc_types``
      - passes
-     - 108
+     - 183
    * - ``mixed_queues``
      - passes
-     - 136
+     - 97
    * - ``cq_full``
-     - passes
-     - 165
+     - not run
+     -
    * - ``registers``
      - passes
-     - 22
+     - 71
    * - ``bad_desc_drain``
      - passes
-     - 55
+     - 119
    * - ``slverr_cpl``
      - passes
-     - 139
+     - 88
    * - ``slverr_harq_rd``
      - passes
-     - 103
+     - 198
    * - ``fetch_err``
-     - passes
-     - 163
+     - not run
+     -
    * - ``abort_decode``
      - passes
-     - 131
+     - 91
    * - ``stop_idle``
      - passes
-     - 130
+     - 87
    * - ``reset_mid``
      - passes
-     - 162
+     - 112
    * - ``ed_queues``
      - passes
-     - 195
+     - 378
    * - ``enc_graphs``
      - passes
-     - 84
+     - 218
    * - ``enc_qm_rv``
      - passes
-     - 168
+     - 303
    * - ``enc_small``
      - passes
-     - 78
+     - 129
    * - ``enc_order``
      - passes
-     - 100
+     - 185
    * - ``enc_abort``
      - passes
-     - 91
+     - 160
    * - ``enc_slverr_in``
      - passes
-     - 67
+     - 90
    * - ``enc_slverr_out``
      - passes
-     - 82
+     - 130
    * - ``enc_stop_idle``
      - passes
-     - 95
+     - 172
    * - ``enc_reset_mid``
      - passes
-     - 125
+     - 66
    * - ``enc_loop``
      - passes
-     - 218
+     - 396
    * - ``ring_base``
      - passes
-     - 412
+     - 1477
 
 Measurements outside CI
 -----------------------
