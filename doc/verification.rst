@@ -762,13 +762,13 @@ The netlist of this tree was synthesized by ``make
 build/synth/top/summary.txt`` (1,430,063 cells, 286,489 of them registers, and
 631 macros) and run by ``make gls GLS_SYNTH=build/synth/top``, two tests at a
 time on a heavily loaded machine, so the run times below are longer than on a
-quiet one. 28 tests pass and 2 were not run for lack of time. Over the tests
-that ran, the encoder monitor checked 133 code words at the ports, two of them
-with every bit of d transmitted, and the reset-exit checker found every
-control output known after each reset. The first run of ``ed_queues`` stopped
-at its first load, because ``make gls`` had not built the early-decision
-tests' wrong-CRC vectors. The target now builds them, and the test passed when
-run again. The table lists the 30 tests of ``GLS_TESTS``.
+quiet one. All 30 tests pass. Over the tests that ran, the encoder monitor
+checked 133 code words at the ports, two of them with every bit of d
+transmitted, and the reset-exit checker found every control output known after
+each reset. The first run of ``ed_queues`` stopped at its first load, because
+``make gls`` had not built the early-decision tests' wrong-CRC vectors. The
+target now builds them, and the test passed when run again. The table lists
+the 30 tests of ``GLS_TESTS``.
 
 .. list-table::
    :header-rows: 1
@@ -804,8 +804,8 @@ run again. The table lists the 30 tests of ``GLS_TESTS``.
      - passes
      - 97
    * - ``cq_full``
-     - not run
-     -
+     - passes
+     - 129
    * - ``registers``
      - passes
      - 71
@@ -819,8 +819,8 @@ run again. The table lists the 30 tests of ``GLS_TESTS``.
      - passes
      - 198
    * - ``fetch_err``
-     - not run
-     -
+     - passes
+     - 114
    * - ``abort_decode``
      - passes
      - 91
