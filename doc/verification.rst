@@ -762,7 +762,7 @@ The netlist of this tree was synthesized by ``make
 build/synth/top/summary.txt`` (1,430,063 cells, 286,489 of them registers, and
 631 macros) and run by ``make gls GLS_SYNTH=build/synth/top``, two tests at a
 time on a heavily loaded machine, so the run times below are longer than on a
-quiet one. All 30 tests pass. Over the tests that ran, the encoder monitor
+quiet one. All 30 tests pass. Over them the encoder monitor
 checked 133 code words at the ports, two of them with every bit of d
 transmitted, and the reset-exit checker found every control output known after
 each reset. The first run of ``ed_queues`` stopped at its first load, because
