@@ -304,13 +304,19 @@ of a test that did not pass. A point left out of the target is listed with
 its reason in ``dv/coverage/cover_exclusions.txt`` and is printed with its
 hits. ``make top-tests`` runs every top test first. Over 82 top tests, 65 of
 the 66 points were hit, in a run made before ``ring_base`` and ``reads_max``
-were added. The point not hit, ``reads_at_max``, is excluded, because the
-read clients are capped at 4, 13 and 10 read bursts by their own buffers
-(AXI4 master in ``doc/interface.rst``), so the block never has more than 27
-reads outstanding. The top checker holds each client to its cap and the total
-to 27 in every top test. ``reads_max`` reaches each cap, and all three at
-once (``make sim-top_reads_max``). The limit of 32 is reached by the DMA's
-own bench (``dma_outstanding``).
+were added. On this tree ``make cover-points`` has not been run over all 88
+top tests. The cover-point sum of ``make coverage`` over its 29 top runs hit
+all 65 points of the target.
+
+The point not hit, ``reads_at_max``, is excluded, because the read clients
+are capped at 4, 13 and 10 read bursts by their own buffers (AXI4 master in
+``doc/interface.rst``), so the block never has more than 27 reads
+outstanding. The top checker holds each client to its cap and the total to
+27 in every top test. ``reads_max`` reaches each cap, and all three at once.
+On this tree ``make sim-top_reads_max`` passed with 27 reads outstanding
+(4 descriptor, 13 HARQ and 10 encoder input) for 18 cycles and none at 32.
+The limit of 32 is reached by the DMA's own bench (``dma_outstanding``). The
+caps are shown by simulation, not proved.
 
 Coverage
 --------
@@ -370,7 +376,7 @@ count. Bound checkers, functions evaluated only at elaboration and one
 unreachable state default are excluded, each with its reason in
 ``dv/coverage/exclusions.txt``.
 
-The runs are the 28 top tests of ``COV_TOP_TESTS`` in
+The runs are the 29 top tests of ``COV_TOP_TESTS`` in
 ``dv/coverage/tests.mk``, the encoder suites at 384 lanes, the five
 rate-matcher suites and ``dma_outstanding``. The top tests were chosen so
 that together they hit every cover point of the top that any test hits, and
@@ -410,10 +416,9 @@ the first column of each block reached the code-word buffer. The bench now
 writes each signal at most once per time step. The rate matcher's RTL was
 not at fault.
 
-The figures below were made by ``make coverage`` and ``make coverage-report``
-on this machine under heavy load from other work, with the runs made in
-several invocations while the target was finished, and not yet by one run
-from a clean build folder.
+The figures below were made by one run of ``make coverage`` from an empty
+build folder, with ``make -j2`` on a machine at a load average of about 40,
+and measured with ``/usr/bin/time``. The target passed.
 
 .. list-table::
    :header-rows: 1
@@ -422,30 +427,88 @@ from a clean build folder.
      - Measured
      - Target
    * - Lines of ``rtl/``, default build
-     - 98.5 % (4,271 of 4,337), every unit 93 % or more
+     - 98.6 % (4,307 of 4,367), every unit 93 % or more
      - 90 %
    * - Branches of ``rtl/``, default build
-     - 94.8 % (1,522 of 1,606), every unit 90 % or more
+     - 95.2 % (1,584 of 1,664), every unit 90 % or more
      - 90 %
-   * - Cover points of the top over the 28 top runs
-     - 64 of 66 with ``harq_slow_writes`` still running, ``reads_at_max``
-       known to be unhit and ``sq_wrap`` not yet hit
+   * - Cover points of the top over the 29 top runs
+     - 65 of 65 hit, ``reads_at_max`` excluded with its reason
      - every point hit, excluded or known
-   * - Processor time of the top runs
-     - 5 to 110 seconds a test, about 20 minutes in all
-     - about 20 minutes for the whole target
+   * - Whole target
+     - 55.5 processor minutes (3,255 s user, 77 s system), 70 minutes wall,
+       2.2 GB peak in one process
+     - about 20 processor minutes
    * - Coverage build of the top
-     - 11.6 minutes wall, 1.9 processor minutes in Verilator, 2.2 GB
-       peak in one compiler process
+     - 21.7 minutes wall (Verilator's report: 45 s elaboration, 270 s
+       conversion, 958 s C++ build), 130 processor seconds in Verilator
      - 24 GB, two cores
+   * - Top runs
+     - 32 to 903 seconds wall a test (``top_harq_slow_writes`` the
+       longest)
+     - none set
 
-The builds of the four benches, the unit suites and the vectors took about
-9.5 processor minutes, so the target takes about 30 processor minutes, above
-the share of about 20 minutes that CI allows it. Six cover points of the unit
-checkers were never hit: ``c_drop`` of the ingress, ``c_staging_full`` of the
-HARQ combiner, ``c_fetch_and_beat`` of the job front end, ``c_data_stalled``
-of the packer, ``c_walk_restart`` of rate recovery and ``c_cbw_stalled`` of
-the TBM.
+The figures per unit, from ``build/coverage/summary.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``crc``
+     - 93.3 % (14 of 15)
+     - 100.0 % (8 of 8)
+   * - ``dct``
+     - 95.5 % (214 of 224)
+     - 98.5 % (67 of 68)
+   * - ``ddp``
+     - 100.0 % (103 of 103)
+     - 96.4 % (27 of 28)
+   * - ``dec``
+     - 98.4 % (488 of 496)
+     - 93.5 % (200 of 214)
+   * - ``dma``
+     - 100.0 % (186 of 186)
+     - 99.2 % (117 of 118)
+   * - ``dsp``
+     - 93.3 % (237 of 254)
+     - 92.6 % (100 of 108)
+   * - ``enc``
+     - 99.6 % (695 of 698)
+     - 97.8 % (262 of 268)
+   * - ``fifo``
+     - 100.0 % (47 of 47)
+     - 100.0 % (18 of 18)
+   * - ``hcb``
+     - 100.0 % (181 of 181)
+     - 94.7 % (72 of 76)
+   * - ``jfe``
+     - 98.0 % (490 of 500)
+     - 97.6 % (162 of 166)
+   * - ``opk``
+     - 100.0 % (313 of 313)
+     - 96.5 % (83 of 86)
+   * - ``ram``
+     - 100.0 % (12 of 12)
+     - 100.0 % (8 of 8)
+   * - ``rmt``
+     - 100.0 % (474 of 474)
+     - 96.5 % (139 of 144)
+   * - ``rrc``
+     - 98.1 % (464 of 473)
+     - 90.6 % (230 of 254)
+   * - ``tbm``
+     - 99.5 % (389 of 391)
+     - 91.0 % (91 of 100)
+
+The processor time of the target is far above the share of about 20 minutes
+that CI allows it, and the heavy load inflates it. The branches of ``rrc``
+(90.6 %) and ``tbm`` (91.0 %) are closest to the target. Seven cover points
+of the unit checkers were not hit: ``c_drop`` of the ingress,
+``c_staging_full`` of the HARQ combiner, ``c_cq_refused`` and
+``c_fetch_and_beat`` of the job front end, ``c_data_stalled`` of the packer,
+``c_walk_restart`` of rate recovery and ``c_cbw_stalled`` of the TBM.
 
 Formal proofs
 -------------
