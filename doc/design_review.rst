@@ -311,9 +311,8 @@ Each was worked through and fixed the same way.
        with the advance selecting last, the window count kept off the block
        take.
      - ``make synth``
-     - passes in the last run, made before the job front end's last
-       change: top +49.6 ps, engines +228.7 and +113.4 ps, no failing
-       endpoint
+     - passes: top +60.5 ps of netlist slack (estimate +0.7 ps), engines
+       +228.7 and +113.4 ps, no failing endpoint
    * - F1
      - The RTL model of the 1R1W RAM holds its read data and the macros do
        not, so a FIFO fault that used stale read data passed a proof against
