@@ -490,25 +490,22 @@ its own coverage build takes about four processor minutes. The 96-lane top
 and the macro models are no longer built, so the figures are those of the
 default build alone.
 
-Every build is compiled without optimization, and the coverage tables, which
-list every point of every instance, are split into functions of 2,000
-statements. Compiling the 384-lane engines and the tables is most of the cost
-of the target, and the runs are short (5 to 60 processor seconds for a top
-test), so optimization would cost more in the compiler than it saves in the
-runs.
+The coverage tables, which list every point of every instance, are split
+into functions of 2,000 statements. The coverage builds compile the code that
+runs every cycle at ``-O1`` and the rest, the tables' set-up included, without
+optimization. The other Verilator builds are compiled without optimization.
 
-We measured ``make cov-build-top`` from an empty folder with
-``/usr/bin/time`` on cores 2 and 3 of the shared machine, at a load average
-of about 50. It took 704 processor seconds (667 user, 37 system) and 53
-minutes wall, with a peak of 2.2 GB in one compiler process. Verilator's own
-report gives 17 s of elaboration, 331 s of conversion and 2,781 s of C++
-build in wall time, and 124 processor seconds in Verilator itself on two
-threads, so the compiler takes about 580 of the 704 seconds. Verilator 5.052
-already joins the 245 generated files into two fast and two slow compile
-units and precompiles the model's header, so fewer files would gain nothing.
-Other function splits and other optimization levels of the compiler were not
-built, so their effect on the build and on the 29 top runs is not known.
-``vl_top_single_cb`` on this build passed in 19 processor seconds.
+Without optimization, ``make cov-build-top`` from an empty folder took 704
+processor seconds at a load average of about 50 (Verilator 5.052 joins the 245
+generated files into two fast and two slow compile units). Its runs then took
+5,578 s in all on a loaded machine, 32 to 903 s for a top test. With the
+fast units at ``-O1`` the build took 889 processor seconds (865 user, 24
+system) and 11 minutes wall, with a peak of 2.2 GB, at a lower load. Run side
+by side with the unoptimized build of the same bench, ``top_single_cb`` took
+5.0 against 19.1 processor seconds and ``top_harq_new_data`` 17.6 against
+75.0, about four times faster. These runs were timed by hand, with
+``/usr/bin/time``, not by a make target. ``vl_top_single_cb`` runs on the
+same build.
 
 The rate-matcher bench failed every suite under Verilator and passed in the
 simulator. Its encoder stand-in cleared the column write enable after each

@@ -14,8 +14,11 @@ COV_TOOLS := verilator verilator_coverage python3 gcc timeout
 COV_WARN := -Wno-ZERODLY -Wno-UNOPTFLAT
 
 # The compiler's time on the coverage tables, which list every point of every instance, is most of a
-# build, so the code is compiled without optimization and the tables are split into small functions.
-COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) $(VL_WARN) $(VL_OPT) $(COV_WARN) \
+# build, so the tables are split into small functions and the code that sets them up is compiled
+# without optimization. The code that runs every cycle is optimized, because the top runs took four
+# times as long without it, more than the build saves.
+COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) $(VL_WARN) $(COV_OPT) $(COV_WARN) \
   --output-split-cfuncs 2000 --coverage-line --coverage-user
 
 # Runs that fail under Verilator today. They are listed in the summary and their counts are left out.
