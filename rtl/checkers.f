@@ -1,4 +1,5 @@
 -f dv/common/checkers.f
+-f rtl/dec/mz_dec_checkers.f
 rtl/ul/mz_jfe_checker.sv
 rtl/ul/mz_jfe_check_checker.sv
 rtl/ul/mz_tbm_checker.sv

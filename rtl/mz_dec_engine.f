@@ -19,7 +19,3 @@ rtl/dec/mz_dec_sboard.v
 rtl/dec/mz_dct.v
 rtl/dec/mz_dec_engine.v
 rtl/dec/mz_dec_edgegen.v
-rtl/dec/mz_dct_checker.sv
-rtl/dec/mz_dct_ed_checker.sv
-rtl/dec/mz_ddp_checker.sv
-rtl/dec/mz_dec_wrseq_checker.sv
