@@ -164,13 +164,17 @@ build_list = $(call build_word,$(1),1)
 build_top = $(call build_word,$(1),2)
 build_params = $(subst $(comma), ,$(call build_word,$(1),3))
 
+# Some engine signals are read only by the engine's checkers, so the lint of a build with engines reads
+# those checkers too. Synthesis and the elaboration check read the product alone.
+build_checkers = $(if $(filter rtl/mz_dec_engine.f rtl/mz_ldpc_top.f,$(call build_list,$(1))),-f rtl/dec/mz_dec_checkers.f)
+
 define BUILD_RULES
 lint-verilator.$(call build_name,$(1)): check-tools | $(BUILD)/lint
-	@$(call logged,$(VERILATOR_LINT) -f $(call build_list,$(1)) --top-module $(call build_top,$(1)) $(addprefix -G,$(call build_params,$(1))),$(BUILD)/lint/verilator.$(call build_name,$(1)).log,verilator $(1))
+	@$(call logged,$(VERILATOR_LINT) -f $(call build_list,$(1)) $(call build_checkers,$(1)) --top-module $(call build_top,$(1)) $(addprefix -G,$(call build_params,$(1))),$(BUILD)/lint/verilator.$(call build_name,$(1)).log,verilator $(1))
 	@echo "lint  verilator $(1)"
 
 lint-slang.$(call build_name,$(1)): check-tools | $(BUILD)/lint
-	@$(call logged,$(SLANG_LINT) -f $(call build_list,$(1)) --top $(call build_top,$(1)) $(addprefix -G,$(call build_params,$(1))),$(BUILD)/lint/slang.$(call build_name,$(1)).log,slang $(1))
+	@$(call logged,$(SLANG_LINT) -f $(call build_list,$(1)) $(call build_checkers,$(1)) --top $(call build_top,$(1)) $(addprefix -G,$(call build_params,$(1))),$(BUILD)/lint/slang.$(call build_name,$(1)).log,slang $(1))
 	@echo "lint  slang $(1)"
 
 elab.$(call build_name,$(1)): check-tools | $(BUILD)/elab
