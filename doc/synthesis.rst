@@ -485,8 +485,12 @@ of wall time on a lightly loaded machine. An earlier layout of that RTL and
 floorplan, on a loaded machine, took 1,177 s in the flow and gave the same
 database at every stage and the same figures. The second column is the RTL
 of this tree, laid out from an empty build folder on a clean clone, where
-``make pnr`` passed in 3,856 s of wall time on a machine shared with two CI
-runs and a synthesis of the top. Slacks and clock figures are on the wires extracted after
+``make pnr`` passed in 900 s of wall time on a machine shared with a two-core
+CI run, a synthesis of the top and gate-level runs. An earlier layout of the
+same engine RTL, before the engine's checkers left its file list, gave a
+setup slack of +375.1 ps at WC and +679.8 ps at BC, hold slacks of +25.7 and
++14.7 ps and 5,247 hold buffers, so the slacks and the buffer count differ
+from one layout to the next. Slacks and clock figures are on the wires extracted after
 routing. Latency is the clock arrival at the register and macro clock pins at
 WC, and skew the largest between two registers joined by a path, over both
 corners.
@@ -502,25 +506,25 @@ corners.
      - 500 x 500 um, core 245,845 um2
    * - Utilization (cells and macros over the core)
      - 34.5 %
-     - 34.7 %
+     - 34.6 %
    * - Standard cells (without taps, end caps and fillers) and macros
      - 181,475 and 84
-     - 185,390 and 84
+     - 185,587 and 84
    * - Clock tree latency at WC
      - 431.2 to 487.2 ps
-     - 404.0 to 465.4 ps
+     - 388.7 to 463.4 ps
    * - Clock skew (setup, hold)
      - 50.2 ps, 47.0 ps
-     - 43.4 ps, 50.2 ps
+     - 61.6 ps, 61.6 ps
    * - Worst setup slack, WC and BC
      - +576.8 ps, +792.0 ps
-     - +375.1 ps, +679.8 ps
+     - +638.8 ps, +814.4 ps
    * - Worst hold slack, WC and BC
      - +52.3 ps, +10.7 ps
-     - +25.7 ps, +14.7 ps
+     - +37.8 ps, +12.3 ps
    * - Hold buffers
      - 3,074 (1,446 after the clock tree, 1,628 after global route)
-     - 5,247
+     - 6,368
    * - Router DRC violations, open nets
      - 0, 0
      - 0, 0
@@ -533,11 +537,11 @@ corners.
    * - Run time (wall)
      - 15.5 minutes: synthesis 44 s, layout flow 510 s (detailed route
        143 s), equivalence 151 s (synthesized) and 168 s (routed)
-     - 3,856 s on a loaded machine
+     - 900 s on a shared machine
 
-The worst setup path runs from the reset input to an output
-(``mz_eng_iter_start_o``), and every path of the clock that does not start at
-the reset keeps more than 600 ps at WC. At BC the tree is about 265 to 285 ps
+The worst setup path at WC runs from the reset input to
+``u_ddp.ed_thr_q[7]``, and the worst hold paths at BC also start at the
+reset input. At BC the tree is about 265 to 285 ps
 long in the sign-off hold paths.
 
 The fast-corner library gives each XOR2 and XNOR2 cell a third,
@@ -547,7 +551,8 @@ onto the cell and passes the third by, which was earlier taken for a dropped
 arc. The unconditional group is the envelope of the conditional ones, so no
 early arrival is lost. ``signoff.tcl`` checks for up to 20 cells of each such
 master that both inputs have hold paths at BC with arc delays below three
-quarters of those at WC, and all 160 inputs checked pass.
+quarters of those at WC. In the layout of this tree 98 inputs were checked
+and none was untimed.
 
 The detailed router peaks at 3.6 GB. The machine's out-of-memory killer ended
 several earlier runs, and ``PNR_RESUME=1`` continues from the last finished
