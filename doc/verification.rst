@@ -921,15 +921,17 @@ The encoder monitor is bound to the ports of the wrapper, which are the
 netlist's ports, so it checks the code words that leave the netlist.
 
 The netlist of this tree was synthesized by ``make
-build/synth/top/summary.txt`` (1,430,063 cells, 286,489 of them registers, and
-631 macros) and run by ``make gls GLS_SYNTH=build/synth/top``, two tests at a
-time on a heavily loaded machine, so the run times below are longer than on a
-quiet one. All 30 tests pass. Over them the encoder monitor
-checked 133 code words at the ports, two of them with every bit of d
-transmitted, and the reset-exit checker found every control output known after
-each reset. The first run of ``ed_queues`` stopped at its first load, because
-``make gls`` had not built the early-decision tests' wrong-CRC vectors. The
-target now builds them, and the test passed when run again. The table lists
+build/synth/top/summary.txt`` on a clean clone (1,430,063 cells, 286,489 of
+them registers, and 631 macros) and run by ``make gls
+GLS_SYNTH=build/synth/top``, two tests at a time on a machine shared with CI
+runs. All 30 tests pass. Over them the encoder monitor checked 133 code words
+at the ports, two of them with every bit of d transmitted, and the reset-exit
+checker found every control output known after each reset. An earlier
+netlist, synthesized while the engine's file list still named its checkers,
+differed from this one only in the names of four registers, and the same 30
+tests passed on it. The first run of ``ed_queues`` there stopped at its first
+load, because ``make gls`` had not built the early-decision tests' wrong-CRC
+vectors. The target now builds them. The table lists
 the 30 tests of ``GLS_TESTS``.
 
 .. list-table::
@@ -940,94 +942,94 @@ the 30 tests of ``GLS_TESTS``.
      - Run time (s)
    * - ``single_cb``
      - passes
-     - 99
+     - 61
    * - ``multi_cb``
      - passes
-     - 606
+     - 191
    * - ``qm_all``
      - passes
-     - 155
+     - 72
    * - ``rv_all``
      - passes
-     - 79
+     - 106
    * - ``lbrm_rv3``
      - passes
-     - 509
+     - 172
    * - ``zc2_filler``
      - passes
-     - 180
+     - 55
    * - ``harq_new_data``
      - passes
-     - 468
+     - 123
    * - ``crc_types``
      - passes
-     - 183
+     - 77
    * - ``mixed_queues``
      - passes
      - 97
    * - ``cq_full``
      - passes
-     - 129
+     - 97
    * - ``registers``
      - passes
-     - 71
+     - 12
    * - ``bad_desc_drain``
      - passes
-     - 119
+     - 39
    * - ``slverr_cpl``
      - passes
-     - 88
+     - 84
    * - ``slverr_harq_rd``
      - passes
-     - 198
+     - 73
    * - ``fetch_err``
      - passes
-     - 114
+     - 111
    * - ``abort_decode``
      - passes
-     - 91
+     - 103
    * - ``stop_idle``
      - passes
-     - 87
+     - 105
    * - ``reset_mid``
      - passes
-     - 112
+     - 114
    * - ``ed_queues``
      - passes
-     - 378
+     - 130
    * - ``enc_graphs``
      - passes
-     - 218
+     - 72
    * - ``enc_qm_rv``
      - passes
-     - 303
+     - 97
    * - ``enc_small``
      - passes
-     - 129
+     - 37
    * - ``enc_order``
      - passes
-     - 185
+     - 59
    * - ``enc_abort``
      - passes
-     - 160
+     - 55
    * - ``enc_slverr_in``
      - passes
-     - 90
+     - 40
    * - ``enc_slverr_out``
      - passes
-     - 130
+     - 41
    * - ``enc_stop_idle``
      - passes
-     - 172
+     - 61
    * - ``enc_reset_mid``
      - passes
-     - 66
+     - 64
    * - ``enc_loop``
      - passes
-     - 396
+     - 108
    * - ``ring_base``
      - passes
-     - 1477
+     - 404
 
 Measurements outside CI
 -----------------------
