@@ -1223,8 +1223,11 @@ once with the new ones, at a load average of 25 to 35, the row now names it.
 
 Measured this way, the thirteen rows took 1,352 s with their old tests and
 324 s with the new ones. In the full run above, at the higher load, the same
-rows took 4,382 s of the 12,032 s. ``make mutants`` was not run again in full
-with the new table, so the new total of a whole run is not measured. The
+rows took 4,382 s of the 12,032 s. With the new table and the checker of
+``mz_jfe_check``, ``make mutants`` took 12 minutes in the two-core CI run of
+commit 7149420 (``JOBS=2``) and 6 minutes in the six-core one (``JOBS=6``),
+with M10 (333 s), M04 (174 s), M19 (114 s) and M09 (106 s) the longest rows
+of the two-core run. The
 pairs of figures were taken minutes apart on a shared machine, and a row of a
 few seconds carries noise of its own size.
 
