@@ -166,7 +166,7 @@ build_params = $(subst $(comma), ,$(call build_word,$(1),3))
 
 # Some engine signals are read only by the engine's checkers, so the lint of a build with engines reads
 # those checkers too. Synthesis and the elaboration check read the product alone.
-build_checkers = $(if $(filter rtl/mz_dec_engine.f rtl/mz_ldpc_top.f,$(call build_list,$(1))),-f rtl/dec/mz_dec_checkers.f)
+build_checkers = $(if $(filter rtl/mz_dec_engine.f rtl/mz_ldpc_top.f,$(call build_list,$(1))),dv/common/mz_check_pkg.sv -f rtl/dec/mz_dec_checkers.f)
 
 define BUILD_RULES
 lint-verilator.$(call build_name,$(1)): check-tools | $(BUILD)/lint

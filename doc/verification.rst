@@ -125,15 +125,13 @@ outstanding limits, per-queue completion order and the interrupt levels. The
 unit checkers in ``rtl`` are bound in the same runs.
 
 Every failed assertion of a bound checker is counted, and a bench prints no
-``PASS`` line while a count is above zero. The checkers of the engine's units
-keep their own ``fail_count``, because synthesis reads their files, and the
-engine and top-level benches read it by hierarchical reference. Every other
-checker adds to ``mz_check_pkg::failures`` (``dv/common/mz_check_pkg.sv``),
-which the unit benches and the top-level bench read, and the top checker and
-the engine checker report through the bench's own error count. An assertion
-that fails in the time step in which the bench decides is counted after the
-verdict. Such a failure still fails the test through the simulator's exit
-code.
+``PASS`` line while a count is above zero. Every checker in ``rtl`` and
+``dv/common`` adds to ``mz_check_pkg::failures`` (``dv/common/mz_check_pkg.sv``),
+which the unit benches, the engine bench and the top-level bench read, and
+the top checker and the engine checker report through the bench's own error
+count. An assertion that fails in the time step in which the bench decides is
+counted after the verdict. Such a failure still fails the test through the
+simulator's exit code.
 
 The encoder monitor (``dv/top/mz_enc_monitor.sv``) sees only the ports, so it
 runs on the netlist too. It takes each encode descriptor from the

@@ -3,9 +3,8 @@ package mz_check_pkg;
 
   int unsigned failures = 0;
 
-  // Every assertion of a checker outside the engine reports here, so that a bench can refuse its
-  // PASS line after a failed assertion. The engine's checkers are read by synthesis and keep a
-  // count of their own.
+  // Every assertion of a bound checker reports here, so that a bench can refuse its PASS line
+  // after a failed assertion.
   function automatic void fail(input string message);
     failures++;
     $error("%s", message);

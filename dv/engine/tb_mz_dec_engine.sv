@@ -738,16 +738,10 @@ module tb_mz_dec_engine #(
     $display("[engine] %s expect:%s", name, shown);
   endtask
 
-  // Failed assertions of the checkers bound into the engine's units
-  function automatic integer unit_fails();
-    unit_fails = u_dut.u_dct.u_dct_checker.fail_count + u_dut.u_dct.u_ed.u_dct_ed_checker.fail_count +
-                 u_dut.u_dct.u_wrseq.u_wrseq_checker.fail_count + u_dut.u_ddp.u_ddp_checker.fail_count;
-  endfunction
-
   // Checker and input-buffer errors count against the case that is running
   task automatic close_case;
     integer seen;
-    seen = u_dut.u_checker.fail_count + unit_fails() + u_ib.fail_count;
+    seen = u_dut.u_checker.fail_count + mz_check_pkg::failures + u_ib.fail_count;
     case_errors = case_errors + seen - monitor_errors;
     monitor_errors = seen;
     cases_run = cases_run + 1;
@@ -998,7 +992,7 @@ module tb_mz_dec_engine #(
     $fclose(fd);
 
     wait_cycles(8);
-    checker_fails = u_dut.u_checker.fail_count + unit_fails();
+    checker_fails = u_dut.u_checker.fail_count + mz_check_pkg::failures;
     ib_fails = u_ib.fail_count;
     total_errors = total_errors + checker_fails + ib_fails - monitor_errors;
     $display("[engine] early-decision events: %0d bits decided, %0d re-enabled, %0d fallbacks, %0d passes ended by the limit, %0d by a CRC mismatch",

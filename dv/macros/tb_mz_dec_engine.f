@@ -1,4 +1,5 @@
 -f rtl/mz_dec_engine.f
+dv/common/mz_check_pkg.sv
 -f rtl/dec/mz_dec_checkers.f
 dv/common/asap7_macro_models.v
 dv/engine/tb_eng_input_buffer.sv

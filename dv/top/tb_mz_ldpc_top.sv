@@ -137,24 +137,11 @@ module tb_mz_ldpc_top;
   // ASSERTION FAILURES
   // The gate-level and loopback builds bind no unit checkers. The top checker reports through fail(),
   // so its failures are already in error_count.
-`ifndef MZ_LOOPBACK
-`ifndef MZ_GLS
-  integer engine_fails[NUM_ENGINES];
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine_fails
-    assign engine_fails[e] = u_dut.g_engine[e].u_engine.u_dct.u_dct_checker.fail_count +
-                             u_dut.g_engine[e].u_engine.u_dct.u_ed.u_dct_ed_checker.fail_count +
-                             u_dut.g_engine[e].u_engine.u_dct.u_wrseq.u_wrseq_checker.fail_count +
-                             u_dut.g_engine[e].u_engine.u_ddp.u_ddp_checker.fail_count;
-  end
-`endif
-`endif
-
   function automatic int unsigned assertion_fails();
     int unsigned total = 0;
 `ifndef MZ_LOOPBACK
 `ifndef MZ_GLS
     total = mz_check_pkg::failures;
-    foreach (engine_fails[e]) total += engine_fails[e];
 `endif
 `endif
     return total;

@@ -47,17 +47,6 @@ module mz_dct_checker #(
     input wire [SH_W-1:0] reenable_count
 );
 
-  // FAILURE COUNT
-  // The testbenches read it by hierarchical reference and print no PASS line while it is above zero.
-  integer fail_count;
-
-  initial fail_count = 0;
-
-  task automatic fail(input string message);
-    fail_count = fail_count + 1;
-    $error("%s", message);
-  endtask
-
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_SETUP = 4'd1;
   localparam [2:0] OPEN_MAX = Q_BANKS[2:0];
@@ -68,14 +57,14 @@ module mz_dct_checker #(
       mz_eng_cmd_valid_i && !mz_dct_cmd_ready_o |=> mz_eng_cmd_valid_i && $stable(
       command
   ))
-  else fail("dct: command withdrawn or changed before it was accepted");
+  else mz_check_pkg::fail("dct: command withdrawn or changed before it was accepted");
 
   a_result_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_dct_res_valid_o && !mz_eng_res_ready_i |=> mz_dct_res_valid_o && $stable(
       result
   ))
-  else fail("dct: result withdrawn or changed while stalled");
+  else mz_check_pkg::fail("dct: result withdrawn or changed while stalled");
 
   a_beat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,44 +72,44 @@ module mz_dct_checker #(
       $stable(
       {mz_ddp_hb_data_i, mz_ddp_hb_nbits_i, mz_ddp_hb_last_i}
   ))
-  else fail("dct: hard-bit beat withdrawn or changed while stalled");
+  else mz_check_pkg::fail("dct: hard-bit beat withdrawn or changed while stalled");
 
   // SCOREBOARD
   a_read_not_pending :
   assert property (@(posedge clk) disable iff (!rst_n) decode_issue |-> !pend_q[head_addr])
-  else fail($sformatf("dct: read of word %0d passes its pending write", head_addr));
+  else mz_check_pkg::fail($sformatf("dct: read of word %0d passes its pending write", head_addr));
 
   a_write_was_pending :
   assert property (@(posedge clk) disable iff (!rst_n) write_issue |-> pend_q[write_addr])
-  else fail($sformatf("dct: write of word %0d that no read made pending", write_addr));
+  else mz_check_pkg::fail($sformatf("dct: write of word %0d that no read made pending", write_addr));
 
   a_no_read_of_written :
   assert property (@(posedge clk) disable iff (!rst_n) decode_issue && write_issue |-> head_addr != write_addr)
-  else fail($sformatf("dct: read and write of word %0d in one cycle", head_addr));
+  else mz_check_pkg::fail($sformatf("dct: read and write of word %0d in one cycle", head_addr));
 
   // ONE READ AND ONE WRITE A CYCLE
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(mz_dct_wr_en_o && mz_dct_ld_en_o))
-  else fail("dct: decode write and load write in one cycle");
+  else mz_check_pkg::fail("dct: decode write and load write in one cycle");
 
   a_issue_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> head_valid)
-  else fail("dct: read issued with an empty edge queue");
+  else mz_check_pkg::fail("dct: read issued with an empty edge queue");
 
   // PHASE 2 ORDER
   a_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n) open_q <= OPEN_MAX)
-  else fail($sformatf("dct: %0d sub-layers open, more than the Q banks", open_q));
+  else mz_check_pkg::fail($sformatf("dct: %0d sub-layers open, more than the Q banks", open_q));
 
   // ITERATION CAP
   a_iter_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q != S_IDLE && state_q != S_SETUP && cmd_max_iter_q != 8'd0 |-> iter_started_q <= cmd_max_iter_q)
-  else fail($sformatf("dct: %0d iterations started, cap %0d", iter_started_q, cmd_max_iter_q));
+  else mz_check_pkg::fail($sformatf("dct: %0d iterations started, cap %0d", iter_started_q, cmd_max_iter_q));
 
   a_iter_begin_cap :
   assert property (@(posedge clk) disable iff (!rst_n) iter_begin |-> iter_started_q < cmd_max_iter_q)
-  else fail("dct: iteration started at the cap");
+  else mz_check_pkg::fail("dct: iteration started at the cap");
 
   // EVENTS
   // Counted here for the testbenches, which read them by hierarchical reference at the end of a test.

@@ -28,33 +28,23 @@ module mz_dct_ed_checker #(
     input wire [    15:0] decided
 );
 
-  // FAILURE COUNT
-  // The testbenches read it by hierarchical reference and print no PASS line while it is above zero.
-  integer fail_count;
-
-  initial fail_count = 0;
-
-  task automatic fail(input string message);
-    fail_count = fail_count + 1;
-    $error("%s", message);
-  endtask
-
   // FALLBACK
   a_fallback_room :
   assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> iter_finished_q < cmd_max_iter_i)
-  else fail($sformatf("dct_ed: fallback started with %0d of %0d iterations done", iter_finished_q, cmd_max_iter_i));
+  else mz_check_pkg::fail($sformatf("dct_ed: fallback started with %0d of %0d iterations done",
+                                    iter_finished_q, cmd_max_iter_i));
 
   a_fallback_once :
   assert property (@(posedge clk) disable iff (!rst_n) restart_i || ed_switch |-> cmd_ed_q && !fallback_q && ed_pass_q)
-  else fail("dct_ed: fallback without an early-decision pass to end");
+  else mz_check_pkg::fail("dct_ed: fallback without an early-decision pass to end");
 
   a_reload_after_crc :
   assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> $past(check_restart))
-  else fail("dct_ed: decoder input reloaded without a CRC mismatch at the end of the pass");
+  else mz_check_pkg::fail("dct_ed: decoder input reloaded without a CRC mismatch at the end of the pass");
 
   a_fallback_pass_off :
   assert property (@(posedge clk) disable iff (!rst_n) fallback_q |-> !ed_pass_q)
-  else fail("dct_ed: early decision on during the fallback");
+  else mz_check_pkg::fail("dct_ed: early decision on during the fallback");
 
   // PASS BOOKKEEPING
   // The command registers take a new block a cycle before the clear, so that cycle is left out.
@@ -62,29 +52,29 @@ module mz_dct_ed_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !clear_i |-> ed_iter_q <= iter_finished_q && (!cmd_ed_q || ed_iter_q <= cmd_ed_limit_q))
   else
-    fail($sformatf(
+    mz_check_pkg::fail($sformatf(
         "dct_ed: %0d early-decision iterations, %0d finished, limit %0d", ed_iter_q, iter_finished_q, cmd_ed_limit_q
     ));
 
   a_ed_off :
   assert property (@(posedge clk) disable iff (!rst_n)
       !clear_i && !cmd_ed_q |-> !ed_pass_q && !fallback_q && ed_iter_q == 8'd0)
-  else fail("dct_ed: early-decision state with early decision off");
+  else mz_check_pkg::fail("dct_ed: early-decision state with early decision off");
 
   // DECIDED BITS
   a_decided_total :
   assert property (@(posedge clk) disable iff (!rst_n)
       count_valid |-> {1'b0, decided} + {{(17 - SH_W) {1'b0}}, decide_count_i} >= {{(17 - SH_W) {1'b0}}, reenable_count_i})
-  else fail("dct_ed: more bits re-enabled than decided");
+  else mz_check_pkg::fail("dct_ed: more bits re-enabled than decided");
 
   // The lane counts of a write come two cycles after it.
   a_no_decisions_off :
   assert property (@(posedge clk) disable iff (!rst_n) $past(write_i && !ed_pass_q, 2) |-> decide_count_i == '0)
-  else fail($sformatf("dct_ed: %0d bits decided with early decision off", decide_count_i));
+  else mz_check_pkg::fail($sformatf("dct_ed: %0d bits decided with early decision off", decide_count_i));
 
   a_reload_clears_decided :
   assert property (@(posedge clk) disable iff (!rst_n) $past(restart_i) |-> decided == 16'd0)
-  else fail("dct_ed: decided bits after the reload of the decoder input");
+  else mz_check_pkg::fail("dct_ed: decided bits after the reload of the decoder input");
 
 endmodule
 

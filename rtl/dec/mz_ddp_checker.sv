@@ -42,17 +42,6 @@ module mz_ddp_checker #(
     input wire                    ed_release_q
 );
 
-  // FAILURE COUNT
-  // The testbenches read it by hierarchical reference and print no PASS line while it is above zero.
-  integer fail_count;
-
-  initial fail_count = 0;
-
-  task automatic fail(input string message);
-    fail_count = fail_count + 1;
-    $error("%s", message);
-  endtask
-
   localparam [APP_W-1:0] APP_MAX = (1 << (APP_W - 1)) - 1;
   localparam [APP_W-1:0] APP_MIN = -APP_MAX;
 
@@ -79,59 +68,59 @@ module mz_ddp_checker #(
   // ONE READ AND ONE WRITE A CYCLE
   a_cm_single_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(cm_read && cm_write))
-  else fail("ddp: check memory read and written in one cycle");
+  else mz_check_pkg::fail("ddp: check memory read and written in one cycle");
 
   a_cm_write_kept :
   assert property (@(posedge clk) disable iff (!rst_n) s4_decode && s4_last_q && cm_pend_q |-> cm_write)
-  else fail("ddp: check memory write dropped by the next sub-layer");
+  else mz_check_pkg::fail("ddp: check memory write dropped by the next sub-layer");
 
   a_app_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(mz_dct_wr_en_i && mz_dct_ld_en_i))
-  else fail("ddp: two APP writes in one cycle");
+  else mz_check_pkg::fail("ddp: two APP writes in one cycle");
 
   // The Q store returns the old word on a read of the address written in the same cycle. The bypass
   // flag comes from the sub-layer order, so these two check it against the addresses.
   a_q_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n) q_read && s4_decode |-> q_read_addr != q_write_addr)
-  else fail($sformatf("ddp: Q store read of slot %0d while it is written", q_read_addr));
+  else mz_check_pkg::fail($sformatf("ddp: Q store read of slot %0d while it is written", q_read_addr));
 
   a_q_bypass_same_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_dct_q_bypass_i |-> mz_dct_q_rd_en_i && s4_decode && q_read_addr == q_write_addr)
-  else fail($sformatf("ddp: Q bypass of slot %0d without its phase 1 write", q_read_addr));
+  else mz_check_pkg::fail($sformatf("ddp: Q bypass of slot %0d without its phase 1 write", q_read_addr));
 
   // EARLY DECISION
   // A decided lane reads as +-A, and a write that does not re-enable it leaves it decided with the same
   // value, whether the lane is rewritten in a new rotation or not written at all.
   a_decided_reads_forced :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> (~read_forced(app_s3) & window_q) == {LANES{1'b0}})
-  else fail("ddp: decided lane read with a value other than +-A");
+  else mz_check_pkg::fail("ddp: decided lane read with a value other than +-A");
 
   a_decided_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_dct_wr_en_i |-> (kept_p2 & app_lane_we & ~write_forced(app_wdata, changed)) == {LANES{1'b0}})
-  else fail("ddp: decided lane written with a new value without a re-enable");
+  else mz_check_pkg::fail("ddp: decided lane written with a new value without a re-enable");
 
   a_decide_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_dct_wr_en_i && !ed_decide_en_q |-> (decide_p2 & window_q) == {LANES{1'b0}})
-  else fail("ddp: bit decided outside the early-decision pass");
+  else mz_check_pkg::fail("ddp: bit decided outside the early-decision pass");
 
   a_release_keeps_none :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_dct_wr_en_i && ed_release_q |-> (kept_p2 & window_q) == {LANES{1'b0}})
-  else fail("ddp: decided lane kept by a write with early decision off");
+  else mz_check_pkg::fail("ddp: decided lane kept by a write with early decision off");
 
   // HARD BITS
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) column_issue |-> !credit_zero)
-  else fail("ddp: readout column issued without room in the column queue");
+  else mz_check_pkg::fail("ddp: readout column issued without room in the column queue");
 
   a_beat_pad :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_ddp_hb_valid_o && mz_ddp_hb_nbits_o < 8'd128 |->
       (mz_ddp_hb_data_o & ({128{1'b1}} << mz_ddp_hb_nbits_o)) == 128'd0)
-  else fail("ddp: hard-bit beat has bits set at or above its count");
+  else mz_check_pkg::fail("ddp: hard-bit beat has bits set at or above its count");
 
 endmodule
 

@@ -19,42 +19,31 @@ module mz_dec_wrseq_checker #(
     input wire       p1_valid_q
 );
 
-  // FAILURE COUNT
-  // The testbenches read it by hierarchical reference and print no PASS line while it is above zero.
-  integer fail_count;
-
-  initial fail_count = 0;
-
-  task automatic fail(input string message);
-    fail_count = fail_count + 1;
-    $error("%s", message);
-  endtask
-
   localparam [1:0] WAIT_MAX = Q_BANKS[1:0];
 
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) wait_count_q < WAIT_MAX || !wait_push || from_wait)
-  else fail("wrseq: waiting list overflows");
+  else mz_check_pkg::fail("wrseq: waiting list overflows");
 
   a_wait_order :
   assert property (@(posedge clk) disable iff (!rst_n) from_elig |-> elig && wait_count_q == 2'd0)
-  else fail("wrseq: sub-layer taken ahead of the waiting list");
+  else mz_check_pkg::fail("wrseq: sub-layer taken ahead of the waiting list");
 
   a_sub_layer_whole :
   assert property (@(posedge clk) disable iff (!rst_n) cur_valid_q |-> q_rd_en_o)
-  else fail("wrseq: gap inside the writes of a sub-layer");
+  else mz_check_pkg::fail("wrseq: gap inside the writes of a sub-layer");
 
   a_slot_in_row :
   assert property (@(posedge clk) disable iff (!rst_n) q_rd_en_o |-> sel_slot < sel_deg)
-  else fail($sformatf("wrseq: Q read of slot %0d in a row of %0d edges", sel_slot, sel_deg));
+  else mz_check_pkg::fail($sformatf("wrseq: Q read of slot %0d in a row of %0d edges", sel_slot, sel_deg));
 
   a_bypass_at_eligibility :
   assert property (@(posedge clk) disable iff (!rst_n) q_bypass_o == (from_elig && elig_same))
-  else fail("wrseq: Q bypass flag differs from the sub-layer taken");
+  else mz_check_pkg::fail("wrseq: Q bypass flag differs from the sub-layer taken");
 
   a_write_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en_o == $past(p1_valid_q))
-  else fail("wrseq: APP write without its Q read two cycles before");
+  else mz_check_pkg::fail("wrseq: APP write without its Q read two cycles before");
 
 endmodule
 
