@@ -171,13 +171,13 @@ only when both are positive:
 Results
 -------
 
-Figures of the RTL as committed. The top was measured by the top's part of
-``make synth`` (``make build/synth/top/summary.txt``) on the RTL of this tree,
-with the job front end's ``CQ_TAIL`` and ``CQ_SIZE`` refusal merged. The
-engines were measured earlier by ``make synth`` and ``make synth
-ENGINE_LANES=96`` on the engine RTL as committed, which the later changes to
-the encoder, the rate matcher, the DMA and the JFE do not touch. Cells exclude
-the macros.
+Figures of the RTL as committed. The top and the 384-lane engine were
+measured by ``make synth`` and the 96-lane engine by ``make synth
+ENGINE_LANES=96``, each on a clean clone of commit 1b2a641 and on six cores
+of a machine whose other two ran a two-core CI run (199 s and 173 s of wall
+time for the two commands, each of which synthesizes the top too). Both gave
+the figures of commit 5ac0a16 again, whose RTL, file lists, constraints and
+synthesis script are the same. Cells exclude the macros.
 
 .. list-table::
    :header-rows: 1
@@ -484,9 +484,12 @@ changed, where ``make pnr`` passed from an empty build folder in 15.5 minutes
 of wall time on a lightly loaded machine. An earlier layout of that RTL and
 floorplan, on a loaded machine, took 1,177 s in the flow and gave the same
 database at every stage and the same figures. The second column is the RTL
-of this tree, laid out from an empty build folder on a clean clone, where
-``make pnr`` passed in 900 s of wall time on a machine shared with a two-core
-CI run, a synthesis of the top and gate-level runs. An earlier layout of the
+of this tree, laid out from an empty build folder on a clean clone of commit
+1b2a641, where ``make pnr`` passed in 465 s of wall time on six cores of a
+machine whose other two ran a two-core CI run. A layout of commit 5ac0a16,
+whose engine RTL, constraints and scripts are the same, took 900 s on a
+machine that also ran a synthesis of the top and gate-level runs, and gave
+the same figures in every row but the run time. An earlier layout of the
 same engine RTL, before the engine's checkers left its file list, gave a
 setup slack of +375.1 ps at WC and +679.8 ps at BC, hold slacks of +25.7 and
 +14.7 ps and 5,247 hold buffers, so the slacks and the buffer count differ
@@ -537,7 +540,7 @@ corners.
    * - Run time (wall)
      - 15.5 minutes: synthesis 44 s, layout flow 510 s (detailed route
        143 s), equivalence 151 s (synthesized) and 168 s (routed)
-     - 900 s on a shared machine
+     - 465 s on six cores of a shared machine
 
 The worst setup path at WC runs from the reset input to
 ``u_ddp.ed_thr_q[7]``, and the worst hold paths at BC also start at the

@@ -515,9 +515,10 @@ writes each signal at most once per time step. The rate matcher's RTL was
 not at fault.
 
 The figures below are those of ``make coverage`` in the two-core CI run of
-commit 7149420 (``taskset -c 0,1 bash .ci/run``, on a clean clone), which
+commit 1b2a641 (``taskset -c 0,1 bash .ci/run``, on a clean clone), which
 passed. There ``make -j2`` ran the coverage builds and runs among the other
-tests, on a machine that also ran other work.
+tests, while the machine's other six cores ran synthesis, layout, gate-level
+and FER runs for the first 26 minutes of the run and were idle after.
 
 .. list-table::
    :header-rows: 1
@@ -526,28 +527,28 @@ tests, on a machine that also ran other work.
      - Measured
      - Target
    * - Lines of ``rtl/``, default build
-     - 98.6 % (4,333 of 4,393), every unit 93 % or more
+     - 98.6 % (4,305 of 4,365), every unit 93 % or more
      - 90 %
    * - Branches of ``rtl/``, default build
-     - 95.2 % (1,586 of 1,666), every unit 90 % or more
+     - 95.2 % (1,584 of 1,664), every unit 90 % or more
      - 90 %
    * - Cover points of the top over the 29 top runs
      - 65 of 65 hit, ``reads_at_max`` excluded with its reason
      - every point hit, excluded or known
    * - Coverage build of the top
-     - 754 s wall (Verilator's report: 18 s elaboration, 92 s conversion,
-       633 s C++ build), 122 processor seconds in Verilator
+     - 409 s wall (Verilator's report: 10 s elaboration, 57 s conversion,
+       335 s C++ build), 76 processor seconds in Verilator, 959 MB
+       allocated by Verilator
      - 24 GB, two cores
    * - Runs
-     - 317 s wall for all 46, 1 to 65 s a top test
+     - 184 s wall for all 46, 2 to 33 s a top test
        (``top_harq_slow_writes`` the longest)
      - none set
 
-Against the run before the latest checker changes, the counts gain 26 lines
-and 2 branches, all hit: the points of the datapath checker's new functions,
-of the failure count of the engine's checkers and of the new checker of
-``mz_jfe_check``, none of which has an exclusion yet. The figures per unit,
-from ``build/coverage/summary.txt``:
+The files of the datapath checker, the checker of ``mz_jfe_check`` and the
+TBM checker are left out like those of the other checkers. Before they were,
+their functions and tracking logic added 25 lines and 2 branches, all hit, to
+the counts. The figures per unit, from ``build/coverage/summary.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -559,13 +560,13 @@ from ``build/coverage/summary.txt``:
      - 93.3 % (14 of 15)
      - 100.0 % (8 of 8)
    * - ``dct``
-     - 95.6 % (215 of 225)
+     - 95.5 % (214 of 224)
      - 98.5 % (67 of 68)
    * - ``ddp``
-     - 100.0 % (114 of 114)
+     - 100.0 % (103 of 103)
      - 96.4 % (27 of 28)
    * - ``dec``
-     - 98.4 % (489 of 497)
+     - 98.4 % (488 of 496)
      - 93.5 % (200 of 214)
    * - ``dma``
      - 100.0 % (186 of 186)
@@ -583,8 +584,8 @@ from ``build/coverage/summary.txt``:
      - 100.0 % (181 of 181)
      - 94.7 % (72 of 76)
    * - ``jfe``
-     - 98.1 % (503 of 513)
-     - 97.6 % (164 of 168)
+     - 98.0 % (490 of 500)
+     - 97.6 % (162 of 166)
    * - ``opk``
      - 100.0 % (313 of 313)
      - 96.5 % (83 of 86)
@@ -598,7 +599,7 @@ from ``build/coverage/summary.txt``:
      - 98.1 % (464 of 473)
      - 90.6 % (230 of 254)
    * - ``tbm``
-     - 99.5 % (389 of 391)
+     - 99.5 % (387 of 389)
      - 91.0 % (91 of 100)
 
 The branches of ``rrc`` (90.6 %) and ``tbm`` (91.0 %) are closest to the
@@ -770,7 +771,8 @@ than the bound needed at depth 12:
 With all three, ``make check-formal_dma_wr_responses`` passed in 517 s, of
 which 124 s were processor time, and ``make check-formal_dma_wr_reach`` in
 244 s with 106 s of processor time, on a machine running about 40 jobs on 8
-cores. A run to depth 14, made once outside ``make formal``, passed in 363 s
+cores. In the two-core CI run of commit 1b2a641 they took 72 s and 62 s. A
+run to depth 14, made once outside ``make formal``, passed in 363 s
 with 240 s of processor time, so we keep depth 13 to stay within the time of
 one proof. On the same machine a run to depth 13 at 4 writes outstanding and
 without the other two restrictions was stopped after 13 minutes, 8 of them
@@ -918,19 +920,20 @@ mixes and the performance tests are left out for their length.
 The encoder monitor is bound to the ports of the wrapper, which are the
 netlist's ports, so it checks the code words that leave the netlist.
 
-The netlist of this tree was synthesized by ``make
-build/synth/top/summary.txt`` on a clean clone (1,430,063 cells, 286,489 of
-them registers, and 631 macros) and run by ``make gls
-GLS_SYNTH=build/synth/top``, two tests at a time on a machine shared with CI
-runs. All 30 tests pass. Over them the encoder monitor checked 133 code words
-at the ports, two of them with every bit of d transmitted, and the reset-exit
-checker found every control output known after each reset. An earlier
-netlist, synthesized while the engine's file list still named its checkers,
-differed from this one only in the names of four registers, and the same 30
-tests passed on it. The first run of ``ed_queues`` there stopped at its first
-load, because ``make gls`` had not built the early-decision tests' wrong-CRC
-vectors. The target now builds them. The table lists
-the 30 tests of ``GLS_TESTS``.
+The netlist of this tree was synthesized by ``make synth`` on a clean clone
+of commit 1b2a641 (1,430,063 cells, 286,489 of them registers, and 631
+macros) and run by ``make -j6 gls GLS_SYNTH=build/synth/top`` on six cores
+of a machine whose other two ran a two-core CI run, in 864 s. All 30 tests
+pass. Over them the encoder monitor checked 133 code words at the ports, two
+of them with every bit of d transmitted, and the reset-exit checker found
+every control output known after each reset. The netlist of commit 5ac0a16,
+whose RTL, file lists, constraints and synthesis script are the same, had
+passed them before with the same counts. An earlier netlist, synthesized
+while the engine's file list still named its checkers, differed from this one
+only in the names of four registers, and the same 30 tests passed on it. The
+first run of ``ed_queues`` there stopped at its first load, because ``make
+gls`` had not built the early-decision tests' wrong-CRC vectors. The target
+now builds them. The table lists the 30 tests of ``GLS_TESTS``.
 
 .. list-table::
    :header-rows: 1
@@ -1225,7 +1228,10 @@ rows took 4,382 s of the 12,032 s. With the new table and the checker of
 ``mz_jfe_check``, ``make mutants`` took 12 minutes in the two-core CI run of
 commit 7149420 (``JOBS=2``) and 6 minutes in the six-core one (``JOBS=6``),
 with M10 (333 s), M04 (174 s), M19 (114 s) and M09 (106 s) the longest rows
-of the two-core run. The
+of the two-core run, on a machine shared with other work. In the two-core CI
+run of commit 1b2a641, with the machine's other six cores idle by then, it
+took 353 s, with M10 (155 s), M04 (70 s), M19 (61 s) and
+M07 (55 s) the longest rows. The
 pairs of figures were taken minutes apart on a shared machine, and a row of a
 few seconds carries noise of its own size.
 
