@@ -12,7 +12,10 @@ JFE when a job is complete. JFE writes completion records in descriptor order
 through OPK. Encode jobs go from JFE to the encoder (ENC), which reads the
 transport block, attaches the CRCs and encodes one code block at a time, and
 the rate matcher (RMT) selects, interleaves and writes the bits and tells JFE
-when the job is complete.
+when the job is complete. A decode job with ``SOFT_EN`` also sends every
+engine's extrinsic LLRs, in circular-buffer order, to the soft-output rate
+matcher (SOR), which selects and interleaves them back into ingress order and
+writes them next to the job's other data.
 
 .. code-block:: text
 
@@ -83,6 +86,9 @@ Units and files
    * - Rate matcher
      - ``mz_rmt``
      - ``rtl/dl/mz_rmt*.v``
+   * - Soft-output rate matcher
+     - ``mz_sor``
+     - ``rtl/ul/mz_sor*.v``
    * - Top level
      - ``mz_ldpc_top``
      - ``rtl/top``
@@ -186,6 +192,74 @@ Datapath notes
   the fallback at its next layer boundary.
 * The abort input is registered before the issue logic, so an abort stops one
   cycle later than the port shows it.
+
+Soft readout
+~~~~~~~~~~~~
+
+With ``soft_en`` in the command, the final readout does not end with the
+last hard bits. The engine goes on over columns 2 onward, code bits k = 0 to
+``NCB`` - 1, and reads each APP word through the shifter together with the
+input-buffer word of the same column. Each lane gives sat(APP - L) at
+``LLR_W`` bits, sign-extended to a byte, and the P words of a column are
+gathered back into bit order. The column is emitted in chunks of at most 64
+consecutive positions that never cross a column boundary, so k0 and the end
+of the filler range, which both lie on column boundaries, always start a
+chunk. The last chunk ends at ``NCB``. A column of Zc = 384 takes six chunks,
+so the readout of BG1 at full ``NCB`` takes 396 cycles when SOR keeps up.
+
+The result handshake follows the last chunk, so the engine holds its input
+buffer and its result until SOR has taken the whole readout. The readout into
+the CRC alone of the early-decision pass emits nothing, and with ``soft_en``
+clear the engine's schedule and cycle counts are those of release 1.0. An
+abort is not seen once the hard-bit stream has started, so a soft readout
+is never withdrawn.
+
+Soft-output rate matcher
+------------------------
+
+SOR mirrors rate recovery. It serves one engine's readout at a time, queue 0
+first and then in the order in which the readouts became valid, and takes
+the block's E, k0, ``NCB``, Zc, K', K, Qm, job and soft-output address from
+the engine's code-block parameters.
+
+* The walk takes a chunk of n positions from k and turns it into one run of
+  consecutive e-indices per lap. It keeps the count of non-filler positions
+  passed, so a chunk at k >= k0 starts at e = nf(k) - nf(k0) and one below k0
+  at e = L_nf - nf(k0) + nf(k), where nf counts non-filler positions below
+  its argument and L_nf is the non-filler length of the circular buffer. The
+  positions of a chunk inside the filler range are dropped. Each further lap
+  adds L_nf while the run starts below E, and a run is cut at E. A run costs
+  one cycle, so the walk takes one cycle per chunk plus one per extra lap.
+* Two transmit buffers, each 64 byte-wide single-port RAMs with their own
+  addresses (bank b holds e-indices b mod 64), take a run at any alignment in
+  one cycle. One buffer is walked while the other drains.
+* The drain reads Qm runs of 64 e-indices, one per interleaver row starting at
+  i E/Qm, into a ping-pong transposer of 2 x Qm x 64 bytes, and emits Qm
+  beats of 64 LLRs in ingress order, so it runs at 64 LLRs per cycle.
+* The packer shifts the stream to the block's byte offset, keeps the carry
+  across beats, and writes one request per block with exact ``WSTRB`` on
+  the first and last beat, through write client 3 of the DMA on the queue's ID.
+
+E/Qm comes from a shift-subtract step sequence, as in rate recovery, with no
+divider. A block SOR has taken runs to its end whatever aborts are raised,
+and its writes run to their responses. When the last request of a block has
+been issued on AW, SOR pulses ``done`` for the engine that holds the block.
+
+While an engine holds a queue-0 readout that SOR has not taken, SOR raises
+``urgent`` and the DMA grants its write bursts ahead of the other clients, so
+that the drain ahead of the queue-0 block is not held behind other queues'
+writes (DR18).
+
+OPK writes the CB status record of a block with ``SOFT_EN`` only after
+``done`` for its engine, so the record and TBM's written event follow the
+block's last soft-output request on the same ID. It takes the engine's result
+when the record's beat is written, as for any block.
+
+We depart from the plan here. The plan frees the engine when SOR has taken its
+readout. Here the engine also waits while SOR drains the block, because OPK
+writes the status record and takes the result of one block at a time. This
+adds E/64 cycles and the write latency to each soft block on an engine, about
+300 cycles in the throughput case.
 
 Unit interfaces
 ---------------
@@ -353,6 +427,55 @@ engine e. DSP frees the engine and its buffer when OPK accepts the result.
      - ``MZ_CBP_W`` x E
      - its parameters (OPK needs K', r, C and the output address)
 
+Soft output (engines, SOR, OPK, DMA)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine's command gains ``mz_eng_cmd_soft_en_i`` and
+``mz_eng_cmd_ncb_i`` (16 bits), which DSP takes from the block's parameters
+(``MZ_P_SOFT_EN``, ``MZ_P_NCB``), and the engine gains the parameter
+``LLR_W``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_eng_so_valid_o`` / ``mz_eng_so_ready_i``
+     - 1
+     - a chunk of the soft readout
+   * - ``mz_eng_so_data_o``
+     - 512
+     - byte j is the soft value of position ``k`` + j, for j < ``count``;
+       the other bytes are zero
+   * - ``mz_eng_so_k_o``, ``mz_eng_so_count_o``, ``mz_eng_so_last_o``
+     - 16, 7, 1
+     - first position of the chunk, its length (1 to 64), last chunk of the
+       block (``k`` + ``count`` = ``NCB``)
+   * - ``mz_sor_done_o``
+     - E
+     - pulse per engine: the last soft-output write request of the block on
+       that engine has entered the AW queue
+   * - ``mz_sor_urgent_o``
+     - 1
+     - level: an engine holds a queue-0 readout that SOR has not taken
+   * - ``mz_sor_wrreq_*``, ``mz_sor_wr_*``
+     - 
+     - DMA write client 3, with ``wrreq_id`` the queue and ``wrreq_tag``
+       {2'b00, 8'd0, job}, so OPK marks the job on an error response as for
+       its own data writes
+   * - ``mz_sor_idle_o``
+     - 1
+     - no block is held, walked or drained, and no beat is staged
+
+The code-block parameters gain ``MZ_P_SOFT_EN``, ``MZ_P_HARQ_KEEP`` and
+``MZ_P_SOFT_ADDR``, the byte address of the block's soft output, which TBM
+forms as ``IN_ADDR`` plus the E of the blocks before it.
+
+HCB reads ``MZ_P_HARQ_KEEP``. Such a block opens no hazard entry and makes no
+write request, and its write-back event follows its walk with both error flags
+from the read only. Its first read request still takes the hazard snapshot.
+
 Stop and abort
 ~~~~~~~~~~~~~~
 
@@ -472,8 +595,9 @@ for the same entries.
 
 Read clients are 0 descriptor fetch (JFE, ID 0), 1 HARQ prefetch (HCB, ID 1)
 and 2 encoder input (ENC, ID 2). Write clients are 0 HARQ write-back (HCB,
-ID 8), 1 OPK (IDs 0 to 7) and 2 encoder output (RMT, IDs 0 to 7), served in
-turn.
+ID 8), 1 OPK (IDs 0 to 7), 2 encoder output (RMT, IDs 0 to 7) and 3 soft
+output (SOR, IDs 0 to 7), served in turn, except that client 3 goes first
+while ``mz_sor_urgent_o`` is high.
 
 The DMA takes up to 128 beats of a client's write data into its staging
 before the request of those beats is accepted, so a client's own staging does
@@ -630,3 +754,11 @@ Memories
      - RMT
      - 8 banks of 144 x 64
      - 1R1W
+   * - transmit buffers
+     - SOR
+     - 2 x 64 x (512 x 8) byte lanes, one fakeram each
+     - 1RW each
+   * - transposer
+     - SOR
+     - 2 x Qm x 64 bytes
+     - flops

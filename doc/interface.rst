@@ -138,8 +138,8 @@ slave, and the block accepts any interleaving. Read IDs and write IDs are:
      - Writes
    * - 0 to 7
      - 0 descriptor fetch, 1 HARQ prefetch, 2 encoder input
-     - queue ``q`` uses ID ``q`` for its decoded data, CB status, encoder
-       output and completion records
+     - queue ``q`` uses ID ``q`` for its decoded data, soft output, CB
+       status, encoder output and completion records
    * - 8
      - 
      - HARQ write-back
@@ -226,7 +226,8 @@ Global registers
      - W1C
      - [7:0] queue halted (read only copy), [8] HARQ read error seen,
        [9] HARQ write error seen, [10] data, status or encoder output write
-       error seen, [11] encoder input read error seen
+       error seen (soft output writes included), [11] encoder input read
+       error seen
    * - 0x018
      - ``DRAIN``
      - RO
@@ -387,7 +388,8 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
      - HARQ area of code block 0 (decode)
    * - 127:64
      - ``IN_ADDR``
-     - transport block input (encode)
+     - transport block input (encode), soft output (decode with
+       ``SOFT_EN``)
    * - 191:128
      - ``OUT_ADDR``
      - decoded transport block (decode) or rate-matched bits (encode)
@@ -412,6 +414,9 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
    * - 262
      - ``ED_EN``
      - early-decision mode
+   * - 263
+     - ``SOFT_EN``
+     - write the soft output of every code block at ``IN_ADDR`` (decode)
    * - 271:264
      - ``TAG``
      - ingress job tag (decode)
@@ -424,6 +429,10 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
    * - 296:288
      - ``ZC``
      - lifting size
+   * - 297
+     - ``HARQ_KEEP``
+     - combine with the HARQ buffer but write nothing back (decode, with
+       ``HARQ_EN``)
    * - 310:304
      - ``COVER_COLS``
      - leading codeword columns covered by this transmission or the stored
@@ -512,6 +521,8 @@ otherwise.
    * - 11
      - decode only: 1 <= ``MAX_ITER``, and ``ED_LIMIT`` >= 1 when ``ED_EN``
        is set
+   * - 12
+     - decode only: ``HARQ_KEEP`` is set only with ``HARQ_EN``
 
 Completion record
 -----------------
@@ -600,6 +611,9 @@ A decode job writes one 16-byte record per code block at
 ``CBS_ADDR + 16 r``. A code block stopped by an abort, inside an engine or
 before it entered one, writes no record, and its 16 bytes keep what they held.
 The records of blocks that finished before the abort are written as usual.
+With ``SOFT_EN`` a code block writes its soft output exactly when it writes
+its CB status record, and the record is issued after the last soft output
+write of the block.
 
 .. list-table::
    :header-rows: 1
@@ -668,6 +682,17 @@ HARQ buffer
   The block writes the filler positions and bytes ``NCB`` to S - 1 as zero,
   and reads a stored byte by saturating it symmetrically to ``HARQ_W`` bits.
   After an abort the HARQ area of an aborted code block is undefined.
+
+Soft output
+  With ``SOFT_EN``, code block r writes E_r bytes at ``IN_ADDR`` + O_r, where
+  E_r is its rate-matched length and O_r the sum of E over code blocks 0 to
+  r - 1. Byte j of the block is the soft value of its LLR f_j, in the order of
+  the block's ingress packet, so the buffer holds G bytes that line up with
+  the transport block's LLR stream (see Soft output below). Blocks start at
+  any byte, and the first and last beat of a block are written with partial
+  ``WSTRB``, so neighbouring blocks never write the same byte. A decode job
+  writes no byte outside its G bytes. The soft output of a block stopped by
+  an abort before its readout keeps what it held.
 
 Encoder input
   The transport block, ``TBS``/8 bytes from ``IN_ADDR``. The block reads
@@ -751,7 +776,13 @@ combined value is:
   with stored(k) taken as 0 for the whole code block after a HARQ read error.
 
 With ``HARQ_EN`` set the combined values are written back to the HARQ area
-(filler positions and the tail as zero). The decoder input of codeword bit n
+(filler positions and the tail as zero), unless ``HARQ_KEEP`` is set. A job
+with ``HARQ_KEEP`` combines in the same way, writes nothing to the HARQ area
+and makes no hazard entry, so a later job's read never waits for it. Its own
+reads still wait for earlier write-backs to an overlapping area. Software runs
+the detector passes over one transmission with ``HARQ_KEEP``, so each combines
+with the stored buffer as it was before that transmission, and the last pass
+without it. The decoder input of codeword bit n
 (0 <= n < N + 2Zc) is 0 for n < 2Zc, +(2^(HARQ_W-1) - 1) for a filler
 position, combined(n - 2Zc) for n - 2Zc < ``NCB``, and 0 beyond ``NCB``.
 
@@ -847,13 +878,42 @@ is selected by ``ED_EN``.
   also during the readout into the CRC alone that follows a passing iteration
   of the pass. Such a block writes no CB status record.
 
+Soft output
+~~~~~~~~~~~
+
+A decode job with ``SOFT_EN`` returns the extrinsic LLR of every transmitted
+bit, so that a detector can iterate with the decoder. With W = ``LLR_W`` and
+sat_W saturating symmetrically to +-(2^(W-1) - 1), the soft value of
+circular-buffer position k (0 <= k < ``NCB``, outside the filler range) is
+
+  soft(k) = sat_W(APP(2Zc + k) - D(2Zc + k)),
+
+where APP is the final APP value of the decode, +-A for a bit still decided
+at its end, and D is the decoder input, that is the combined value
+(Rate recovery and combining). With combining on it therefore leaves out the
+stored buffer's contribution too. Byte j of code block r's soft output is
+soft(k_t) for the e_t that carries f_j (f_(i + j Qm) = e_(i E/Qm + j) and
+bit selection as under Rate recovery), sign-extended to 8 bits. A position
+sent twice by a repetition lap gives the same value at both places.
+
+Blocks that pass and blocks that fail both write their soft output. The
+final APP values are those the hard bits are read from, after any syndrome
+sweep. The readout into the CRC alone that follows a passing iteration of
+the early-decision pass writes nothing, and only the final readout does.
+
+An abort acts on a block only until its final readout starts (see Early
+decision and Errors). A block whose hard bits have started writes its soft
+output in full, its CB status record and its counts as usual. A block stopped
+before its readout writes no soft output.
+
 Encoding
 --------
 
 An encode job (``OP`` = 1) reads a transport block and writes its
 rate-matched code blocks. ``TAG``, ``HARQ_ADDR``, ``CBS_ADDR``,
-``NEW_DATA``, ``HARQ_EN``, ``TERM_EN``, ``ED_EN``, ``MAX_ITER``,
-``ED_LIMIT``, ``COVER_COLS``, ``OFFSET``, ``T0`` and ``TD`` are not used.
+``NEW_DATA``, ``HARQ_EN``, ``HARQ_KEEP``, ``SOFT_EN``, ``TERM_EN``,
+``ED_EN``, ``MAX_ITER``, ``ED_LIMIT``, ``COVER_COLS``, ``OFFSET``, ``T0`` and
+``TD`` are not used.
 With L and L_TB as under Descriptor:
 
 * The transport block CRC (CRC24A when ``TBS`` > 3824, otherwise CRC16, of
@@ -909,6 +969,20 @@ Ordering where requests meet
        it reads the written data
    * - two HARQ write-backs to one area
      - they land in issue order (one ID)
+   * - HARQ read of a ``HARQ_KEEP`` code block and an earlier write-back to
+       an overlapping area
+     - the read waits for every response of the write-back, as for any
+       block
+   * - HARQ read of a code block and an earlier ``HARQ_KEEP`` code block of
+       the same area
+     - order free, because the ``HARQ_KEEP`` block writes nothing there
+   * - soft output and CB status record of one code block
+     - one ID, and the record is issued after the block's last soft output
+       write, so its response follows every soft output response of the
+       block
+   * - soft output of two code blocks of one job, on one engine or two
+     - order free; their bytes never meet, because each block writes only
+       its own E_r bytes with exact ``WSTRB``
    * - data, CB status and completion record of one job
      - one ID, so responses return in issue order; the record is issued after
        the job's last data and status burst and the ``CQ_TAIL`` moves on its
@@ -957,8 +1031,10 @@ Errors
        record, ``ERR[8]``
    * - HARQ write error
      - ``HARQ_WR_ERR`` in the CB status and the record, ``ERR[9]``
-   * - data or CB status write error
-     - status 4 in the record, ``ERR[10]``
+   * - data, soft output or CB status write error
+     - status 4 and ``DATA_WR_ERR`` in the record, which is rewritten before
+       ``CQ_TAIL`` moves, ``ERR[10]``. The bytes of a failed soft output burst
+       are undefined
    * - encoder input read error
      - the job runs to its end, its output bytes are undefined, status 6
        and ``IN_RD_ERR`` in the record, ``ERR[11]``
@@ -987,7 +1063,10 @@ and writes already issued run to their responses.
 An aborted queue acts at packet boundaries on the ingress: a code block whose
 first beat was accepted is received, combined and written back in full, and
 then released without decoding. An engine decoding a block of the queue stops
-at its next layer boundary. Writes already issued run to their responses. To
+at its next layer boundary. A block whose final readout has started is not
+stopped: it writes its hard bits, its soft output with ``SOFT_EN`` and its CB
+status record in full, even while its soft output waits behind another
+block's. Writes already issued run to their responses. To
 restart, software waits for ``ABORT_DONE``, clears ``ENABLE`` and ``ABORT``,
 rewrites the ring pointers and sets ``ENABLE``.
 

@@ -98,7 +98,7 @@
 
 struct mz_desc {
     uint64_t harq_addr;
-    uint64_t in_addr;
+    uint64_t in_addr;       /* encoder input, or soft output of a decode job with SOFT_EN */
     uint64_t out_addr;
     uint64_t cbs_addr;
     uint32_t ctrl;          /* op, bg, flags, tag, iteration cap, early-decision limit */
@@ -117,11 +117,13 @@ struct mz_desc {
 #define MZ_D_HARQ_EN         (1u << 4)
 #define MZ_D_TERM_EN         (1u << 5)
 #define MZ_D_ED_EN           (1u << 6)
+#define MZ_D_SOFT_EN         (1u << 7)
 #define MZ_D_TAG(v)          (((uint32_t)(v) & 0xFFu) << 8)
 #define MZ_D_MAX_ITER(v)     (((uint32_t)(v) & 0xFFu) << 16)
 #define MZ_D_ED_LIMIT(v)     (((uint32_t)(v) & 0xFFu) << 24)
 
 #define MZ_D_ZC(v)           ((uint32_t)(v) & 0x1FFu)
+#define MZ_D_HARQ_KEEP       (1u << 9)
 #define MZ_D_COVER_COLS(v)   (((uint32_t)(v) & 0x7Fu) << 16)
 #define MZ_D_C(v)            (((uint32_t)(v) & 0xFFu) << 24)
 
@@ -152,6 +154,7 @@ struct mz_desc {
 #define MZ_DE_TAG            9u
 #define MZ_DE_NCB            10u
 #define MZ_DE_ITER           11u
+#define MZ_DE_KEEP           12u
 
 /* COMPLETION RECORD, 64 BYTES */
 struct mz_cpl {

@@ -16,7 +16,7 @@ module mz_dsp_sch_formal #(
 
   localparam ENGINES = NUM_ENGINES;
   localparam BUFFERS = 2 * NUM_ENGINES;
-  localparam CBP_W = 400;
+  localparam CBP_W = 464;
 
   wire                     free_any;
   wire                     free_low;

@@ -47,7 +47,7 @@ module mz_opk_formal #(
     input wire                          enc_wrrsp_valid
 );
 
-  localparam CBP_W = 400;
+  localparam CBP_W = 464;
   localparam QUEUES = 8;
   localparam [1:0] KIND_RECORD = 2'd2;
 

@@ -46,6 +46,7 @@ int main(void) {
     SHOW("MZ_D_OP", ctrl + lowest(MZ_D_OP(3))); SHOW("MZ_D_BG", ctrl + lowest(MZ_D_BG2));
     SHOW("MZ_D_NEW_DATA", ctrl + lowest(MZ_D_NEW_DATA)); SHOW("MZ_D_HARQ_EN", ctrl + lowest(MZ_D_HARQ_EN));
     SHOW("MZ_D_TERM_EN", ctrl + lowest(MZ_D_TERM_EN)); SHOW("MZ_D_ED_EN", ctrl + lowest(MZ_D_ED_EN));
+    SHOW("MZ_D_SOFT_EN", ctrl + lowest(MZ_D_SOFT_EN)); SHOW("MZ_D_HARQ_KEEP", shape + lowest(MZ_D_HARQ_KEEP));
     SHOW("MZ_D_TAG", ctrl + lowest(MZ_D_TAG(1))); SHOW("MZ_D_MAX_ITER", ctrl + lowest(MZ_D_MAX_ITER(1)));
     SHOW("MZ_D_ED_LIMIT", ctrl + lowest(MZ_D_ED_LIMIT(1)));
     SHOW("MZ_D_ZC", shape + lowest(MZ_D_ZC(1))); SHOW("MZ_D_COVER_COLS", shape + lowest(MZ_D_COVER_COLS(1)));
@@ -72,6 +73,7 @@ int main(void) {
     SHOW("MZ_DE_OP", MZ_DE_OP); SHOW("MZ_DE_ZC", MZ_DE_ZC); SHOW("MZ_DE_K", MZ_DE_K); SHOW("MZ_DE_FILLER", MZ_DE_FILLER);
     SHOW("MZ_DE_TBS", MZ_DE_TBS); SHOW("MZ_DE_E", MZ_DE_E); SHOW("MZ_DE_QM", MZ_DE_QM); SHOW("MZ_DE_ALIGN", MZ_DE_ALIGN);
     SHOW("MZ_DE_TAG", MZ_DE_TAG); SHOW("MZ_DE_NCB", MZ_DE_NCB); SHOW("MZ_DE_ITER", MZ_DE_ITER);
+    SHOW("MZ_DE_KEEP", MZ_DE_KEEP);
     /* CB status record */
     SHOW("MZ_S_PASS", lowest(MZ_S_PASS)); SHOW("MZ_S_CRC_OK", lowest(MZ_S_CRC_OK)); SHOW("MZ_S_SYN_ZERO", lowest(MZ_S_SYN_ZERO));
     SHOW("MZ_S_FALLBACK", lowest(MZ_S_FALLBACK)); SHOW("MZ_S_HARQ_RD_ERR", lowest(MZ_S_HARQ_RD_ERR));

@@ -27,6 +27,7 @@ localparam integer MZ_MAX_ZC = 384;
 localparam integer MZ_MAX_COLS = 68;
 localparam integer MZ_MAX_ROWS = 46;
 localparam integer MZ_MAX_E = 32768;
+localparam integer MZ_SOFT_LLRS = 64;  // soft readout chunk
 localparam integer MZ_DEC_DEPTH = 6;  // last read to first write of a sub-layer
 localparam integer MZ_DEC_DRAIN_GAP = 2;  // last write to next read at a checked iteration boundary
 localparam integer MZ_DEC_Q_BANKS = 3;  // sub-layer u reuses the Q bank of sub-layer u - 3
@@ -48,10 +49,12 @@ localparam integer MZ_D_NEW_DATA = 259;
 localparam integer MZ_D_HARQ_EN = 260;
 localparam integer MZ_D_TERM_EN = 261;
 localparam integer MZ_D_ED_EN = 262;
+localparam integer MZ_D_SOFT_EN = 263;
 localparam integer MZ_D_TAG = 264;  // 8 bits
 localparam integer MZ_D_MAX_ITER = 272;  // 8 bits
 localparam integer MZ_D_ED_LIMIT = 280;  // 8 bits
 localparam integer MZ_D_ZC = 288;  // 9 bits
+localparam integer MZ_D_HARQ_KEEP = 297;
 localparam integer MZ_D_COVER_COLS = 304;  // 7 bits
 localparam integer MZ_D_C = 312;  // 8 bits
 localparam integer MZ_D_KP = 320;  // 16 bits
@@ -113,6 +116,7 @@ localparam [7:0] MZ_DE_ALIGN = 8'd8;
 localparam [7:0] MZ_DE_TAG = 8'd9;
 localparam [7:0] MZ_DE_NCB = 8'd10;
 localparam [7:0] MZ_DE_ITER = 8'd11;
+localparam [7:0] MZ_DE_KEEP = 8'd12;
 
 // CB STATUS RECORD FIELDS
 localparam integer MZ_S_PASS = 0;
@@ -186,7 +190,7 @@ localparam integer MZ_CB_W = 8;
 localparam [7:0] MZ_JOB_ERR_FETCH = 8'hFF;
 
 // CODE-BLOCK PARAMETERS (packed, TBM to DSP, RRC, HCB, engines and OPK)
-localparam integer MZ_CBP_W = 400;
+localparam integer MZ_CBP_W = 464;
 localparam integer MZ_P_E = 0;  // 16 bits
 localparam integer MZ_P_K0 = 16;  // 16 bits
 localparam integer MZ_P_NCB = 32;  // 16 bits
@@ -216,4 +220,7 @@ localparam integer MZ_P_SEG_BITS = 248;  // 16 bits, K' - L, covered by the TB C
 localparam integer MZ_P_OUT_ADDR = 264;  // 64 bits, byte address of the first TB byte of this block
 localparam integer MZ_P_CBS_ADDR = 328;  // 64 bits, address of this block's status record
 localparam integer MZ_P_LAST_CB = 392;
+localparam integer MZ_P_SOFT_EN = 393;
+localparam integer MZ_P_HARQ_KEEP = 394;
+localparam integer MZ_P_SOFT_ADDR = 400;  // 64 bits, byte address of this block's soft output
 // verilator lint_on UNUSEDPARAM

@@ -4,7 +4,7 @@ module mz_dsp #(
     parameter LANES = 384,
     parameter HARQ_W = 8,
     parameter JOBS_PER_QUEUE = 4,
-    parameter CBP_W = 400  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464  // MZ_CBP_W, never overridden
 ) (
     input  wire                                clk,
     input  wire                                rst_n,

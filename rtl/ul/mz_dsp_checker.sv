@@ -1,7 +1,7 @@
 // Ingress, pool and engine-start assertions for mz_dsp.
 module mz_dsp_checker #(
     parameter int NUM_ENGINES = 2,
-    parameter int CBP_W = 400
+    parameter int CBP_W = 464
 ) (
     input logic                         clk,
     input logic                         rst_n,

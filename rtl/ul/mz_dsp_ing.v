@@ -1,7 +1,7 @@
 // Ingress of the dispatcher: per-queue uplink job lists, tag match, held packets and drain table.
 module mz_dsp_ing #(
     parameter JOBS_PER_QUEUE = 4,
-    parameter CBP_W = 400  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464  // MZ_CBP_W, never overridden
 ) (
     input  wire                   clk,
     input  wire                   rst_n,

@@ -1,7 +1,7 @@
 // Input buffer states, engine starts by priority then age, aborts and drops.
 module mz_dsp_sch #(
     parameter NUM_ENGINES = 2,
-    parameter CBP_W = 400  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464  // MZ_CBP_W, never overridden
 ) (
     input  wire                         clk,
     input  wire                         rst_n,

@@ -1,7 +1,7 @@
 // HARQ combiner: stored-buffer prefetch, saturating combine and posted write-back.
 module mz_hcb #(
     parameter HARQ_W = 8,
-    parameter CBP_W = 400  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464  // MZ_CBP_W, never overridden
 ) (
     input  wire                  clk,
     input  wire                  rst_n,

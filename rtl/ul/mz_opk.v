@@ -1,7 +1,7 @@
 // Output packer: hard bits and CB status records of decoded blocks, and completion records.
 module mz_opk #(
     parameter NUM_ENGINES = 2,
-    parameter CBP_W = 400  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464  // MZ_CBP_W, never overridden
 ) (
     input  wire                         clk,
     input  wire                         rst_n,

@@ -3,7 +3,7 @@ module mz_rrc #(
     parameter LANES = 384,
     parameter LLR_W = 8,
     parameter HARQ_W = 8,
-    parameter CBP_W = 400  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464  // MZ_CBP_W, never overridden
 ) (
     input  wire                    clk,
     input  wire                    rst_n,

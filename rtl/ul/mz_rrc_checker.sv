@@ -2,7 +2,7 @@
 module mz_rrc_checker #(
     parameter int LANES = 384,
     parameter int HARQ_W = 8,
-    parameter int CBP_W = 400
+    parameter int CBP_W = 464
 ) (
     input logic             clk,
     input logic             rst_n,

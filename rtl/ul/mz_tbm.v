@@ -2,7 +2,7 @@
 module mz_tbm #(
     parameter NUM_ENGINES = 2,
     parameter JOBS_PER_QUEUE = 4,
-    parameter CBP_W = 400  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464  // MZ_CBP_W, never overridden
 ) (
     input  wire             clk,
     input  wire             rst_n,

@@ -2,7 +2,7 @@
 module mz_tbm_cbp #(
     parameter SLOT_W = 2,
     parameter NUM_SLOTS = 32,  // 8 << SLOT_W, never overridden
-    parameter CBP_W = 400  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464  // MZ_CBP_W, never overridden
 ) (
     input  wire                    clk,
     input  wire                    rst_n,

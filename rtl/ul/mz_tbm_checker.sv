@@ -1,7 +1,7 @@
 // Handshake, bookkeeping and completion assertions for mz_tbm.
 module mz_tbm_checker #(
     parameter int NUM_SLOTS = 32,
-    parameter int CBP_W = 400
+    parameter int CBP_W = 464
 ) (
     input logic                 clk,
     input logic                 rst_n,
