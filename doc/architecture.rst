@@ -210,7 +210,8 @@ so the readout of BG1 at full ``NCB`` takes 396 cycles when SOR keeps up.
 The result handshake follows the last chunk, so the engine holds its input
 buffer and its result until SOR has taken the whole readout. The readout into
 the CRC alone of the early-decision pass emits nothing, and with ``soft_en``
-clear the engine's schedule and cycle counts are those of release 1.0. An
+clear the engine's schedule and cycle counts are those of a decode without
+soft output. An
 abort is not seen once the hard-bit stream has started, so a soft readout
 is never withdrawn.
 
@@ -218,18 +219,25 @@ Soft-output rate matcher
 ------------------------
 
 SOR mirrors rate recovery. It serves one engine's readout at a time, queue 0
-first and then in the order in which the readouts became valid, and takes
+first and then in the order in which the readouts became valid (engine order
+within a cycle), and takes
 the block's E, k0, ``NCB``, Zc, K', K, Qm, job and soft-output address from
 the engine's code-block parameters.
 
-* The walk takes a chunk of n positions from k and turns it into one run of
+* A gather stage joins consecutive chunks into runs of up to 64 positions.
+  It drops the filler range and cuts a run at k0 and at the filler range, so
+  a run maps to consecutive e-indices. For Zc below 64 this keeps the walk
+  near E/64 cycles, where one run per chunk and lap would cost
+  66 + 64 x 255 cycles for BG1 Zc = 2 with E = 32,768.
+* The walk takes a run of n positions from k and turns it into one run of
   consecutive e-indices per lap. It keeps the count of non-filler positions
   passed, so a chunk at k >= k0 starts at e = nf(k) - nf(k0) and one below k0
   at e = L_nf - nf(k0) + nf(k), where nf counts non-filler positions below
   its argument and L_nf is the non-filler length of the circular buffer. The
   positions of a chunk inside the filler range are dropped. Each further lap
   adds L_nf while the run starts below E, and a run is cut at E. A run costs
-  one cycle, so the walk takes one cycle per chunk plus one per extra lap.
+  one cycle per lap, so a block walks in about E/64 + 2 laps + ``NCB``/64
+  cycles.
 * Two transmit buffers, each 64 byte-wide single-port RAMs with their own
   addresses (bank b holds e-indices b mod 64), take a run at any alignment in
   one cycle. One buffer is walked while the other drains.
@@ -245,21 +253,28 @@ divider. A block SOR has taken runs to its end whatever aborts are raised,
 and its writes run to their responses. When the last request of a block has
 been issued on AW, SOR pulses ``done`` for the engine that holds the block.
 
-While an engine holds a queue-0 readout that SOR has not taken, SOR raises
-``urgent`` and the DMA grants its write bursts ahead of the other clients, so
-that the drain ahead of the queue-0 block is not held behind other queues'
-writes (DR18).
+From the first chunk that an engine offers for a queue-0 block until SOR's
+``done`` for that block, SOR raises ``urgent`` and the DMA grants its write
+bursts ahead of the other clients, so that the drain ahead of the queue-0
+block and its own drain are not held behind other queues' writes. Each client
+has its own staging in the DMA, so the priority cannot hold another client's
+staged beats in front of SOR's.
 
 OPK writes the CB status record of a block with ``SOFT_EN`` only after
 ``done`` for its engine, so the record and TBM's written event follow the
-block's last soft-output request on the same ID. It takes the engine's result
-when the record's beat is written, as for any block.
+block's last soft-output request on the same ID. OPK does not wait for it on
+the block. Once the block's hard bits are written, OPK leaves it with a
+pending flag, the block's partial CRC and a sticky ``done`` for the engine,
+and serves other engines' hard bits. It comes back for the status record
+when the engine's result is valid and ``done`` was seen, queue 0 first, and
+takes the result when the record's beat is written. An aborted result is
+taken without waiting for ``done``.
 
 We depart from the plan here. The plan frees the engine when SOR has taken its
-readout. Here the engine also waits while SOR drains the block, because OPK
-writes the status record and takes the result of one block at a time. This
-adds E/64 cycles and the write latency to each soft block on an engine, about
-300 cycles in the throughput case.
+readout. Here the engine also waits while SOR drains the block, because its
+result is taken with the status record. This adds E/64 cycles and the write
+latency to each soft block on an engine, about 300 cycles in the throughput
+case, which ``make throughput`` measures.
 
 Unit interfaces
 ---------------
@@ -472,9 +487,10 @@ The code-block parameters gain ``MZ_P_SOFT_EN``, ``MZ_P_HARQ_KEEP`` and
 ``MZ_P_SOFT_ADDR``, the byte address of the block's soft output, which TBM
 forms as ``IN_ADDR`` plus the E of the blocks before it.
 
-HCB reads ``MZ_P_HARQ_KEEP``. Such a block opens no hazard entry and makes no
-write request, and its write-back event follows its walk with both error flags
-from the read only. Its first read request still takes the hazard snapshot.
+HCB reads ``MZ_P_HARQ_KEEP``. Such a block opens no hazard entry, stages no
+beats and makes no write request, and its write-back event follows its walk
+with the read error flag only. Its first read request still takes the hazard
+snapshot.
 
 Stop and abort
 ~~~~~~~~~~~~~~

@@ -471,3 +471,119 @@ review.
      - ``top_ed_abort_switch`` (status-3 record, CB status slot untouched,
        queue restarted and its next job checked against the model)
      - fixed in the specification, passes
+
+Soft output
+-----------
+
+The soft extrinsic output and ``HARQ_KEEP`` were reviewed twice before their
+RTL. The plan's own review gave S1 to S3. The specification written from it
+(``doc/interface.rst`` and ``doc/architecture.rst``) was then read by a
+reviewer who had no part in it, working from the requirements and the plan,
+who gave S4 to S7 and the notes below the table. Cycle figures use the plan's
+budgets unless they say otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 20 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - S1
+     - Two engines. Engine 1's queue-1 block with E = 32,768 occupies SOR.
+       Engine 0 finishes a queue-3 block with ``SOFT_EN``, streams its hard
+       bits and stalls at its soft readout. An abort of queue 3 finds no
+       layer boundary, and if the engine dropped its readout, SOR would never
+       report the block's last soft request, OPK would never write its CB
+       status record and queue 3's aborted completions would never come.
+     - high
+     - An abort acts on an engine only until its final readout starts. The
+       soft readout is part of that readout, so it is never withdrawn.
+     - top-level abort of a queue while its block's readout waits behind
+       another block in SOR, and while its block is inside SOR, each followed
+       by a job of that queue
+     - open
+   * - S2
+     - The latency case on queue 0 (E = 25,344, 8 iterations with the sweep)
+       finishes its hard bits while SOR has just taken a queue-3 block with
+       E = 32,768. With one transmit buffer and a transposer that loads and
+       emits in turn, queue 0's record lands at about 6,885 cycles, and the
+       queue-3 drain also waits behind other queues' writes.
+     - high
+     - Two transmit buffers, a ping-pong transposer, and queue-0 priority for
+       SOR's writes while a queue-0 block waits (about 5,580 cycles).
+     - ``make latency`` with ``SOFT_EN``, alone and behind a queue-3 soft block
+       of E = 32,768
+     - open
+   * - S3
+     - The budgets counted the walk as E/64 where the engine emits all
+       ``NCB`` positions, and started from measured figures. From the plan's
+       budgets an engine needs 2,816 cycles per block (2.30 Gb/s) and an
+       isolated latency case 4,954 cycles.
+     - medium
+     - Budgets restated, with the walk at ``NCB``/64 plus one cycle per extra
+       lap. A measured miss is redesigned, for example with a staging buffer
+       that frees the engine at one word per cycle.
+     - ``make throughput`` with ``SOFT_EN``, rv 0 alone and rv 2 onto rv 0
+     - open
+   * - S4
+     - The engine is held until SOR has issued the drain of its block. In
+       the throughput case that adds 264 beats and the write latency to the
+       2,816 cycles, about 3,116 cycles per block (2.08 Gb/s), and 1.89 Gb/s
+       if every block needs the syndrome sweep. A drain that shares the W
+       channel with a 396-beat HARQ write-back can take twice as long.
+     - high
+     - None in the first design. The throughput case is measured with the
+       hold, and the engine is freed when SOR has taken its readout if the
+       measurement misses.
+     - ``make throughput`` with ``SOFT_EN``
+     - open
+   * - S5
+     - OPK locked on one block from its hard bits to its status record. A
+       queue-3 soft block whose hard bits OPK took just before queue 0's then
+       holds OPK through its whole walk and drain (about 1,024 cycles), and
+       the queue-0 block's hard bits wait for it, about 6,100 cycles in all,
+       also for a queue-0 job without ``SOFT_EN``.
+     - high
+     - OPK leaves a soft block after its hard bits, keeping per engine a
+       pending flag, the block's partial CRC and a sticky ``done``. It comes
+       back for the status record when the engine's result is valid and
+       ``done`` was seen, queue 0 first.
+     - ``make latency`` with ``SOFT_EN`` behind a queue-3 soft block of
+       E = 32,768
+     - open
+   * - S6
+     - ``urgent`` was high only while a queue-0 readout waited to be taken.
+       The walk of the block ahead makes no writes, so the priority was gone
+       by the time its drain and queue 0's own drain ran, and both shared
+       the W channel in turn with HARQ write-backs.
+     - medium
+     - ``urgent`` is high from the first chunk a queue-0 block offers until
+       SOR's ``done`` for it.
+     - ``make latency`` with ``SOFT_EN`` behind a queue-3 soft block of
+       E = 32,768
+     - open
+   * - S7
+     - Chunks never cross a column, so for Zc below 64 each chunk costs one
+       cycle per lap. BG1 Zc = 2, ``NCB`` = 132, E = 32,768 walks in
+       66 + 64 x 255 = 16,386 cycles, and a queue-0 block behind it in SOR
+       waits that long.
+     - medium
+     - SOR gathers consecutive chunks into runs of up to 64 positions, cut at
+       k0 and at the filler range, before the walk, so a block walks in
+       about E/64 + 2 laps + ``NCB``/64 cycles.
+     - SOR bench with Zc = 2 and E = 32,768, walk cycles against that bound
+     - open
+
+Notes from the same reading, each now stated in the specification:
+
+* HCB stages no beats for a ``HARQ_KEEP`` block, so the rule that stops its
+  walk while 64 beats have no write request never applies to it.
+* An aborted result is taken without waiting for ``done``.
+* SOR takes two readouts that become valid in the same cycle in engine order.
+* A soft-output area that overlaps another area of the same job has
+  undefined contents, like overlapping areas of two jobs.
+* The HARQ area of an aborted ``HARQ_KEEP`` block keeps what it held.

@@ -538,8 +538,8 @@ Every fetched descriptor gives exactly one 64-byte record, written at
      - Meaning
    * - 7:0
      - ``STATUS``
-     - 0 OK, 1 decode failed, 2 descriptor error, 3 aborted, 4 data or status
-       write error, 5 descriptor fetch error, 6 encoder input read error
+     - 0 OK, 1 decode failed, 2 descriptor error, 3 aborted, 4 data, soft
+       output or status write error, 5 descriptor fetch error, 6 encoder input read error
    * - 15:8
      - ``TAG``
      - from the descriptor
@@ -578,7 +578,7 @@ Every fetched descriptor gives exactly one 64-byte record, written at
      - a code block fell back from early decision
    * - 92
      - ``DATA_WR_ERR``
-     - a data, CB status or encoder output write had an error
+     - a data, soft output, CB status or encoder output write had an error
    * - 93
      - ``IN_RD_ERR``
      - an encoder input read had an error
@@ -681,7 +681,8 @@ HARQ buffer
   stored LLR of circular-buffer position k as an 8-bit two's complement value.
   The block writes the filler positions and bytes ``NCB`` to S - 1 as zero,
   and reads a stored byte by saturating it symmetrically to ``HARQ_W`` bits.
-  After an abort the HARQ area of an aborted code block is undefined.
+  After an abort the HARQ area of an aborted code block is undefined,
+  except that a block with ``HARQ_KEEP`` never writes it.
 
 Soft output
   With ``SOFT_EN``, code block r writes E_r bytes at ``IN_ADDR`` + O_r, where
@@ -987,7 +988,8 @@ Ordering where requests meet
      - one ID, so responses return in issue order; the record is issued after
        the job's last data and status burst and the ``CQ_TAIL`` moves on its
        OKAY response
-   * - output or CB status areas of two live jobs that overlap
+   * - output, soft output or CB status areas of two live jobs, or of one
+       job, that overlap
      - order free, the content is undefined
    * - a register read and write in the same cycle
      - the write is served first
