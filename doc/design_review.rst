@@ -192,7 +192,7 @@ Second reading and schedule generator
      - The re-enabled bit is written as s T0 + R_new, without a decision
        test on that write. Specified for the model too.
      - early-decision engine test against the model
-     - passes: ``eng_ed_directed`` cases ``ed_wrong_reenabled`` and ``ed_wrong_reenabled_bg2`` (re-enables counted by the checker, decisions the model overturns), ``ed_reenable_then_cap`` and ``ed_reenable_then_cap_bg2`` (bits re-enabled by an unsatisfied check in the pass, then a continued fallback at ``ED_LIMIT`` that carries decided bits, re-enables them at their first write and uses up the cap), ``ed_limit_fallback`` (a continued fallback with carried bits that passes), with hard bits and counts bit-exact, and ``top_ed_limit`` at the ports. The value written at a re-enable is seen only through these results
+     - passes: ``eng_ed_directed`` cases ``ed_wrong_reenabled`` and ``ed_wrong_reenabled_bg2`` (re-enables counted by the checker, decisions the model overturns), ``ed_reenable_then_cap`` and ``ed_reenable_then_cap_bg2`` (bits re-enabled by an unsatisfied check in the pass, then a continued fallback at ``ED_LIMIT`` that carries decided bits, re-enables them at their first write and uses up the cap), ``ed_limit_fallback`` (a continued fallback with carried bits that passes), with hard bits and counts bit-exact, and ``top_ed_limit`` and ``top_ed_reenable_cap`` (re-enables counted by the checkers before the fallback, then the cap used up without a pass) at the ports. The value written at a re-enable is seen only through these results
    * - R4
      - A lower-priority block waiting in the single receive buffer for a
        pool buffer kept a queue-0 packet out of the reserved buffer and the
@@ -407,8 +407,9 @@ review.
        ``T0`` above B is a condition of the measured figures.
      - ``make ed`` (1,234 of 5,000 blocks fell back, 1,191 of them passed,
        FER 1.10 times standard decoding), ``eng_ed_directed`` cases
-       ``ed_limit_fallback`` and ``ed_reenable_then_cap`` against the model.
-       The case ``ed_limit_correct_decided`` was not written
+       ``ed_limit_fallback`` and ``ed_reenable_then_cap`` against the model,
+       and ``top_ed_reenable_cap`` at the ports. The case
+       ``ed_limit_correct_decided`` was not written
      - not fixed, measured
    * - DR17
      - The interface specification says that a decided bit's APP is not

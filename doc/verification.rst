@@ -187,6 +187,13 @@ transmitted.
        96- and 192-lane and 6- and 7-bit builds, and an abort in the
        early-decision pass and in the fallback of a BG1 block at Zc = 384
        whose cap is lowered from 16 to 6 iterations
+   * - ``ed_reenable_cap``
+     - a BG2 Zc = 64 block of AWGN LLRs at -6 dB (the kind the engine case
+       ``ed_reenable_then_cap_bg2`` uses, rate matched with Qm = 2 and
+       E = 1,848) with ``T0`` = 10, ``TD`` = 0, ``ED_LIMIT`` = 3 and a cap of
+       8. The engines' checkers must count re-enables before the fallback,
+       and the CB status must show ``FALLBACK``, ``ED_ITER`` = ``ED_LIMIT``,
+       ``ITER`` = ``MAX_ITER`` and no pass
    * - ``enc_graphs``, ``enc_qm_rv``, ``enc_small``
      - encode jobs on both base graphs, Zc = 2 with filler, Zc = 384, every
        Qm, rv 0 to 3, limited-buffer Ncb with rv 3 wrapping, CRC16 and

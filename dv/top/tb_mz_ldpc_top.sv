@@ -134,6 +134,25 @@ module tb_mz_ldpc_top;
   end
 `endif
 
+`ifndef MZ_LOOPBACK
+`ifndef MZ_GLS
+  // Re-enables of each engine's checker, kept apart for the writes made before its fallback. The
+  // checker adds a write's lane counts two cycles after the write, so the fallback flag is delayed
+  // to match.
+  int unsigned engine_pass_reenables[NUM_ENGINES];
+  int unsigned engine_reenables[NUM_ENGINES];
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_ed_probe
+    logic [1:0] fallback_delay;
+    assign engine_reenables[e] = u_dut.g_engine[e].u_engine.u_dct.u_dct_checker.ed_reenable_events;
+    always @(posedge clk) begin
+      fallback_delay <= {fallback_delay[0], u_dut.g_engine[e].u_engine.u_dct.u_dct_checker.fallback === 1'b1};
+      if (u_dut.g_engine[e].u_engine.u_dct.u_dct_checker.count_valid_q[2] === 1'b1 && !fallback_delay[1])
+        engine_pass_reenables[e] += u_dut.g_engine[e].u_engine.u_dct.u_dct_checker.reenable_count;
+    end
+  end
+`endif
+`endif
+
   // ASSERTION FAILURES
   // The gate-level and loopback builds bind no unit checkers. The top checker reports through fail(),
   // so its failures are already in error_count.

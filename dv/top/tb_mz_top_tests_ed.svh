@@ -292,6 +292,47 @@ task automatic test_ed_random_mix();
   check(ed_cbs_fallback > 0, "no code block fell back");
 endtask
 
+// Bits re-enabled by the engines' checkers, before a fallback or in all
+function automatic longint unsigned ed_reenables(bit pass_only);
+  longint unsigned total = 0;
+`ifndef MZ_LOOPBACK
+`ifndef MZ_GLS
+  for (int e = 0; e < NUM_ENGINES; e++) total += pass_only ? engine_pass_reenables[e] : engine_reenables[e];
+`endif
+`endif
+  return total;
+endfunction
+
+// Noisy LLRs at a threshold of 10 and no rise: bits are decided and re-enabled by unsatisfied checks in
+// the pass, the pass ends at ED_LIMIT, and the fallback that continues from it uses up the cap
+// without a pass
+task automatic test_ed_reenable_cap();
+  mz_job job;
+  logic [127:0] status;
+  longint unsigned at_start;
+  longint unsigned all_at_start;
+  longint unsigned reenables;
+  setup_queue(0);
+  at_start = ed_reenables(1);
+  all_at_start = ed_reenables(0);
+  job = load("top_ed_reenable_cap", 0);
+  place(job, 0);
+  run_job(job);
+  wait_done(job);
+  ed_check_job(job);
+  reenables = ed_reenables(1) - at_start;
+  status = ed_status_seen(job, 0);
+  note($sformatf("%0d re-enables in the early-decision pass and %0d in all, %0d early-decision and %0d fallback iterations",
+                 reenables, ed_reenables(0) - all_at_start, status[MZ_S_ED_ITER+:8],
+                 status[MZ_S_ITER+:8] - status[MZ_S_ED_ITER+:8]));
+  check(reenables > 0, "no bit re-enabled by the checker's count in the early-decision pass");
+  ed_require(job, 0, status[MZ_S_FALLBACK] && !status[MZ_S_PASS] &&
+             status[MZ_S_ED_ITER+:8] == job.field(MZ_D_ED_LIMIT, 8) &&
+             status[MZ_S_ITER+:8] == job.field(MZ_D_MAX_ITER, 8) && status[MZ_S_DECIDED_SUM+:32] != 0,
+             "decided bits, a fallback at ED_LIMIT and the cap used up without a pass");
+  check(job.seen_cpl[MZ_C_FALLBACK], $sformatf("%s: record without FALLBACK", job.describe()));
+endtask
+
 // Latency of a block whose early-decision pass ends at its limit, so that the fallback
 // continues over the iterations left of the cap of 8
 task automatic test_perf_latency_ed();
@@ -324,6 +365,7 @@ task automatic run_test_ed(string name, output bit found);
     "ed_queues": test_ed_queues();
     "ed_crc_fallback": test_ed_crc_fallback();
     "ed_limit": test_ed_limit();
+    "ed_reenable_cap": test_ed_reenable_cap();
     "ed_abort_pass": test_ed_abort("pass");
     "ed_abort_fallback": test_ed_abort("fallback");
     "ed_random_mix": test_ed_random_mix();
