@@ -124,7 +124,7 @@ check-%: $(BUILD)/check/%.rc
 
 # The longest runs start first, so that the last jobs to finish are short ones. The list is in order of
 # the run times of make test on eight cores.
-SLOW_FIRST := vl_top_single_cb vl_eng_corner top_perf_throughput top_read_stall top_outstanding_limits \
+SLOW_FIRST := vl_top_single_cb vl_eng_corner top_perf_throughput top_perf_throughput_soft top_read_stall top_outstanding_limits \
   formal_faults eng_ed_sizes top_q0_preempt top_random_mix top_multi_cb_w6 top_multi_cb eng_ed_directed \
   ed_sample_ci macros_top_multi_cb top_desc_checks top_multi_cb_e1 eng_sizes formal_dma_wr_responses \
   top_multi_cb_l192 top_ed_random_mix top_lbrm_rv3 top_single_cb_e4
@@ -222,11 +222,14 @@ FORCE:
 
 # PERFORMANCE AND MUTANTS
 .PHONY: latency throughput mutants compile-check mut-engine mut-top
-latency: sim-top_perf_latency sim-top_perf_latency_ed
-	@grep -h '^PERF' $(BUILD)/sim/top_perf_latency.log $(BUILD)/sim/top_perf_latency_ed.log
+LATENCY_TESTS := top_perf_latency top_perf_latency_ed top_perf_latency_soft top_perf_latency_ed_soft \
+  top_perf_latency_soft_dr18
+THROUGHPUT_TESTS := top_perf_throughput top_perf_throughput_soft
+latency: $(addprefix sim-,$(LATENCY_TESTS))
+	@grep -h '^PERF' $(addprefix $(BUILD)/sim/,$(addsuffix .log,$(LATENCY_TESTS)))
 
-throughput: sim-top_perf_throughput
-	@grep '^PERF' $(BUILD)/sim/top_perf_throughput.log
+throughput: $(addprefix sim-,$(THROUGHPUT_TESTS))
+	@grep -h '^PERF' $(addprefix $(BUILD)/sim/,$(addsuffix .log,$(THROUGHPUT_TESTS)))
 
 # Each row of dv/mutants.tsv whose unit is in MUTANT_UNITS is planted in a copy and must fail its test.
 # A copy that does not compile is a build error, never a kill.

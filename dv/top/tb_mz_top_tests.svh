@@ -1211,15 +1211,223 @@ endtask
 
 // PERFORMANCE
 
-// BG1 Zc 384, every column sent, combining onto a stored buffer, 8 iterations,
-// memory at 150 cycles: last LLR beat to the completion record's response
-task automatic test_perf_latency();
-  mz_job job;
-  longint unsigned latency;
+// Write beats at the port by area, each with its first and last beat cycle. Beats are given their
+// address in AW order, as the memory model takes them.
+string watch_name[$];
+longint unsigned watch_lo[$];
+longint unsigned watch_hi[$];
+longint unsigned watch_first[$];
+longint unsigned watch_last[$];
+bit watch_started;
+
+task automatic watch_writes();
+  longint unsigned burst_addr[$];
+  int burst_beats[$];
+  longint unsigned beat_cycles[$];
+  int beat = 0;
+  forever begin
+    @(posedge clk);
+    if (axi.awvalid === 1'b1 && axi.awready === 1'b1) begin
+      burst_addr.push_back(axi.awaddr);
+      burst_beats.push_back(int'(axi.awlen) + 1);
+    end
+    if (axi.wvalid === 1'b1 && axi.wready === 1'b1) beat_cycles.push_back(cycle);
+    while (burst_addr.size() != 0 && beat_cycles.size() != 0) begin
+      longint unsigned line = (burst_addr[0] >> 6) + beat;
+      longint unsigned at = beat_cycles.pop_front();
+      foreach (watch_lo[i]) begin
+        if (64 * line < watch_hi[i] && 64 * line + 64 > watch_lo[i]) begin
+          if (watch_first[i] == 0) watch_first[i] = at;
+          watch_last[i] = at;
+        end
+      end
+      beat++;
+      if (beat == burst_beats[0]) begin
+        beat = 0;
+        void'(burst_addr.pop_front());
+        void'(burst_beats.pop_front());
+      end
+    end
+  end
+endtask
+
+task automatic watch_start();
+  if (watch_started) return;
+  watch_started = 1;
+  fork
+    watch_writes();
+  join_none
+endtask
+
+function automatic int watch(string name, longint unsigned lo, longint unsigned bytes);
+  watch_name.push_back(name);
+  watch_lo.push_back(lo);
+  watch_hi.push_back(lo + bytes);
+  watch_first.push_back(0);
+  watch_last.push_back(0);
+  return watch_name.size() - 1;
+endfunction
+
+// Hard bits, soft output, CB status and completion record of a submitted decode job, in that
+// order from the index returned
+function automatic int watch_job(mz_job job);
+  int first = watch({job.name, " hard bits"}, job.out_addr(), job.tbs() / 8);
+  void'(watch({job.name, " soft output"}, job.in_addr(), job.soft_en() ? job.g() : 0));
+  void'(watch({job.name, " CB status"}, job.cbs_addr(), 16 * job.cbs()));
+  void'(watch({job.name, " record"}, host.cq_base[job.queue] + 64 * job.sq_index, 64));
+  return first;
+endfunction
+
+// Cycle of a watched write after a job's last LLR beat, or -1 when none was seen
+function automatic longint after_beat(mz_job job, longint unsigned at);
+  return at == 0 ? -1 : longint'(at) - longint'(job.last_beat_cycle);
+endfunction
+
+// Latency of a queue-0 job from its last LLR beat to its record's response, with the writes seen at
+// the port. A soft job must have every block's soft output compared, and its record after them.
+function automatic longint unsigned latency_report(string label, mz_job job, int area);
+  longint unsigned latency = ddr.last_b_cycle[0] - job.last_beat_cycle;
+  check(job.done && ddr.last_b_addr[0] == host.cq_base[0] + 64 * job.sq_index,
+        $sformatf("latency %s: last queue-0 response is not the completion record's", label));
+  $display("PERF latency %s: %0d cycles from the last LLR beat to the completion record's response (target 6000): %s",
+           label, latency, latency <= 6000 ? "met" : "MISSED");
+  $display("PERF latency %s: after the last LLR beat, hard bits written at %0d to %0d, soft output at %0d to %0d, CB status at %0d, record at %0d",
+           label, after_beat(job, watch_first[area]), after_beat(job, watch_last[area]),
+           after_beat(job, watch_first[area+1]), after_beat(job, watch_last[area+1]),
+           after_beat(job, watch_last[area+2]), after_beat(job, watch_last[area+3]));
+  if (job.soft_en()) begin
+    check(soft_blocks_seen(job) == job.cbs(), $sformatf("latency %s: soft output of %0d of %0d blocks compared",
+                                                        label, soft_blocks_seen(job), job.cbs()));
+    check(watch_last[area+1] != 0 && watch_last[area+1] < watch_last[area+3],
+          $sformatf("latency %s: no soft output written ahead of the record", label));
+  end
+  check(latency <= 6000, $sformatf("latency %s: %0d cycles above the 6000-cycle target", label, latency));
+  return latency;
+endfunction
+
+task automatic perf_latency_setup();
   ddr.fixed_latency = 1;
   source.gap_pct = 0;
   source.packet_gap_max = 0;
   setup_queue(0);
+  watch_start();
+endtask
+
+// BG1 Zc 384, every column sent, combining onto a stored buffer, 8 iterations,
+// memory at 150 cycles: last LLR beat to the completion record's response
+
+task automatic test_perf_latency_soft();
+  mz_job job;
+  int area;
+  perf_latency_setup();
+  retransmission("top_latency", 0, 1, job);
+  soften(job);
+  run_job(job);
+  area = watch_job(job);
+  wait_done(job);
+  wait_cycles(10);
+  void'(latency_report("with soft output", job, area));
+endtask
+
+// The worst queue-0 case with soft output on: a queue-3 soft block with E = 32,768 (a second lap of
+// the circular buffer) has its hard bits taken just ahead of the latency block's, so its walk and
+// drain hold SOR when the queue-0 block's soft readout comes. Runs of each block alone give their
+// times from the first LLR beat to the end of their hard bits, and the queue-0 packet is sent so
+// that its hard bits follow the contender's by about LEAD cycles. A run whose order came out wrong
+// moves the queue-0 packet by the error and runs again. The same queue-0 job without SOFT_EN then
+// meets the same contender.
+int soft_lead = 24;  // cycles from the contender's last hard-bit beat to queue 0's first
+
+task automatic soft_contention_run(bit soft_output, ref longint offset, output bit happened, output longint unsigned latency);
+  mz_job contender;
+  mz_job job;
+  int contender_area;
+  int area;
+  longint gap;
+  contender = load("top_soft_long", 0);
+  place(contender, 3);
+  soften(contender);
+  retransmission("top_latency", 0, 1, job);
+  if (soft_output) soften(job);
+  host.submit(contender);
+  host.submit(job);
+  contender_area = watch_job(contender);
+  area = watch_job(job);
+  wait_cycles(400);
+  source.send(contender, 0, contender.packet_len.size());
+  while (contender.first_beat_cycle == 0) @(posedge clk);
+  while (cycle < contender.first_beat_cycle + offset) @(posedge clk);
+  source.send(job, 0, job.packet_len.size());
+  wait_done(contender);
+  wait_done(job);
+  wait_cycles(10);
+
+  // Contender's hard bits just ahead, and its soft output still going when queue 0's hard bits end
+  gap = longint'(watch_first[area]) - longint'(watch_last[contender_area]);
+  happened = gap > 0 && gap <= 4 * soft_lead && watch_last[contender_area+1] > watch_last[area];
+  $display("PERF latency %s behind a queue-3 soft block of E = 32768: contender's hard bits end %0d cycles before queue 0's begin, its soft output written from %0d to %0d cycles after queue 0's last LLR beat, queue 0's hard bits end at %0d: %s",
+           soft_output ? "with soft output" : "without soft output", gap, after_beat(job, watch_first[contender_area+1]),
+           after_beat(job, watch_last[contender_area+1]), after_beat(job, watch_last[area]),
+           happened ? "case reached" : "case not reached");
+  check(soft_blocks_seen(contender) == contender.cbs(), "contender's soft output not compared");
+  latency = latency_report(soft_output ? "with soft output behind a queue-3 soft block" :
+                           "without soft output behind a queue-3 soft block", job, area);
+  offset -= gap - soft_lead;
+endtask
+
+task automatic test_perf_latency_soft_dr18();
+  mz_job job;
+  mz_job contender;
+  int area;
+  longint unsigned queue0_hard;
+  longint unsigned contender_hard;
+  longint offset;
+  longint unsigned latency;
+  bit happened;
+  perf_latency_setup();
+  setup_queue(3);
+
+  // Each alone
+  retransmission("top_latency", 0, 1, job);
+  soften(job);
+  run_job(job);
+  area = watch_job(job);
+  wait_done(job);
+  wait_cycles(10);
+  void'(latency_report("with soft output", job, area));
+  queue0_hard = watch_first[area] - job.first_beat_cycle;
+  contender = load("top_soft_long", 0);
+  place(contender, 3);
+  soften(contender);
+  run_job(contender);
+  area = watch_job(contender);
+  wait_done(contender);
+  wait_cycles(10);
+  contender_hard = watch_last[area] - contender.first_beat_cycle;
+  check(soft_blocks_seen(contender) == contender.cbs(), "contender's soft output not compared");
+  note($sformatf("alone: queue-0 hard bits begin %0d and the contender's end %0d cycles after their first LLR beats",
+                 queue0_hard, contender_hard));
+  offset = longint'(contender_hard) + soft_lead - longint'(queue0_hard);
+  check(offset >= contender.total_beats(), $sformatf(
+        "the contender decodes too briefly to end behind the queue-0 packet (offset %0d)", offset));
+
+  // Together, with soft output on queue 0 and then without
+  for (int attempt = 0; attempt < 3; attempt++) begin
+    soft_contention_run(1, offset, happened, latency);
+    if (happened) break;
+  end
+  check(happened, "the queue-0 soft block never found the contender's hard bits just ahead");
+  for (int attempt = 0; attempt < 3; attempt++) begin
+    soft_contention_run(0, offset, happened, latency);
+    if (happened) break;
+  end
+  check(happened, "the queue-0 block without soft output never found the contender's hard bits just ahead");
+endtask
+
+task automatic test_perf_latency();
+  mz_job job;
+  longint unsigned latency;
+  perf_latency_setup();
   retransmission("top_latency", 0, 1, job);
   run_job(job);
   wait_done(job);
@@ -1241,7 +1449,7 @@ endtask
 // counts when its CB status is written. Blocks end in pairs, one on each engine, so the rate is
 // taken over an even number of blocks from the second block's status on, when both engines decode
 // back to back, and once more over the last half of that span to show that it holds.
-task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count);
+task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count, bit soft_output = 0);
   mz_job jobs[$];
   longint unsigned ends[$];
   longint unsigned start;
@@ -1258,10 +1466,21 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
       job = load("top_tput", 0);
       place(job, n % 2);
     end
+    if (soft_output) soften(job);
     jobs.push_back(job);
   end
   foreach (jobs[n]) run_job(jobs[n]);
   foreach (jobs[n]) wait_done(jobs[n]);
+  if (soft_output) begin
+    int compared = 0;
+    int blocks_due = 0;
+    foreach (jobs[n]) begin
+      compared += soft_blocks_seen(jobs[n]);
+      blocks_due += jobs[n].cbs();
+    end
+    check(compared == blocks_due, $sformatf("throughput %s: soft output of %0d of %0d blocks compared", label,
+                                            compared, blocks_due));
+  end
 
   // Block ends
   start = jobs[0].first_beat_cycle;
@@ -1302,7 +1521,7 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
 endtask
 
 // Two jobs a phase, eight blocks, of which the six after the second block's end are measured
-task automatic test_perf_throughput();
+task automatic test_perf_throughput(bit soft_output = 0);
   int jobs_count = 2;
   ddr.ar_ready_pct = 100;
   ddr.aw_ready_pct = 100;
@@ -1314,8 +1533,8 @@ task automatic test_perf_throughput();
   void'($value$plusargs("JOBS=%d", jobs_count));
   setup_queue(0);
   setup_queue(1);
-  perf_throughput_phase("rv 0", 0, jobs_count);
-  perf_throughput_phase("rv 2 onto rv 0", 1, jobs_count);
+  perf_throughput_phase(soft_output ? "with soft output, rv 0" : "rv 0", 0, jobs_count, soft_output);
+  perf_throughput_phase(soft_output ? "with soft output, rv 2 onto rv 0" : "rv 2 onto rv 0", 1, jobs_count, soft_output);
 endtask
 
 // DESCRIPTOR CHECKS
@@ -1893,6 +2112,9 @@ task automatic run_test(string name);
     "stop_pending": test_stop_pending();
     "perf_latency": test_perf_latency();
     "perf_throughput": test_perf_throughput();
+    "perf_throughput_soft": test_perf_throughput(1);
+    "perf_latency_soft": test_perf_latency_soft();
+    "perf_latency_soft_dr18": test_perf_latency_soft_dr18();
     "read_stall": test_read_stall();
     default: begin
       bit found = 0;

@@ -335,21 +335,26 @@ endtask
 
 // Latency of a block whose early-decision pass ends at its limit, so that the fallback
 // continues over the iterations left of the cap of 8
-task automatic test_perf_latency_ed();
+task automatic test_perf_latency_ed(bit soft_output = 0);
   mz_job job;
   logic [127:0] status;
   longint unsigned latency;
-  ddr.fixed_latency = 1;
-  source.gap_pct = 0;
-  source.packet_gap_max = 0;
-  setup_queue(0);
+  int area;
+  perf_latency_setup();
   retransmission("top_ed_latency", 0, 1, job);
+  if (soft_output) soften(job);
   run_job(job);
+  area = watch_job(job);
   wait_done(job);
   ed_check_job(job);
   status = ed_status_seen(job, 0);
   ed_require(job, 0, status[MZ_S_FALLBACK] && status[MZ_S_ED_ITER+:8] == job.field(MZ_D_ED_LIMIT, 8) &&
              status[MZ_S_ITER+:8] == 8, "the limit reached and a fallback to the cap of 8");
+  if (soft_output) begin
+    wait_cycles(10);
+    void'(latency_report("with early decision and soft output", job, area));
+    return;
+  end
   latency = ddr.last_b_cycle[0] - job.last_beat_cycle;
   check(ddr.last_b_addr[0] == host.cq_base[0] + 64 * job.sq_index,
         "last queue-0 response is not the completion record's");
@@ -370,6 +375,7 @@ task automatic run_test_ed(string name, output bit found);
     "ed_abort_fallback": test_ed_abort("fallback");
     "ed_random_mix": test_ed_random_mix();
     "perf_latency_ed": test_perf_latency_ed();
+    "perf_latency_ed_soft": test_perf_latency_ed(1);
     default: found = 0;
   endcase
 endtask

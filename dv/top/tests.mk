@@ -26,7 +26,7 @@ TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM
   random_mix random_mix:s2:+ROUNDS=24 unaligned_cb qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
   reset_mid bad_desc_drain unknown_tag dup_tag slverr_data slverr_cbs slverr_cpl slverr_harq_wr \
   slverr_harq_rd stop_idle drain_reuse abort_ingress abort_walk abort_decode perf_latency \
-  perf_throughput q0_preempt stop_pending desc_checks desc_tiny_tbs desc_ed_limit read_stall
+  perf_latency_soft perf_latency_soft_dr18 perf_throughput perf_throughput_soft q0_preempt stop_pending desc_checks desc_tiny_tbs desc_ed_limit read_stall
 
 # Tests of the block that fail today (see the known-issues list); they still run
 TOP_KNOWN_FAILS :=

@@ -2,7 +2,8 @@
 TOP_ED_TESTS := ed_queues ed_queues:e1:-GNUM_ENGINES=1 ed_crc_fallback ed_limit ed_reenable_cap ed_abort_pass ed_abort_fallback \
   ed_random_mix ed_random_mix:e1:-GNUM_ENGINES=1,+ROUNDS=4 ed_random_mix:e4:-GNUM_ENGINES=4,+ROUNDS=4 \
   ed_random_mix:l96:-GLANES=96,+ROUNDS=4 ed_random_mix:l192:-GLANES=192,+ROUNDS=4 \
-  ed_random_mix:w6:-GLLR_W=6,-GHARQ_W=6,+ROUNDS=4 ed_random_mix:w7:-GLLR_W=7,-GHARQ_W=7,+ROUNDS=4 perf_latency_ed
+  ed_random_mix:w6:-GLLR_W=6,-GHARQ_W=6,+ROUNDS=4 ed_random_mix:w7:-GLLR_W=7,-GHARQ_W=7,+ROUNDS=4 perf_latency_ed \
+  perf_latency_ed_soft
 TOP_TESTS += $(TOP_ED_TESTS)
 
 # Codewords with a wrong CRC, written next to the other vectors
