@@ -1313,9 +1313,7 @@ task automatic perf_latency_setup();
   watch_start();
 endtask
 
-// BG1 Zc 384, every column sent, combining onto a stored buffer, 8 iterations,
-// memory at 150 cycles: last LLR beat to the completion record's response
-
+// The latency case with SOFT_EN, whose record follows its last soft-output write
 task automatic test_perf_latency_soft();
   mz_job job;
   int area;
@@ -1333,7 +1331,7 @@ endtask
 // the circular buffer) has its hard bits taken just ahead of the latency block's, so its walk and
 // drain hold SOR when the queue-0 block's soft readout comes. Runs of each block alone give their
 // times from the first LLR beat to the end of their hard bits, and the queue-0 packet is sent so
-// that its hard bits follow the contender's by about LEAD cycles. A run whose order came out wrong
+// that its hard bits follow the contender's by about soft_lead cycles. A run whose order came out wrong
 // moves the queue-0 packet by the error and runs again. The same queue-0 job without SOFT_EN then
 // meets the same contender.
 int soft_lead = 24;  // cycles from the contender's last hard-bit beat to queue 0's first
@@ -1424,6 +1422,8 @@ task automatic test_perf_latency_soft_dr18();
   check(happened, "the queue-0 block without soft output never found the contender's hard bits just ahead");
 endtask
 
+// BG1 Zc 384, every column sent, combining onto a stored buffer, 8 iterations,
+// memory at 150 cycles: last LLR beat to the completion record's response
 task automatic test_perf_latency();
   mz_job job;
   longint unsigned latency;
