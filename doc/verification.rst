@@ -250,6 +250,11 @@ transmitted.
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)
+   * - ``perf_latency_soft``, ``perf_latency_ed_soft``,
+       ``perf_latency_soft_dr18``, ``perf_throughput_soft``
+     - the same targets with ``SOFT_EN``, and the latency case behind a
+       queue-3 soft block of E = 32,768 that holds SOR, with ``SOFT_EN`` on
+       the queue-0 job and without it
 
 Each random mix, and each of its builds, runs with a seed of its own, so that
 the builds draw different jobs. A wait for completions fails, and ends the
@@ -359,6 +364,30 @@ were not run again.
 block when its CB status is written. Blocks end in pairs, one on each engine.
 The figure is taken over the six blocks after the second block's end, and
 again over the last four, and the two must agree within 3 %.
+
+``perf_throughput_soft`` runs the same phases with ``SOFT_EN`` on every job,
+and every block's soft output must have been compared with the model. With
+``SOFT_EN`` a block's CB status record follows its last soft-output write, so
+the block is counted at the same point.
+
+The soft latency tests measure to the completion record's response as
+before, which with ``SOFT_EN`` follows the job's last soft-output write. They
+print the write beats seen at the port after the last LLR beat (hard bits,
+soft output, CB status, record), require the soft output of every block
+compared and written ahead of the record, and fail above 6,000 cycles.
+
+``perf_latency_soft_dr18`` first runs the queue-0 latency job (soft) and a
+queue-3 soft block of BG1 K = 8,448, E = 32,768 (a second lap of the circular
+buffer, 10 iterations) each alone, and takes from each the time from its
+first LLR beat to its hard-bit writes. It then submits both, sends the
+contender's packet, and sends the queue-0 packet at the offset that puts the
+contender's last hard-bit beat 24 cycles ahead of queue 0's first. The case
+counts as reached when the contender's hard bits end 1 to 96 cycles before
+queue 0's begin and the contender's soft output is still being written when
+queue 0's hard bits end. A run that misses is repeated, up to three times,
+with the offset moved by the error. The same is then done with ``SOFT_EN``
+clear on the queue-0 job. The test fails if either case is never reached or
+any queue-0 latency is above 6,000 cycles.
 
 Cover points
 ~~~~~~~~~~~~
