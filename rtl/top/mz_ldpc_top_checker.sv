@@ -81,7 +81,7 @@ module mz_ldpc_top_checker #(
     // HARQ PREFETCH AND WRITE-BACK (inside the block)
     input logic         mz_rrc_pf_valid,
     input logic         mz_hcb_pf_ready,
-    input logic [399:0] mz_rrc_pf_prm,
+    input logic [463:0] mz_rrc_pf_prm,
     input logic         mz_hcb_rdreq_valid,
     input logic [  2:0] mz_dma_rdreq_ready,
     input logic [ 63:0] mz_hcb_rdreq_addr,
