@@ -1,4 +1,4 @@
-// Handshake, read-room, preemption and code-word buffer assertions for mz_enc.
+// Handshake, read-room, preemption, abort and code-word buffer assertions for mz_enc.
 module mz_enc_checker (
     input logic         clk,
     input logic         rst_n,
@@ -88,8 +88,8 @@ module mz_enc_checker (
   else mz_check_pkg::fail("enc: a_flight_bound");
 
   // From a queue-0 job event to the first block of that job, the loader begins at most one block
-  // of the job in slot 0. An abort of either job ends the count, since an aborted job runs its
-  // issued blocks out to its skip.
+  // of the job in slot 0. An abort of either job ends the count, since an aborted job ends by its
+  // own rule below.
   logic       watch_q;
   logic [5:0] watch_running_q;
   logic [5:0] watch_urgent_q;
@@ -100,6 +100,7 @@ module mz_enc_checker (
   logic [5:0] load_job;
 
   localparam int C_SLOT = 203;  // fields of a loader command word
+  localparam int C_CB = 206;
   localparam int C_JOB = 214;
   localparam int C_SKIP = 220;
 
@@ -134,6 +135,46 @@ module mz_enc_checker (
   a_preempt_one_block :
   assert property (@(posedge clk) disable iff (!rst_n) watch_q |-> watch_begun_q <= 3'd1)
   else mz_check_pkg::fail("enc: a_preempt_one_block");
+
+  // ABORT
+  // Once its queue is aborted, a job writes only the blocks that the loader had begun, and its skip
+  // comes at the first block not begun. Blocks are begun in index order, so the count of a job's
+  // blocks begun is the index after its last begun block.
+  logic [7:0] begun_q[64];
+  logic [5:0] hdr_job;
+  logic [7:0] hdr_cb;
+
+  assign hdr_job = cb_fields[221:216];
+  assign hdr_cb  = cb_fields[215:208];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < 64; j++) begin
+        begun_q[j] <= 8'd0;
+      end
+    end else begin
+      if (job_encode) begin
+        begun_q[job_id] <= 8'd0;
+      end
+      if (load_take && !load_skip) begin
+        begun_q[load_job] <= load_cmd[C_CB+:8] + 8'd1;
+      end
+    end
+  end
+
+  a_abort_no_begin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_take && !load_skip |-> !abort[load_job[5:3]])
+  else mz_check_pkg::fail("enc: a_abort_no_begin");
+
+  a_block_begun :
+  assert property (@(posedge clk) disable iff (!rst_n) block_fire |-> hdr_cb < begun_q[hdr_job])
+  else mz_check_pkg::fail("enc: a_block_begun");
+
+  a_abort_skip_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_fire && cb_skip |-> hdr_cb == begun_q[hdr_job])
+  else mz_check_pkg::fail("enc: a_abort_skip_boundary");
 
   // HEADERS
   a_cb_hold :

@@ -43,13 +43,18 @@ module mz_enc_jobs (
     output reg  [17:0] mz_enc_req_offset_o,
     output reg  [ 4:0] mz_enc_req_beats_o,
 
-    // PREEMPTION
-    // Blocks of the running job that the loader has not begun are dropped when a queue-0 job
-    // arrives, and the job is wound back to the first of them.
-    input  wire       mz_enc_load_begin_i,  // the loader began a queue 1 to 7 block
+    // PREEMPTION AND ABORT
+    // Blocks of queues 1 to 7 that the loader has not begun are dropped when a queue-0 job arrives,
+    // and the job is wound back to the first of them. An abort drops the blocks not begun of the
+    // aborted job, in either slot, and the job then ends by a skip at the first of them.
+    input  wire       mz_enc_load_begin_i,       // the loader began a queue 1 to 7 block
     output wire       mz_enc_drop_valid_o,
     output wire [2:0] mz_enc_drop_count_o,
-    input  wire       mz_enc_drop_busy_i,   // dropped blocks not yet drained
+    input  wire       mz_enc_drop_busy_i,        // dropped blocks not yet drained
+    input  wire       mz_enc_load_begin_zero_i,  // the loader began a queue-0 block
+    output wire       mz_enc_drop_zero_valid_o,
+    output wire [2:0] mz_enc_drop_zero_count_o,
+    input  wire       mz_enc_drop_zero_busy_i,
 
     output wire mz_enc_jobs_idle_o
 );
@@ -198,7 +203,6 @@ module mz_enc_jobs (
 
   // Position of the block in the command register
   reg [24:0] cmd_left_q;
-  reg slot0_aborted_q;  // slot 0 has issued its skip
 
   // Descriptor of the selected job
   reg [63:0] in_addr_q;
@@ -221,11 +225,13 @@ module mz_enc_jobs (
   reg cmd_valid_q;
   reg cmd_no_read_q;
   wire drop;
-  wire fire = cmd_valid_q && !drop && mz_enc_cmd_ready_i && (cmd_no_read_q || mz_enc_req_ready_i);
+  wire drop_zero;
+  wire dropping = drop || drop_zero;
+  wire fire = cmd_valid_q && !dropping && mz_enc_cmd_ready_i && (cmd_no_read_q || mz_enc_req_ready_i);
   wire cmd_free = !cmd_valid_q || fire;
 
-  assign mz_enc_cmd_valid_o = cmd_valid_q && !drop && (cmd_no_read_q || mz_enc_req_ready_i);
-  assign mz_enc_req_valid_o = cmd_valid_q && !drop && !cmd_no_read_q && mz_enc_cmd_ready_i;
+  assign mz_enc_cmd_valid_o = cmd_valid_q && !dropping && (cmd_no_read_q || mz_enc_req_ready_i);
+  assign mz_enc_req_valid_o = cmd_valid_q && !dropping && !cmd_no_read_q && mz_enc_cmd_ready_i;
 
   // BLOCKS IN FLIGHT
   // Position of every queue 1 to 7 block that waits in the loader, oldest at the head. A job of
@@ -259,9 +265,10 @@ module mz_enc_jobs (
   wire [24:0] resume_left = resume[P_LEFT+:25];
   wire [31:0] resume_bit = resume[P_BIT+:32];
 
-  // The blocks of an aborted job go on to its skip. A drop waits until the loader has drained the
-  // last one, which keeps a single count there.
-  assign drop = (state_q == SC_PICK) && waiting[0] && !active_q[1] && !slot0_aborted_q &&
+  // Slot 0 drops for a queue-0 job or for an abort of its own queue. A drop waits until the loader
+  // has drained the last one, which keeps a single count there.
+  wire low_aborted = mz_jfe_abort_i[slot_job_q[0][5:3]];
+  assign drop = (state_q == SC_PICK) && ((waiting[0] && !active_q[1]) || low_aborted) &&
       !mz_enc_drop_busy_i && !flight_empty;
   assign mz_enc_drop_valid_o = drop;
   assign mz_enc_drop_count_o = flight_count_q;
@@ -286,19 +293,46 @@ module mz_enc_jobs (
     end
   end
 
+  // QUEUE-0 BLOCKS IN FLIGHT
+  // Only their count is kept, since an aborted queue-0 job ends and is never resumed. A queue-0
+  // job starts only once the loader has begun every block of the one before.
+  reg  [2:0] zero_count_q;
+  wire       zero_held = cmd_valid_q && !mz_enc_cmd_skip_o && mz_enc_cmd_slot_o;
+  wire       zero_push = fire && !mz_enc_cmd_skip_o && mz_enc_cmd_slot_o;
+  wire       zero_empty = (zero_count_q == 3'd0) && !zero_held;
+  wire [2:0] zero_unbegun = zero_count_q + {2'd0, zero_held};
+
+  assign drop_zero = (state_q == SC_PICK) && mz_jfe_abort_i[0] && !mz_enc_drop_zero_busy_i &&
+      !zero_empty;
+  assign mz_enc_drop_zero_valid_o = drop_zero;
+  assign mz_enc_drop_zero_count_o = zero_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_count_q <= 3'd0;
+    end else if (drop_zero) begin
+      zero_count_q <= 3'd0;
+    end else begin
+      zero_count_q <= zero_count_q + {2'd0, zero_push} - {2'd0, mz_enc_load_begin_zero_i};
+    end
+  end
+
   // An aborted job ends by a skip ahead of any new block: waiting jobs first, then a running or
-  // preempted one, after the blocks it has already issued.
+  // preempted one. A running job first drops the blocks it has issued and the loader has not
+  // begun, and nothing is picked until that drop, so the skip comes at the first of them.
   wire [1:0] aborted_slot = active_q &
       {mz_jfe_abort_i[slot_job_q[1][5:3]], mz_jfe_abort_i[slot_job_q[0][5:3]]};
-  wire pick = (state_q == SC_PICK) && cmd_free && !drop;
+  wire abort_wait = (low_aborted && !flight_empty) || (mz_jfe_abort_i[0] && !zero_empty);
+  wire pick = (state_q == SC_PICK) && cmd_free && !dropping && !abort_wait;
   wire skip_waiting = pick && (aborted_waiting != {QUEUES{1'b0}});
   wire skip_running = pick && !skip_waiting && (aborted_slot != 2'b00);
   wire skip_slot = aborted_slot[1];
   wire skip = skip_waiting || skip_running;
   wire [5:0] skip_job = skip_waiting ? head_job_aborted : slot_job_q[skip_slot];
   wire [7:0] skip_cb = skip_waiting ? 8'd0 : slot_cb_q[skip_slot];
-  wire take_slot1 = pick && !skip && (active_q[1] || waiting[0]);
-  wire       take_slot0 = pick && !skip && !take_slot1 &&
+  wire want_slot1 = active_q[1] || waiting[0];
+  wire take_slot1 = pick && !skip && want_slot1 && (active_q[1] || zero_empty);
+  wire       take_slot0 = pick && !skip && !want_slot1 &&
       (active_q[0] || (flight_empty && (waiting[QUEUES-1:1] != {(QUEUES - 1) {1'b0}})));
   wire pick_slot = take_slot1;
   wire start_new = (take_slot1 && !active_q[1]) || (take_slot0 && !active_q[0]);
@@ -349,14 +383,13 @@ module mz_enc_jobs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= SC_PICK;
-      active_q        <= 2'b00;
-      sel_q           <= 1'b0;
-      loaded_q        <= 1'b0;
-      loaded_slot_q   <= 1'b0;
-      cmd_valid_q     <= 1'b0;
-      bit_update_q    <= 1'b0;
-      slot0_aborted_q <= 1'b0;
+      state_q       <= SC_PICK;
+      active_q      <= 2'b00;
+      sel_q         <= 1'b0;
+      loaded_q      <= 1'b0;
+      loaded_slot_q <= 1'b0;
+      cmd_valid_q   <= 1'b0;
+      bit_update_q  <= 1'b0;
       for (index = 0; index < 2; index = index + 1) begin
         slot_job_q[index]  <= 6'd0;
         slot_cb_q[index]   <= 8'd0;
@@ -416,13 +449,6 @@ module mz_enc_jobs (
         end
       endcase
 
-      // Slot 0 takes no drop from its skip to its next job
-      if (skip_running && !skip_slot) begin
-        slot0_aborted_q <= 1'b1;
-      end else if (start_new && !pick_slot) begin
-        slot0_aborted_q <= 1'b0;
-      end
-
       // Wind slot 0 back to its first block not begun. This overrides the bit-offset update of
       // the block in the command register, which is one of those dropped.
       if (drop) begin
@@ -434,6 +460,15 @@ module mz_enc_jobs (
         slot_byte_q[0] <= resume_byte;
         slot_left_q[0] <= resume_left;
         slot_bit_q[0]  <= resume_bit;
+      end
+
+      // Slot 1 goes back to its first block not begun only to skip there
+      if (drop_zero) begin
+        if (zero_held) begin
+          cmd_valid_q <= 1'b0;
+        end
+        active_q[1]  <= 1'b1;
+        slot_cb_q[1] <= slot_cb_q[1] - {5'd0, zero_unbegun};
       end
     end
   end

@@ -32,12 +32,18 @@ module mz_enc_load #(
     input  wire [ 1:0] mz_enc_cmd_crc_start_i,
     input  wire [ 1:0] mz_enc_cmd_crc_bytes_i,
 
-    // PREEMPTION
-    // The next count blocks of queues 1 to 7 are dropped with their beats.
+    // PREEMPTION AND ABORT
+    // The next count blocks of queues 1 to 7, or of queue 0, are dropped with their beats. A block
+    // of an aborted queue is not begun, and waits for its drop.
+    input  wire [7:0] mz_jfe_abort_i,
     input  wire       mz_enc_drop_valid_i,
     input  wire [2:0] mz_enc_drop_count_i,
     output wire       mz_enc_drop_busy_o,
-    output wire       mz_enc_load_begin_o,  // a queue 1 to 7 block begins
+    output wire       mz_enc_load_begin_o,       // a queue 1 to 7 block begins
+    input  wire       mz_enc_drop_zero_valid_i,
+    input  wire [2:0] mz_enc_drop_zero_count_i,
+    output wire       mz_enc_drop_zero_busy_o,
+    output wire       mz_enc_load_begin_zero_o,  // a queue-0 block begins
     input  wire       mz_enc_core_held_i,
 
     // BEATS
@@ -158,23 +164,27 @@ module mz_enc_load #(
   localparam [4:0] BG1_KB = 5'd22;
   localparam [4:0] BG2_KB = 5'd10;
 
-  wire        cmd_skip = cmd[C_SKIP];
-  wire        cmd_slot = cmd[C_SLOT];
-  wire [ 8:0] cmd_zc = cmd[C_ZC+:9];
-  wire [ 5:0] cmd_start_byte = cmd[C_START_BYTE+:6];
+  wire cmd_skip = cmd[C_SKIP];
+  wire cmd_slot = cmd[C_SLOT];
+  wire [2:0] cmd_queue = cmd[C_JOB+3+:3];
+  wire [8:0] cmd_zc = cmd[C_ZC+:9];
+  wire [5:0] cmd_start_byte = cmd[C_START_BYTE+:6];
   wire [10:0] cmd_bytes = cmd[C_BYTES+:11];
 
   // DROPPED COMMANDS
-  reg  [ 2:0] drop_left_q;
-  reg  [ 4:0] drain_left_q;
-  wire        cmd_drop = (drop_left_q != 3'd0) && !cmd_skip && !cmd_slot;
+  reg [2:0] drop_left_q;
+  reg [2:0] drop_zero_left_q;
+  reg [4:0] drain_left_q;
+  wire cmd_drop = !cmd_skip && (cmd_slot ? (drop_zero_left_q != 3'd0) : (drop_left_q != 3'd0));
+  wire cmd_aborted = mz_jfe_abort_i[cmd_queue];
   // Only a block with payload bytes has a read.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] cmd_span = {5'd0, cmd_start_byte} + cmd_bytes + 11'd63;  // beats in [10:6]
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 4:0] cmd_beats = (cmd_bytes == 11'd0) ? 5'd0 : cmd_span[10:6];
+  wire [4:0] cmd_beats = (cmd_bytes == 11'd0) ? 5'd0 : cmd_span[10:6];
 
   assign mz_enc_drop_busy_o = (drop_left_q != 3'd0);
+  assign mz_enc_drop_zero_busy_o = (drop_zero_left_q != 3'd0);
 
   // BLOCK STATE
   localparam [2:0] LD_IDLE = 3'd0;
@@ -209,10 +219,12 @@ module mz_enc_load #(
   // queues 1 to 7 waits while the core holds one that has written no column, so a queue-0 job
   // finds at most one such block ahead of it that it cannot drop.
   wire cmd_take = (state_q == LD_IDLE) && cmd_valid && !mz_enc_drop_valid_i &&
-      (cmd_skip || cmd_drop || (!full_q[bank_q] && (cmd_slot || !mz_enc_core_held_i)));
+      !mz_enc_drop_zero_valid_i && (cmd_skip || cmd_drop ||
+      (!cmd_aborted && !full_q[bank_q] && (cmd_slot || !mz_enc_core_held_i)));
   wire block_take = cmd_take && !cmd_skip && !cmd_drop;
 
   assign mz_enc_load_begin_o = block_take && !cmd_slot;
+  assign mz_enc_load_begin_zero_o = block_take && cmd_slot;
   wire [1:0] cmd_log2p = ({1'b0, cmd_zc} > 10'd2 * LANES[9:0]) ? 2'd2 :
       ({1'b0, cmd_zc} > LANES[9:0]) ? 2'd1 : 2'd0;
 
@@ -351,10 +363,10 @@ module mz_enc_load #(
   // PACKER
   wire       packing = (state_q == LD_PAYLOAD) || (state_q == LD_TB_CRC) ||
       (state_q == LD_CB_CRC) || (state_q == LD_FILL);
-  wire       emit;
+  wire emit;
   wire [4:0] words;
-  wire       word_free;
-  wire       word_valid;
+  wire word_free;
+  wire word_valid;
 
   mz_enc_pack #(
       .LANES(LANES)
@@ -464,13 +476,19 @@ module mz_enc_load #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_left_q  <= 3'd0;
-      drain_left_q <= 5'd0;
+      drop_left_q      <= 3'd0;
+      drop_zero_left_q <= 3'd0;
+      drain_left_q     <= 5'd0;
     end else begin
       if (mz_enc_drop_valid_i) begin
         drop_left_q <= mz_enc_drop_count_i;
-      end else if (cmd_take && cmd_drop) begin
+      end else if (cmd_take && cmd_drop && !cmd_slot) begin
         drop_left_q <= drop_left_q - 3'd1;
+      end
+      if (mz_enc_drop_zero_valid_i) begin
+        drop_zero_left_q <= mz_enc_drop_zero_count_i;
+      end else if (cmd_take && cmd_drop && cmd_slot) begin
+        drop_zero_left_q <= drop_zero_left_q - 3'd1;
       end
       if (cmd_take && cmd_drop) begin
         drain_left_q <= cmd_beats;
