@@ -7,8 +7,12 @@ longint unsigned dl_start_cycle;
 bit dl_aw_watching;
 longint unsigned dl_aw_addr[$];
 longint unsigned dl_aw_cycle[$];
+int dl_aw_id[$];
+int dl_b_id[$];
+longint unsigned dl_b_cycle[$];
 longint unsigned dl_ar_addr[$];
 longint unsigned dl_ar_cycle[$];
+int dl_ar_beats[$];
 
 // An encode job over TBS random bits: BG 1 or 2, G output bits over NCB (0 for N). The rest of the
 // last input beat holds random bytes, which the encoder must not take as transport block bits.
@@ -99,10 +103,16 @@ task automatic dl_start();
       if (rst_n === 1'b1 && axi.awvalid === 1'b1 && axi.awready === 1'b1) begin
         dl_aw_addr.push_back(axi.awaddr);
         dl_aw_cycle.push_back(cycle);
+        dl_aw_id.push_back(int'(axi.awid));
+      end
+      if (rst_n === 1'b1 && axi.bvalid === 1'b1 && axi.bready === 1'b1) begin
+        dl_b_id.push_back(int'(axi.bid));
+        dl_b_cycle.push_back(cycle);
       end
       if (rst_n === 1'b1 && axi.arvalid === 1'b1 && axi.arready === 1'b1) begin
         dl_ar_addr.push_back(axi.araddr);
         dl_ar_cycle.push_back(cycle);
+        dl_ar_beats.push_back(int'(axi.arlen) + 1);
       end
     end
   join_none
@@ -124,6 +134,52 @@ function automatic void output_span(mz_job job, output longint unsigned first,
     last = dl_aw_cycle[i];
     bursts++;
   end
+endfunction
+
+// Cycle of the write response of AW number i of the log, 0 while it is outstanding. The memory
+// model answers the bursts of one ID in order.
+function automatic longint unsigned response_cycle(int i);
+  int earlier = 0;
+  for (int k = 0; k < i; k++) if (dl_aw_id[k] == dl_aw_id[i]) earlier++;
+  foreach (dl_b_id[k]) begin
+    if (dl_b_id[k] != dl_aw_id[i]) continue;
+    if (earlier == 0) return dl_b_cycle[k];
+    earlier--;
+  end
+  return 0;
+endfunction
+
+// First bit of block r in the output of an encode job, and first byte of its payload in the input
+function automatic longint unsigned block_first_bit(mz_job job, int r);
+  longint unsigned first = 0;
+  int ea_count = int'(job.field(MZ_D_EA_COUNT, 8));
+  for (int i = 0; i < r; i++)
+  first += i < ea_count ? job.field(MZ_D_EA, 16) : job.field(MZ_D_EB, 16);
+  return first;
+endfunction
+
+function automatic longint unsigned block_first_byte(mz_job job, int r);
+  return r * (job.field(MZ_D_KP, 16) - (job.cbs() > 1 ? 24 : 0)) / 8;
+endfunction
+
+// Blocks of an encode job whose input read was issued by cycle, counted by the beat that holds the
+// last payload byte of each block. No earlier block reads that beat, since every block of these
+// tests has more than 64 payload bytes.
+function automatic int blocks_read(mz_job job, longint unsigned by_cycle);
+  int blocks = 0;
+  for (int r = 0; r < job.cbs(); r++) begin
+    longint unsigned end_byte = block_first_byte(job, r + 1);
+    longint unsigned last;
+    bit seen = 0;
+    if (end_byte > job.tbs() / 8) end_byte = job.tbs() / 8;
+    last = job.in_addr() + end_byte - 1;
+    foreach (dl_ar_addr[i])
+    if (dl_ar_cycle[i] <= by_cycle && dl_ar_addr[i] <= last &&
+        last < dl_ar_addr[i] + 64 * dl_ar_beats[i])
+      seen = 1;
+    if (seen) blocks = r + 1;
+  end
+  return blocks;
 endfunction
 
 function automatic int output_bursts(mz_job job);
@@ -338,15 +394,32 @@ task automatic test_enc_order();
   dl_finish();
 endtask
 
-// Abort of queue 1 with a running encode job and one not started; queue 0 runs on, then queue 1
-// restarts
+// Abort of queue 1 with a running encode job and one not started, then a queue-0 job, then queue 1
+// restarts. The abort comes just after the running job has read the input of a further block, which
+// therefore waits behind the block in the encoder. That block and the ones after it are dropped: at
+// the ports none of their bytes is written, and the record has status 3 and follows the responses
+// of the output writes. The queue-0 job is posted only after that record, because its arrival
+// would drop the waiting block as well.
 task automatic test_enc_abort();
   mz_job running;
   mz_job waiting;
   mz_job other;
   mz_job job;
   bit [31:0] data;
-  int written;
+  int reads_before;
+  int waited;
+  int issued;
+  int output_begun;
+  longint unsigned abort_cycle;
+  longint unsigned out_first;
+  longint unsigned out_granules;
+  longint unsigned prefix;
+  int holes;
+  int last_out;
+  int record_aw;
+  longint unsigned cq_first;
+  longint unsigned cq_end;
+  bit responses_missing;
   dl_start();
   setup_queue(0);
   setup_queue(1);
@@ -358,19 +431,81 @@ task automatic test_enc_abort();
   run_encode(waiting, 1);
   other = encode_job("q0 during abort", 2, 1512, 4, 2400, 2);
   wait_output_started(running);
+  reads_before = blocks_read(running, cycle);
+  waited = 0;
+  while (blocks_read(running, cycle) == reads_before && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  abort_cycle = cycle;
+  issued = blocks_read(running, abort_cycle);
   set_queue_enable(1, 1, 1);
-  run_encode(other, 0);
   wait_done(running);
+  run_encode(other, 0);
   wait_done(waiting);
   wait_done(other);
   poll(host.qreg(1, MZ_RQ_STATUS), 32'h2, 32'h2, 20000, data);
-  written = 0;
-  for (longint unsigned g = running.out_addr() >> 4; g < (running.out_addr() + running.g() / 8) >> 4;
-       g++)
-  if (ddr.granule_written.exists(g)) written++;
-  $display("ABORT ENC: %0d of %0d output granules of the running job written", written,
-           (running.g() / 8 + 15) / 16);
-  check(written < (running.g() / 8) / 16, "the aborted job wrote its whole output");
+
+  // Blocks whose output had begun at the abort, by the last bit of the first beat of each burst
+  output_begun = 0;
+  foreach (dl_aw_addr[i]) begin
+    longint unsigned last_bit;
+    if (dl_aw_cycle[i] > abort_cycle || !in_output(running, dl_aw_addr[i])) continue;
+    last_bit = 8 * (dl_aw_addr[i] - running.out_addr()) + 511;
+    for (int r = 0; r < running.cbs(); r++)
+    if (block_first_bit(running, r) <= last_bit && r + 1 > output_begun) output_begun = r + 1;
+  end
+
+  // Written output in 16-byte granules: a prefix, and nothing after it
+  out_first = running.out_addr() >> 4;
+  out_granules = (running.g() + 127) / 128;
+  prefix = 0;
+  while (prefix < out_granules && ddr.granule_written.exists(out_first + prefix)) prefix++;
+  holes = 0;
+  for (longint unsigned g = prefix; g < out_granules; g++)
+  if (ddr.granule_written.exists(out_first + g)) holes++;
+  $display("ABORT ENC: abort at cycle %0d, %0d cycles after the output began; input of %0d of %0d blocks read, output of %0d begun",
+           abort_cycle, waited, issued, running.cbs(), output_begun);
+  $display("ABORT ENC: %0d of %0d output granules written, up to bit %0d; block %0d starts at bit %0d",
+           prefix, out_granules, 128 * prefix, issued - 1, block_first_bit(running, issued - 1));
+  check(waited < 20000, "the running job read no further input after its output began");
+  check(output_begun >= 1 && issued >= output_begun + 2, $sformatf(
+        "at the abort the input of %0d blocks was read and the output of %0d had begun, so no second block waited",
+        issued, output_begun));
+  check(holes == 0, $sformatf("%0d output granules written after the first one left out", holes));
+  check(128 * prefix <= block_first_bit(running, issued - 1), $sformatf(
+        "bytes of block %0d written, which was only queued when the abort came", issued - 1));
+  check(128 * prefix + 512 >= block_first_bit(running, output_begun), $sformatf(
+        "output stops at bit %0d, before the end of block %0d, whose writes had begun",
+        128 * prefix, output_begun - 1));
+
+  // The record follows the responses of the output writes
+  last_out = -1;
+  responses_missing = 0;
+  foreach (dl_aw_addr[i]) begin
+    if (!in_output(running, dl_aw_addr[i])) continue;
+    last_out = i;
+    if (response_cycle(i) == 0) responses_missing = 1;
+  end
+  cq_first = host.cq_base[1];
+  cq_end = cq_first + 64 * host.cq_size[1];
+  record_aw = -1;
+  foreach (dl_aw_addr[i])
+  if (record_aw < 0 && dl_aw_cycle[i] >= dl_start_cycle && dl_aw_addr[i] >= cq_first &&
+      dl_aw_addr[i] < cq_end)
+    record_aw = i;
+  check(!responses_missing, "an output write of the aborted job has no response");
+  check(last_out >= 0 && record_aw >= 0, "no output write or no record of the aborted job seen");
+  if (last_out >= 0 && record_aw >= 0) begin
+    $display("ABORT ENC: last output write at %0d, response at %0d; record written at %0d, response at %0d, seen by the host at %0d",
+             dl_aw_cycle[last_out], response_cycle(last_out), dl_aw_cycle[record_aw],
+             response_cycle(record_aw), running.done_cycle);
+    check(dl_aw_cycle[record_aw] > dl_aw_cycle[last_out], "record written before the output");
+    check(response_cycle(record_aw) > response_cycle(last_out),
+          "record answered before the output writes");
+    check(running.done_cycle > response_cycle(record_aw), "record seen before its response");
+  end
+  check(running.seen_cpl[MZ_C_STATUS+:8] == MZ_ST_ABORTED, "the running job's status is not 3");
   check(output_bursts(waiting) == 0, "the job not started wrote output");
   restart_queue(1);
   job = encode_job("after restart", 1, 3824, 2, 8000, 0);
