@@ -649,8 +649,9 @@ that failed its checks.
        the output
    * - ``mz_enc_cb_skip``
      - 1
-     - no code word: the job ends here as aborted (with ``last``). Only job,
-       index, ``first``, ``last`` and ``in_rd_err`` are defined
+     - no code word: the job ends here as aborted (with ``last``), at the
+       index of its first block not begun. Only job, index, ``first``,
+       ``last`` and ``in_rd_err`` are defined
    * - ``mz_enc_cb_num_cb``, ``_tb_crc``, ``_in_rd_err``
      - 8, 24, 1
      - for the record, valid with ``last``
@@ -674,6 +675,15 @@ CRC of queues 1 to 7 has its own register, which dropped blocks never update.
 The loader begins a block of queues 1 to 7 only after the previous one has
 written its first column, so at most one block of the running job begins after
 the queue-0 job arrives.
+
+An abort uses the same drop. The loader begins no block of an aborted queue.
+Before it picks anything else, ENC drops the blocks of the aborted job that the
+loader has not begun, in either slot, and then ends the job with a skip at the
+index of the first of them. The blocks already begun run to their end, so the
+job stops at the next code-block boundary. For queue 0 only a count of the
+blocks not begun is kept, because an aborted queue-0 job is never resumed. A
+queue-0 job therefore starts only once the loader has begun every block of the
+queue-0 job before it.
 
 RMT keeps both code-word buffers in one 1R1W RAM of 136 x 384 bits. For each
 block it computes k0 with a divider of the TBM's kind, then k0/Zc and E/Qm by

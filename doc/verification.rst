@@ -152,6 +152,13 @@ with unsatisfied checks. At the ports a word is seen only as far as the job
 transmits it: 1 of the 11 code words of ``enc_graphs`` has every bit of d
 transmitted.
 
+The ports do not show which blocks the loader had begun when an abort came,
+so the encoder checker holds the exact boundary at RTL. Once a queue is
+aborted, the loader begins no block of it, every code word handed to the rate
+matcher belongs to a block already begun, and the skip that ends an aborted
+job carries the index of its first block not begun. ``enc_abort`` shows the
+drop at the ports by a block whose input was read before the abort.
+
 .. list-table::
    :header-rows: 1
 
@@ -191,13 +198,21 @@ transmitted.
      - encode jobs on both base graphs, Zc = 2 with filler, Zc = 384, every
        Qm, rv 0 to 3, limited-buffer Ncb with rv 3 wrapping, CRC16 and
        CRC24A, E above Ncb, in every build
-   * - ``enc_preempt``, ``enc_order``, ``enc_abort``, ``enc_slverr_in``,
+   * - ``enc_preempt``, ``enc_order``, ``enc_slverr_in``,
        ``enc_slverr_out``, ``enc_stop_idle``, ``enc_reset_mid``,
        ``enc_random_mix``, ``enc_loop``
      - queue-0 preemption of an encode job, record order across encode and
-       decode jobs, abort, errors, stop, reset, random mixes, and a
-       transport block encoded and decoded by the block through a noiseless
-       and a noisy channel
+       decode jobs, errors, stop, reset, random mixes, and a transport block
+       encoded and decoded by the block through a noiseless and a noisy
+       channel
+   * - ``enc_abort``
+     - an abort of a running encode job just after the input read of a
+       block that waits behind the one in the encoder, with a job of the
+       queue not yet started. No byte of the waiting block or a later one is
+       written, the written output has no gap and covers every block whose
+       writes had begun, and the record has status 3 and follows the
+       responses of the output writes. A queue-0 job then runs, and the
+       queue restarts
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry
