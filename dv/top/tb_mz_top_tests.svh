@@ -1268,11 +1268,22 @@ function automatic int watch(string name, longint unsigned lo, longint unsigned 
   return watch_name.size() - 1;
 endfunction
 
+// SOFT_EN with a fresh soft-output area of G bytes
+function automatic void soft_on(mz_job job);
+  job.set_field(MZ_D_SOFT_EN, 1, 1);
+  job.set_field(MZ_D_IN_ADDR, 64, alloc(job.g()));
+endfunction
+
+// Soft-output bytes the host has compared with the model so far
+function automatic longint unsigned soft_bytes_compared();
+  return host.bytes_compared.exists("soft output") ? host.bytes_compared["soft output"] : 0;
+endfunction
+
 // Hard bits, soft output, CB status and completion record of a submitted decode job, in that
 // order from the index returned
 function automatic int watch_job(mz_job job);
   int first = watch({job.name, " hard bits"}, job.out_addr(), job.tbs() / 8);
-  void'(watch({job.name, " soft output"}, job.in_addr(), job.soft_en() ? job.g() : 0));
+  void'(watch({job.name, " soft output"}, job.in_addr(), job.field(MZ_D_SOFT_EN, 1) ? job.g() : 0));
   void'(watch({job.name, " CB status"}, job.cbs_addr(), 16 * job.cbs()));
   void'(watch({job.name, " record"}, host.cq_base[job.queue] + 64 * job.sq_index, 64));
   return first;
@@ -1283,8 +1294,16 @@ function automatic longint after_beat(mz_job job, longint unsigned at);
   return at == 0 ? -1 : longint'(at) - longint'(job.last_beat_cycle);
 endfunction
 
+// Soft-output bytes compared since a mark must cover the G bytes of every soft job given
+function automatic void require_soft_compared(string label, longint unsigned mark, mz_job jobs[$]);
+  longint unsigned due = 0;
+  foreach (jobs[n]) if (jobs[n].field(MZ_D_SOFT_EN, 1)) due += jobs[n].g();
+  check(soft_bytes_compared() - mark >= due, $sformatf("%s: %0d soft-output bytes compared with the model, %0d written",
+                                                       label, soft_bytes_compared() - mark, due));
+endfunction
+
 // Latency of a queue-0 job from its last LLR beat to its record's response, with the writes seen at
-// the port. A soft job must have every block's soft output compared, and its record after them.
+// the port. A soft job's record must follow its soft output.
 function automatic longint unsigned latency_report(string label, mz_job job, int area);
   longint unsigned latency = ddr.last_b_cycle[0] - job.last_beat_cycle;
   check(job.done && ddr.last_b_addr[0] == host.cq_base[0] + 64 * job.sq_index,
@@ -1295,12 +1314,9 @@ function automatic longint unsigned latency_report(string label, mz_job job, int
            label, after_beat(job, watch_first[area]), after_beat(job, watch_last[area]),
            after_beat(job, watch_first[area+1]), after_beat(job, watch_last[area+1]),
            after_beat(job, watch_last[area+2]), after_beat(job, watch_last[area+3]));
-  if (job.soft_en()) begin
-    check(soft_blocks_seen(job) == job.cbs(), $sformatf("latency %s: soft output of %0d of %0d blocks compared",
-                                                        label, soft_blocks_seen(job), job.cbs()));
+  if (job.field(MZ_D_SOFT_EN, 1))
     check(watch_last[area+1] != 0 && watch_last[area+1] < watch_last[area+3],
           $sformatf("latency %s: no soft output written ahead of the record", label));
-  end
   check(latency <= 6000, $sformatf("latency %s: %0d cycles above the 6000-cycle target", label, latency));
   return latency;
 endfunction
@@ -1317,14 +1333,16 @@ endtask
 task automatic test_perf_latency_soft();
   mz_job job;
   int area;
+  longint unsigned mark = soft_bytes_compared();
   perf_latency_setup();
   retransmission("top_latency", 0, 1, job);
-  soften(job);
+  soft_on(job);
   run_job(job);
   area = watch_job(job);
   wait_done(job);
   wait_cycles(10);
   void'(latency_report("with soft output", job, area));
+  require_soft_compared("latency with soft output", mark, '{job});
 endtask
 
 // The worst queue-0 case with soft output on: a queue-3 soft block with E = 32,768 (a second lap of
@@ -1342,11 +1360,12 @@ task automatic soft_contention_run(bit soft_output, ref longint offset, output b
   int contender_area;
   int area;
   longint gap;
+  longint unsigned mark = soft_bytes_compared();
   contender = load("top_soft_long", 0);
   place(contender, 3);
-  soften(contender);
+  soft_on(contender);
   retransmission("top_latency", 0, 1, job);
-  if (soft_output) soften(job);
+  if (soft_output) soft_on(job);
   host.submit(contender);
   host.submit(job);
   contender_area = watch_job(contender);
@@ -1367,9 +1386,9 @@ task automatic soft_contention_run(bit soft_output, ref longint offset, output b
            soft_output ? "with soft output" : "without soft output", gap, after_beat(job, watch_first[contender_area+1]),
            after_beat(job, watch_last[contender_area+1]), after_beat(job, watch_last[area]),
            happened ? "case reached" : "case not reached");
-  check(soft_blocks_seen(contender) == contender.cbs(), "contender's soft output not compared");
   latency = latency_report(soft_output ? "with soft output behind a queue-3 soft block" :
                            "without soft output behind a queue-3 soft block", job, area);
+  require_soft_compared("latency behind a queue-3 soft block", mark, '{contender, job});
   offset -= gap - soft_lead;
 endtask
 
@@ -1381,13 +1400,15 @@ task automatic test_perf_latency_soft_dr18();
   longint unsigned contender_hard;
   longint offset;
   longint unsigned latency;
+  longint unsigned mark;
   bit happened;
   perf_latency_setup();
   setup_queue(3);
 
   // Each alone
+  mark = soft_bytes_compared();
   retransmission("top_latency", 0, 1, job);
-  soften(job);
+  soft_on(job);
   run_job(job);
   area = watch_job(job);
   wait_done(job);
@@ -1396,13 +1417,13 @@ task automatic test_perf_latency_soft_dr18();
   queue0_hard = watch_first[area] - job.first_beat_cycle;
   contender = load("top_soft_long", 0);
   place(contender, 3);
-  soften(contender);
+  soft_on(contender);
   run_job(contender);
   area = watch_job(contender);
   wait_done(contender);
   wait_cycles(10);
   contender_hard = watch_last[area] - contender.first_beat_cycle;
-  check(soft_blocks_seen(contender) == contender.cbs(), "contender's soft output not compared");
+  require_soft_compared("queue 0 and the contender alone", mark, '{job, contender});
   note($sformatf("alone: queue-0 hard bits begin %0d and the contender's end %0d cycles after their first LLR beats",
                  queue0_hard, contender_hard));
   offset = longint'(contender_hard) + soft_lead - longint'(queue0_hard);
@@ -1451,6 +1472,7 @@ endtask
 // back to back, and once more over the last half of that span to show that it holds.
 task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count, bit soft_output = 0);
   mz_job jobs[$];
+  longint unsigned mark;
   longint unsigned ends[$];
   longint unsigned start;
   longint unsigned finish;
@@ -1466,21 +1488,14 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
       job = load("top_tput", 0);
       place(job, n % 2);
     end
-    if (soft_output) soften(job);
+    if (soft_output) soft_on(job);
     jobs.push_back(job);
   end
+  mark = soft_bytes_compared();
   foreach (jobs[n]) run_job(jobs[n]);
   foreach (jobs[n]) wait_done(jobs[n]);
-  if (soft_output) begin
-    int compared = 0;
-    int blocks_due = 0;
-    foreach (jobs[n]) begin
-      compared += soft_blocks_seen(jobs[n]);
-      blocks_due += jobs[n].cbs();
-    end
-    check(compared == blocks_due, $sformatf("throughput %s: soft output of %0d of %0d blocks compared", label,
-                                            compared, blocks_due));
-  end
+  wait_cycles(10);
+  require_soft_compared({"throughput ", label}, mark, jobs);
 
   // Block ends
   start = jobs[0].first_beat_cycle;

@@ -340,9 +340,10 @@ task automatic test_perf_latency_ed(bit soft_output = 0);
   logic [127:0] status;
   longint unsigned latency;
   int area;
+  longint unsigned mark = soft_bytes_compared();
   perf_latency_setup();
   retransmission("top_ed_latency", 0, 1, job);
-  if (soft_output) soften(job);
+  if (soft_output) soft_on(job);
   run_job(job);
   area = watch_job(job);
   wait_done(job);
@@ -353,6 +354,7 @@ task automatic test_perf_latency_ed(bit soft_output = 0);
   if (soft_output) begin
     wait_cycles(10);
     void'(latency_report("with early decision and soft output", job, area));
+    require_soft_compared("latency with early decision and soft output", mark, '{job});
     return;
   end
   latency = ddr.last_b_cycle[0] - job.last_beat_cycle;
