@@ -516,9 +516,10 @@ budgets unless they say otherwise.
      - high
      - Two transmit buffers, a ping-pong transposer, and queue-0 priority for
        SOR's writes while a queue-0 block waits (about 5,580 cycles).
-     - ``make latency`` with ``SOFT_EN``, alone and behind a queue-3 soft block
-       of E = 32,768
-     - open
+     - ``make latency``: ``perf_latency_soft`` alone, and
+       ``perf_latency_soft_dr18`` behind a queue-3 soft block of E = 32,768,
+       with and without ``SOFT_EN`` on the queue-0 job
+     - open, not yet run on the soft-output RTL
    * - S3
      - The budgets counted the walk as E/64 where the engine emits all
        ``NCB`` positions, and started from measured figures. From the plan's
@@ -528,8 +529,9 @@ budgets unless they say otherwise.
      - Budgets restated, with the walk at ``NCB``/64 plus one cycle per extra
        lap. A measured miss is redesigned, for example with a staging buffer
        that frees the engine at one word per cycle.
-     - ``make throughput`` with ``SOFT_EN``, rv 0 alone and rv 2 onto rv 0
-     - open
+     - ``make throughput``: ``perf_throughput_soft``, rv 0 alone and rv 2
+       onto rv 0
+     - open, not yet run on the soft-output RTL
    * - S4
      - The engine is held until SOR has issued the drain of its block. In
        the throughput case that adds 264 beats and the write latency to the
@@ -540,8 +542,8 @@ budgets unless they say otherwise.
      - None in the first design. The throughput case is measured with the
        hold, and the engine is freed when SOR has taken its readout if the
        measurement misses.
-     - ``make throughput`` with ``SOFT_EN``
-     - open
+     - ``make throughput``: ``perf_throughput_soft``
+     - open, not yet run on the soft-output RTL
    * - S5
      - OPK locked on one block from its hard bits to its status record. A
        queue-3 soft block whose hard bits OPK took just before queue 0's then
@@ -553,9 +555,8 @@ budgets unless they say otherwise.
        pending flag, the block's partial CRC and a sticky ``done``. It comes
        back for the status record when the engine's result is valid and
        ``done`` was seen, queue 0 first.
-     - ``make latency`` with ``SOFT_EN`` behind a queue-3 soft block of
-       E = 32,768
-     - open
+     - ``make latency``: ``perf_latency_soft_dr18``
+     - open, not yet run on the soft-output RTL
    * - S6
      - ``urgent`` was high only while a queue-0 readout waited to be taken.
        The walk of the block ahead makes no writes, so the priority was gone
@@ -564,9 +565,8 @@ budgets unless they say otherwise.
      - medium
      - ``urgent`` is high from the first chunk a queue-0 block offers until
        SOR's ``done`` for it.
-     - ``make latency`` with ``SOFT_EN`` behind a queue-3 soft block of
-       E = 32,768
-     - open
+     - ``make latency``: ``perf_latency_soft_dr18``
+     - open, not yet run on the soft-output RTL
    * - S7
      - Chunks never cross a column, so for Zc below 64 each chunk costs one
        cycle per lap. BG1 Zc = 2, ``NCB`` = 132, E = 32,768 walks in
