@@ -10,6 +10,7 @@ rtl/dec/mz_dec_shifter.v
 rtl/dec/mz_dec_cnu.v
 rtl/dec/mz_dec_popcount.v
 rtl/dec/mz_dec_hbpack.v
+rtl/dec/mz_dec_soft.v
 rtl/dec/mz_ddp.v
 rtl/dec/mz_dec_wrseq.v
 rtl/dec/mz_dec_setup.v

@@ -24,6 +24,8 @@ module mz_dct #(
     input  wire [ 7:0] mz_eng_cmd_td_i,
     input  wire [ 2:0] mz_eng_cmd_offset_i,
     input  wire [ 6:0] mz_eng_cmd_cover_cols_i,
+    input  wire        mz_eng_cmd_soft_en_i,
+    input  wire [15:0] mz_eng_cmd_ncb_i,
     input  wire        mz_eng_abort_i,
 
     // input buffer
@@ -36,6 +38,8 @@ module mz_dct #(
     output wire [     2:0] mz_dct_cfg_offset_o,
     output wire [     8:0] mz_dct_cfg_zc_o,
     output wire [    15:0] mz_dct_cfg_kp_o,
+    output wire [    15:0] mz_dct_cfg_ncb_o,
+    output wire [     6:0] mz_dct_cfg_cols_o,
     output wire            mz_dct_cm_clear_o,
 
     // phase 1 read issue
@@ -77,6 +81,8 @@ module mz_dct #(
     output wire mz_dct_ro_start_o,
     output wire mz_dct_ro_check_o,
     input  wire mz_ddp_ro_credit_i,
+    input  wire mz_ddp_so_credit_i,
+    input  wire mz_ddp_so_done_i,
 
     // datapath status
     input wire mz_ddp_unsat_i,
@@ -129,6 +135,7 @@ module mz_dct #(
   localparam [1:0] MODE_DECODE = 2'd0;
   localparam [1:0] MODE_SWEEP = 2'd1;
   localparam [1:0] MODE_READOUT = 2'd2;
+  localparam [1:0] MODE_SOFT = 2'd3;
 
   localparam integer APP_DEPTH = MZ_MAX_COLS * MAXP;
   localparam integer MAX_DEG = 19;
@@ -161,6 +168,8 @@ module mz_dct #(
   reg  [ 7:0] cmd_max_iter_q;
   reg  [ 2:0] cmd_offset_q;
   reg  [ 6:0] cmd_cover_q;
+  reg         cmd_soft_q;
+  reg  [15:0] cmd_ncb_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,6 +180,8 @@ module mz_dct #(
       cmd_max_iter_q <= 8'd0;
       cmd_offset_q   <= 3'd0;
       cmd_cover_q    <= 7'd0;
+      cmd_soft_q     <= 1'b0;
+      cmd_ncb_q      <= 16'd0;
     end else if (cmd_fire) begin
       cmd_bg_q       <= mz_eng_cmd_bg_i;
       cmd_zc_q       <= mz_eng_cmd_zc_i;
@@ -179,6 +190,8 @@ module mz_dct #(
       cmd_max_iter_q <= mz_eng_cmd_max_iter_i;
       cmd_offset_q   <= mz_eng_cmd_offset_i;
       cmd_cover_q    <= mz_eng_cmd_cover_cols_i;
+      cmd_soft_q     <= mz_eng_cmd_soft_en_i;
+      cmd_ncb_q      <= mz_eng_cmd_ncb_i;
     end
   end
 
@@ -189,6 +202,8 @@ module mz_dct #(
   wire [       5:0] cfg_layers;
   wire              load_done;
   wire [APP_AW-1:0] load_next_addr;
+  wire              load_ib_rd_en;
+  wire [       8:0] load_ib_rd_addr;
 
   wire              clear_block = (state_q == S_SETUP);
   wire              clear_decode = clear_block || (state_q == S_RESTART);
@@ -198,6 +213,7 @@ module mz_dct #(
   reg  [       1:0] gen_mode;
   reg  [       7:0] gen_iters;
   reg               gen_flush;
+  wire              gen_soft;
   wire              issue;
   wire              head_valid;
   wire [APP_AW-1:0] head_addr;
@@ -213,6 +229,7 @@ module mz_dct #(
   wire              head_iter_first;
   wire              head_iter_last;
   wire              head_ipar;
+  wire              head_soft;
   wire              next_valid;
   wire [APP_AW-1:0] next_addr;
 
@@ -228,9 +245,11 @@ module mz_dct #(
       .cfg_log2p_i       (cfg_log2p),
       .cfg_layers_i      (cfg_layers),
       .cfg_kp_i          (cmd_kp_q),
+      .cfg_ncb_i         (cmd_ncb_q),
       .start_i           (gen_start),
       .mode_i            (gen_mode),
       .iters_i           (gen_iters),
+      .soft_i            (gen_soft),
       .flush_i           (gen_flush),
       .pop_i             (issue),
       .head_valid_o      (head_valid),
@@ -249,6 +268,7 @@ module mz_dct #(
       .head_iter_first_o (head_iter_first),
       .head_iter_last_o  (head_iter_last),
       .head_ipar_o       (head_ipar),
+      .head_soft_o       (head_soft),
       .next_valid_o      (next_valid),
       .next_addr_o       (next_addr)
   );
@@ -269,8 +289,8 @@ module mz_dct #(
       .cfg_log2p_o   (cfg_log2p),
       .cfg_set_o     (cfg_set),
       .cfg_layers_o  (cfg_layers),
-      .ib_rd_en_o    (mz_dct_ib_rd_en_o),
-      .ib_rd_addr_o  (mz_dct_ib_rd_addr_o),
+      .ib_rd_en_o    (load_ib_rd_en),
+      .ib_rd_addr_o  (load_ib_rd_addr),
       .ld_capture_o  (mz_dct_ld_capture_o),
       .ld_en_o       (mz_dct_ld_en_o),
       .ld_next_addr_o(load_next_addr),
@@ -341,11 +361,23 @@ module mz_dct #(
       (!head_first || open_q < OPEN_MAX) && (!head_iter_first || cont) && !abort_stop;
   wire sweep_issue = (state_q == S_SWEEP) && head_valid && look_ok && !abort_stop;
   wire reading_out = (state_q == S_READOUT) || (state_q == S_CHECK);
-  wire readout_issue = reading_out && head_valid && look_ok && (!head_first || mz_ddp_ro_credit_i);
+  wire column_credit = head_soft ? mz_ddp_so_credit_i : mz_ddp_ro_credit_i;
+  wire readout_issue = reading_out && head_valid && look_ok && (!head_first || column_credit);
 
   assign issue = decode_issue || sweep_issue || readout_issue;
 
-  wire [1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : reading_out ? MODE_READOUT : MODE_DECODE;
+  wire [1:0] read_mode = (state_q == S_SWEEP) ? MODE_SWEEP : !reading_out ? MODE_DECODE :
+      head_soft ? MODE_SOFT : MODE_READOUT;
+
+  // SOFT READOUT INPUT WORDS
+  // The input buffer is idle during the readout. Columns past the loaded ones are not read, because
+  // their soft values are zero.
+  wire [       6:0] cfg_cols = (cmd_bg_q ? 7'd10 : 7'd22) + {1'b0, cfg_layers};
+  wire [       8:0] cfg_words = {2'd0, cfg_cols} << cfg_log2p;
+  wire              soft_ib_rd = readout_issue && head_soft && ({{(9 - APP_AW) {1'b0}}, head_addr} < cfg_words);
+
+  assign mz_dct_ib_rd_en_o   = load_ib_rd_en || soft_ib_rd;
+  assign mz_dct_ib_rd_addr_o = soft_ib_rd ? {{(9 - APP_AW) {1'b0}}, head_addr} : load_ib_rd_addr;
 
   assign mz_dct_rd_en_o = issue;
   assign mz_dct_rd_mode_o = read_mode;
@@ -508,8 +540,12 @@ module mz_dct #(
   reg  sweep_unsat_q;
   reg  syn_zero_q;
   reg  aborted_q;
+  reg  hb_done_q;
+  reg  so_done_q;
 
   wire hb_fire = mz_ddp_hb_take_i;
+  wire hb_done = (hb_fire && mz_ddp_hb_last_i) || hb_done_q;
+  wire so_done = !cmd_soft_q || mz_ddp_so_done_i || so_done_q;
   // An abort can reach the result while the lane counts of the last writes are still on their way.
   wire res_valid = (state_q == S_RESULT) && !count_busy;
   wire res_fire = res_valid && mz_eng_res_ready_i;
@@ -560,6 +596,9 @@ module mz_dct #(
 
   assign mz_dct_ro_start_o = gen_start && (gen_mode == MODE_READOUT);
 
+  // The readout into the CRC alone has no soft part.
+  assign gen_soft = cmd_soft_q && !(state_q == S_DECODE && ed_check);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= S_IDLE;
@@ -568,6 +607,8 @@ module mz_dct #(
       syn_zero_q    <= 1'b0;
       aborted_q     <= 1'b0;
       crc_first_q   <= 1'b0;
+      hb_done_q     <= 1'b0;
+      so_done_q     <= 1'b0;
     end else begin
       if ((state_q == S_DECODE || state_q == S_SWEEP) && head_valid && head_layer_first && abort_in_q) begin
         aborting_q <= 1'b1;
@@ -636,8 +677,13 @@ module mz_dct #(
           end
         end
         S_READOUT: begin
-          if (hb_fire && mz_ddp_hb_last_i) begin
-            state_q <= S_RESULT;
+          if (hb_done && so_done) begin
+            state_q   <= S_RESULT;
+            hb_done_q <= 1'b0;
+            so_done_q <= 1'b0;
+          end else begin
+            hb_done_q <= hb_done;
+            so_done_q <= cmd_soft_q && so_done;
           end
         end
         S_RESULT: begin
@@ -672,6 +718,8 @@ module mz_dct #(
   assign mz_dct_cfg_offset_o = cmd_offset_q;
   assign mz_dct_cfg_zc_o = cmd_zc_q;
   assign mz_dct_cfg_kp_o = cmd_kp_q;
+  assign mz_dct_cfg_ncb_o = cmd_ncb_q;
+  assign mz_dct_cfg_cols_o = cfg_cols;
   assign mz_dct_cm_clear_o = clear_decode;
 
 endmodule

@@ -2,6 +2,7 @@
 module mz_ddp #(
     parameter integer LANES = 384,
     parameter integer HARQ_W = 8,
+    parameter integer LLR_W = 8,
     parameter integer MAXP = 384 / LANES,  // derived, never overridden
     parameter integer APP_AW = $clog2(68 * MAXP),  // derived, never overridden
     parameter integer CM_AW = $clog2(46 * MAXP),  // derived, never overridden
@@ -16,6 +17,8 @@ module mz_ddp #(
     input wire [     2:0] mz_dct_cfg_offset_i,
     input wire [     8:0] mz_dct_cfg_zc_i,
     input wire [    15:0] mz_dct_cfg_kp_i,
+    input wire [    15:0] mz_dct_cfg_ncb_i,
+    input wire [     6:0] mz_dct_cfg_cols_i,
     input wire            mz_dct_cm_clear_i,
 
     // phase 1 read issue
@@ -69,7 +72,17 @@ module mz_ddp #(
     output wire         mz_ddp_hb_take_o,
     output wire [127:0] mz_ddp_hb_data_o,
     output wire [  7:0] mz_ddp_hb_nbits_o,
-    output wire         mz_ddp_hb_last_o
+    output wire         mz_ddp_hb_last_o,
+
+    // soft output
+    output wire         mz_ddp_so_credit_o,
+    output wire         mz_ddp_so_done_o,
+    output wire         mz_ddp_so_valid_o,
+    input  wire         mz_eng_so_ready_i,
+    output wire [511:0] mz_ddp_so_data_o,
+    output wire [ 15:0] mz_ddp_so_k_o,
+    output wire [  6:0] mz_ddp_so_count_o,
+    output wire         mz_ddp_so_last_o
 );
 
   // The shared definitions are included whole and only some are used here.
@@ -80,6 +93,7 @@ module mz_ddp #(
   localparam [1:0] MODE_DECODE = 2'd0;
   localparam [1:0] MODE_SWEEP = 2'd1;
   localparam [1:0] MODE_READOUT = 2'd2;
+  localparam [1:0] MODE_SOFT = 2'd3;
 
   localparam integer APP_W = HARQ_W + 2;
   localparam integer LANE_W = APP_W + 1;  // {decided, APP}
@@ -219,12 +233,15 @@ module mz_ddp #(
   wire s4_decode = s4_valid_q && (s4_mode_q == MODE_DECODE);
   wire s4_update = s4_valid_q && (s4_mode_q == MODE_DECODE || s4_mode_q == MODE_SWEEP);
   wire s3_readout = s3_valid_q && (s3_mode_q == MODE_READOUT);
+  wire s2_soft = s2_valid_q && (s2_mode_q == MODE_SOFT);
+  wire s3_soft = s3_valid_q && (s3_mode_q == MODE_SOFT);
 
   // APP LOAD DATA
+  // The soft readout takes its input-buffer words through the same register, aligned with s3.
   reg [LANES*HARQ_W-1:0] ib_q;
 
   always @(posedge clk) begin
-    if (mz_dct_ld_capture_i) begin
+    if (mz_dct_ld_capture_i || s2_soft) begin
       ib_q <= mz_eng_ib_rd_data_i;
     end
   end
@@ -513,6 +530,44 @@ module mz_ddp #(
       .hb_data_o   (mz_ddp_hb_data_o),
       .hb_nbits_o  (mz_ddp_hb_nbits_o),
       .hb_last_o   (mz_ddp_hb_last_o)
+  );
+
+  // SOFT READOUT
+  wire [LANES*APP_W-1:0] app_value_s3;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_app_value
+      assign app_value_s3[lane*APP_W+:APP_W] = app_s3[lane*LANE_W+:APP_W];
+    end
+  endgenerate
+
+  mz_dec_soft #(
+      .LANES (LANES),
+      .HARQ_W(HARQ_W),
+      .LLR_W (LLR_W)
+  ) u_soft (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (mz_dct_ro_start_i),
+      .zc_i         (mz_dct_cfg_zc_i),
+      .log2p_i      (mz_dct_cfg_log2p_i),
+      .ncb_i        (mz_dct_cfg_ncb_i),
+      .cols_i       (mz_dct_cfg_cols_i),
+      .issue_i      (mz_dct_rd_en_i && (mz_dct_rd_mode_i == MODE_SOFT)),
+      .issue_first_i(mz_dct_rd_first_i),
+      .issue_last_i (mz_dct_rd_last_i),
+      .credit_o     (mz_ddp_so_credit_o),
+      .word_valid_i (s3_soft),
+      .word_i       (s3_word_q),
+      .app_i        (app_value_s3),
+      .input_i      (ib_q),
+      .so_valid_o   (mz_ddp_so_valid_o),
+      .so_ready_i   (mz_eng_so_ready_i),
+      .so_data_o    (mz_ddp_so_data_o),
+      .so_k_o       (mz_ddp_so_k_o),
+      .so_count_o   (mz_ddp_so_count_o),
+      .so_last_o    (mz_ddp_so_last_o),
+      .so_done_o    (mz_ddp_so_done_o)
   );
 
 endmodule

@@ -17,11 +17,13 @@ module mz_dec_edgegen #(
     input wire [     1:0] cfg_log2p_i,
     input wire [     5:0] cfg_layers_i,
     input wire [    15:0] cfg_kp_i,
+    input wire [    15:0] cfg_ncb_i,
 
     // control
     input wire       start_i,  // drops the queue and starts a new sequence
     input wire [1:0] mode_i,
     input wire [7:0] iters_i,
+    input wire       soft_i,   // the readout goes on over the circular buffer
     input wire       flush_i,
     input wire       pop_i,
 
@@ -42,6 +44,7 @@ module mz_dec_edgegen #(
     output wire              head_iter_first_o,
     output wire              head_iter_last_o,
     output wire              head_ipar_o,
+    output wire              head_soft_o,
 
     // entry behind the head
     output wire              next_valid_o,
@@ -81,7 +84,8 @@ module mz_dec_edgegen #(
   localparam integer F_POS = 20;  // 5 bits
   localparam integer F_WSLOT = 25;  // 5 bits
   localparam integer F_CM = 30;  // CM_AW bits
-  localparam integer F_ROT = F_CM + CM_AW;  // SH_W bits
+  localparam integer F_SOFT = F_CM + CM_AW;
+  localparam integer F_ROT = F_SOFT + 1;  // SH_W bits
   localparam integer F_ADDR = F_ROT + SH_W;  // APP_AW bits
   localparam integer ENTRY_W = F_ADDR + APP_AW;
   localparam integer TAG_W = F_ROT;  // fields carried unchanged through the pipeline
@@ -100,6 +104,8 @@ module mz_dec_edgegen #(
   reg                ipar_q;
   reg  [  COL_W-1:0] col_q;
   reg  [       15:0] remain_q;
+  reg                soft_wanted_q;
+  reg                soft_q;
 
   reg  [COUNT_W-1:0] count_q;
   reg                g1_valid_q;
@@ -150,6 +156,7 @@ module mz_dec_edgegen #(
   assign item_tag[F_POS+:5] = pos_q;
   assign item_tag[F_WSLOT+:5] = order_write;
   assign item_tag[F_CM+:CM_AW] = item_cm_addr;
+  assign item_tag[F_SOFT] = soft_q;
 
   // SEQUENCE COUNTERS
   always @(posedge clk or negedge rst_n) begin
@@ -167,6 +174,8 @@ module mz_dec_edgegen #(
       ipar_q   <= 1'b0;
       col_q    <= {COL_W{1'b0}};
       remain_q <= 16'd0;
+      soft_wanted_q <= 1'b0;
+      soft_q <= 1'b0;
     end else if (start_i) begin
       run_q    <= 1'b1;
       mode_q   <= mode_i;
@@ -181,6 +190,8 @@ module mz_dec_edgegen #(
       ipar_q   <= 1'b0;
       col_q    <= {COL_W{1'b0}};
       remain_q <= cfg_kp_i;
+      soft_wanted_q <= soft_i && (mode_i == MODE_READOUT);
+      soft_q <= 1'b0;
     end else if (flush_i) begin
       run_q <= 1'b0;
     end else if (advance && readout) begin
@@ -188,7 +199,12 @@ module mz_dec_edgegen #(
         pass_q   <= 2'd0;
         col_q    <= col_q + 1'b1;
         remain_q <= remain_q - {7'd0, cfg_zc_i};
-        if (remain_q <= {7'd0, cfg_zc_i}) begin
+        // The soft readout follows the hard bits from column 2, code bit k = 0.
+        if (remain_q <= {7'd0, cfg_zc_i} && soft_wanted_q && !soft_q) begin
+          soft_q   <= 1'b1;
+          col_q    <= 7'd2;
+          remain_q <= cfg_ncb_i;
+        end else if (remain_q <= {7'd0, cfg_zc_i}) begin
           run_q <= 1'b0;
         end
       end else begin
@@ -383,6 +399,7 @@ module mz_dec_edgegen #(
   assign head_iter_first_o = head_q[F_ITER_FIRST];
   assign head_iter_last_o = head_q[F_ITER_LAST];
   assign head_ipar_o = head_q[F_IPAR];
+  assign head_soft_o = head_q[F_SOFT];
   assign next_valid_o = (count_q > {{(COUNT_W - 1) {1'b0}}, 1'b1});
   assign next_addr_o = fifo_q[rd_next][F_ADDR+:APP_AW];
 

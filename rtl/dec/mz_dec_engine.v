@@ -80,6 +80,8 @@ module mz_dec_engine #(
   wire [       2:0] mz_dct_cfg_offset;
   wire [       8:0] mz_dct_cfg_zc;
   wire [      15:0] mz_dct_cfg_kp;
+  wire [      15:0] mz_dct_cfg_ncb;
+  wire [       6:0] mz_dct_cfg_cols;
   wire              mz_dct_cm_clear;
   wire              mz_dct_rd_en;
   wire [       1:0] mz_dct_rd_mode;
@@ -125,6 +127,9 @@ module mz_dec_engine #(
   wire [     127:0] mz_ddp_hb_data;
   wire [       7:0] mz_ddp_hb_nbits;
   wire              mz_ddp_hb_last;
+  wire              mz_ddp_so_credit;
+  wire              mz_ddp_so_done;
+  wire              mz_ddp_so_valid;
 
   mz_dct #(
       .LANES(LANES)
@@ -145,6 +150,8 @@ module mz_dec_engine #(
       .mz_eng_cmd_td_i         (mz_eng_cmd_td_i),
       .mz_eng_cmd_offset_i     (mz_eng_cmd_offset_i),
       .mz_eng_cmd_cover_cols_i (mz_eng_cmd_cover_cols_i),
+      .mz_eng_cmd_soft_en_i    (mz_eng_cmd_soft_en_i),
+      .mz_eng_cmd_ncb_i        (mz_eng_cmd_ncb_i),
       .mz_eng_abort_i          (mz_eng_abort_i),
       .mz_dct_ib_rd_en_o       (mz_dct_ib_rd_en),
       .mz_dct_ib_rd_addr_o     (mz_eng_ib_rd_addr_o),
@@ -153,6 +160,8 @@ module mz_dec_engine #(
       .mz_dct_cfg_offset_o     (mz_dct_cfg_offset),
       .mz_dct_cfg_zc_o         (mz_dct_cfg_zc),
       .mz_dct_cfg_kp_o         (mz_dct_cfg_kp),
+      .mz_dct_cfg_ncb_o        (mz_dct_cfg_ncb),
+      .mz_dct_cfg_cols_o       (mz_dct_cfg_cols),
       .mz_dct_cm_clear_o       (mz_dct_cm_clear),
       .mz_dct_rd_en_o          (mz_dct_rd_en),
       .mz_dct_rd_mode_o        (mz_dct_rd_mode),
@@ -184,6 +193,8 @@ module mz_dec_engine #(
       .mz_dct_ro_start_o       (mz_dct_ro_start),
       .mz_dct_ro_check_o       (mz_dct_ro_check),
       .mz_ddp_ro_credit_i      (mz_ddp_ro_credit),
+      .mz_ddp_so_credit_i      (mz_ddp_so_credit),
+      .mz_ddp_so_done_i        (mz_ddp_so_done),
       .mz_ddp_unsat_i          (mz_ddp_unsat),
       .mz_ddp_changed_i        (mz_ddp_changed),
       .mz_ddp_hb_valid_i       (mz_ddp_hb_valid),
@@ -211,7 +222,8 @@ module mz_dec_engine #(
 
   mz_ddp #(
       .LANES (LANES),
-      .HARQ_W(HARQ_W)
+      .HARQ_W(HARQ_W),
+      .LLR_W (LLR_W)
   ) u_ddp (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -220,6 +232,8 @@ module mz_dec_engine #(
       .mz_dct_cfg_offset_i    (mz_dct_cfg_offset),
       .mz_dct_cfg_zc_i        (mz_dct_cfg_zc),
       .mz_dct_cfg_kp_i        (mz_dct_cfg_kp),
+      .mz_dct_cfg_ncb_i       (mz_dct_cfg_ncb),
+      .mz_dct_cfg_cols_i      (mz_dct_cfg_cols),
       .mz_dct_cm_clear_i      (mz_dct_cm_clear),
       .mz_dct_rd_en_i         (mz_dct_rd_en),
       .mz_dct_rd_mode_i       (mz_dct_rd_mode),
@@ -259,7 +273,15 @@ module mz_dec_engine #(
       .mz_ddp_hb_take_o       (mz_ddp_hb_take),
       .mz_ddp_hb_data_o       (mz_ddp_hb_data),
       .mz_ddp_hb_nbits_o      (mz_ddp_hb_nbits),
-      .mz_ddp_hb_last_o       (mz_ddp_hb_last)
+      .mz_ddp_hb_last_o       (mz_ddp_hb_last),
+      .mz_ddp_so_credit_o     (mz_ddp_so_credit),
+      .mz_ddp_so_done_o       (mz_ddp_so_done),
+      .mz_ddp_so_valid_o      (mz_ddp_so_valid),
+      .mz_eng_so_ready_i      (mz_eng_so_ready_i),
+      .mz_ddp_so_data_o       (mz_eng_so_data_o),
+      .mz_ddp_so_k_o          (mz_eng_so_k_o),
+      .mz_ddp_so_count_o      (mz_eng_so_count_o),
+      .mz_ddp_so_last_o       (mz_eng_so_last_o)
   );
 
   // Valid outputs and pulses are held low while reset is asserted, also before its first clock edge.
@@ -272,12 +294,6 @@ module mz_dec_engine #(
   assign mz_eng_hb_data_o = mz_ddp_hb_data;
   assign mz_eng_hb_nbits_o = mz_ddp_hb_nbits;
   assign mz_eng_hb_last_o = mz_ddp_hb_last;
-  assign mz_eng_so_valid_o = 1'b0;
-  assign mz_eng_so_data_o = 512'd0;
-  assign mz_eng_so_k_o = 16'd0;
-  assign mz_eng_so_count_o = 7'd0;
-  assign mz_eng_so_last_o = 1'b0;
-
-  wire unused_soft = |{mz_eng_cmd_soft_en_i, mz_eng_cmd_ncb_i, mz_eng_so_ready_i, LLR_W[0]};
+  assign mz_eng_so_valid_o = rst_n && mz_ddp_so_valid;
 
 endmodule
