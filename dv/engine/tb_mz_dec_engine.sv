@@ -56,6 +56,10 @@ module tb_mz_dec_engine #(
   import "DPI-C" function int mz_dpi_dec_iter_cycles(input int i);
   import "DPI-C" function int mz_dpi_dec_iter_last_write(input int i);
   import "DPI-C" function int mz_dpi_dec_iter_passed(input int i);
+  import "DPI-C" function int mz_dpi_dec_soft(
+    input int k,
+    input int llr_w
+  );
 
   // CLOCK AND RESET
   reg     clk = 1'b0;
@@ -252,12 +256,16 @@ module tb_mz_dec_engine #(
   reg [31:0] bp_state = 32'h2545_F491;
   integer    hb_stall_pct = 0;
   integer    res_stall_pct = 0;
+  reg [31:0] so_state = 32'h6A09_E667;
+  integer    so_stall_pct = 0;
 
   always @(negedge clk) begin
     bp_state = xorshift(bp_state);
     hb_ready = (bp_state % 100) >= hb_stall_pct;
     bp_state = xorshift(bp_state);
     res_ready = (bp_state % 100) >= res_stall_pct;
+    so_state = xorshift(so_state);
+    so_ready = (so_state % 100) >= so_stall_pct;
   end
 
   // MONITORS
@@ -281,10 +289,42 @@ module tb_mz_dec_engine #(
   integer got_crc;
   integer got_app_writes;
   integer got_decided_sum;
+  reg     [7:0] soft_got[0:MAX_BITS-1];
+  integer       soft_taken[0:MAX_BITS-1];
+  integer       n_chunks = 0;
+  integer       chunk_errors = 0;
+  integer       soft_next_k = 0;
+  longint       soft_first_cycle = 0;
+  longint       soft_last_cycle = 0;
+  reg           soft_last_seen = 1'b0;
+  string        chunk_note = "";
 
   always @(posedge clk) begin : monitor
     integer b;
     if (rst_n) begin
+      if (so_valid && so_ready) begin
+        if (n_chunks == 0) soft_first_cycle = cycle;
+        soft_last_cycle = cycle;
+        if (so_k != soft_next_k || so_count == 0 || so_count > 64 || soft_last_seen) begin
+          if (chunk_errors == 0) begin
+            chunk_note = $sformatf("chunk %0d at k %0d count %0d, expected k %0d%s", n_chunks, so_k, so_count,
+                                   soft_next_k, soft_last_seen ? " after the last chunk" : "");
+          end
+          chunk_errors = chunk_errors + 1;
+        end
+        for (b = 0; b < 64; b = b + 1) begin
+          if (b < so_count && so_k + b < MAX_BITS) begin
+            soft_got[so_k+b] = so_data[b*8+:8];
+            soft_taken[so_k+b] = soft_taken[so_k+b] + 1;
+          end else if (b >= so_count && so_data[b*8+:8] != 8'd0) begin
+            if (chunk_errors == 0) chunk_note = $sformatf("chunk %0d has byte %0d set beyond its count", n_chunks, b);
+            chunk_errors = chunk_errors + 1;
+          end
+        end
+        soft_next_k = so_k + so_count;
+        soft_last_seen = so_last;
+        n_chunks = n_chunks + 1;
+      end
       if (cmd_valid && cmd_ready) begin
         accept_seen = 1'b1;
         accept_cycle = cycle;
@@ -334,6 +374,10 @@ module tb_mz_dec_engine #(
   integer t0;
   integer td;
   string  expect_list;
+  integer soft_case;
+  integer ncb;
+  integer so_bp;
+  integer soft_saturated;
   integer offset;
   integer cover_cols;
   integer app_per_iter;
@@ -588,6 +632,15 @@ module tb_mz_dec_engine #(
     hb_stall_pct = hb_bp;
     res_stall_pct = res_bp;
     bp_state = seed ^ 32'hA5A5_0F0F;
+    cmd_soft_en = soft_case[0];
+    cmd_ncb = ncb;
+    so_stall_pct = so_bp;
+    so_state = seed ^ 32'h3C6E_F372;
+    n_chunks = 0;
+    chunk_errors = 0;
+    soft_next_k = 0;
+    soft_last_seen = 1'b0;
+    for (int n = 0; n < MAX_BITS; n++) soft_taken[n] = 0;
     n_beats = 0;
     n_starts = 0;
     n_dones = 0;
@@ -609,6 +662,7 @@ module tb_mz_dec_engine #(
     if (aborting(action)) begin
       check_field("aborted", got_aborted, 1);
       check_field("hard-bit beats after an abort", n_beats, 0);
+      check_field("soft-output chunks after an abort", n_chunks, 0);
 
       // The abort takes effect at the next layer boundary, after the APP load at the latest
       if (res_cycle - abort_cycle > ABORT_LIMIT + 68 * passes) begin
@@ -642,6 +696,8 @@ module tb_mz_dec_engine #(
       case_error($sformatf("%0d hard bits differ from the model, first at bit %0d (engine %0d, model %0d)",
                            mismatches, first_bad, hb_bits[first_bad], exp_hard[first_bad]));
     end
+
+    check_soft;
 
     // CRC recomputed over the streamed bits
     if (n_beats * HB_W >= kp) check_field("crc remainder of the streamed bits", got_crc, crc_of_beats(crc_sel, kp));
@@ -683,6 +739,68 @@ module tb_mz_dec_engine #(
     end
   endtask
 
+  // SOFT READOUT CHECK
+  // Every position below NCB comes once, in k order, with the model's value. With ready high and one
+  // word a column the readout takes one cycle a chunk, and a column of Zc positions takes ceil(Zc / 64).
+  task automatic check_soft;
+    integer k;
+    integer expected;
+    integer mismatches;
+    integer first_bad;
+    integer missing;
+    integer chunks;
+    integer column;
+    integer length;
+    integer span;
+    integer bound;
+    soft_saturated = 0;
+    if (!soft_case) begin
+      check_field("soft-output chunks without soft_en", n_chunks, 0);
+      return;
+    end
+    if (chunk_errors) case_error($sformatf("%0d chunk errors, first: %s", chunk_errors, chunk_note));
+    if (!soft_last_seen) case_error("no last chunk");
+    check_field("end of the soft readout", soft_next_k, ncb);
+    if (res_cycle <= soft_last_cycle) case_error("result before the last soft-output chunk");
+    mismatches = 0;
+    missing = 0;
+    first_bad = -1;
+    bound = (1 << (LLR_W - 1)) - 1;
+    for (k = 0; k < ncb; k = k + 1) begin
+      expected = mz_dpi_dec_soft(k, LLR_W);
+      if (expected < 0) begin
+        case_error($sformatf("model refused the soft value of k %0d (%0d)", k, expected));
+        k = ncb;
+      end else if (soft_taken[k] != 1) begin
+        missing = missing + 1;
+      end else if (soft_got[k] != expected[7:0]) begin
+        if (first_bad < 0) first_bad = k;
+        mismatches = mismatches + 1;
+      end else if ($signed(soft_got[k]) == bound || $signed(soft_got[k]) == -bound) begin
+        soft_saturated = soft_saturated + 1;
+      end
+    end
+    if (missing) case_error($sformatf("%0d positions not sent exactly once", missing));
+    if (mismatches) begin
+      case_error($sformatf("%0d soft values differ from the model, first at k %0d (engine %0d, model %0d)",
+                           mismatches, first_bad, $signed(soft_got[first_bad]),
+                           $signed(8'(mz_dpi_dec_soft(first_bad, LLR_W)))));
+    end
+
+    chunks = 0;
+    for (column = 0; column * zc < ncb; column = column + 1) begin
+      length = (ncb - column * zc < zc) ? ncb - column * zc : zc;
+      chunks = chunks + ceil_div(length, 64);
+    end
+    check_field("soft-output chunks", n_chunks, chunks);
+    span = soft_last_cycle - soft_first_cycle + 1;
+    $display("[engine] %s soft readout BG%0d Zc=%0d NCB=%0d LANES=%0d LLR_W=%0d: %0d chunks in %0d cycles, %0d values at +-%0d",
+             name, bg, zc, ncb, LANES, LLR_W, n_chunks, span, soft_saturated, bound);
+    if (so_bp == 0 && passes == 1 && span != chunks) begin
+      case_error($sformatf("soft readout took %0d cycles for %0d chunks with ready high", span, chunks));
+    end
+  endtask
+
   // EXPECTED EVENTS
   // Checker event counts at the command, taken again at the end of the case
   integer events_at_start[0:4];
@@ -721,6 +839,7 @@ module tb_mz_dec_engine #(
       "carried": expect_amount = exp_carried;
       "fbpassed": expect_amount = (!aborting(action) && got_fallback && got_pass);
       "capfail": expect_amount = (got_iter == max_iter && !got_pass);
+      "softsat": expect_amount = soft_saturated;
       default: begin
         expect_amount = 0;
         known_word = 1'b0;
@@ -861,7 +980,8 @@ module tb_mz_dec_engine #(
     edges = (bg == 1) ? 316 : 197;
     watchdog_cycles = 4000 + 8 * 68 * passes + (max_iter + 2) * (2 * edges * passes + 400) +
         40 * ceil_div(kp, HB_W) * 100 / (100 - (hb_bp > res_bp ? hb_bp : res_bp)) +
-        (ed_en ? 8 * 68 * passes + (max_iter + 1) * 4 * ceil_div(kp, HB_W) : 0);
+        (ed_en ? 8 * 68 * passes + (max_iter + 1) * 4 * ceil_div(kp, HB_W) : 0) +
+        (soft_case ? 4 * (ceil_div(ncb, 64) + 68) * passes * 100 / (100 - so_bp) : 0);
   endfunction
 
   // MAIN
@@ -896,10 +1016,10 @@ module tb_mz_dec_engine #(
     release_cycle = 0;
 
     for (index = 0; index < total; index = index + 1) begin
-      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s", name, bg, zc, kp,
-                      crc_sel, max_iter, term, offset, cover_cols, app_per_iter, hb_bp, res_bp, action, gap, conv,
-                      has_bits, known, seed, ed_en, ed_limit, t0, td, expect_list);
-      if (count != 23) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
+      count = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %s %d %d %d", name, bg, zc,
+                      kp, crc_sel, max_iter, term, offset, cover_cols, app_per_iter, hb_bp, res_bp, action, gap, conv,
+                      has_bits, known, seed, ed_en, ed_limit, t0, td, expect_list, soft_case, ncb, so_bp);
+      if (count != 26) $fatal(1, "%s/run.txt: bad line %0d", run_dir, index + 2);
       case_errors = 0;
       case_rng = seed;
       hung = 1'b0;

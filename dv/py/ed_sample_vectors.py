@@ -2,7 +2,7 @@
 """Early-decision blocks at the operating point, in the engine testbench's vector format.
 
 Writes OUT/run.txt (header "LANES HARQ_W COUNT", then one decode a line with
-the fields of engine_vectors.py followed by ED_EN ED_LIMIT T0 TD) and, per
+the fields of engine_vectors.py, ED_EN ED_LIMIT T0 TD EXPECT SOFT NCB SOBP) and, per
 block, NAME.llr (decoder input of bit n on line n, 8-bit hex) and NAME.bits
 (the K' sent bits). The blocks are QPSK on AWGN through the rate matcher,
 with the LLR scaling of the FER experiments. With --lib the model decodes
@@ -73,7 +73,7 @@ def main():
             handle.write("\n".join(str(b) for b in bits[block]) + "\n")
         rows.append([name, BG, ZC, KP, CRC16, args.max_iter, 1, args.offset, code.cover_cols, app_per_iter, 20, 20,
                      0, int(rng.integers(0, 4)), 0, 1, 0, int(rng.integers(1, 1 << 31)),
-                     1, args.ed_limit, args.t0, args.td, "none"])
+                     1, args.ed_limit, args.t0, args.td, "none", 0, 66 * ZC, 0])
     if model:
         print(f"the model falls back on {fallbacks} of the {args.blocks} blocks, and {fallbacks_passed} of these pass")
         if fallbacks < args.min_fallbacks:

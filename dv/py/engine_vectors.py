@@ -36,6 +36,9 @@ Case fields (key=value, defaults in DEFAULTS):
              which the block passes with termination (final syndrome sweep)
   known      1 for a listed known issue: its failure is reported, not counted
   expect     what the case must show, comma separated (see engine_ed_cases.txt), or none
+  soft       1 asks for the soft readout
+  ncb        NCB (full for the whole circular buffer, rand for K to full, or N)
+  sobp       percent of cycles with soft-output ready low
   seed       case seed, combined with the seed of the command line
 """
 import argparse
@@ -59,9 +62,10 @@ DEFAULTS = {
     "cover": "auto", "iter": "2", "term": "0", "offset": "1", "hbbp": "20", "resbp": "20",
     "action": "none", "gap": "0", "conv": "none", "known": "0", "seed": "1",
     "ed": "0", "edlimit": "4", "t0": "256", "td": "16", "expect": "none",
+    "soft": "0", "ncb": "full", "sobp": "0",
 }
 EXPECT_WORDS = ("decide", "reenable", "fallback", "limit", "crcfallback", "edpass", "fbflag", "decided",
-                "overturned", "capfail", "passreenable", "limitend", "crcend", "carried", "fbpassed")
+                "overturned", "capfail", "passreenable", "limitend", "crcend", "carried", "fbpassed", "softsat")
 
 
 # CASE LIST
@@ -250,6 +254,18 @@ def resolve(name, fields, harq_w, rng):
             if word.lstrip("!") not in EXPECT_WORDS:
                 raise ValueError(f"{name}: unknown expect word {word}")
     row.append(fields["expect"])
+
+    # Soft readout, drawn last so that the draws of the other cases stay as they were
+    n_cb = n_bits - 2 * zc
+    if fields["ncb"] == "full":
+        ncb = n_cb
+    elif fields["ncb"] == "rand":
+        ncb = int(rng.integers(k, n_cb + 1))
+    else:
+        ncb = int(fields["ncb"])
+    if not k - 2 * zc < ncb <= n_cb:
+        raise ValueError(f"{name}: NCB = {ncb} outside {k - 2 * zc + 1}..{n_cb}")
+    row += [int(fields["soft"]), ncb, int(fields["sobp"])]
     return row, llr, bits
 
 
