@@ -33,6 +33,7 @@ module mz_ddp #(
     input wire              mz_dct_rd_last_i,
     input wire [ CM_AW-1:0] mz_dct_rd_cm_addr_i,
     input wire [       1:0] mz_dct_rd_word_i,
+    input wire              mz_dct_rd_skip_i,
 
     // phase 2
     input wire              mz_dct_q_rd_en_i,
@@ -235,6 +236,23 @@ module mz_ddp #(
   wire s3_readout = s3_valid_q && (s3_mode_q == MODE_READOUT);
   wire s2_soft = s2_valid_q && (s2_mode_q == MODE_SOFT);
   wire s3_soft = s3_valid_q && (s3_mode_q == MODE_SOFT);
+
+  // Soft readout words of columns that were never loaded pass the pipeline without a read.
+  reg s1_skip_q;
+  reg s2_skip_q;
+  reg s3_skip_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_skip_q <= 1'b0;
+      s2_skip_q <= 1'b0;
+      s3_skip_q <= 1'b0;
+    end else begin
+      s1_skip_q <= mz_dct_rd_skip_i;
+      s2_skip_q <= s1_skip_q;
+      s3_skip_q <= s2_skip_q;
+    end
+  end
 
   // APP LOAD DATA
   // The soft readout takes its input-buffer words through the same register, aligned with s3.
@@ -553,11 +571,11 @@ module mz_ddp #(
       .log2p_i      (mz_dct_cfg_log2p_i),
       .ncb_i        (mz_dct_cfg_ncb_i),
       .cols_i       (mz_dct_cfg_cols_i),
-      .issue_i      (mz_dct_rd_en_i && (mz_dct_rd_mode_i == MODE_SOFT)),
+      .issue_i      ((mz_dct_rd_en_i && (mz_dct_rd_mode_i == MODE_SOFT)) || mz_dct_rd_skip_i),
       .issue_first_i(mz_dct_rd_first_i),
       .issue_last_i (mz_dct_rd_last_i),
       .credit_o     (mz_ddp_so_credit_o),
-      .word_valid_i (s3_soft),
+      .word_valid_i (s3_soft || s3_skip_q),
       .word_i       (s3_word_q),
       .app_i        (app_value_s3),
       .input_i      (ib_q),

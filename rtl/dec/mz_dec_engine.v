@@ -94,6 +94,7 @@ module mz_dec_engine #(
   wire              mz_dct_rd_last;
   wire [ CM_AW-1:0] mz_dct_rd_cm_addr;
   wire [       1:0] mz_dct_rd_word;
+  wire              mz_dct_rd_skip;
   wire              mz_dct_q_rd_en;
   wire [       1:0] mz_dct_q_rd_bank;
   wire [       4:0] mz_dct_q_rd_slot;
@@ -174,6 +175,7 @@ module mz_dec_engine #(
       .mz_dct_rd_last_o        (mz_dct_rd_last),
       .mz_dct_rd_cm_addr_o     (mz_dct_rd_cm_addr),
       .mz_dct_rd_word_o        (mz_dct_rd_word),
+      .mz_dct_rd_skip_o        (mz_dct_rd_skip),
       .mz_dct_q_rd_en_o        (mz_dct_q_rd_en),
       .mz_dct_q_rd_bank_o      (mz_dct_q_rd_bank),
       .mz_dct_q_rd_slot_o      (mz_dct_q_rd_slot),
@@ -246,6 +248,7 @@ module mz_dec_engine #(
       .mz_dct_rd_last_i       (mz_dct_rd_last),
       .mz_dct_rd_cm_addr_i    (mz_dct_rd_cm_addr),
       .mz_dct_rd_word_i       (mz_dct_rd_word),
+      .mz_dct_rd_skip_i       (mz_dct_rd_skip),
       .mz_dct_q_rd_en_i       (mz_dct_q_rd_en),
       .mz_dct_q_rd_bank_i     (mz_dct_q_rd_bank),
       .mz_dct_q_rd_slot_i     (mz_dct_q_rd_slot),
