@@ -164,6 +164,8 @@ module mz_dec_soft #(
   wire [      6:0] push_count = (col_left_q > 9'd64) ? 7'd64 : col_left_q[6:0];
   wire             push_last = col_last_q && (col_left_q <= 9'd64);
   wire [      8:0] land_length = column_length(land_remain_q, zc_i);
+  wire [      2:0] gather_left_next = column_done ? chunk_count(land_length) :
+      push ? gather_left_q - 3'd1 : gather_left_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,13 +193,13 @@ module mz_dec_soft #(
       if (column_done) begin
         land_col_q    <= land_col_q + 7'd1;
         land_remain_q <= land_remain_q - {7'd0, land_length};
-        gather_left_q <= chunk_count(land_length);
+        gather_left_q <= gather_left_next;
         col_left_q    <= land_length;
         piece_q       <= 3'd0;
         col_zero_q    <= (land_col_q >= cols_i);
         col_last_q    <= (land_remain_q <= {7'd0, zc_i});
       end else if (push) begin
-        gather_left_q <= gather_left_q - 3'd1;
+        gather_left_q <= gather_left_next;
         col_left_q    <= col_left_q - {2'd0, push_count};
         piece_q       <= piece_q + 3'd1;
       end
@@ -236,6 +238,7 @@ module mz_dec_soft #(
 
   wire                 pop = (occupancy_q != {OCC_W{1'b0}}) && so_ready_i;
   wire [    OCC_W-1:0] push_slot = occupancy_q - {{(OCC_W - 1) {1'b0}}, pop};
+  wire [    OCC_W-1:0] occupancy_next = occupancy_q + {{(OCC_W - 1) {1'b0}}, push} - {{(OCC_W - 1) {1'b0}}, pop};
 
   assign occupancy = occupancy_q;
 
@@ -243,7 +246,7 @@ module mz_dec_soft #(
     if (!rst_n) begin
       occupancy_q <= {OCC_W{1'b0}};
     end else begin
-      occupancy_q <= occupancy_q + {{(OCC_W - 1) {1'b0}}, push} - {{(OCC_W - 1) {1'b0}}, pop};
+      occupancy_q <= occupancy_next;
     end
   end
 
@@ -295,17 +298,23 @@ module mz_dec_soft #(
   // ISSUE CREDIT
   // A column lands LATENCY cycles after its first word issues, and the pieces of the column before it
   // must have left the gather register by then. Every chunk issued but not pushed also keeps a queue
-  // entry in reserve, so the pushes never wait on the port and the landing times hold.
+  // entry in reserve, so the pushes never wait on the port and the landing times hold. The credit is
+  // formed from the next state and registered, to keep it off the front of the read issue.
   reg  [      15:0] issue_remain_q;  // NCB - k of the next column to issue
   reg  [DEBT_W-1:0] debt_q;
   reg  [       2:0] wait_q;
   reg  [       2:0] issue_chunks_q;
+  reg               credit_q;
 
   wire [       8:0] issue_length = column_length(issue_remain_q, zc_i);
   wire [       2:0] issue_chunks = chunk_count(issue_length);
   wire [       2:0] column_chunks = issue_first_i ? issue_chunks : issue_chunks_q;
   wire              issue_first = issue_i && issue_first_i;
   wire              issue_last = issue_i && issue_last_i;
+  wire [       2:0] wait_next = issue_last ? column_chunks - 3'd1 : (wait_q != 3'd0) ? wait_q - 3'd1 : 3'd0;
+  wire [DEBT_W-1:0] debt_next = debt_q + (issue_first ? {{(DEBT_W - 3) {1'b0}}, issue_chunks} : {DEBT_W{1'b0}}) -
+      {{(DEBT_W - 1) {1'b0}}, push};
+  wire [  DEBT_W:0] reserved_next = {1'b0, debt_next} + {{(DEBT_W + 1 - OCC_W) {1'b0}}, occupancy_next};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,28 +322,24 @@ module mz_dec_soft #(
       debt_q         <= {DEBT_W{1'b0}};
       wait_q         <= 3'd0;
       issue_chunks_q <= 3'd0;
+      credit_q       <= 1'b0;
     end else if (start_i) begin
       issue_remain_q <= ncb_i;
       debt_q         <= {DEBT_W{1'b0}};
       wait_q         <= 3'd0;
       issue_chunks_q <= 3'd0;
+      credit_q       <= 1'b1;
     end else begin
       if (issue_first) begin
         issue_remain_q <= issue_remain_q - {7'd0, issue_length};
         issue_chunks_q <= issue_chunks;
       end
-      debt_q <= debt_q + (issue_first ? {{(DEBT_W - 3) {1'b0}}, issue_chunks} : {DEBT_W{1'b0}}) -
-          {{(DEBT_W - 1) {1'b0}}, push};
-      if (issue_last) begin
-        wait_q <= column_chunks - 3'd1;
-      end else if (wait_q != 3'd0) begin
-        wait_q <= wait_q - 3'd1;
-      end
+      debt_q   <= debt_next;
+      wait_q   <= wait_next;
+      credit_q <= (wait_next == 3'd0) && (gather_left_next <= GATHER_LEFT_MAX) && (reserved_next <= RESERVE_MAX);
     end
   end
 
-  wire [DEBT_W:0] reserved = {1'b0, debt_q} + {{(DEBT_W + 1 - OCC_W) {1'b0}}, occupancy_q};
-
-  assign credit_o = (wait_q == 3'd0) && (gather_left_q <= GATHER_LEFT_MAX) && (reserved <= RESERVE_MAX);
+  assign credit_o = credit_q;
 
 endmodule
