@@ -46,6 +46,14 @@ re-enables in the pass, how the pass ended, and decided bits carried into a
 continued fallback. A directed case whose event no longer happens fails the
 suite.
 
+With ``soft_en`` the testbench takes every soft-output chunk, checks that
+the chunks follow each other in k order with counts of 1 to 64, zero bytes
+past the count and the last flag at ``NCB``, and compares every position
+with the model's soft value at the bench's ``LLR_W``. The result must follow
+the last chunk. With ready high and one word a column, the readout must take
+exactly one cycle a chunk, ceil(Zc / 64) chunks a column. A case can require
+values at the saturation bound (``softsat``).
+
 Three abort actions are timed from the model's iteration figures into one
 phase of a decode that falls back: the middle of the early-decision pass, the
 cycle after its last write, and the first fallback iteration. The testbench
@@ -80,6 +88,13 @@ checks the phase from the engine's iteration pulses when it raises the abort.
        ``MAX_ITER`` = 1, and aborts in the pass, between the pass and the
        fallback (after the limit and after a CRC mismatch) and in the
        fallback
+   * - ``eng_soft``, ``eng_soft_lanes192``, ``eng_soft_lanes96``,
+       ``eng_soft_llr6``
+     - the soft readout: BG1 at full ``NCB`` with ready high (396 cycles at
+       Zc = 384), both base graphs with a random ``NCB``, Zc = 2, 15, 104 and
+       384, random ready low, bits still decided after a passing
+       early-decision pass, a fallback, a block that fails at its cap, two
+       and four words a column, and ``LLR_W`` = 6 with values at +-31
    * - ``ed_sample_ci``
      - eight blocks of the early-decision experiment at its operating point
        (``make ed-sample`` runs fifty)
