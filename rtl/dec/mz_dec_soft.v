@@ -51,10 +51,8 @@ module mz_dec_soft #(
   localparam integer QUEUE = 5;
   localparam integer OCC_W = 3;
   localparam integer DEBT_W = 4;
-  localparam integer LATENCY = 3;  // read issue to s3
   localparam [OCC_W-1:0] QUEUE_FULL = QUEUE[OCC_W-1:0];
   localparam [DEBT_W:0] RESERVE_MAX = QUEUE[DEBT_W:0];
-  localparam [2:0] GATHER_LEFT_MAX = LATENCY[2:0] + 3'd1;
   localparam signed [DIFF_W-1:0] SOFT_MAX = (1 <<< (LLR_W - 1)) - 1;
   localparam signed [DIFF_W-1:0] SOFT_MIN = -SOFT_MAX;
 
@@ -296,10 +294,12 @@ module mz_dec_soft #(
   assign so_done_o  = pop && queue_last_q[0];
 
   // ISSUE CREDIT
-  // A column lands LATENCY cycles after its first word issues, and the pieces of the column before it
+  // A column lands three cycles after its first word issues, and the pieces of the column before it
   // must have left the gather register by then. Every chunk issued but not pushed also keeps a queue
-  // entry in reserve, so the pushes never wait on the port and the landing times hold. The credit is
-  // formed from the next state and registered, to keep it off the front of the read issue.
+  // entry in reserve, so the pushes never wait on the port and the landing times hold. A column whose
+  // pushes waited before the reserve covered it holds back the next one through the reserve alone,
+  // because the queue never drains while the gather register has pieces to push. The credit is formed
+  // from the next state and registered, to keep it off the front of the read issue.
   reg  [      15:0] issue_remain_q;  // NCB - k of the next column to issue
   reg  [DEBT_W-1:0] debt_q;
   reg  [       2:0] wait_q;
@@ -336,7 +336,7 @@ module mz_dec_soft #(
       end
       debt_q   <= debt_next;
       wait_q   <= wait_next;
-      credit_q <= (wait_next == 3'd0) && (gather_left_next <= GATHER_LEFT_MAX) && (reserved_next <= RESERVE_MAX);
+      credit_q <= (wait_next == 3'd0) && (reserved_next <= RESERVE_MAX);
     end
   end
 
