@@ -374,12 +374,12 @@ module mz_dct #(
   // The input buffer is idle during the readout. The words of columns past the loaded ones are neither
   // read from the APP memory nor from the input buffer, because those columns were never loaded and
   // their soft values are zero.
-  wire [       6:0] cfg_cols = (cmd_bg_q ? 7'd10 : 7'd22) + {1'b0, cfg_layers};
-  wire [       8:0] cfg_words = {2'd0, cfg_cols} << cfg_log2p;
-  wire              soft_skip = reading_out && head_soft && ({{(9 - APP_AW) {1'b0}}, head_addr} >= cfg_words);
-  wire              soft_ib_rd = readout_issue && head_soft && !soft_skip;
+  wire [6:0] cfg_cols = (cmd_bg_q ? 7'd10 : 7'd22) + {1'b0, cfg_layers};
+  wire [8:0] cfg_words = {2'd0, cfg_cols} << cfg_log2p;
+  wire soft_skip = reading_out && head_soft && ({{(9 - APP_AW) {1'b0}}, head_addr} >= cfg_words);
+  wire soft_ib_rd = readout_issue && head_soft && !soft_skip;
 
-  assign mz_dct_ib_rd_en_o   = load_ib_rd_en || soft_ib_rd;
+  assign mz_dct_ib_rd_en_o = load_ib_rd_en || soft_ib_rd;
   assign mz_dct_ib_rd_addr_o = soft_ib_rd ? {{(9 - APP_AW) {1'b0}}, head_addr} : load_ib_rd_addr;
 
   assign mz_dct_rd_en_o = issue && !soft_skip;

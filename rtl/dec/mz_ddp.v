@@ -238,9 +238,9 @@ module mz_ddp #(
   wire s3_soft = s3_valid_q && (s3_mode_q == MODE_SOFT);
 
   // Soft readout words of columns that were never loaded pass the pipeline without a read.
-  reg s1_skip_q;
-  reg s2_skip_q;
-  reg s3_skip_q;
+  reg  s1_skip_q;
+  reg  s2_skip_q;
+  reg  s3_skip_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

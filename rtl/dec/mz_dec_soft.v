@@ -3,8 +3,8 @@ module mz_dec_soft #(
     parameter integer LANES  = 384,
     parameter integer HARQ_W = 8,
     parameter integer LLR_W  = 8,
-    parameter integer APP_W  = HARQ_W + 2,   // derived, never overridden
-    parameter integer MAXP   = 384 / LANES   // derived, never overridden
+    parameter integer APP_W  = HARQ_W + 2,  // derived, never overridden
+    parameter integer MAXP   = 384 / LANES  // derived, never overridden
 ) (
     input wire clk,
     input wire rst_n,
@@ -87,8 +87,9 @@ module mz_dec_soft #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire signed [DIFF_W-1:0] app = {app_i[lane*APP_W+APP_W-1], app_i[lane*APP_W+:APP_W]};
-      wire signed [DIFF_W-1:0] llr = {{(DIFF_W - HARQ_W) {input_i[lane*HARQ_W+HARQ_W-1]}},
-                                      input_i[lane*HARQ_W+:HARQ_W]};
+      wire signed [DIFF_W-1:0] llr = {
+        {(DIFF_W - HARQ_W) {input_i[lane*HARQ_W+HARQ_W-1]}}, input_i[lane*HARQ_W+:HARQ_W]
+      };
       wire signed [DIFF_W-1:0] diff = app - llr;
       // The saturated value fits LLR_W bits, so its upper sign bits are dropped.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -113,8 +114,8 @@ module mz_dec_soft #(
       wire             one_take = (position < LANES) && (word_i == 2'd0);
       localparam integer TWO_WORD = position % 2;
       localparam integer FOUR_WORD = position % 4;
-      wire             two_take = (word_i == TWO_WORD[1:0]);
-      wire             four_take = (word_i == FOUR_WORD[1:0]);
+      wire two_take = (word_i == TWO_WORD[1:0]);
+      wire four_take = (word_i == FOUR_WORD[1:0]);
 
       if (position < LANES) begin : g_p1
         assign one_pass = lane_soft[position*LLR_W+:LLR_W];
@@ -148,22 +149,21 @@ module mz_dec_soft #(
 
   // COLUMN STATE
   // A landed column is pushed into the chunk queue one aligned 64-position piece a cycle.
-  reg  [      6:0] land_col_q;
-  reg  [     15:0] land_remain_q;  // NCB - k of the next column to land
-  reg  [      2:0] gather_left_q;  // chunks of the column in the gather register
-  reg  [      8:0] col_left_q;
-  reg  [      2:0] piece_q;
-  reg              col_zero_q;
-  reg              col_last_q;
-  reg  [     15:0] push_k_q;
+  reg [6:0] land_col_q;
+  reg [15:0] land_remain_q;  // NCB - k of the next column to land
+  reg [2:0] gather_left_q;  // chunks of the column in the gather register
+  reg [8:0] col_left_q;
+  reg [2:0] piece_q;
+  reg col_zero_q;
+  reg col_last_q;
+  reg [15:0] push_k_q;
 
   wire [OCC_W-1:0] occupancy;
-  wire             push = (gather_left_q != 3'd0) && (occupancy != QUEUE_FULL);
-  wire [      6:0] push_count = (col_left_q > 9'd64) ? 7'd64 : col_left_q[6:0];
-  wire             push_last = col_last_q && (col_left_q <= 9'd64);
-  wire [      8:0] land_length = column_length(land_remain_q, zc_i);
-  wire [      2:0] gather_left_next = column_done ? chunk_count(land_length) :
-      push ? gather_left_q - 3'd1 : gather_left_q;
+  wire push = (gather_left_q != 3'd0) && (occupancy != QUEUE_FULL);
+  wire [6:0] push_count = (col_left_q > 9'd64) ? 7'd64 : col_left_q[6:0];
+  wire push_last = col_last_q && (col_left_q <= 9'd64);
+  wire [8:0] land_length = column_length(land_remain_q, zc_i);
+  wire [2:0] gather_left_next = column_done ? chunk_count(land_length) : push ? gather_left_q - 3'd1 : gather_left_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,8 +205,8 @@ module mz_dec_soft #(
   end
 
   // CHUNK SELECT
-  wire [CHUNK_W-1:0] pieces     [0:PIECES-1];
-  wire [CHUNK_W-1:0] selected   [0:PIECES];
+  wire [CHUNK_W-1:0] pieces    [0:PIECES-1];
+  wire [CHUNK_W-1:0] selected  [  0:PIECES];
   wire [  CHUNK-1:0] push_mask;
   wire [CHUNK_W-1:0] push_data;
 
@@ -221,22 +221,21 @@ module mz_dec_soft #(
     end
     for (position = 0; position < CHUNK; position = position + 1) begin : g_mask
       assign push_mask[position] = !col_zero_q && (push_count > position);
-      assign push_data[position*LLR_W+:LLR_W] = selected[PIECES][position*LLR_W+:LLR_W] &
-          {LLR_W{push_mask[position]}};
+      assign push_data[position*LLR_W+:LLR_W] = selected[PIECES][position*LLR_W+:LLR_W] & {LLR_W{push_mask[position]}};
     end
   endgenerate
 
   // CHUNK QUEUE
   // The head entry drives the port. An entry is written either by a push or by the entry behind it.
-  reg  [  CHUNK_W-1:0] queue_data_q [0:QUEUE-1];
-  reg  [         15:0] queue_k_q    [0:QUEUE-1];
-  reg  [          6:0] queue_count_q[0:QUEUE-1];
-  reg  [    QUEUE-1:0] queue_last_q;
-  reg  [    OCC_W-1:0] occupancy_q;
+  reg [CHUNK_W-1:0] queue_data_q[0:QUEUE-1];
+  reg [15:0] queue_k_q[0:QUEUE-1];
+  reg [6:0] queue_count_q[0:QUEUE-1];
+  reg [QUEUE-1:0] queue_last_q;
+  reg [OCC_W-1:0] occupancy_q;
 
-  wire                 pop = (occupancy_q != {OCC_W{1'b0}}) && so_ready_i;
-  wire [    OCC_W-1:0] push_slot = occupancy_q - {{(OCC_W - 1) {1'b0}}, pop};
-  wire [    OCC_W-1:0] occupancy_next = occupancy_q + {{(OCC_W - 1) {1'b0}}, push} - {{(OCC_W - 1) {1'b0}}, pop};
+  wire pop = (occupancy_q != {OCC_W{1'b0}}) && so_ready_i;
+  wire [OCC_W-1:0] push_slot = occupancy_q - {{(OCC_W - 1) {1'b0}}, pop};
+  wire [OCC_W-1:0] occupancy_next = occupancy_q + {{(OCC_W - 1) {1'b0}}, push} - {{(OCC_W - 1) {1'b0}}, pop};
 
   assign occupancy = occupancy_q;
 
@@ -282,8 +281,9 @@ module mz_dec_soft #(
       end
     end
     for (position = 0; position < CHUNK; position = position + 1) begin : g_extend
-      assign so_data_o[position*8+:8] = {{(8 - LLR_W) {queue_data_q[0][position*LLR_W+LLR_W-1]}},
-                                         queue_data_q[0][position*LLR_W+:LLR_W]};
+      assign so_data_o[position*8+:8] = {
+        {(8 - LLR_W) {queue_data_q[0][position*LLR_W+LLR_W-1]}}, queue_data_q[0][position*LLR_W+:LLR_W]
+      };
     end
   endgenerate
 
@@ -300,21 +300,21 @@ module mz_dec_soft #(
   // pushes waited before the reserve covered it holds back the next one through the reserve alone,
   // because the queue never drains while the gather register has pieces to push. The credit is formed
   // from the next state and registered, to keep it off the front of the read issue.
-  reg  [      15:0] issue_remain_q;  // NCB - k of the next column to issue
-  reg  [DEBT_W-1:0] debt_q;
-  reg  [       2:0] wait_q;
-  reg  [       2:0] issue_chunks_q;
-  reg               credit_q;
+  reg [15:0] issue_remain_q;  // NCB - k of the next column to issue
+  reg [DEBT_W-1:0] debt_q;
+  reg [2:0] wait_q;
+  reg [2:0] issue_chunks_q;
+  reg credit_q;
 
-  wire [       8:0] issue_length = column_length(issue_remain_q, zc_i);
-  wire [       2:0] issue_chunks = chunk_count(issue_length);
-  wire [       2:0] column_chunks = issue_first_i ? issue_chunks : issue_chunks_q;
-  wire              issue_first = issue_i && issue_first_i;
-  wire              issue_last = issue_i && issue_last_i;
-  wire [       2:0] wait_next = issue_last ? column_chunks - 3'd1 : (wait_q != 3'd0) ? wait_q - 3'd1 : 3'd0;
+  wire [8:0] issue_length = column_length(issue_remain_q, zc_i);
+  wire [2:0] issue_chunks = chunk_count(issue_length);
+  wire [2:0] column_chunks = issue_first_i ? issue_chunks : issue_chunks_q;
+  wire issue_first = issue_i && issue_first_i;
+  wire issue_last = issue_i && issue_last_i;
+  wire [2:0] wait_next = issue_last ? column_chunks - 3'd1 : (wait_q != 3'd0) ? wait_q - 3'd1 : 3'd0;
   wire [DEBT_W-1:0] debt_next = debt_q + (issue_first ? {{(DEBT_W - 3) {1'b0}}, issue_chunks} : {DEBT_W{1'b0}}) -
       {{(DEBT_W - 1) {1'b0}}, push};
-  wire [  DEBT_W:0] reserved_next = {1'b0, debt_next} + {{(DEBT_W + 1 - OCC_W) {1'b0}}, occupancy_next};
+  wire [DEBT_W:0] reserved_next = {1'b0, debt_next} + {{(DEBT_W + 1 - OCC_W) {1'b0}}, occupancy_next};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

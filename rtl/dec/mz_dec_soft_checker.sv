@@ -41,9 +41,15 @@ module mz_dec_soft_checker (
   else mz_check_pkg::fail("soft: chunk withdrawn before it was taken");
 
   a_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      so_valid_o && !so_ready_i |=> $stable(so_data_o) && $stable(so_k_o) && $stable(so_count_o) &&
-      $stable(so_last_o))
+  assert property (@(posedge clk) disable iff (!rst_n) so_valid_o && !so_ready_i |=> $stable(
+      so_data_o
+  ) && $stable(
+      so_k_o
+  ) && $stable(
+      so_count_o
+  ) && $stable(
+      so_last_o
+  ))
   else mz_check_pkg::fail("soft: chunk changed while stalled");
 
   // CHUNK CONTENTS
@@ -58,8 +64,9 @@ module mz_dec_soft_checker (
   a_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       so_valid_o |-> so_last_o == ({1'b0, so_k_o} + {10'd0, so_count_o} == {1'b0, ncb_i}))
-  else mz_check_pkg::fail($sformatf("soft: last %0d on the chunk at k %0d count %0d, NCB %0d", so_last_o, so_k_o,
-                                    so_count_o, ncb_i));
+  else
+    mz_check_pkg::fail(
+        $sformatf("soft: last %0d on the chunk at k %0d count %0d, NCB %0d", so_last_o, so_k_o, so_count_o, ncb_i));
 
   a_past_ncb :
   assert property (@(posedge clk) disable iff (!rst_n) so_valid_o |-> {1'b0, so_k_o} + {10'd0, so_count_o} <= {1'b0, ncb_i})
