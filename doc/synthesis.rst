@@ -339,6 +339,58 @@ The run of the top reports a peak of 4.4 GB. In the fifth attempt four runs
 of the top were stopped by the machine's out-of-memory killer while other work
 ran, before the one that gave the figures above.
 
+Soft readout
+~~~~~~~~~~~~
+
+The engine's soft readout was synthesized alone, without the top, by
+``make build/synth/engine_384/summary.txt`` and
+``make build/synth/engine_96/summary.txt``, on the tree of commit 0f82c12
+and, for comparison, on a copy of the tree before the change (commit
+819bee3), on a machine shared with other work. The copy gave the figures of
+the table above again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Registers
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+   * - Engine, 384 lanes, before
+     - 509,947
+     - 97,152
+     - +228.7
+     - +65.1
+   * - Engine, 384 lanes, with the soft readout
+     - 546,262
+     - 103,032
+     - +2.3
+     - +46.7
+   * - Engine, 96 lanes, before
+     - 156,446
+     - 30,697
+     - +113.4
+     - +8.2
+   * - Engine, 96 lanes, with the soft readout
+     - 180,449
+     - 36,575
+     - +60.0
+     - +35.7
+
+Both engines still meet the clock with no failing endpoint. The soft readout
+adds about 5,880 registers: the gather register and the chunk queue at 8-bit
+values, and their counters. Its own worst path starts at
+``mz_eng_so_ready_i`` and reaches the chunk queue with +517 ps of netlist
+slack (estimate +152 ps) at 384 lanes. The worst netlist path of the 384-lane
+engine now runs from the hard-bit packer's ``out_nbits_q`` into the CRC of
+``mz_dct_ed`` (+598.6 ps before), and that of the 96-lane engine from
+``iter_finished_q`` into the edge sequence's ``base_q``. Neither path was
+changed, so the move comes from the way synthesis builds the larger design.
+The worst estimate at 384 lanes runs from ``s4_valid_q`` into the check
+processors' ``release_p1_q``. The top was not synthesized with the soft
+readout, and its estimate slack of +0.7 ps leaves it little room.
+
 Layout
 ------
 
