@@ -56,6 +56,12 @@ module mz_dec_soft #(
   localparam signed [DIFF_W-1:0] SOFT_MAX = (1 <<< (LLR_W - 1)) - 1;
   localparam signed [DIFF_W-1:0] SOFT_MIN = -SOFT_MAX;
 
+  generate
+    if (LLR_W < 6 || LLR_W > 8) begin : g_llr_w_out_of_range
+      mz_dec_soft_llr_w_out_of_range u_error ();
+    end
+  endgenerate
+
   genvar lane;
   genvar position;
   genvar piece;
