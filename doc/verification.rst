@@ -92,9 +92,10 @@ checks the phase from the engine's iteration pulses when it raises the abort.
        ``eng_soft_llr6``
      - the soft readout: BG1 at full ``NCB`` with ready high (396 cycles at
        Zc = 384), both base graphs with a random ``NCB``, Zc = 2, 15, 104 and
-       384, random ready low, bits still decided after a passing
-       early-decision pass, a fallback, a block that fails at its cap, two
-       and four words a column, and ``LLR_W`` = 6 with values at +-31
+       384, random ready low, an abort, a reset in the hard-bit stream, bits
+       still decided after a passing early-decision pass, a fallback, a block
+       that fails at its cap, two and four words a column, and ``LLR_W`` = 6
+       with values at +-31
    * - ``ed_sample_ci``
      - eight blocks of the early-decision experiment at its operating point
        (``make ed-sample`` runs fifty)
