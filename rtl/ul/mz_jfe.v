@@ -340,7 +340,7 @@ module mz_jfe #(
   reg          check_start_q;
   wire         check_done;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 11:1] check_fail;  // bit 9 is the tag check made here
+  wire [ 12:1] check_fail;  // bit 9 is the tag check made here
   /* verilator lint_on UNUSEDSIGNAL */
   reg          commit_q;      // the fetch error path commits without checks
 
@@ -384,14 +384,14 @@ module mz_jfe #(
   end
 
   // first failing check
-  wire [11:1] fail = {check_fail[11:10], desc_decode && tag_in_use, check_fail[8:1]};
+  wire [12:1] fail = {check_fail[12:10], desc_decode && tag_in_use, check_fail[8:1]};
   reg  [ 7:0] fail_code;
 
   integer code;
 
   always @(*) begin
     fail_code = MZ_DE_NONE;
-    for (code = 11; code >= 1; code = code - 1) begin
+    for (code = 12; code >= 1; code = code - 1) begin
       if (fail[code]) begin
         fail_code = code[7:0];
       end

@@ -5,7 +5,7 @@ module mz_jfe_check (
     input  wire         mz_jfe_check_start_i,  // pulse
     input  wire [511:0] mz_jfe_check_desc_i,
     output reg          mz_jfe_check_done_o,   // pulse
-    output wire [ 11:1] mz_jfe_check_fail_o    // bit i: check i failed, bit 9 never set here
+    output wire [ 12:1] mz_jfe_check_fail_o    // bit i: check i failed, bit 9 never set here
 );
 
 `include "mz_defs.vh"
@@ -52,6 +52,7 @@ module mz_jfe_check (
   reg  [   3:0] qm_q;
   reg           align_bad_q;
   reg           iter_bad_q;
+  reg           keep_bad_q;
   reg           busy_q;
   reg  [STEP_W-1:0] step_q;
   reg  [   3:0] ea_rem_q;
@@ -102,6 +103,7 @@ module mz_jfe_check (
       qm_q                <= 4'd0;
       align_bad_q         <= 1'b0;
       iter_bad_q          <= 1'b0;
+      keep_bad_q          <= 1'b0;
       busy_q              <= 1'b0;
       step_q              <= {STEP_W{1'b0}};
       ea_rem_q            <= 4'd0;
@@ -131,6 +133,7 @@ module mz_jfe_check (
                         d[MZ_D_CBS_ADDR+:6]) != 6'd0;
         iter_bad_q  <= (d[MZ_D_MAX_ITER+:8] == 8'd0) ||
             (d[MZ_D_ED_EN] && (d[MZ_D_ED_LIMIT+:8] == 8'd0));
+        keep_bad_q  <= d[MZ_D_HARQ_KEEP] && !d[MZ_D_HARQ_EN];
         busy_q      <= 1'b1;
         step_q      <= {STEP_W{1'b0}};
         ea_rem_q    <= 4'd0;
@@ -189,5 +192,6 @@ module mz_jfe_check (
   assign mz_jfe_check_fail_o[9] = 1'b0;
   assign mz_jfe_check_fail_o[10] = ({1'b0, ncb_q} < ncb_min) || ({1'b0, ncb_q} > n_value);
   assign mz_jfe_check_fail_o[11] = iter_bad_q && (op_q == MZ_OP_DECODE);
+  assign mz_jfe_check_fail_o[12] = keep_bad_q && (op_q == MZ_OP_DECODE);
 
 endmodule

@@ -5,7 +5,7 @@ module mz_jfe_check_checker (
     input logic         start,
     input logic [511:0] desc,
     input logic         done,
-    input logic [ 11:1] fail
+    input logic [ 12:1] fail
 );
 
 `include "mz_defs.vh"
@@ -20,18 +20,24 @@ module mz_jfe_check_checker (
   int unsigned ea;
   int unsigned eb;
   int unsigned qm;
+  bit          decode;
+  bit          harq_en;
+  bit          harq_keep;
 
   always_ff @(posedge clk) begin
     if (start) begin
-      bg       <= desc[MZ_D_BG];
-      zc       <= desc[MZ_D_ZC+:9];
-      c        <= desc[MZ_D_C+:8];
-      k        <= desc[MZ_D_K+:16];
-      ncb      <= desc[MZ_D_NCB+:16];
-      ea_count <= desc[MZ_D_EA_COUNT+:8];
-      ea       <= desc[MZ_D_EA+:16];
-      eb       <= desc[MZ_D_EB+:16];
-      qm       <= desc[MZ_D_QM+:4];
+      bg        <= desc[MZ_D_BG];
+      zc        <= desc[MZ_D_ZC+:9];
+      c         <= desc[MZ_D_C+:8];
+      k         <= desc[MZ_D_K+:16];
+      ncb       <= desc[MZ_D_NCB+:16];
+      ea_count  <= desc[MZ_D_EA_COUNT+:8];
+      ea        <= desc[MZ_D_EA+:16];
+      eb        <= desc[MZ_D_EB+:16];
+      qm        <= desc[MZ_D_QM+:4];
+      decode    <= desc[MZ_D_OP+:2] == MZ_OP_DECODE;
+      harq_en   <= desc[MZ_D_HARQ_EN];
+      harq_keep <= desc[MZ_D_HARQ_KEEP];
     end
   end
 
@@ -62,6 +68,15 @@ module mz_jfe_check_checker (
   assert property (@(posedge clk) disable iff (!rst_n) done && k_right |-> fail[10] == ncb_wrong)
   else mz_check_pkg::fail($sformatf("jfe_check: code 10 is %0b for NCB %0d, K %0d, Zc %0d, BG code %0d",
                                     fail[10], ncb, k, zc, bg));
+
+  a_keep_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done |-> fail[12] == (decode && harq_keep && !harq_en))
+  else mz_check_pkg::fail($sformatf("jfe_check: code 12 is %0b for decode %0b, HARQ_EN %0b, HARQ_KEEP %0b",
+                                    fail[12], decode, harq_en, harq_keep));
+
+  c_keep_without_harq :
+  cover property (@(posedge clk) disable iff (!rst_n) done && decode && harq_keep && !harq_en);
 
   c_ncb_above_n :
   cover property (@(posedge clk) disable iff (!rst_n) done && k_right && ncb > (bg ? 50 : 66) * zc);
