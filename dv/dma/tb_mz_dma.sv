@@ -5,7 +5,8 @@ module tb_mz_dma;
   import mz_top_pkg::*;
 
   localparam int RD_CLIENTS = 3;
-  localparam int WR_CLIENTS = 3;  // 0 HARQ write-back, 1 output packer, 2 encoder output
+  localparam int WR_CLIENTS = 4;  // 0 HARQ write-back, 1 output packer, 2 encoder output, 3 soft output
+  localparam int SOFT_CLIENT = 3;
   localparam real HALF_PERIOD = 1.302;
 
   logic clk = 1'b0;
@@ -48,6 +49,7 @@ module tb_mz_dma;
   logic [    WR_CLIENTS-1:0] wrrsp_valid;
   logic [              15:0] wrrsp_tag;
   logic                      wrrsp_err;
+  logic                      wr_urgent;
   logic                      hz_valid;
   logic                      hz_ready;
   logic [              63:0] hz_addr;
@@ -86,6 +88,7 @@ module tb_mz_dma;
       .mz_dma_wrrsp_valid_o(wrrsp_valid),
       .mz_dma_wrrsp_tag_o  (wrrsp_tag),
       .mz_dma_wrrsp_err_o  (wrrsp_err),
+      .mz_dma_wr_urgent_i  (wr_urgent),
       .mz_dma_hz_valid_i   (hz_valid),
       .mz_dma_hz_ready_o   (hz_ready),
       .mz_dma_hz_addr_i    (hz_addr),
@@ -332,6 +335,24 @@ module tb_mz_dma;
         end
       end
       check(rd_resp_err !== 1'b1 && wr_resp_err !== 1'b1, "response error flag with no error response");
+    end
+  end
+
+  // SOFT OUTPUT URGENCY
+  // The urgent level changes every 64 cycles and is high a quarter of the time. The DMA checker
+  // asserts that client 3 wins every urgent cycle in which it has a burst ready.
+  int urgent_takes;
+  int urgent_passes;  // urgent bursts taken while another client also had one ready
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_urgent <= 1'b0;
+    end else begin
+      if (cycle % 64 == 0) wr_urgent <= $urandom_range(3, 0) == 0;
+      if (wr_urgent && u_dut.u_wr.burst_take[SOFT_CLIENT]) begin
+        urgent_takes++;
+        if ((u_dut.u_wr.candidate & ~(1 << SOFT_CLIENT)) != 0) urgent_passes++;
+      end
     end
   end
 
@@ -627,6 +648,9 @@ module tb_mz_dma;
     $display("DMA: at most %0d reads and %0d writes outstanding at the port (limits %0d and %0d), %0d and %0d cycles at the limits",
              max_reads, max_writes, MZ_MAX_RD_OUTSTANDING, MZ_MAX_WR_OUTSTANDING, full_read_cycles,
              full_write_cycles);
+    $display("DMA: %0d soft-output bursts taken while urgent, %0d of them ahead of another client",
+             urgent_takes, urgent_passes);
+    check(urgent_passes > 0, "no urgent soft-output burst went ahead of another client");
     $display("DMA: %0d read beats checked, %0d write requests issued and %0d answered, memory saw %0d read and %0d write bursts",
              read_beats_checked, write_requests_issued, write_requests_answered, ddr.rd_bursts,
              ddr.wr_bursts);

@@ -2,13 +2,14 @@
 module mz_dma_wr_formal (
     input wire          clk,
     input wire          rst_n,
-    input wire [   2:0] wrreq_valid,
-    input wire [ 191:0] wrreq_addr,
-    input wire [  47:0] wrreq_beats,
-    input wire [  11:0] wrreq_id,
-    input wire [  47:0] wrreq_tag,
-    input wire [   2:0] wrreq_last,
-    input wire [   2:0] wr_valid,
+    input wire [   3:0] wrreq_valid,
+    input wire [ 255:0] wrreq_addr,
+    input wire [  63:0] wrreq_beats,
+    input wire [  15:0] wrreq_id,
+    input wire [  63:0] wrreq_tag,
+    input wire [   3:0] wrreq_last,
+    input wire [   3:0] wr_valid,
+    input wire          urgent,
     input wire          awready,
     input wire          wready,
     input wire          bvalid,
@@ -16,7 +17,7 @@ module mz_dma_wr_formal (
     input wire [   1:0] bresp
 );
 
-  localparam CLIENTS = 3;
+  localparam CLIENTS = 4;
   localparam IDS = 16;  // every AXI ID, of which the engine uses 0 to 8
   localparam [3:0] HARQ_ID = 4'd8;
   localparam MAX_WRITES = 16;  // at most 16 write bursts outstanding
@@ -54,11 +55,12 @@ module mz_dma_wr_formal (
       .mz_dma_wrreq_issued_o  (wrreq_issued),
       .mz_dma_wr_valid_i      (wr_valid),
       .mz_dma_wr_ready_o      (wr_ready),
-      .mz_dma_wr_data_i       (1536'd0),
-      .mz_dma_wr_strb_i       (192'd0),
+      .mz_dma_wr_data_i       (2048'd0),
+      .mz_dma_wr_strb_i       (256'd0),
       .mz_dma_wrrsp_valid_o   (wrrsp_valid),
       .mz_dma_wrrsp_tag_o     (wrrsp_tag),
       .mz_dma_wrrsp_err_o     (wrrsp_err),
+      .mz_dma_wr_urgent_i     (urgent),
       .mz_dma_hz_close_valid_o(close_valid),
       .mz_dma_hz_close_tag_o  (close_tag),
       .m_axi_awvalid          (awvalid),
@@ -97,10 +99,10 @@ module mz_dma_wr_formal (
   // Requests are beat aligned, never empty and held until taken. HARQ write-back uses ID 8, the
   // others queue IDs 0 to 7.
   reg [CLIENTS-1:0] req_wait_q;
-  reg [      191:0] req_addr_q;
-  reg [       47:0] req_beats_q;
-  reg [       11:0] req_id_q;
-  reg [       47:0] req_tag_q;
+  reg [      255:0] req_addr_q;
+  reg [       63:0] req_beats_q;
+  reg [       15:0] req_id_q;
+  reg [       63:0] req_tag_q;
   reg [CLIENTS-1:0] req_last_q;
 
   always @(posedge clk) begin
@@ -140,8 +142,8 @@ module mz_dma_wr_formal (
 `ifdef MZ_FORMAL_RESPONSES
   // Requests of at most 3 beats in the first 4 KB page keep the bounded proof short. Only a start on
   // the last two beats of the page splits such a request, and any start below beat 62 bursts like
-  // beat 0, so those three starts are kept. The packer and the rate matcher use IDs 0 and 1, which
-  // keeps one ID shared by two clients.
+  // beat 0, so those three starts are kept. The clients other than HARQ write-back use IDs 0 and 1,
+  // which keeps one ID shared by several clients. The urgent level is free.
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_small
       always @(*) begin
@@ -276,8 +278,8 @@ module mz_dma_wr_formal (
   always @(*) begin
     if (rst_n) begin
       assert(writes_open_q <= MAX_WRITES);
-      assert(wrrsp_valid == 3'd0 || wrrsp_valid == 3'd1 || wrrsp_valid == 3'd2 ||
-             wrrsp_valid == 3'd4);
+      assert(wrrsp_valid == 4'd0 || wrrsp_valid == 4'd1 || wrrsp_valid == 4'd2 ||
+             wrrsp_valid == 4'd4 || wrrsp_valid == 4'd8);
 
       // helpers
       assert(probe_outstanding == writes_open_q + probe_aw_main + probe_aw_spare + probe_b_count);

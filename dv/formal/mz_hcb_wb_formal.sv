@@ -4,6 +4,7 @@ module mz_hcb_wb_formal (
     input wire        rst_n,
     input wire        open_valid,
     input wire        open_harq,
+    input wire        open_keep,
     input wire [63:0] open_addr,
     input wire [15:0] open_bytes,
     input wire [ 5:0] open_job,
@@ -49,6 +50,7 @@ module mz_hcb_wb_formal (
       .mz_hcb_wb_open_valid_i  (open_valid),
       .mz_hcb_wb_open_ready_o  (open_ready),
       .mz_hcb_wb_open_harq_i   (open_harq),
+      .mz_hcb_wb_open_keep_i   (open_keep),
       .mz_hcb_wb_open_addr_i   (open_addr),
       .mz_hcb_wb_open_bytes_i  (open_bytes),
       .mz_hcb_wb_open_job_i    (open_job),
@@ -111,9 +113,24 @@ module mz_hcb_wb_formal (
     end
   end
 
+  // A walk's beats come only after its block has opened with HARQ write-back, and a block stays
+  // open over a repeated walk until its final close.
+  reg [2:0] walks_due_q;
+  wire      open_fire = open_valid && open_ready && open_harq;
+  wire      walk_final = beat_fire && beat_close && beat_final;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walks_due_q <= 3'd0;
+    end else begin
+      walks_due_q <= walks_due_q + {2'd0, open_fire} - {2'd0, walk_final};
+    end
+  end
+
   always @(*) begin
     if (beat_valid) begin
       assume(beat_first == !in_walk_q);
+      assume(walks_due_q != 3'd0);
     end
   end
 

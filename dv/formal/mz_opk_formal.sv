@@ -22,6 +22,7 @@ module mz_opk_formal #(
     input wire [ENGINES*6-1:0]          eng_job,
     input wire [ENGINES*8-1:0]          eng_cb,
     input wire [ENGINES*CBP_W-1:0]      eng_prm,
+    input wire [ENGINES-1:0]            sor_done,
     input wire                          wb_valid,
     input wire [5:0]                    wb_job,
     input wire [7:0]                    wb_cb,
@@ -44,7 +45,8 @@ module mz_opk_formal #(
     input wire                          wrrsp_valid,
     input wire [15:0]                   wrrsp_tag,
     input wire                          wrrsp_err,
-    input wire                          enc_wrrsp_valid
+    input wire                          enc_wrrsp_valid,
+    input wire                          sor_wrrsp_valid
 );
 
   localparam CBP_W = 464;
@@ -104,6 +106,7 @@ module mz_opk_formal #(
       .mz_opk_eng_job_i              (eng_job),
       .mz_opk_eng_cb_i               (eng_cb),
       .mz_opk_eng_prm_i              (eng_prm),
+      .mz_opk_sor_done_i             (sor_done),
       .mz_opk_wb_valid_i             (wb_valid),
       .mz_opk_wb_job_i               (wb_job),
       .mz_opk_wb_cb_i                (wb_cb),
@@ -150,6 +153,7 @@ module mz_opk_formal #(
       .mz_opk_wrrsp_tag_i            (wrrsp_tag),
       .mz_opk_wrrsp_err_i            (wrrsp_err),
       .mz_opk_enc_wrrsp_valid_i      (enc_wrrsp_valid),
+      .mz_opk_sor_wrrsp_valid_i      (sor_wrrsp_valid),
       .mz_opk_idle_o                 (idle)
   );
 

@@ -18,22 +18,23 @@ module mz_dma #(
     output wire          mz_dma_rd_err_o,
     output wire          mz_dma_rd_last_o,
 
-    // WRITE CLIENTS (0 HARQ write-back, 1 output packer, 2 rate matcher)
-    input  wire [   2:0] mz_dma_wrreq_valid_i,
-    output wire [   2:0] mz_dma_wrreq_ready_o,
-    input  wire [ 191:0] mz_dma_wrreq_addr_i,
-    input  wire [  47:0] mz_dma_wrreq_beats_i,
-    input  wire [  11:0] mz_dma_wrreq_id_i,
-    input  wire [  47:0] mz_dma_wrreq_tag_i,
-    input  wire [   2:0] mz_dma_wrreq_last_i,
-    output wire [   2:0] mz_dma_wrreq_issued_o,  // pulse: the request's last burst went to AW
-    input  wire [   2:0] mz_dma_wr_valid_i,
-    output wire [   2:0] mz_dma_wr_ready_o,
-    input  wire [1535:0] mz_dma_wr_data_i,
-    input  wire [ 191:0] mz_dma_wr_strb_i,
-    output wire [   2:0] mz_dma_wrrsp_valid_o,
+    // WRITE CLIENTS (0 HARQ write-back, 1 output packer, 2 rate matcher, 3 soft output)
+    input  wire [   3:0] mz_dma_wrreq_valid_i,
+    output wire [   3:0] mz_dma_wrreq_ready_o,
+    input  wire [ 255:0] mz_dma_wrreq_addr_i,
+    input  wire [  63:0] mz_dma_wrreq_beats_i,
+    input  wire [  15:0] mz_dma_wrreq_id_i,
+    input  wire [  63:0] mz_dma_wrreq_tag_i,
+    input  wire [   3:0] mz_dma_wrreq_last_i,
+    output wire [   3:0] mz_dma_wrreq_issued_o,  // pulse: the request's last burst went to AW
+    input  wire [   3:0] mz_dma_wr_valid_i,
+    output wire [   3:0] mz_dma_wr_ready_o,
+    input  wire [2047:0] mz_dma_wr_data_i,
+    input  wire [ 255:0] mz_dma_wr_strb_i,
+    output wire [   3:0] mz_dma_wrrsp_valid_o,
     output wire [  15:0] mz_dma_wrrsp_tag_o,
     output wire          mz_dma_wrrsp_err_o,
+    input  wire          mz_dma_wr_urgent_i,  // client 3 goes first
 
     // HAZARD ENTRIES (HARQ combiner)
     input  wire          mz_dma_hz_valid_i,
@@ -176,6 +177,7 @@ module mz_dma #(
       .mz_dma_wrrsp_valid_o   (mz_dma_wrrsp_valid_o),
       .mz_dma_wrrsp_tag_o     (mz_dma_wrrsp_tag_o),
       .mz_dma_wrrsp_err_o     (mz_dma_wrrsp_err_o),
+      .mz_dma_wr_urgent_i     (mz_dma_wr_urgent_i),
       .mz_dma_hz_close_valid_o(close_valid),
       .mz_dma_hz_close_tag_o  (close_tag),
       .m_axi_awvalid          (m_axi_awvalid),

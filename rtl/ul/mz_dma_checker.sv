@@ -17,21 +17,24 @@ module mz_dma_checker (
     input logic          rd_last,
 
     // WRITE CLIENTS
-    input logic [   2:0] wrreq_valid,
-    input logic [   2:0] wrreq_ready,
-    input logic [ 191:0] wrreq_addr,
-    input logic [  47:0] wrreq_beats,
-    input logic [  11:0] wrreq_id,
-    input logic [  47:0] wrreq_tag,
-    input logic [   2:0] wrreq_last,
-    input logic [   2:0] wrreq_issued,
-    input logic [   2:0] wr_valid,
-    input logic [   2:0] wr_ready,
-    input logic [1535:0] wr_data,
-    input logic [ 191:0] wr_strb,
-    input logic [   2:0] wrrsp_valid,
+    input logic [   3:0] wrreq_valid,
+    input logic [   3:0] wrreq_ready,
+    input logic [ 255:0] wrreq_addr,
+    input logic [  63:0] wrreq_beats,
+    input logic [  15:0] wrreq_id,
+    input logic [  63:0] wrreq_tag,
+    input logic [   3:0] wrreq_last,
+    input logic [   3:0] wrreq_issued,
+    input logic [   3:0] wr_valid,
+    input logic [   3:0] wr_ready,
+    input logic [2047:0] wr_data,
+    input logic [ 255:0] wr_strb,
+    input logic [   3:0] wrrsp_valid,
     input logic [  15:0] wrrsp_tag,
     input logic          wrrsp_err,
+    input logic          wr_urgent,
+    input logic [   3:0] wr_candidate,  // bursts that could go to AW in this cycle
+    input logic [   3:0] wr_take,
 
     // HAZARD ENTRIES
     input logic          hz_valid,
@@ -80,7 +83,8 @@ module mz_dma_checker (
 );
 
   localparam int RD_CLIENTS = 3;
-  localparam int WR_CLIENTS = 3;
+  localparam int WR_CLIENTS = 4;
+  localparam int SOFT_CLIENT = 3;
   localparam int HARQ_CLIENT = 1;
   localparam int MAX_READS = 32;
   localparam int MAX_WRITES = 16;
@@ -487,6 +491,21 @@ module mz_dma_checker (
     else mz_check_pkg::fail("dma: a_read_last_flag");
   end
 
+  // SOFT OUTPUT PRIORITY
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_urgent && wr_candidate[SOFT_CLIENT] |-> wr_take == 4'(1 << SOFT_CLIENT))
+  else mz_check_pkg::fail("dma: a_urgent_first");
+
+  a_one_burst_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(wr_take) && (wr_take == 4'd0) == (wr_candidate == 4'd0))
+  else mz_check_pkg::fail("dma: a_one_burst_taken");
+
+  c_urgent_over_other :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wr_urgent && wr_candidate[SOFT_CLIENT] && (wr_candidate & 4'b0111) != 4'd0);
+
   a_harq_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
   else mz_check_pkg::fail("dma: a_harq_read_after_write");
@@ -522,6 +541,9 @@ bind mz_dma mz_dma_checker u_dma_checker (
     .wrrsp_valid(mz_dma_wrrsp_valid_o),
     .wrrsp_tag  (mz_dma_wrrsp_tag_o),
     .wrrsp_err  (mz_dma_wrrsp_err_o),
+    .wr_urgent  (mz_dma_wr_urgent_i),
+    .wr_candidate(u_wr.candidate),
+    .wr_take    (u_wr.burst_take),
     .hz_valid   (mz_dma_hz_valid_i),
     .hz_ready   (mz_dma_hz_ready_o),
     .hz_addr    (mz_dma_hz_addr_i),

@@ -1,6 +1,6 @@
 // DMA write engine: staged client data to AW and W bursts, B responses folded per request.
 module mz_dma_wr #(
-    parameter CLIENTS = 3  // never overridden
+    parameter CLIENTS = 4  // never overridden
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -25,6 +25,7 @@ module mz_dma_wr #(
     output wire [     CLIENTS-1:0] mz_dma_wrrsp_valid_o,
     output wire [            15:0] mz_dma_wrrsp_tag_o,
     output wire                    mz_dma_wrrsp_err_o,
+    input  wire                    mz_dma_wr_urgent_i,  // the last client goes first
 
     // HAZARD CLOSE
     output wire                    mz_dma_hz_close_valid_o,
@@ -57,6 +58,7 @@ module mz_dma_wr #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [1:0] HZ_CLIENT = 2'd0;  // HARQ write-back
+  localparam [1:0] URGENT_CLIENT = CLIENTS - 1;  // soft output
   localparam TAG_W = 16;
   localparam ID_W = MZ_AXI_ID_W;
   localparam SIDE_W = ID_W + TAG_W + 1;
@@ -168,7 +170,9 @@ module mz_dma_wr #(
   endgenerate
 
   // ARBITRATION
-  // Round robin per burst between HARQ write-back, the output packer and the rate matcher.
+  // Round robin per burst between HARQ write-back, the output packer, the rate matcher and the
+  // soft output, except that the soft output wins while it is urgent. An urgent grant leaves the
+  // turn where it was.
   reg  [       OUT_W-1:0] outstanding_q;
   reg  [    CLIENT_W-1:0] prefer_q;  // client that wins a tie
   wire                    aw_in_ready;
@@ -189,8 +193,11 @@ module mz_dma_wr #(
 
   wire [CLIENT_W-1:0] second_client = next_client(prefer_q);
   wire [CLIENT_W-1:0] third_client = next_client(second_client);
-  wire [CLIENT_W-1:0] grant_client = candidate[prefer_q] ? prefer_q :
-      candidate[second_client] ? second_client : third_client;
+  wire [CLIENT_W-1:0] fourth_client = next_client(third_client);
+  wire                urgent_grant = mz_dma_wr_urgent_i && candidate[URGENT_CLIENT];
+  wire [CLIENT_W-1:0] grant_client = urgent_grant ? URGENT_CLIENT : candidate[prefer_q] ?
+      prefer_q : candidate[second_client] ? second_client : candidate[third_client] ?
+      third_client : fourth_client;
 
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_room
@@ -215,7 +222,7 @@ module mz_dma_wr #(
       mz_dma_wrreq_issued_o <= {CLIENTS{1'b0}};
     end else begin
       mz_dma_wrreq_issued_o <= burst_take & burst_last;
-      if (aw_push) begin
+      if (aw_push && !urgent_grant) begin
         prefer_q <= next_client(grant_client);
       end
     end

@@ -71,6 +71,8 @@ module mz_dsp #(
     output wire [           NUM_ENGINES*8-1:0] mz_dsp_eng_cmd_td_o,
     output wire [           NUM_ENGINES*3-1:0] mz_dsp_eng_cmd_offset_o,
     output wire [           NUM_ENGINES*7-1:0] mz_dsp_eng_cmd_cover_cols_o,
+    output wire [             NUM_ENGINES-1:0] mz_dsp_eng_cmd_soft_en_o,
+    output wire [          NUM_ENGINES*16-1:0] mz_dsp_eng_cmd_ncb_o,
     output wire [             NUM_ENGINES-1:0] mz_dsp_eng_abort_o,
     input  wire [             NUM_ENGINES-1:0] mz_dsp_eng_ib_rd_en_i,
     input  wire [           NUM_ENGINES*9-1:0] mz_dsp_eng_ib_rd_addr_i,
@@ -225,6 +227,8 @@ module mz_dsp #(
       assign mz_dsp_eng_cmd_td_o[engine*8+:8]         = prm[MZ_P_TD+:8];
       assign mz_dsp_eng_cmd_offset_o[engine*3+:3]     = prm[MZ_P_OFFSET+:3];
       assign mz_dsp_eng_cmd_cover_cols_o[engine*7+:7] = prm[MZ_P_COVER_COLS+:7];
+      assign mz_dsp_eng_cmd_soft_en_o[engine]         = prm[MZ_P_SOFT_EN];
+      assign mz_dsp_eng_cmd_ncb_o[engine*16+:16]      = prm[MZ_P_NCB+:16];
       assign mz_dsp_eng_job_o[engine*6+:6]            = prm[MZ_P_JOB+:6];
       assign mz_dsp_eng_cb_o[engine*8+:8]             = prm[MZ_P_CB+:8];
     end

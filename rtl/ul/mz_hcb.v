@@ -238,6 +238,7 @@ module mz_hcb #(
       .mz_hcb_wb_open_valid_i  (mz_hcb_walk_valid_i),
       .mz_hcb_wb_open_ready_o  (mz_hcb_walk_ready_o),
       .mz_hcb_wb_open_harq_i   (mz_hcb_walk_prm_i[MZ_P_HARQ_EN]),
+      .mz_hcb_wb_open_keep_i   (mz_hcb_walk_prm_i[MZ_P_HARQ_KEEP]),
       .mz_hcb_wb_open_addr_i   (mz_hcb_walk_prm_i[MZ_P_HARQ_ADDR+:64]),
       .mz_hcb_wb_open_bytes_i  (walk_stride),
       .mz_hcb_wb_open_job_i    (mz_hcb_walk_prm_i[MZ_P_JOB+:6]),

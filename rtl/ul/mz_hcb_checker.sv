@@ -31,6 +31,8 @@ module mz_hcb_checker (
     input logic        pf_ready,
     input logic        walk_valid,
     input logic        walk_ready,
+    input logic        walk_keep,
+    input logic [15:0] walk_tag,
     input logic        chk_valid,
     input logic        chk_ready,
     input logic        chk_read,
@@ -39,6 +41,8 @@ module mz_hcb_checker (
     input logic        dec_ready,
     input logic        verdict_valid,
     input logic        wb_valid,
+    input logic [15:0] wb_tag,
+    input logic        wb_wr_err,
     // INTERNALS
     input logic        st_valid,
     input logic        st_pop,
@@ -47,6 +51,7 @@ module mz_hcb_checker (
     input logic [ 2:0] wb_used,
     input logic        wb_head_done,
     input logic [15:0] wb_head_tag,
+    input logic [15:0] wb_rsp_tag,
     input logic [ 6:0] wb_unreq,
     input logic [ 6:0] wb_staged,
     input logic        wb_settle
@@ -137,6 +142,43 @@ module mz_hcb_checker (
       wrrsp_valid && !wb_head_done |-> wb_used != 3'd0 && wrrsp_tag == wb_head_tag)
   else mz_check_pkg::fail("hcb: a_response_in_order");
 
+  a_response_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) wrrsp_valid |-> wrrsp_tag == wb_rsp_tag)
+  else mz_check_pkg::fail("hcb: a_response_owner");
+
+  // KEPT BLOCKS
+  // A block with HARQ_KEEP opens no hazard entry, makes no write request and reports no write
+  // error. Tags are unique among live blocks, so a set of the kept ones is enough.
+  bit kept[bit [15:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept.delete();
+    end else begin
+      if (walk_valid && walk_ready && walk_keep) begin
+        kept[walk_tag] = 1'b1;
+      end
+      if (wb_valid && kept.exists(wb_tag)) begin
+        kept.delete(wb_tag);
+      end
+    end
+  end
+
+  a_keep_no_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid && walk_keep |-> !hz_valid)
+  else mz_check_pkg::fail("hcb: a_keep_no_entry");
+
+  a_keep_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid |-> !kept.exists(wrreq_tag))
+  else mz_check_pkg::fail($sformatf("hcb: a_keep_no_request, tag %h", wrreq_tag));
+
+  a_keep_no_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid && kept.exists(wb_tag) |-> !wb_wr_err)
+  else mz_check_pkg::fail("hcb: a_keep_no_write_error");
+
+  c_keep_event : cover property (@(posedge clk) disable iff (!rst_n) wb_valid && kept.exists(wb_tag));
+
   a_block_queue_range :
   assert property (@(posedge clk) disable iff (!rst_n) wb_used <= 3'd4)
   else mz_check_pkg::fail("hcb: a_block_queue_range");
@@ -195,6 +237,8 @@ bind mz_hcb mz_hcb_checker u_hcb_checker (
     .pf_ready     (mz_hcb_pf_ready_o),
     .walk_valid   (mz_hcb_walk_valid_i),
     .walk_ready   (mz_hcb_walk_ready_o),
+    .walk_keep    (mz_hcb_walk_prm_i[MZ_P_HARQ_EN] && mz_hcb_walk_prm_i[MZ_P_HARQ_KEEP]),
+    .walk_tag     ({2'b00, mz_hcb_walk_prm_i[MZ_P_JOB+:6], mz_hcb_walk_prm_i[MZ_P_CB+:8]}),
     .chk_valid    (mz_hcb_chk_valid_i),
     .chk_ready    (mz_hcb_chk_ready_o),
     .chk_read     (mz_hcb_chk_read_i),
@@ -203,6 +247,8 @@ bind mz_hcb mz_hcb_checker u_hcb_checker (
     .dec_ready    (mz_hcb_dec_ready_i),
     .verdict_valid(mz_hcb_verdict_valid_o),
     .wb_valid     (mz_hcb_wb_valid_o),
+    .wb_tag       ({2'b00, mz_hcb_wb_job_o, mz_hcb_wb_cb_o}),
+    .wb_wr_err    (mz_hcb_wb_wr_err_o),
     .st_valid     (st_valid),
     .st_pop       (st_pop),
     .pf_inflight  (u_pf.inflight_q),
@@ -210,6 +256,7 @@ bind mz_hcb mz_hcb_checker u_hcb_checker (
     .wb_used      (u_wb.used_q),
     .wb_head_done (u_wb.head_done),
     .wb_head_tag  ({2'b00, u_wb.job_q[u_wb.head_ptr_q], u_wb.cb_q[u_wb.head_ptr_q]}),
+    .wb_rsp_tag   ({2'b00, u_wb.job_q[u_wb.rsp_ptr], u_wb.cb_q[u_wb.rsp_ptr]}),
     .wb_unreq     (u_wb.unreq_q),
     .wb_staged    (u_wb.stage_count),
     .wb_settle    (u_wb.settle_q)

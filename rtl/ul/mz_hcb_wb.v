@@ -6,6 +6,7 @@ module mz_hcb_wb (
     input  wire         mz_hcb_wb_open_valid_i,
     output wire         mz_hcb_wb_open_ready_o,
     input  wire         mz_hcb_wb_open_harq_i,
+    input  wire         mz_hcb_wb_open_keep_i,    // with harq: combine but write nothing
     input  wire [ 63:0] mz_hcb_wb_open_addr_i,
     input  wire [ 15:0] mz_hcb_wb_open_bytes_i,   // stride
     input  wire [  5:0] mz_hcb_wb_open_job_i,
@@ -61,6 +62,7 @@ module mz_hcb_wb (
   reg         issued_q   [0:BLOCKS-1];  // the last request is built
   reg         rd_err_q   [0:BLOCKS-1];
   reg         wr_err_q   [0:BLOCKS-1];
+  reg         keep_q     [0:BLOCKS-1];  // no requests, done when its walk closes
   reg  [ 1:0] alloc_ptr_q;
   reg  [ 1:0] req_ptr_q;
   reg  [ 1:0] head_ptr_q;
@@ -71,13 +73,15 @@ module mz_hcb_wb (
       (rsps_q[head_ptr_q] == reqs_q[head_ptr_q]);
   wire [15:0] open_tag = {2'b00, mz_hcb_wb_open_job_i, mz_hcb_wb_open_cb_i};
 
-  // Blocks without write-back report at once, in a cycle the queue head leaves free.
-  assign mz_hcb_wb_hz_valid_o = mz_hcb_wb_open_valid_i && mz_hcb_wb_open_harq_i && !full;
+  // Blocks without write-back report at once, in a cycle the queue head leaves free. A block
+  // with keep takes a queue entry, so that its event follows its walk, but no hazard entry.
+  assign mz_hcb_wb_hz_valid_o = mz_hcb_wb_open_valid_i && mz_hcb_wb_open_harq_i &&
+      !mz_hcb_wb_open_keep_i && !full;
   assign mz_hcb_wb_hz_addr_o = mz_hcb_wb_open_addr_i;
   assign mz_hcb_wb_hz_bytes_o = mz_hcb_wb_open_bytes_i;
   assign mz_hcb_wb_hz_tag_o = open_tag;
-  assign mz_hcb_wb_open_ready_o = mz_hcb_wb_open_harq_i ? (!full && mz_hcb_wb_hz_ready_i) :
-      !head_done;
+  assign mz_hcb_wb_open_ready_o = mz_hcb_wb_open_harq_i ?
+      (!full && (mz_hcb_wb_open_keep_i || mz_hcb_wb_hz_ready_i)) : !head_done;
 
   wire open_fire = mz_hcb_wb_open_valid_i && mz_hcb_wb_open_ready_o;
   wire open_entry = open_fire && mz_hcb_wb_open_harq_i;
@@ -100,9 +104,16 @@ module mz_hcb_wb (
   wire       unreq_room = !unreq_q[6] || !mz_hcb_wb_wrreq_valid_o;
   wire       take_beat = !closed_q && unreq_room;
 
-  assign mz_hcb_wb_beat_ready_o = stage_ready && take_beat;
+  // KEPT WALKS
+  // Beats of a block with keep are dropped here. They wait like any beat until the walk before
+  // has all its requests, so that the request pointer names the block they belong to.
+  wire       keep_walk = keep_q[req_ptr_q];
 
-  wire beat_fire = mz_hcb_wb_beat_valid_i && mz_hcb_wb_beat_ready_o;
+  assign mz_hcb_wb_beat_ready_o = keep_walk ? !closed_q : (stage_ready && take_beat);
+
+  wire beat_taken = mz_hcb_wb_beat_valid_i && mz_hcb_wb_beat_ready_o;
+  wire beat_fire = beat_taken && !keep_walk;
+  wire keep_close = beat_taken && keep_walk && mz_hcb_wb_beat_close_i && mz_hcb_wb_beat_final_i;
 
   mz_fifo #(
       .DEPTH(64),
@@ -110,7 +121,7 @@ module mz_hcb_wb (
   ) u_stage (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(mz_hcb_wb_beat_valid_i && take_beat),
+      .push_valid(mz_hcb_wb_beat_valid_i && take_beat && !keep_walk),
       .push_ready(stage_ready),
       .push_data (mz_hcb_wb_beat_data_i),
       .pop_valid (stage_valid),
@@ -177,9 +188,23 @@ module mz_hcb_wb (
 
   // QUEUE UPDATE
   // Responses of ID 8 return in issue order, so a response belongs to the oldest entry still
-  // waiting, which is the next one when the head completes in this cycle.
-  wire [1:0] rsp_ptr = head_ptr_q + {1'b0, head_done};
-  integer entry;
+  // waiting. Entries of kept blocks never wait, so the search runs over the four entries from
+  // the head.
+  reg     [1:0] rsp_ptr;
+  reg     [1:0] candidate;
+  integer       step;
+  integer       entry;
+
+  always @(*) begin
+    rsp_ptr = head_ptr_q + {1'b0, head_done};
+    for (step = BLOCKS - 1; step >= 0; step = step - 1) begin
+      candidate = head_ptr_q + step[1:0];
+      if (!keep_q[candidate] && !(issued_q[candidate] && (rsps_q[candidate] == reqs_q[candidate])))
+      begin
+        rsp_ptr = candidate;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,6 +221,7 @@ module mz_hcb_wb (
         issued_q[entry] <= 1'b0;
         rd_err_q[entry] <= 1'b0;
         wr_err_q[entry] <= 1'b0;
+        keep_q[entry]   <= 1'b0;
       end
     end else begin
       if (open_entry) begin
@@ -207,10 +233,15 @@ module mz_hcb_wb (
         issued_q[alloc_ptr_q] <= 1'b0;
         rd_err_q[alloc_ptr_q] <= 1'b0;
         wr_err_q[alloc_ptr_q] <= 1'b0;
+        keep_q[alloc_ptr_q]   <= mz_hcb_wb_open_keep_i;
         alloc_ptr_q           <= alloc_ptr_q + 2'd1;
       end
-      if (beat_fire && mz_hcb_wb_beat_close_i && mz_hcb_wb_beat_final_i) begin
+      if (beat_taken && mz_hcb_wb_beat_close_i && mz_hcb_wb_beat_final_i) begin
         rd_err_q[req_ptr_q] <= mz_hcb_wb_beat_rd_err_i;
+      end
+      if (keep_close) begin
+        issued_q[req_ptr_q] <= 1'b1;
+        req_ptr_q           <= req_ptr_q + 2'd1;
       end
       if (issue) begin
         reqs_q[req_ptr_q] <= reqs_q[req_ptr_q] + 6'd1;

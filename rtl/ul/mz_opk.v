@@ -31,6 +31,7 @@ module mz_opk #(
     input  wire [        NUM_ENGINES*6-1:0] mz_opk_eng_job_i,
     input  wire [        NUM_ENGINES*8-1:0] mz_opk_eng_cb_i,
     input  wire [    NUM_ENGINES*CBP_W-1:0] mz_opk_eng_prm_i,
+    input  wire [          NUM_ENGINES-1:0] mz_opk_sor_done_i,  // pulse: last soft-output request issued
 
     // CODE-BLOCK EVENTS
     input  wire                             mz_opk_wb_valid_i,
@@ -89,6 +90,7 @@ module mz_opk #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                             mz_opk_wrrsp_err_i,
     input  wire                             mz_opk_enc_wrrsp_valid_i,  // rate matcher output, tag and error shared
+    input  wire                             mz_opk_sor_wrrsp_valid_i,  // soft output, tag and error shared
     output wire                             mz_opk_idle_o
 );
 
@@ -152,6 +154,8 @@ module mz_opk #(
   reg  [           15:0] block_beats_q;
   reg                    data_pending_q;  // data request not issued yet
   reg                    data_done_q;     // every data beat handed over
+  reg                    block_soft_q;    // the status record waits for the soft output
+  reg                    soft_done_q;     // SOR has issued the block's last soft-output request
   reg                    cbw_pass_q;
   reg  [            7:0] cbw_iter_q;
   reg                    cbw_fallback_q;
@@ -277,7 +281,8 @@ module mz_opk #(
   // Results are final once the data beats are handed over and the CRC has taken the last bits.
   wire result_ready = (block_state_q == BP_RESULT) && data_done_q && pack_done && res_valid;
   wire skip_status = result_ready && res_aborted;
-  wire status_ready = result_ready && !res_aborted && wb_found;
+  wire soft_ready = !block_soft_q || soft_done_q;
+  wire status_ready = result_ready && !res_aborted && wb_found && soft_ready;
 
   // WRITER STATE
   reg  [            2:0] write_state_q;
@@ -431,6 +436,8 @@ module mz_opk #(
       block_beats_q    <= 16'd0;
       data_pending_q   <= 1'b0;
       data_done_q      <= 1'b0;
+      block_soft_q     <= 1'b0;
+      soft_done_q      <= 1'b0;
       cbw_pass_q       <= 1'b0;
       cbw_iter_q       <= 8'd0;
       cbw_fallback_q   <= 1'b0;
@@ -450,6 +457,8 @@ module mz_opk #(
             block_segment_q  <= chosen_prm[MZ_P_SEG_BITS+:16];
             block_c_q        <= chosen_prm[MZ_P_C+:8];
             block_tb_sel_q   <= chosen_prm[MZ_P_TB_CRC_SEL+:2];
+            block_soft_q     <= chosen_prm[MZ_P_SOFT_EN];
+            soft_done_q      <= mz_opk_sor_done_i[chosen];
             block_state_q    <= BP_SETUP;
           end
         end
@@ -498,6 +507,12 @@ module mz_opk #(
       if (data_last_fire) begin
         data_done_q <= 1'b1;
       end
+
+      // SOR pulses done for an engine only after that engine's hard bits have started, which
+      // needs OPK locked on its block, so the pulse is caught in any locked state.
+      if ((block_state_q != BP_IDLE) && mz_opk_sor_done_i[block_engine_q]) begin
+        soft_done_q <= 1'b1;
+      end
     end
   end
 
@@ -518,13 +533,14 @@ module mz_opk #(
   assign mz_opk_cbw_tbcrc_o    = cbw_tbcrc_q;
 
   // WRITE RESPONSES
-  // Data, status and encoder output errors mark the job. A record's response follows every
+  // Data, status, encoder output and soft output errors mark the job. A record's response follows every
   // response of its job on the same ID, so the mark is complete when the record's response arrives.
   reg  [63:0] job_error_q;
   wire [ 1:0] rsp_kind = mz_opk_wrrsp_tag_i[15:14];
   wire [ 5:0] rsp_job = mz_opk_wrrsp_tag_i[5:0];
   wire [ 2:0] rsp_queue = mz_opk_wrrsp_tag_i[2:0];
-  wire        rsp_block = (mz_opk_wrrsp_valid_i && (rsp_kind != KIND_RECORD)) || mz_opk_enc_wrrsp_valid_i;
+  wire        rsp_block = (mz_opk_wrrsp_valid_i && (rsp_kind != KIND_RECORD)) ||
+      mz_opk_enc_wrrsp_valid_i || mz_opk_sor_wrrsp_valid_i;
   wire        rsp_record = mz_opk_wrrsp_valid_i && (rsp_kind == KIND_RECORD);
   wire [ 5:0] rsp_record_job = record_job_q[rsp_queue];
   wire        rsp_rewrite = rsp_record && !mz_opk_wrrsp_err_i &&

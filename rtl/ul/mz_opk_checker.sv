@@ -31,7 +31,12 @@ module mz_opk_checker #(
     input logic [           63:0] wr_strb,
     input logic                   wr_last,
     input logic                   pack_push,
-    input logic [            3:0] pack_count
+    input logic [            3:0] pack_count,
+    input logic [NUM_ENGINES-1:0] sor_done,
+    input logic                   block_locked,
+    input logic [NUM_ENGINES-1:0] block_engine,  // one-hot
+    input logic                   block_soft,
+    input logic                   soft_done
 );
 
   wire wrreq_fire = wrreq_valid && wrreq_ready;
@@ -131,6 +136,22 @@ module mz_opk_checker #(
       record_valid[wrreq_tag[2:0]] && wrreq_tag[13:3] == 11'd0)
   else mz_check_pkg::fail("opk: a_record_write_of_open_queue");
 
+  // SOFT OUTPUT
+  // The status record of a block with SOFT_EN is requested only after SOR has issued the block's
+  // last soft-output request, and SOR reports that only for the engine OPK is locked on.
+  a_status_after_soft :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrreq_valid && wrreq_tag[15:14] == 2'd1 && block_soft |-> soft_done)
+  else mz_check_pkg::fail("opk: a_status_after_soft");
+
+  a_soft_done_of_locked_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sor_done != '0 |-> block_locked && sor_done == block_engine)
+  else mz_check_pkg::fail($sformatf("opk: a_soft_done_of_locked_engine, done %b", sor_done));
+
+  c_status_waits_for_soft :
+  cover property (@(posedge clk) disable iff (!rst_n) block_soft && !soft_done && res_valid != '0);
+
   a_pack_room :
   assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> pack_count < 4'd4)
   else mz_check_pkg::fail("opk: a_pack_room");
@@ -172,6 +193,11 @@ bind mz_opk mz_opk_checker #(
     .record_valid  (record_valid_q),
     .cpl_done_valid(mz_opk_cpl_done_valid_o),
     .cpl_done_queue(mz_opk_cpl_done_queue_o),
+    .sor_done      (mz_opk_sor_done_i),
+    .block_locked  (block_state_q != BP_IDLE),
+    .block_engine  (NUM_ENGINES'(1) << block_engine_q),
+    .block_soft    (block_soft_q),
+    .soft_done     (soft_done_q),
     .wrreq_valid   (mz_opk_wrreq_valid_o),
     .wrreq_ready   (mz_opk_wrreq_ready_i),
     .wrreq_addr    (mz_opk_wrreq_addr_o),

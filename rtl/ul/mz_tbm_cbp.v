@@ -113,6 +113,8 @@ module mz_tbm_cbp #(
   wire [15:0] tb_crc_bits = (d_tbs > 24'd3824) ? 16'd24 : 16'd16;
   wire        last = (a_cb_q == d_c - 8'd1);
   wire [16:0] stride = ({1'b0, d_ncb} + 17'd63) & ~17'd63;
+  wire [ 7:0] d_ea_count = desc[MZ_D_EA_COUNT+:8];
+  wire [ 7:0] ea_blocks = (a_cb_q < d_ea_count) ? a_cb_q : d_ea_count;  // blocks of EA before this one
 
   reg  [15:0] b_e_q;
   reg  [15:0] b_k0_q;
@@ -145,6 +147,13 @@ module mz_tbm_cbp #(
   reg  [12:0] b_segment_bytes_q;
   reg  [63:0] b_cbs_base_q;
   reg         b_last_q;
+  reg         b_soft_en_q;
+  reg         b_harq_keep_q;
+  reg  [63:0] b_soft_base_q;
+  reg  [15:0] b_ea_q;
+  reg  [15:0] b_eb_q;
+  reg  [ 7:0] b_ea_blocks_q;
+  reg  [ 7:0] b_eb_blocks_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,10 +189,17 @@ module mz_tbm_cbp #(
       b_segment_bytes_q <= 13'd0;
       b_cbs_base_q    <= 64'd0;
       b_last_q        <= 1'b0;
+      b_soft_en_q     <= 1'b0;
+      b_harq_keep_q   <= 1'b0;
+      b_soft_base_q   <= 64'd0;
+      b_ea_q          <= 16'd0;
+      b_eb_q          <= 16'd0;
+      b_ea_blocks_q   <= 8'd0;
+      b_eb_blocks_q   <= 8'd0;
     end else begin
       b_valid_q <= a_valid_q;
       if (a_valid_q) begin
-        b_e_q           <= (a_cb_q < desc[MZ_D_EA_COUNT+:8]) ? desc[MZ_D_EA+:16] : desc[MZ_D_EB+:16];
+        b_e_q           <= (a_cb_q < d_ea_count) ? desc[MZ_D_EA+:16] : desc[MZ_D_EB+:16];
         b_k0_q          <= a_k0_q;
         b_ncb_q         <= d_ncb;
         b_zc_q          <= desc[MZ_D_ZC+:9];
@@ -214,6 +230,13 @@ module mz_tbm_cbp #(
         b_segment_bytes_q <= segment[15:3];
         b_cbs_base_q    <= desc[MZ_D_CBS_ADDR+:64];
         b_last_q        <= last;
+        b_soft_en_q     <= desc[MZ_D_SOFT_EN];
+        b_harq_keep_q   <= desc[MZ_D_HARQ_KEEP];
+        b_soft_base_q   <= desc[MZ_D_IN_ADDR+:64];
+        b_ea_q          <= desc[MZ_D_EA+:16];
+        b_eb_q          <= desc[MZ_D_EB+:16];
+        b_ea_blocks_q   <= ea_blocks;
+        b_eb_blocks_q   <= a_cb_q - ea_blocks;
       end
     end
   end
@@ -223,6 +246,7 @@ module mz_tbm_cbp #(
   // fields carry their bases here and get the offsets added in stage D.
   wire [        24:0] harq_offset = b_cb_q * b_stride_q;
   wire [        20:0] out_offset = b_cb_q * b_segment_bytes_q;
+  wire [        23:0] soft_offset = b_ea_blocks_q * b_ea_q + b_eb_blocks_q * b_eb_q;
   reg  [MZ_CBP_W-1:0] prm;
 
   always @(*) begin
@@ -256,14 +280,19 @@ module mz_tbm_cbp #(
     prm[MZ_P_OUT_ADDR+:64]             = b_out_base_q;
     prm[MZ_P_CBS_ADDR+:64]             = b_cbs_base_q;
     prm[MZ_P_LAST_CB]                  = b_last_q;
+    prm[MZ_P_SOFT_EN]                  = b_soft_en_q;
+    prm[MZ_P_HARQ_KEEP]                = b_harq_keep_q;
+    prm[MZ_P_SOFT_ADDR+:64]            = b_soft_base_q;
   end
 
   reg [MZ_CBP_W-1:0] c_prm_q;
   reg [        24:0] c_harq_offset_q;
   reg [        20:0] c_out_offset_q;
+  reg [        23:0] c_soft_offset_q;
   reg [  HIGH_W-1:0] c_harq_high_q;
   reg [  HIGH_W-1:0] c_out_high_q;
   reg [  HIGH_W-1:0] c_cbs_high_q;
+  reg [  HIGH_W-1:0] c_soft_high_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,18 +300,22 @@ module mz_tbm_cbp #(
       c_prm_q         <= {MZ_CBP_W{1'b0}};
       c_harq_offset_q <= 25'd0;
       c_out_offset_q  <= 21'd0;
+      c_soft_offset_q <= 24'd0;
       c_harq_high_q   <= {HIGH_W{1'b0}};
       c_out_high_q    <= {HIGH_W{1'b0}};
       c_cbs_high_q    <= {HIGH_W{1'b0}};
+      c_soft_high_q   <= {HIGH_W{1'b0}};
     end else begin
       c_valid_q <= b_valid_q;
       if (b_valid_q) begin
         c_prm_q         <= prm;
         c_harq_offset_q <= harq_offset;
         c_out_offset_q  <= out_offset;
+        c_soft_offset_q <= soft_offset;
         c_harq_high_q   <= b_harq_base_q[63:LOW_W] + 1'b1;
         c_out_high_q    <= b_out_base_q[63:LOW_W] + 1'b1;
         c_cbs_high_q    <= b_cbs_base_q[63:LOW_W] + 1'b1;
+        c_soft_high_q   <= b_soft_base_q[63:LOW_W] + 1'b1;
       end
     end
   end
@@ -294,9 +327,11 @@ module mz_tbm_cbp #(
   wire [     LOW_W:0] out_low = {1'b0, c_prm_q[MZ_P_OUT_ADDR+:LOW_W]} + {12'd0, c_out_offset_q};
   wire [        11:0] cbs_offset = {c_prm_q[MZ_P_CB+:8], 4'd0};
   wire [     LOW_W:0] cbs_low = {1'b0, c_prm_q[MZ_P_CBS_ADDR+:LOW_W]} + {21'd0, cbs_offset};
+  wire [     LOW_W:0] soft_low = {1'b0, c_prm_q[MZ_P_SOFT_ADDR+:LOW_W]} + {9'd0, c_soft_offset_q};
   wire [  HIGH_W-1:0] harq_high = c_prm_q[MZ_P_HARQ_ADDR+LOW_W+:HIGH_W];
   wire [  HIGH_W-1:0] out_high = c_prm_q[MZ_P_OUT_ADDR+LOW_W+:HIGH_W];
   wire [  HIGH_W-1:0] cbs_high = c_prm_q[MZ_P_CBS_ADDR+LOW_W+:HIGH_W];
+  wire [  HIGH_W-1:0] soft_high = c_prm_q[MZ_P_SOFT_ADDR+LOW_W+:HIGH_W];
   reg  [MZ_CBP_W-1:0] addressed;
 
   always @(*) begin
@@ -307,6 +342,8 @@ module mz_tbm_cbp #(
     addressed[MZ_P_OUT_ADDR+LOW_W+:HIGH_W]  = out_low[LOW_W] ? c_out_high_q : out_high;
     addressed[MZ_P_CBS_ADDR+:LOW_W]         = cbs_low[LOW_W-1:0];
     addressed[MZ_P_CBS_ADDR+LOW_W+:HIGH_W]  = cbs_low[LOW_W] ? c_cbs_high_q : cbs_high;
+    addressed[MZ_P_SOFT_ADDR+:LOW_W]        = soft_low[LOW_W-1:0];
+    addressed[MZ_P_SOFT_ADDR+LOW_W+:HIGH_W] = soft_low[LOW_W] ? c_soft_high_q : soft_high;
   end
 
   reg [MZ_CBP_W-1:0] d_prm_q;

@@ -8,6 +8,7 @@ module mz_tbm_checker #(
     input logic                 job_valid,
     input logic [          5:0] job_id,
     input logic [          7:0] job_err,
+    input logic [        511:0] job_desc,
     input logic                 cbq_valid,
     input logic                 cbq_ready,
     input logic [          5:0] cbq_job,
@@ -115,6 +116,35 @@ module mz_tbm_checker #(
       cbp_prm[MZ_P_SEG_BITS+:16] <= cbp_prm[MZ_P_KP+:16])
   else mz_check_pkg::fail("tbm: a_cbp_payload");
 
+  // SOFT OUTPUT FIELDS
+  // The soft-output address of block r is summed here block by block from the descriptor.
+  logic [511:0] desc_of_slot[NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (job_valid) begin
+      desc_of_slot[index_of(job_id)] <= job_desc;
+    end
+  end
+
+  function automatic logic [63:0] soft_address(logic [511:0] desc, int unsigned block);
+    logic [63:0] address = desc[MZ_D_IN_ADDR+:64];
+    for (int unsigned earlier = 0; earlier < block; earlier++) begin
+      address += (earlier < desc[MZ_D_EA_COUNT+:8]) ? desc[MZ_D_EA+:16] : desc[MZ_D_EB+:16];
+    end
+    return address;
+  endfunction
+
+  logic [511:0] cbp_desc;
+  assign cbp_desc = desc_of_slot[index_of(cbp_prm[MZ_P_JOB+:6])];
+
+  a_cbp_soft :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbp_valid |-> cbp_prm[MZ_P_SOFT_EN] == cbp_desc[MZ_D_SOFT_EN] &&
+      cbp_prm[MZ_P_HARQ_KEEP] == cbp_desc[MZ_D_HARQ_KEEP] &&
+      cbp_prm[MZ_P_SOFT_ADDR+:64] == soft_address(cbp_desc, cbp_prm[MZ_P_CB+:8]))
+  else mz_check_pkg::fail($sformatf("tbm: a_cbp_soft, block %0d address %h",
+                                    cbp_prm[MZ_P_CB+:8], cbp_prm[MZ_P_SOFT_ADDR+:64]));
+
   a_cbw_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       cbw_valid |-> cbw_cb != 8'hFF && !$isunknown(cbw_tbcrc))
@@ -169,6 +199,7 @@ bind mz_tbm mz_tbm_checker #(
     .job_valid    (mz_tbm_job_valid_i),
     .job_id       (mz_tbm_job_id_i),
     .job_err      (mz_tbm_job_err_i),
+    .job_desc     (mz_tbm_job_desc_i),
     .cbq_valid    (mz_tbm_cbq_valid_i),
     .cbq_ready    (mz_tbm_cbq_ready_o),
     .cbq_job      (mz_tbm_cbq_job_i),
