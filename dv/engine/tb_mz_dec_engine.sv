@@ -2,7 +2,8 @@
 
 module tb_mz_dec_engine #(
     parameter integer LANES  = 384,
-    parameter integer HARQ_W = 8
+    parameter integer HARQ_W = 8,
+    parameter integer LLR_W  = 8
 );
 
   localparam integer WORD_W = LANES * HARQ_W;
@@ -80,6 +81,8 @@ module tb_mz_dec_engine #(
   reg  [       7:0] cmd_td = 8'd0;
   reg  [       2:0] cmd_offset = 3'd0;
   reg  [       6:0] cmd_cover_cols = 7'd0;
+  reg               cmd_soft_en = 1'b0;
+  reg  [      15:0] cmd_ncb = 16'd0;
   reg               abort = 1'b0;
   wire              ib_rd_en;
   wire [       8:0] ib_rd_addr;
@@ -89,6 +92,12 @@ module tb_mz_dec_engine #(
   wire [HB_W-1:0]   hb_data;
   wire [       7:0] hb_nbits;
   wire              hb_last;
+  wire              so_valid;
+  reg               so_ready = 1'b1;
+  wire [     511:0] so_data;
+  wire [      15:0] so_k;
+  wire [       6:0] so_count;
+  wire              so_last;
   wire              res_valid;
   reg               res_ready = 1'b0;
   wire              res_pass;
@@ -107,7 +116,8 @@ module tb_mz_dec_engine #(
 
   mz_dec_engine #(
       .LANES (LANES),
-      .HARQ_W(HARQ_W)
+      .HARQ_W(HARQ_W),
+      .LLR_W (LLR_W)
   ) u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -125,6 +135,8 @@ module tb_mz_dec_engine #(
       .mz_eng_cmd_td_i         (cmd_td),
       .mz_eng_cmd_offset_i     (cmd_offset),
       .mz_eng_cmd_cover_cols_i (cmd_cover_cols),
+      .mz_eng_cmd_soft_en_i    (cmd_soft_en),
+      .mz_eng_cmd_ncb_i        (cmd_ncb),
       .mz_eng_abort_i          (abort),
       .mz_eng_ib_rd_en_o       (ib_rd_en),
       .mz_eng_ib_rd_addr_o     (ib_rd_addr),
@@ -134,6 +146,12 @@ module tb_mz_dec_engine #(
       .mz_eng_hb_data_o        (hb_data),
       .mz_eng_hb_nbits_o       (hb_nbits),
       .mz_eng_hb_last_o        (hb_last),
+      .mz_eng_so_valid_o       (so_valid),
+      .mz_eng_so_ready_i       (so_ready),
+      .mz_eng_so_data_o        (so_data),
+      .mz_eng_so_k_o           (so_k),
+      .mz_eng_so_count_o       (so_count),
+      .mz_eng_so_last_o        (so_last),
       .mz_eng_res_valid_o      (res_valid),
       .mz_eng_res_ready_i      (res_ready),
       .mz_eng_res_pass_o       (res_pass),

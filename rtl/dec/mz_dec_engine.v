@@ -1,7 +1,8 @@
 // Layered LDPC decoder engine: control unit and datapath.
 module mz_dec_engine #(
     parameter integer LANES  = 384,
-    parameter integer HARQ_W = 8
+    parameter integer HARQ_W = 8,
+    parameter integer LLR_W  = 8
 ) (
     input wire clk,
     // The bound checkers sample reset in their disable conditions, which lint sees as a synchronous use.
@@ -24,6 +25,8 @@ module mz_dec_engine #(
     input  wire [ 7:0] mz_eng_cmd_td_i,
     input  wire [ 2:0] mz_eng_cmd_offset_i,
     input  wire [ 6:0] mz_eng_cmd_cover_cols_i,
+    input  wire        mz_eng_cmd_soft_en_i,
+    input  wire [15:0] mz_eng_cmd_ncb_i,
     input  wire        mz_eng_abort_i,
 
     // input buffer
@@ -37,6 +40,14 @@ module mz_dec_engine #(
     output wire [127:0] mz_eng_hb_data_o,
     output wire [  7:0] mz_eng_hb_nbits_o,
     output wire         mz_eng_hb_last_o,
+
+    // soft output
+    output wire         mz_eng_so_valid_o,
+    input  wire         mz_eng_so_ready_i,
+    output wire [511:0] mz_eng_so_data_o,
+    output wire [ 15:0] mz_eng_so_k_o,
+    output wire [  6:0] mz_eng_so_count_o,
+    output wire         mz_eng_so_last_o,
 
     // result
     output wire        mz_eng_res_valid_o,
@@ -261,5 +272,12 @@ module mz_dec_engine #(
   assign mz_eng_hb_data_o = mz_ddp_hb_data;
   assign mz_eng_hb_nbits_o = mz_ddp_hb_nbits;
   assign mz_eng_hb_last_o = mz_ddp_hb_last;
+  assign mz_eng_so_valid_o = 1'b0;
+  assign mz_eng_so_data_o = 512'd0;
+  assign mz_eng_so_k_o = 16'd0;
+  assign mz_eng_so_count_o = 7'd0;
+  assign mz_eng_so_last_o = 1'b0;
+
+  wire unused_soft = |{mz_eng_cmd_soft_en_i, mz_eng_cmd_ncb_i, mz_eng_so_ready_i, LLR_W[0]};
 
 endmodule

@@ -271,6 +271,11 @@ module mz_ldpc_top #(
   wire [   NUM_ENGINES*32-1:0] mz_eng_res_decided_sum;
   wire [      NUM_ENGINES-1:0] unused_eng_iter_start;
   wire [      NUM_ENGINES-1:0] unused_eng_iter_done;
+  wire [      NUM_ENGINES-1:0] unused_eng_so_valid;
+  wire [  NUM_ENGINES*512-1:0] unused_eng_so_data;
+  wire [   NUM_ENGINES*16-1:0] unused_eng_so_k;
+  wire [    NUM_ENGINES*7-1:0] unused_eng_so_count;
+  wire [      NUM_ENGINES-1:0] unused_eng_so_last;
   wire [      NUM_ENGINES-1:0] mz_eng_busy;
 
   // DMA OUTPUTS
@@ -689,7 +694,8 @@ module mz_ldpc_top #(
     for (engine = 0; engine < NUM_ENGINES; engine = engine + 1) begin : g_engine
       mz_dec_engine #(
           .LANES (LANES),
-          .HARQ_W(HARQ_W)
+          .HARQ_W(HARQ_W),
+          .LLR_W (LLR_W)
       ) u_engine (
           .clk                     (clk),
           .rst_n                   (rst_n),
@@ -707,6 +713,8 @@ module mz_ldpc_top #(
           .mz_eng_cmd_td_i         (mz_dsp_eng_cmd_td[engine*8+:8]),
           .mz_eng_cmd_offset_i     (mz_dsp_eng_cmd_offset[engine*3+:3]),
           .mz_eng_cmd_cover_cols_i (mz_dsp_eng_cmd_cover_cols[engine*7+:7]),
+          .mz_eng_cmd_soft_en_i    (1'b0),
+          .mz_eng_cmd_ncb_i        (16'd0),
           .mz_eng_abort_i          (mz_dsp_eng_abort[engine]),
           .mz_eng_ib_rd_en_o       (mz_eng_ib_rd_en[engine]),
           .mz_eng_ib_rd_addr_o     (mz_eng_ib_rd_addr[engine*9+:9]),
@@ -716,6 +724,12 @@ module mz_ldpc_top #(
           .mz_eng_hb_data_o        (mz_eng_hb_data[engine*128+:128]),
           .mz_eng_hb_nbits_o       (mz_eng_hb_nbits[engine*8+:8]),
           .mz_eng_hb_last_o        (mz_eng_hb_last[engine]),
+          .mz_eng_so_valid_o       (unused_eng_so_valid[engine]),
+          .mz_eng_so_ready_i       (1'b1),
+          .mz_eng_so_data_o        (unused_eng_so_data[engine*512+:512]),
+          .mz_eng_so_k_o           (unused_eng_so_k[engine*16+:16]),
+          .mz_eng_so_count_o       (unused_eng_so_count[engine*7+:7]),
+          .mz_eng_so_last_o        (unused_eng_so_last[engine]),
           .mz_eng_res_valid_o      (mz_eng_res_valid[engine]),
           .mz_eng_res_ready_i      (mz_opk_res_ready[engine]),
           .mz_eng_res_pass_o       (mz_eng_res_pass[engine]),
@@ -985,6 +999,7 @@ module mz_ldpc_top #(
   );
 
   wire unused = |{unused_dsp_rx_drop, unused_opk_wr_last, unused_eng_iter_start,
-                  unused_eng_iter_done, mz_dma_wrreq_issued[1:0]};
+                  unused_eng_iter_done, mz_dma_wrreq_issued[1:0], unused_eng_so_valid,
+                  unused_eng_so_data, unused_eng_so_k, unused_eng_so_count, unused_eng_so_last};
 
 endmodule
