@@ -336,7 +336,8 @@ the engine.
      - packed code-block parameters (``mz_defs.vh``, CBP fields): E, k0,
        Ncb, Zc, BG, K', K, Qm, ``NEW_DATA``, ``HARQ_EN``, HARQ area address,
        iteration cap, termination, early decision, offset, ``COVER_COLS``,
-       CRC select, job id and r
+       CRC select, job id and r, ``SOFT_EN``, ``HARQ_KEEP`` and the
+       soft-output address
 
 Code-block events (to TBM)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -472,9 +473,32 @@ The code-block parameters gain ``MZ_P_SOFT_EN``, ``MZ_P_HARQ_KEEP`` and
 ``MZ_P_SOFT_ADDR``, the byte address of the block's soft output, which TBM
 forms as ``IN_ADDR`` plus the E of the blocks before it.
 
+We form that sum without a running total per job. With m = min(r,
+``EA_COUNT``), the offset is m ``EA`` + (r - m) ``EB``, and the two 8 x 16
+products sit in the same pipeline stage as the HARQ and output offsets. The
+address then takes the same carry-select add as the other addresses, so the
+answer does not depend on the order in which blocks are requested.
+
 HCB reads ``MZ_P_HARQ_KEEP``. Such a block opens no hazard entry and makes no
 write request, and its write-back event follows its walk with both error flags
 from the read only. Its first read request still takes the hazard snapshot.
+The block still takes one of the four entries of the write-back queue, so its
+event comes in walk order behind the write-backs opened before it. Its
+combined beats are dropped instead of staged, once the walk before it has all
+its write requests. Responses go to the oldest entry that still owes them, and
+a kept entry never does.
+
+OPK reads ``MZ_P_SOFT_EN`` when it locks on a block and from then on catches
+the ``mz_sor_done_o`` pulse of that engine. The pulse cannot come earlier,
+because the soft readout follows the hard bits, which the engine streams only
+to a locked OPK. An aborted block does not wait. Soft-output write responses
+(``mz_dma_wrrsp_valid[3]``) share the tag and error lines with OPK's own and
+mark the job in the same way.
+
+While ``mz_sor_urgent_o`` is high, a soft-output burst that is ready wins the
+DMA's write arbitration. Such a grant leaves the round-robin turn where it
+was, so the other three clients keep their order. ``STATUS.IDLE`` also waits
+for ``mz_sor_idle_o``, which the top combines with OPK's idle.
 
 Stop and abort
 ~~~~~~~~~~~~~~
@@ -529,7 +553,8 @@ Receive path (DSP, RRC, HCB, pool)
 A HARQ read error can arrive after the walk has already combined earlier
 beats. RRC then walks the block a second time with stored values of zero and
 rewrites the pool buffer and the HARQ area, and the write-back event follows
-all responses of both passes.
+all responses of both passes. A block with ``HARQ_KEEP`` rewrites the pool
+buffer only, and its event follows the second walk.
 
 DMA clients
 ~~~~~~~~~~~

@@ -140,6 +140,8 @@ module mz_ldpc_top #(
   wire [    NUM_ENGINES*8-1:0] mz_dsp_eng_cmd_td;
   wire [    NUM_ENGINES*3-1:0] mz_dsp_eng_cmd_offset;
   wire [    NUM_ENGINES*7-1:0] mz_dsp_eng_cmd_cover_cols;
+  wire [      NUM_ENGINES-1:0] mz_dsp_eng_cmd_soft_en;
+  wire [   NUM_ENGINES*16-1:0] mz_dsp_eng_cmd_ncb;
   wire [      NUM_ENGINES-1:0] mz_dsp_eng_abort;
   wire [ NUM_ENGINES*IB_W-1:0] mz_dsp_eng_ib_rd_data;
   wire [    NUM_ENGINES*6-1:0] mz_dsp_eng_job;
@@ -250,6 +252,20 @@ module mz_ldpc_top #(
   wire                         unused_opk_wr_last;  // the DMA counts beats per request
   wire                         mz_opk_idle;
 
+  // SOFT-OUTPUT RATE MATCHER OUTPUTS
+  wire [      NUM_ENGINES-1:0] mz_sor_so_ready;
+  wire [      NUM_ENGINES-1:0] mz_sor_done;
+  wire                         mz_sor_urgent;
+  wire                         mz_sor_wrreq_valid;
+  wire [                 63:0] mz_sor_wrreq_addr;
+  wire [                 15:0] mz_sor_wrreq_beats;
+  wire [                  3:0] mz_sor_wrreq_id;
+  wire [                 15:0] mz_sor_wrreq_tag;
+  wire                         mz_sor_wr_valid;
+  wire [                511:0] mz_sor_wr_data;
+  wire [                 63:0] mz_sor_wr_strb;
+  wire                         mz_sor_idle;
+
   // ENGINE OUTPUTS
   wire [      NUM_ENGINES-1:0] mz_eng_cmd_ready;
   wire [      NUM_ENGINES-1:0] mz_eng_ib_rd_en;
@@ -271,11 +287,11 @@ module mz_ldpc_top #(
   wire [   NUM_ENGINES*32-1:0] mz_eng_res_decided_sum;
   wire [      NUM_ENGINES-1:0] unused_eng_iter_start;
   wire [      NUM_ENGINES-1:0] unused_eng_iter_done;
-  wire [      NUM_ENGINES-1:0] unused_eng_so_valid;
-  wire [  NUM_ENGINES*512-1:0] unused_eng_so_data;
-  wire [   NUM_ENGINES*16-1:0] unused_eng_so_k;
-  wire [    NUM_ENGINES*7-1:0] unused_eng_so_count;
-  wire [      NUM_ENGINES-1:0] unused_eng_so_last;
+  wire [      NUM_ENGINES-1:0] mz_eng_so_valid;
+  wire [  NUM_ENGINES*512-1:0] mz_eng_so_data;
+  wire [   NUM_ENGINES*16-1:0] mz_eng_so_k;
+  wire [    NUM_ENGINES*7-1:0] mz_eng_so_count;
+  wire [      NUM_ENGINES-1:0] mz_eng_so_last;
   wire [      NUM_ENGINES-1:0] mz_eng_busy;
 
   // DMA OUTPUTS
@@ -284,10 +300,10 @@ module mz_ldpc_top #(
   wire [                511:0] mz_dma_rd_data;
   wire                         mz_dma_rd_err;
   wire                         mz_dma_rd_last;
-  wire [                  2:0] mz_dma_wrreq_ready;
-  wire [                  2:0] mz_dma_wrreq_issued;
-  wire [                  2:0] mz_dma_wr_ready;
-  wire [                  2:0] mz_dma_wrrsp_valid;
+  wire [                  3:0] mz_dma_wrreq_ready;
+  wire [                  3:0] mz_dma_wrreq_issued;
+  wire [                  3:0] mz_dma_wr_ready;
+  wire [                  3:0] mz_dma_wrrsp_valid;
   wire [                 15:0] mz_dma_wrrsp_tag;
   wire                         mz_dma_wrrsp_err;
   wire                         mz_dma_hz_ready;
@@ -429,7 +445,7 @@ module mz_ldpc_top #(
       .mz_jfe_rrc_idle_i      (mz_rrc_idle),
       .mz_jfe_hcb_idle_i      (mz_hcb_idle),
       .mz_jfe_tbm_idle_i      (mz_tbm_idle),
-      .mz_jfe_opk_idle_i      (mz_opk_idle),
+      .mz_jfe_opk_idle_i      (mz_opk_idle && mz_sor_idle),  // output side, SOR included
       .mz_jfe_eng_idle_i      (!(|mz_eng_busy)),
       .mz_jfe_enc_idle_i      (mz_enc_idle),
       .mz_jfe_rmt_idle_i      (mz_rmt_idle)
@@ -503,6 +519,8 @@ module mz_ldpc_top #(
       .mz_dsp_eng_cmd_td_o        (mz_dsp_eng_cmd_td),
       .mz_dsp_eng_cmd_offset_o    (mz_dsp_eng_cmd_offset),
       .mz_dsp_eng_cmd_cover_cols_o(mz_dsp_eng_cmd_cover_cols),
+      .mz_dsp_eng_cmd_soft_en_o   (mz_dsp_eng_cmd_soft_en),
+      .mz_dsp_eng_cmd_ncb_o       (mz_dsp_eng_cmd_ncb),
       .mz_dsp_eng_abort_o         (mz_dsp_eng_abort),
       .mz_dsp_eng_ib_rd_en_i      (mz_eng_ib_rd_en),
       .mz_dsp_eng_ib_rd_addr_i    (mz_eng_ib_rd_addr),
@@ -713,8 +731,8 @@ module mz_ldpc_top #(
           .mz_eng_cmd_td_i         (mz_dsp_eng_cmd_td[engine*8+:8]),
           .mz_eng_cmd_offset_i     (mz_dsp_eng_cmd_offset[engine*3+:3]),
           .mz_eng_cmd_cover_cols_i (mz_dsp_eng_cmd_cover_cols[engine*7+:7]),
-          .mz_eng_cmd_soft_en_i    (1'b0),
-          .mz_eng_cmd_ncb_i        (16'd0),
+          .mz_eng_cmd_soft_en_i    (mz_dsp_eng_cmd_soft_en[engine]),
+          .mz_eng_cmd_ncb_i        (mz_dsp_eng_cmd_ncb[engine*16+:16]),
           .mz_eng_abort_i          (mz_dsp_eng_abort[engine]),
           .mz_eng_ib_rd_en_o       (mz_eng_ib_rd_en[engine]),
           .mz_eng_ib_rd_addr_o     (mz_eng_ib_rd_addr[engine*9+:9]),
@@ -724,12 +742,12 @@ module mz_ldpc_top #(
           .mz_eng_hb_data_o        (mz_eng_hb_data[engine*128+:128]),
           .mz_eng_hb_nbits_o       (mz_eng_hb_nbits[engine*8+:8]),
           .mz_eng_hb_last_o        (mz_eng_hb_last[engine]),
-          .mz_eng_so_valid_o       (unused_eng_so_valid[engine]),
-          .mz_eng_so_ready_i       (1'b1),
-          .mz_eng_so_data_o        (unused_eng_so_data[engine*512+:512]),
-          .mz_eng_so_k_o           (unused_eng_so_k[engine*16+:16]),
-          .mz_eng_so_count_o       (unused_eng_so_count[engine*7+:7]),
-          .mz_eng_so_last_o        (unused_eng_so_last[engine]),
+          .mz_eng_so_valid_o       (mz_eng_so_valid[engine]),
+          .mz_eng_so_ready_i       (mz_sor_so_ready[engine]),
+          .mz_eng_so_data_o        (mz_eng_so_data[engine*512+:512]),
+          .mz_eng_so_k_o           (mz_eng_so_k[engine*16+:16]),
+          .mz_eng_so_count_o       (mz_eng_so_count[engine*7+:7]),
+          .mz_eng_so_last_o        (mz_eng_so_last[engine]),
           .mz_eng_res_valid_o      (mz_eng_res_valid[engine]),
           .mz_eng_res_ready_i      (mz_opk_res_ready[engine]),
           .mz_eng_res_pass_o       (mz_eng_res_pass[engine]),
@@ -776,6 +794,7 @@ module mz_ldpc_top #(
       .mz_opk_eng_job_i        (mz_dsp_eng_job),
       .mz_opk_eng_cb_i         (mz_dsp_eng_cb),
       .mz_opk_eng_prm_i        (mz_dsp_eng_prm),
+      .mz_opk_sor_done_i       (mz_sor_done),
       .mz_opk_wb_valid_i       (mz_hcb_wb_valid),
       .mz_opk_wb_job_i         (mz_hcb_wb_job),
       .mz_opk_wb_cb_i          (mz_hcb_wb_cb),
@@ -822,6 +841,7 @@ module mz_ldpc_top #(
       .mz_opk_wrrsp_tag_i      (mz_dma_wrrsp_tag),
       .mz_opk_wrrsp_err_i      (mz_dma_wrrsp_err),
       .mz_opk_enc_wrrsp_valid_i(mz_dma_wrrsp_valid[2]),
+      .mz_opk_sor_wrrsp_valid_i(mz_dma_wrrsp_valid[3]),
       .mz_opk_idle_o           (mz_opk_idle)
   );
 
@@ -923,6 +943,36 @@ module mz_ldpc_top #(
       .mz_rmt_idle_o         (mz_rmt_idle)
   );
 
+  // SOFT-OUTPUT RATE MATCHER
+  mz_sor #(
+      .NUM_ENGINES(NUM_ENGINES),
+      .CBP_W      (CBP_W)
+  ) u_sor (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mz_sor_so_valid_i    (mz_eng_so_valid),
+      .mz_sor_so_ready_o    (mz_sor_so_ready),
+      .mz_sor_so_data_i     (mz_eng_so_data),
+      .mz_sor_so_k_i        (mz_eng_so_k),
+      .mz_sor_so_count_i    (mz_eng_so_count),
+      .mz_sor_so_last_i     (mz_eng_so_last),
+      .mz_sor_eng_prm_i     (mz_dsp_eng_prm),
+      .mz_sor_done_o        (mz_sor_done),
+      .mz_sor_urgent_o      (mz_sor_urgent),
+      .mz_sor_wrreq_valid_o (mz_sor_wrreq_valid),
+      .mz_sor_wrreq_ready_i (mz_dma_wrreq_ready[3]),
+      .mz_sor_wrreq_addr_o  (mz_sor_wrreq_addr),
+      .mz_sor_wrreq_beats_o (mz_sor_wrreq_beats),
+      .mz_sor_wrreq_id_o    (mz_sor_wrreq_id),
+      .mz_sor_wrreq_tag_o   (mz_sor_wrreq_tag),
+      .mz_sor_wr_valid_o    (mz_sor_wr_valid),
+      .mz_sor_wr_ready_i    (mz_dma_wr_ready[3]),
+      .mz_sor_wr_data_o     (mz_sor_wr_data),
+      .mz_sor_wr_strb_o     (mz_sor_wr_strb),
+      .mz_sor_wrreq_issued_i(mz_dma_wrreq_issued[3]),
+      .mz_sor_idle_o        (mz_sor_idle)
+  );
+
   // DMA
   mz_dma #(
       .NUM_ENGINES(NUM_ENGINES)
@@ -940,21 +990,30 @@ module mz_ldpc_top #(
       .mz_dma_rd_data_o     (mz_dma_rd_data),
       .mz_dma_rd_err_o      (mz_dma_rd_err),
       .mz_dma_rd_last_o     (mz_dma_rd_last),
-      .mz_dma_wrreq_valid_i ({mz_rmt_wrreq_valid, mz_opk_wrreq_valid, mz_hcb_wrreq_valid}),
+      .mz_dma_wrreq_valid_i ({
+        mz_sor_wrreq_valid, mz_rmt_wrreq_valid, mz_opk_wrreq_valid, mz_hcb_wrreq_valid
+      }),
       .mz_dma_wrreq_ready_o (mz_dma_wrreq_ready),
-      .mz_dma_wrreq_addr_i  ({mz_rmt_wrreq_addr, mz_opk_wrreq_addr, mz_hcb_wrreq_addr}),
-      .mz_dma_wrreq_beats_i ({mz_rmt_wrreq_beats, mz_opk_wrreq_beats, mz_hcb_wrreq_beats}),
-      .mz_dma_wrreq_id_i    ({mz_rmt_wrreq_id, mz_opk_wrreq_id, mz_hcb_wrreq_id}),
-      .mz_dma_wrreq_tag_i   ({mz_rmt_wrreq_tag, mz_opk_wrreq_tag, mz_hcb_wrreq_tag}),
-      .mz_dma_wrreq_last_i  ({2'b00, mz_hcb_wrreq_last}),
+      .mz_dma_wrreq_addr_i  ({
+        mz_sor_wrreq_addr, mz_rmt_wrreq_addr, mz_opk_wrreq_addr, mz_hcb_wrreq_addr
+      }),
+      .mz_dma_wrreq_beats_i ({
+        mz_sor_wrreq_beats, mz_rmt_wrreq_beats, mz_opk_wrreq_beats, mz_hcb_wrreq_beats
+      }),
+      .mz_dma_wrreq_id_i    ({mz_sor_wrreq_id, mz_rmt_wrreq_id, mz_opk_wrreq_id, mz_hcb_wrreq_id}),
+      .mz_dma_wrreq_tag_i   ({
+        mz_sor_wrreq_tag, mz_rmt_wrreq_tag, mz_opk_wrreq_tag, mz_hcb_wrreq_tag
+      }),
+      .mz_dma_wrreq_last_i  ({3'b000, mz_hcb_wrreq_last}),
       .mz_dma_wrreq_issued_o(mz_dma_wrreq_issued),
-      .mz_dma_wr_valid_i    ({mz_rmt_wr_valid, mz_opk_wr_valid, mz_hcb_wr_valid}),
+      .mz_dma_wr_valid_i    ({mz_sor_wr_valid, mz_rmt_wr_valid, mz_opk_wr_valid, mz_hcb_wr_valid}),
       .mz_dma_wr_ready_o    (mz_dma_wr_ready),
-      .mz_dma_wr_data_i     ({mz_rmt_wr_data, mz_opk_wr_data, mz_hcb_wr_data}),
-      .mz_dma_wr_strb_i     ({mz_rmt_wr_strb, mz_opk_wr_strb, mz_hcb_wr_strb}),
+      .mz_dma_wr_data_i     ({mz_sor_wr_data, mz_rmt_wr_data, mz_opk_wr_data, mz_hcb_wr_data}),
+      .mz_dma_wr_strb_i     ({mz_sor_wr_strb, mz_rmt_wr_strb, mz_opk_wr_strb, mz_hcb_wr_strb}),
       .mz_dma_wrrsp_valid_o (mz_dma_wrrsp_valid),
       .mz_dma_wrrsp_tag_o   (mz_dma_wrrsp_tag),
       .mz_dma_wrrsp_err_o   (mz_dma_wrrsp_err),
+      .mz_dma_wr_urgent_i   (mz_sor_urgent),
       .mz_dma_hz_valid_i    (mz_hcb_hz_valid),
       .mz_dma_hz_ready_o    (mz_dma_hz_ready),
       .mz_dma_hz_addr_i     (mz_hcb_hz_addr),
@@ -999,7 +1058,6 @@ module mz_ldpc_top #(
   );
 
   wire unused = |{unused_dsp_rx_drop, unused_opk_wr_last, unused_eng_iter_start,
-                  unused_eng_iter_done, mz_dma_wrreq_issued[1:0], unused_eng_so_valid,
-                  unused_eng_so_data, unused_eng_so_k, unused_eng_so_count, unused_eng_so_last};
+                  unused_eng_iter_done, mz_dma_wrreq_issued[1:0]};
 
 endmodule

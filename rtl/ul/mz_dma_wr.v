@@ -58,7 +58,7 @@ module mz_dma_wr #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [1:0] HZ_CLIENT = 2'd0;  // HARQ write-back
-  localparam [1:0] URGENT_CLIENT = CLIENTS - 1;  // soft output
+  localparam [1:0] URGENT_CLIENT = 2'd3;  // soft output, the last client
   localparam TAG_W = 16;
   localparam ID_W = MZ_AXI_ID_W;
   localparam SIDE_W = ID_W + TAG_W + 1;
