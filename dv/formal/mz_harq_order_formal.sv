@@ -265,6 +265,7 @@ module mz_harq_order_formal (
   wire [15:0] pf_tag = {2'b00, pf_prm[MZ_P_JOB+:6], pf_prm[MZ_P_CB+:8]};
   wire        pf_harq = pf_prm[MZ_P_HARQ_EN];
   wire        pf_prefetch = pf_harq && !pf_prm[MZ_P_NEW_DATA] && (pf_prm[MZ_P_NCB+:16] != 16'd0);
+  wire        pf_writes = pf_harq && !pf_prm[MZ_P_HARQ_KEEP];  // a kept block writes nothing back
 
   // TRACKED BLOCK
   // One HARQ block, chosen by its tag, which no other block in the trace uses.
@@ -303,7 +304,7 @@ module mz_harq_order_formal (
       owed_q <= owed_q + {1'b0, pf_fire && pf_prefetch} - {1'b0, first_fire};
       if (pf_fire && pf_tag == track_tag) begin
         track_seen_q  <= 1'b1;
-        track_harq_q  <= pf_harq;
+        track_harq_q  <= pf_writes;
         track_ahead_q <= owed_q - {1'b0, first_fire} + {1'b0, pf_prefetch};
       end else if (first_fire && track_ahead_q != 2'd0) begin
         track_ahead_q <= track_ahead_q - 2'd1;
@@ -369,7 +370,7 @@ module mz_harq_order_formal (
         assert(owed_q == track_ahead_q);
         assert(probe_rrc_state == ST_RECV || probe_rrc_state == ST_FLUSH ||
                probe_rrc_state == ST_WSTART);
-        assert(pf_tag == track_tag && pf_harq == track_harq_q);
+        assert(pf_tag == track_tag && pf_writes == track_harq_q);
       end
     end
   end

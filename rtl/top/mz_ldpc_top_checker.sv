@@ -71,9 +71,9 @@ module mz_ldpc_top_checker #(
 
     // RATE MATCHER OUTPUT AND ITS COMPLETION (inside the block)
     input logic         mz_rmt_wrreq_valid,
-    input logic [  2:0] mz_dma_wrreq_ready,
+    input logic [  3:0] mz_dma_wrreq_ready,
     input logic [ 15:0] mz_rmt_wrreq_tag,
-    input logic [  2:0] mz_dma_wrreq_issued,
+    input logic [  3:0] mz_dma_wrreq_issued,
     input logic         mz_rmt_done_valid,
     input logic         mz_jfe_enc_done_ready,
     input logic [  5:0] mz_rmt_done_job,
@@ -81,7 +81,7 @@ module mz_ldpc_top_checker #(
     // HARQ PREFETCH AND WRITE-BACK (inside the block)
     input logic         mz_rrc_pf_valid,
     input logic         mz_hcb_pf_ready,
-    input logic [399:0] mz_rrc_pf_prm,
+    input logic [463:0] mz_rrc_pf_prm,
     input logic         mz_hcb_rdreq_valid,
     input logic [  2:0] mz_dma_rdreq_ready,
     input logic [ 63:0] mz_hcb_rdreq_addr,
@@ -90,7 +90,7 @@ module mz_ldpc_top_checker #(
     input logic         mz_hcb_wrreq_valid,
     input logic [ 15:0] mz_hcb_wrreq_tag,
     input logic         mz_hcb_wrreq_last,
-    input logic [  2:0] mz_dma_wrrsp_valid,
+    input logic [  3:0] mz_dma_wrrsp_valid,
     input logic [ 15:0] mz_dma_wrrsp_tag
 );
 
@@ -398,7 +398,8 @@ module mz_ldpc_top_checker #(
   // Every block passes the prefetch handshake in stream order, HARQ or not, and its write-back is
   // pending from then until the response of its last write request. When a block's first
   // prefetch request is taken, each earlier pending write-back overlapping the block's area must
-  // hold an open hazard entry with its tag, or the read could pass the write.
+  // hold an open hazard entry with its tag, or the read could pass the write. A block with
+  // HARQ_KEEP writes nothing back, so it is never pending.
   localparam int HARQ_WRITE_CLIENT = 0;
   localparam int HARQ_READ_CLIENT = 1;
 
@@ -491,7 +492,7 @@ module mz_ldpc_top_checker #(
       end
 
       if (mz_rrc_pf_valid && mz_hcb_pf_ready) begin
-        if (pf_harq) begin
+        if (pf_harq && !mz_rrc_pf_prm[MZ_P_HARQ_KEEP]) begin
           harq_block_t block;
           block.serial = harq_serial;
           block.tag    = int'(pf_tag);
