@@ -117,9 +117,18 @@ module mz_opk #(
   localparam [2:0] WS_BEAT = 3'd2;
   localparam [2:0] WS_DATA = 3'd3;
 
+  // SOFT BLOCKS LEFT PENDING
+  // A block with SOFT_EN is left after its hard bits until its result is valid and SOR has
+  // issued its last soft-output request. Its job, index and parameters stay on the engine.
+  reg  [NUM_ENGINES-1:0] soft_pending_q;
+  reg  [NUM_ENGINES-1:0] soft_seen_q;  // sticky SOR done of the engine's block
+  reg  [           23:0] soft_crc_q   [0:NUM_ENGINES-1];
+  wire [NUM_ENGINES-1:0] soft_return = soft_pending_q & soft_seen_q & mz_opk_res_valid_i;
+
   // ENGINE CHOICE
   // A block is taken from the engine whose block has the lowest queue, then the lowest engine.
-  wire [NUM_ENGINES-1:0] candidate = mz_opk_hb_valid_i | (mz_opk_res_valid_i & mz_opk_res_aborted_i);
+  wire [NUM_ENGINES-1:0] candidate = mz_opk_hb_valid_i | (mz_opk_res_valid_i & mz_opk_res_aborted_i) |
+      soft_return;
   reg  [      ENG_W-1:0] chosen;
   reg                    chosen_valid;
   reg  [            3:0] best_key;
@@ -155,7 +164,7 @@ module mz_opk #(
   reg                    data_pending_q;  // data request not issued yet
   reg                    data_done_q;     // every data beat handed over
   reg                    block_soft_q;    // the status record waits for the soft output
-  reg                    soft_done_q;     // SOR has issued the block's last soft-output request
+  reg                    block_return_q;  // back for the status record of a pending block
   reg                    cbw_pass_q;
   reg  [            7:0] cbw_iter_q;
   reg                    cbw_fallback_q;
@@ -281,8 +290,11 @@ module mz_opk #(
   // Results are final once the data beats are handed over and the CRC has taken the last bits.
   wire result_ready = (block_state_q == BP_RESULT) && data_done_q && pack_done && res_valid;
   wire skip_status = result_ready && res_aborted;
-  wire soft_ready = !block_soft_q || soft_done_q;
+  wire soft_done = soft_seen_q[block_engine_q];
+  wire soft_ready = !block_soft_q || soft_done;
   wire status_ready = result_ready && !res_aborted && wb_found && soft_ready;
+  wire soft_leave = (block_state_q == BP_RESULT) && data_done_q && pack_done && block_soft_q &&
+      !(res_valid && (res_aborted || soft_done));
 
   // WRITER STATE
   reg  [            2:0] write_state_q;
@@ -437,7 +449,7 @@ module mz_opk #(
       data_pending_q   <= 1'b0;
       data_done_q      <= 1'b0;
       block_soft_q     <= 1'b0;
-      soft_done_q      <= 1'b0;
+      block_return_q   <= 1'b0;
       cbw_pass_q       <= 1'b0;
       cbw_iter_q       <= 8'd0;
       cbw_fallback_q   <= 1'b0;
@@ -448,7 +460,7 @@ module mz_opk #(
         BP_IDLE: begin
           if (chosen_valid) begin
             block_engine_q   <= chosen;
-            block_stream_q   <= mz_opk_hb_valid_i[chosen];
+            block_stream_q   <= mz_opk_hb_valid_i[chosen] && !soft_return[chosen];
             block_job_q      <= mz_opk_eng_job_i[chosen*6+:6];
             block_cb_q       <= mz_opk_eng_cb_i[chosen*8+:8];
             block_out_addr_q <= chosen_prm[MZ_P_OUT_ADDR+:64];
@@ -458,7 +470,7 @@ module mz_opk #(
             block_c_q        <= chosen_prm[MZ_P_C+:8];
             block_tb_sel_q   <= chosen_prm[MZ_P_TB_CRC_SEL+:2];
             block_soft_q     <= chosen_prm[MZ_P_SOFT_EN];
-            soft_done_q      <= mz_opk_sor_done_i[chosen];
+            block_return_q   <= soft_return[chosen];
             block_state_q    <= BP_SETUP;
           end
         end
@@ -474,7 +486,9 @@ module mz_opk #(
           end
         end
         BP_RESULT: begin
-          if (skip_status) begin
+          if (soft_leave) begin
+            block_state_q <= BP_IDLE;
+          end else if (skip_status) begin
             cbw_pass_q     <= 1'b0;
             cbw_iter_q     <= res_iter;
             cbw_fallback_q <= res_fallback;
@@ -491,7 +505,8 @@ module mz_opk #(
             cbw_iter_q     <= res_iter;
             cbw_fallback_q <= res_fallback;
             cbw_aborted_q  <= 1'b0;
-            cbw_tbcrc_q    <= (block_c_q == 8'd1) ? res_crc : pack_crc;
+            cbw_tbcrc_q    <= (block_c_q == 8'd1) ? res_crc :
+                block_return_q ? soft_crc_q[block_engine_q] : pack_crc;
             block_state_q  <= BP_WRITTEN;
           end
         end
@@ -507,11 +522,36 @@ module mz_opk #(
       if (data_last_fire) begin
         data_done_q <= 1'b1;
       end
+    end
+  end
 
-      // SOR pulses done for an engine only after that engine's hard bits have started, which
-      // needs OPK locked on its block, so the pulse is caught in any locked state.
-      if ((block_state_q != BP_IDLE) && mz_opk_sor_done_i[block_engine_q]) begin
-        soft_done_q <= 1'b1;
+  // PENDING STATE PER ENGINE
+  // A returning block skips the stream, so its data counts as done. The done pulse of a block
+  // comes after its hard bits and before its result is taken, so clearing the sticky flag at
+  // the result keeps it to one block.
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_pending_q <= {NUM_ENGINES{1'b0}};
+      soft_seen_q    <= {NUM_ENGINES{1'b0}};
+      for (slot = 0; slot < NUM_ENGINES; slot = slot + 1) begin
+        soft_crc_q[slot] <= 24'd0;
+      end
+    end else begin
+      for (slot = 0; slot < NUM_ENGINES; slot = slot + 1) begin
+        if (mz_opk_res_valid_i[slot] && mz_opk_res_ready_o[slot]) begin
+          soft_seen_q[slot] <= 1'b0;
+        end else if (mz_opk_sor_done_i[slot]) begin
+          soft_seen_q[slot] <= 1'b1;
+        end
+      end
+      if (soft_leave) begin
+        soft_pending_q[block_engine_q] <= 1'b1;
+        soft_crc_q[block_engine_q]     <= pack_crc;
+      end
+      if ((block_state_q == BP_IDLE) && chosen_valid && soft_return[chosen]) begin
+        soft_pending_q[chosen] <= 1'b0;
       end
     end
   end
@@ -609,7 +649,7 @@ module mz_opk #(
     end
   endgenerate
 
-  assign mz_opk_idle_o = (block_state_q == BP_IDLE) && write_idle && pack_idle &&
+  assign mz_opk_idle_o = (block_state_q == BP_IDLE) && !(|soft_pending_q) && write_idle && pack_idle &&
       !(|record_valid_q) && !mz_opk_wrreq_valid_o && !mz_opk_cpl_done_valid_o;
 
 endmodule

@@ -36,7 +36,8 @@ module mz_opk_checker #(
     input logic                   block_locked,
     input logic [NUM_ENGINES-1:0] block_engine,  // one-hot
     input logic                   block_soft,
-    input logic                   soft_done
+    input logic                   soft_done,
+    input logic [NUM_ENGINES-1:0] soft_pending
 );
 
   wire wrreq_fire = wrreq_valid && wrreq_ready;
@@ -138,19 +139,20 @@ module mz_opk_checker #(
 
   // SOFT OUTPUT
   // The status record of a block with SOFT_EN is requested only after SOR has issued the block's
-  // last soft-output request, and SOR reports that only for the engine OPK is locked on.
+  // last soft-output request. SOR reports that only for an engine whose hard bits OPK has taken,
+  // so the engine is the locked one or has its block pending.
   a_status_after_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
       wrreq_valid && wrreq_tag[15:14] == 2'd1 && block_soft |-> soft_done)
   else mz_check_pkg::fail("opk: a_status_after_soft");
 
-  a_soft_done_of_locked_engine :
+  a_soft_done_after_hard_bits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sor_done != '0 |-> block_locked && sor_done == block_engine)
-  else mz_check_pkg::fail($sformatf("opk: a_soft_done_of_locked_engine, done %b", sor_done));
+      (sor_done & ~soft_pending & ~(block_locked ? block_engine : '0)) == '0)
+  else mz_check_pkg::fail($sformatf("opk: a_soft_done_after_hard_bits, done %b", sor_done));
 
-  c_status_waits_for_soft :
-  cover property (@(posedge clk) disable iff (!rst_n) block_soft && !soft_done && res_valid != '0);
+  c_soft_block_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_pending != '0 && hb_ready != '0);
 
   a_pack_room :
   assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> pack_count < 4'd4)
@@ -197,7 +199,8 @@ bind mz_opk mz_opk_checker #(
     .block_locked  (block_state_q != BP_IDLE),
     .block_engine  (NUM_ENGINES'(1) << block_engine_q),
     .block_soft    (block_soft_q),
-    .soft_done     (soft_done_q),
+    .soft_done     (soft_done),
+    .soft_pending  (soft_pending_q),
     .wrreq_valid   (mz_opk_wrreq_valid_o),
     .wrreq_ready   (mz_opk_wrreq_ready_i),
     .wrreq_addr    (mz_opk_wrreq_addr_o),
