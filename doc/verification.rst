@@ -112,7 +112,9 @@ Unit testbenches
    * - ``dv/dma`` (``dma_outstanding``)
      - the DMA alone against a memory with random latency and ID reordering:
        32 reads and 16 writes outstanding and never more, every beat checked,
-       hazard holds against one and two open entries
+       hazard holds against one and two open entries, four write clients with
+       the soft output's urgent level high a quarter of the time and at least
+       one urgent burst granted ahead of another client
 
 Top-level testbench
 -------------------
@@ -695,8 +697,8 @@ simulations.
      - the block sequence of ``mz_rrc``, ``mz_hcb`` and ``mz_dma_hz`` with 3
        entries
      - when a block's first prefetch request is taken, the write-back of every
-       earlier HARQ block has an open hazard entry with its tag until its last
-       write request is answered
+       earlier HARQ block without ``HARQ_KEEP`` has an open hazard entry with
+       its tag until its last write request is answered
      - unbounded (k-induction, 2)
    * - ``formal_jfe``
      - ``mz_jfe`` with 2 jobs per queue, software writing the global
@@ -764,9 +766,10 @@ than the bound needed at depth 12:
 - A request starts at beat 0, 62 or 63 of its page. With at most three beats
   only a start on the last two beats splits the request, and a start below
   62 gives the same bursts as beat 0 and differs only in the AW address.
-- The packer and the rate matcher use IDs 0 and 1 only, and HARQ write-back
-  ID 8. This keeps one ID shared by two clients and one that is not. The
-  burst FIFOs of IDs 2 to 7 are the same RTL as those of 0 and 1.
+- The packer, the rate matcher and the soft output use IDs 0 and 1 only, and
+  HARQ write-back ID 8. This keeps one ID shared by several clients and one
+  that is not. The burst FIFOs of IDs 2 to 7 are the same RTL as those of 0
+  and 1. The soft output's urgent level is free.
 
 With all three, ``make check-formal_dma_wr_responses`` passed in 517 s, of
 which 124 s were processor time, and ``make check-formal_dma_wr_reach`` in
@@ -796,7 +799,9 @@ loaded machine, so it is not a row of ``formal_faults``, which keeps one fault
 for each proof.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
-the previous walk has closed, and the DMA side is free.
+the previous walk has closed, a walk's beats come only while a block opened
+with HARQ write-back has not had its final close, and the DMA side is free.
+The keep flag of an opened block is free.
 
 ``formal_harq_order`` checks the order that the hazard snapshot relies on. The
 property is stronger than the one needed, because it leaves out the overlap
