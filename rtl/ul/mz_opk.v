@@ -539,19 +539,20 @@ module mz_opk #(
         soft_crc_q[slot] <= 24'd0;
       end
     end else begin
-      for (slot = 0; slot < NUM_ENGINES; slot = slot + 1) begin
-        if (mz_opk_res_valid_i[slot] && mz_opk_res_ready_o[slot]) begin
-          soft_seen_q[slot] <= 1'b0;
-        end else if (mz_opk_sor_done_i[slot]) begin
-          soft_seen_q[slot] <= 1'b1;
-        end
-      end
       if (soft_leave) begin
         soft_pending_q[block_engine_q] <= 1'b1;
         soft_crc_q[block_engine_q]     <= pack_crc;
       end
       if ((block_state_q == BP_IDLE) && chosen_valid && soft_return[chosen]) begin
         soft_pending_q[chosen] <= 1'b0;
+      end
+      for (slot = 0; slot < NUM_ENGINES; slot = slot + 1) begin
+        if (mz_opk_res_valid_i[slot] && mz_opk_res_ready_o[slot]) begin
+          soft_seen_q[slot]    <= 1'b0;
+          soft_pending_q[slot] <= 1'b0;
+        end else if (mz_opk_sor_done_i[slot]) begin
+          soft_seen_q[slot] <= 1'b1;
+        end
       end
     end
   end
