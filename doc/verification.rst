@@ -799,9 +799,8 @@ loaded machine, so it is not a row of ``formal_faults``, which keeps one fault
 for each proof.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
-the previous walk has closed, a walk's beats come only while a block opened
-with HARQ write-back has not had its final close, and the DMA side is free.
-The keep flag of an opened block is free.
+the previous walk has closed, and the DMA side and the keep flag of an opened
+block are free.
 
 ``formal_harq_order`` checks the order that the hazard snapshot relies on. The
 property is stronger than the one needed, because it leaves out the overlap

@@ -113,24 +113,9 @@ module mz_hcb_wb_formal (
     end
   end
 
-  // A walk's beats come only after its block has opened with HARQ write-back, and a block stays
-  // open over a repeated walk until its final close.
-  reg [2:0] walks_due_q;
-  wire      open_fire = open_valid && open_ready && open_harq;
-  wire      walk_final = beat_fire && beat_close && beat_final;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walks_due_q <= 3'd0;
-    end else begin
-      walks_due_q <= walks_due_q + {2'd0, open_fire} - {2'd0, walk_final};
-    end
-  end
-
   always @(*) begin
     if (beat_valid) begin
       assume(beat_first == !in_walk_q);
-      assume(walks_due_q != 3'd0);
     end
   end
 

@@ -106,8 +106,10 @@ module mz_hcb_wb (
 
   // KEPT WALKS
   // Beats of a block with keep are dropped here. They wait like any beat until the walk before
-  // has all its requests, so that the request pointer names the block they belong to.
-  wire       keep_walk = keep_q[req_ptr_q];
+  // has all its requests, so that the request pointer names the block they belong to. The flag
+  // is held from the first beat, so an entry opened during the walk cannot change it.
+  reg        walk_keep_q;
+  wire       keep_walk = mz_hcb_wb_beat_first_i ? keep_q[req_ptr_q] : walk_keep_q;
 
   assign mz_hcb_wb_beat_ready_o = keep_walk ? !closed_q : (stage_ready && take_beat);
 
@@ -148,6 +150,7 @@ module mz_hcb_wb (
       unreq_offset_q          <= 16'd0;
       req_addr_q              <= 64'd0;
       settle_q                <= 1'b0;
+      walk_keep_q             <= 1'b0;
       closed_q                <= 1'b0;
       final_q                 <= 1'b0;
       mz_hcb_wb_wrreq_valid_o <= 1'b0;
@@ -162,6 +165,9 @@ module mz_hcb_wb (
       // in two cycles running, so the registered address sum is always current at an issue.
       req_addr_q <= {low_sum[16] ? addr_next_q[req_ptr_q] : req_base[63:16], low_sum[15:0]};
       settle_q   <= beat_fire && mz_hcb_wb_beat_first_i;
+      if (beat_taken && mz_hcb_wb_beat_first_i) begin
+        walk_keep_q <= keep_walk;
+      end
       if (beat_fire && mz_hcb_wb_beat_first_i) begin
         unreq_offset_q <= 16'd0;
       end else if (issue) begin
