@@ -501,7 +501,8 @@ the engine.
      - packed code-block parameters (``mz_defs.vh``, CBP fields): E, k0,
        Ncb, Zc, BG, K', K, Qm, ``NEW_DATA``, ``HARQ_EN``, HARQ area address,
        iteration cap, termination, early decision, offset, ``COVER_COLS``,
-       CRC select, job id and r
+       CRC select, job id and r, ``SOFT_EN``, ``HARQ_KEEP`` and the
+       soft-output address
 
 Code-block events (to TBM)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,10 +638,37 @@ The code-block parameters gain ``MZ_P_SOFT_EN``, ``MZ_P_HARQ_KEEP`` and
 ``MZ_P_SOFT_ADDR``, the byte address of the block's soft output, which TBM
 forms as ``IN_ADDR`` plus the E of the blocks before it.
 
+We form that sum without a running total per job. With m = min(r,
+``EA_COUNT``), the offset is m ``EA`` + (r - m) ``EB``, and the two 8 x 16
+products sit in the same pipeline stage as the HARQ and output offsets. The
+address then takes the same carry-select add as the other addresses, so the
+answer does not depend on the order in which blocks are requested.
+
 HCB reads ``MZ_P_HARQ_KEEP``. Such a block opens no hazard entry, stages no
 beats and makes no write request, and its write-back event follows its walk
 with the read error flag only. Its first read request still takes the hazard
-snapshot.
+snapshot. The block still takes one of the four entries of the write-back
+queue, so its event comes in walk order behind the write-backs opened before
+it. Its combined beats are dropped once the walk before it has all its write
+requests. Responses go to the oldest entry that still owes them, and a kept
+entry never does.
+
+OPK keeps per engine a pending flag, the partial CRC of the block's hard bits
+and a sticky ``done``, which is set by the engine's ``mz_sor_done_o`` pulse
+and cleared when OPK takes the engine's result. A block with ``MZ_P_SOFT_EN``
+whose hard bits are written, and whose result or ``done`` is still missing,
+is left pending. An engine that is pending, has its result valid and has seen
+``done`` competes for OPK with the engines offering hard bits, by queue and
+then engine, and OPK then goes straight to the block's status record. The
+job, index and status address come back from the engine's own parameters,
+which DSP holds until the result is taken. Soft-output write responses
+(``mz_dma_wrrsp_valid[3]``) share the tag and error lines with OPK's own and
+mark the job in the same way.
+
+While ``mz_sor_urgent_o`` is high, a soft-output burst that is ready wins the
+DMA's write arbitration. Such a grant leaves the round-robin turn where it
+was, so the other three clients keep their order. ``STATUS.IDLE`` also waits
+for ``mz_sor_idle_o``, which the top combines with OPK's idle.
 
 Stop and abort
 ~~~~~~~~~~~~~~
@@ -695,7 +723,8 @@ Receive path (DSP, RRC, HCB, pool)
 A HARQ read error can arrive after the walk has already combined earlier
 beats. RRC then walks the block a second time with stored values of zero and
 rewrites the pool buffer and the HARQ area, and the write-back event follows
-all responses of both passes.
+all responses of both passes. A block with ``HARQ_KEEP`` rewrites the pool
+buffer only, and its event follows the second walk.
 
 DMA clients
 ~~~~~~~~~~~
