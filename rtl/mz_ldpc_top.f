@@ -22,6 +22,7 @@ rtl/ul/mz_rrc_tps.v
 rtl/ul/mz_rrc_rot.v
 rtl/ul/mz_rrc_walk.v
 rtl/ul/mz_rrc_pack.v
+rtl/ul/mz_sor.v
 rtl/ul/mz_hcb.v
 rtl/ul/mz_hcb_pf.v
 rtl/ul/mz_hcb_wb.v
