@@ -23,6 +23,10 @@ rtl/ul/mz_rrc_rot.v
 rtl/ul/mz_rrc_walk.v
 rtl/ul/mz_rrc_pack.v
 rtl/ul/mz_sor.v
+rtl/ul/mz_sor_walk.v
+rtl/ul/mz_sor_buf.v
+rtl/ul/mz_sor_tps.v
+rtl/ul/mz_sor_pack.v
 rtl/ul/mz_hcb.v
 rtl/ul/mz_hcb_pf.v
 rtl/ul/mz_hcb_wb.v

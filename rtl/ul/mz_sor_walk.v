@@ -1,0 +1,336 @@
+// Selection walk of soft-readout chunks into runs of e-indices, one run per cycle.
+module mz_sor_walk (
+    input  wire         clk,
+    input  wire         rst_n,
+    // BLOCK
+    input  wire         mz_sor_walk_start_i,
+    input  wire [ 15:0] mz_sor_walk_e_i,
+    input  wire [ 15:0] mz_sor_walk_k0_i,
+    input  wire [ 15:0] mz_sor_walk_ncb_i,
+    input  wire [ 15:0] mz_sor_walk_kp_i,
+    input  wire [ 15:0] mz_sor_walk_k_i,
+    input  wire [  8:0] mz_sor_walk_zc_i,
+    output wire         mz_sor_walk_done_o,    // with the last buffer write
+    output wire         mz_sor_walk_idle_o,
+    // CHUNKS OF THE WALKED ENGINE
+    input  wire         mz_sor_walk_so_valid_i,
+    output wire         mz_sor_walk_so_ready_o,
+    input  wire [511:0] mz_sor_walk_so_data_i,
+    input  wire [ 15:0] mz_sor_walk_so_k_i,
+    input  wire [  6:0] mz_sor_walk_so_count_i,
+    input  wire         mz_sor_walk_so_last_i,
+    // TRANSMIT BUFFER WRITE
+    output wire         mz_sor_walk_wr_en_o,
+    output wire [ 14:0] mz_sor_walk_wr_start_o,  // e-index of the run start
+    output wire [ 63:0] mz_sor_walk_wr_mask_o,   // RAM lanes written
+    output wire [511:0] mz_sor_walk_wr_data_o    // run rotated onto RAM lanes
+);
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_SETUP1 = 2'd1;
+  localparam [1:0] ST_SETUP2 = 2'd2;
+  localparam [1:0] ST_RUN = 2'd3;
+
+  // BLOCK CONSTANTS
+  reg [1:0] state_q;
+  reg last_taken_q;
+  reg [15:0] e_q;
+  reg [15:0] k0_q;
+  reg [15:0] ncb_q;
+  reg [15:0] kp_q;
+  reg [15:0] k_q;
+  reg [8:0] zc_q;
+  reg [15:0] fstart_q;  // first filler position, clipped to Ncb
+  reg [15:0] fend_q;  // one past the last filler position, clipped to Ncb
+  reg [15:0] filler_q;
+  reg [15:0] nonfill_q;  // L_nf
+  reg [15:0] base_q;  // non-filler positions below k0
+  reg signed [17:0] e_minus_nf_q;
+  reg [15:0] off_q[0:3];  // rank minus k, by {k >= fend, k < k0}
+
+  wire [15:0] two_zc = {6'd0, zc_q, 1'b0};
+  wire [15:0] fill_start = (kp_q > two_zc) ? kp_q - two_zc : 16'd0;
+  wire [15:0] fill_end = k_q - two_zc;
+  wire walk_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+    end else begin
+      case (state_q)
+        ST_IDLE:   state_q <= mz_sor_walk_start_i ? ST_SETUP1 : ST_IDLE;
+        ST_SETUP1: state_q <= ST_SETUP2;
+        ST_SETUP2: state_q <= ST_RUN;
+        default:   state_q <= walk_done ? ST_IDLE : ST_RUN;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mz_sor_walk_start_i && (state_q == ST_IDLE)) begin
+      e_q   <= mz_sor_walk_e_i;
+      k0_q  <= mz_sor_walk_k0_i;
+      ncb_q <= mz_sor_walk_ncb_i;
+      kp_q  <= mz_sor_walk_kp_i;
+      k_q   <= mz_sor_walk_k_i;
+      zc_q  <= mz_sor_walk_zc_i;
+    end
+    if (state_q == ST_SETUP1) begin
+      fstart_q <= (fill_start < ncb_q) ? fill_start : ncb_q;
+      fend_q   <= (fill_end < ncb_q) ? fill_end : ncb_q;
+    end
+  end
+
+  wire [15:0] filler = fend_q - fstart_q;
+  wire [15:0] base = (k0_q <= fstart_q) ? k0_q : (k0_q >= fend_q) ? k0_q - filler : fstart_q;
+  wire [15:0] nonfill = ncb_q - filler;
+
+  always @(posedge clk) begin
+    if (state_q == ST_SETUP2) begin
+      filler_q     <= filler;
+      nonfill_q    <= nonfill;
+      base_q       <= base;
+      e_minus_nf_q <= $signed({2'b00, e_q}) - $signed({2'b00, nonfill});
+      off_q[0]     <= 16'd0 - base;
+      off_q[1]     <= nonfill - base;
+      off_q[2]     <= 16'd0 - filler - base;
+      off_q[3]     <= nonfill - filler - base;
+    end
+  end
+
+  // CHUNK STAGE
+  reg         c0_valid_q;
+  reg [511:0] c0_data_q;
+  reg [ 15:0] c0_k_q;
+  reg [  6:0] c0_count_q;
+  reg         c0_last_q;
+  wire        c1_take;
+  wire        c1_valid;
+  wire        c0_move = c0_valid_q && (!c1_valid || c1_take);
+  wire        chunk_fire = mz_sor_walk_so_valid_i && mz_sor_walk_so_ready_o;
+
+  assign mz_sor_walk_so_ready_o = (state_q == ST_RUN) && !last_taken_q && (!c0_valid_q || c0_move);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c0_valid_q   <= 1'b0;
+      last_taken_q <= 1'b0;
+    end else begin
+      if (chunk_fire) begin
+        c0_valid_q <= 1'b1;
+      end else if (c0_move) begin
+        c0_valid_q <= 1'b0;
+      end
+      if (chunk_fire && mz_sor_walk_so_last_i) begin
+        last_taken_q <= 1'b1;
+      end else if (walk_done) begin
+        last_taken_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chunk_fire) begin
+      c0_data_q  <= mz_sor_walk_so_data_i;
+      c0_k_q     <= mz_sor_walk_so_k_i;
+      c0_count_q <= mz_sor_walk_so_count_i;
+      c0_last_q  <= mz_sor_walk_so_last_i;
+    end
+  end
+
+  // RANK AND DATA LENGTH
+  // Chunks never cross k0 or the filler end, so the data part of a chunk is a prefix ending at the
+  // filler start or at the chunk end, and its ranks are consecutive.
+  wire [15:0] to_filler = fstart_q - c0_k_q;
+  wire        below_fill = (c0_k_q < fstart_q);
+  wire        above_fill = (c0_k_q >= fend_q);
+  wire [ 6:0] c0_len = below_fill ? ((to_filler < {9'd0, c0_count_q}) ? to_filler[6:0] :
+      c0_count_q) : above_fill ? c0_count_q : 7'd0;
+  wire [15:0] c0_rank = c0_k_q + off_q[{above_fill, c0_k_q < k0_q}];
+
+  // LAP STAGE
+  // One run per lap, t = rank + lap L_nf, while t < E. The chunk stays here until its last lap.
+  reg         c1_valid_q;
+  reg [511:0] c1_data_q;
+  reg [ 15:0] c1_t_q;
+  reg [  6:0] c1_len_q;
+  reg         c1_last_q;
+
+  wire [16:0] left_in_e = {1'b0, e_q} - {1'b0, c1_t_q};
+  wire        c1_write = c1_valid_q && (c1_len_q != 7'd0) && (c1_t_q < e_q);
+  wire [ 6:0] c1_run = (left_in_e < {10'd0, c1_len_q}) ? left_in_e[6:0] : c1_len_q;
+  wire        c1_more = (c1_len_q != 7'd0) && ($signed({2'b00, c1_t_q}) < e_minus_nf_q);
+
+  assign c1_valid = c1_valid_q;
+  assign c1_take  = c1_valid_q && !c1_more;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_valid_q <= 1'b0;
+    end else if (c0_move) begin
+      c1_valid_q <= 1'b1;
+    end else if (c1_take) begin
+      c1_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c0_move) begin
+      c1_data_q <= c0_data_q;
+      c1_t_q    <= c0_rank;
+      c1_len_q  <= c0_len;
+      c1_last_q <= c0_last_q;
+    end else if (c1_valid_q && c1_more) begin
+      c1_t_q <= c1_t_q + nonfill_q;
+    end
+  end
+
+  // RUN MASK
+  wire [63:0] run_mask;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 64; lane = lane + 1) begin : g_mask
+      assign run_mask[lane] = (lane < c1_run);
+    end
+  endgenerate
+
+  // ROTATION ONTO RAM LANES
+  // Lane j of a run goes to RAM lane (t + j) mod 64.
+  reg         r1_write_q;
+  reg         r1_done_q;
+  reg [ 14:0] r1_start_q;
+  reg [ 63:0] r1_mask_q;
+  reg [511:0] r1_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_write_q <= 1'b0;
+      r1_done_q  <= 1'b0;
+    end else begin
+      r1_write_q <= c1_write;
+      r1_done_q  <= c1_take && c1_last_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c1_write) begin
+      r1_start_q <= c1_t_q[14:0];
+      r1_mask_q  <= run_mask;
+      r1_data_q  <= c1_data_q;
+    end
+  end
+
+  wire [511:0] r1_data_rot;
+  wire [ 63:0] r1_mask_rot;
+
+  mz_rrc_rot #(
+      .LANE_W  (8),
+      .LANES   (64),
+      .LEVEL_LO(0),
+      .LEVEL_HI(2),
+      .LEFT    (1)
+  ) u_rot_data_lo (
+      .mz_rrc_rot_data_i  (r1_data_q),
+      .mz_rrc_rot_amount_i(r1_start_q[5:0]),
+      .mz_rrc_rot_data_o  (r1_data_rot)
+  );
+
+  mz_rrc_rot #(
+      .LANE_W  (1),
+      .LANES   (64),
+      .LEVEL_LO(0),
+      .LEVEL_HI(2),
+      .LEFT    (1)
+  ) u_rot_mask_lo (
+      .mz_rrc_rot_data_i  (r1_mask_q),
+      .mz_rrc_rot_amount_i(r1_start_q[5:0]),
+      .mz_rrc_rot_data_o  (r1_mask_rot)
+  );
+
+  reg         r2_write_q;
+  reg         r2_done_q;
+  reg [ 14:0] r2_start_q;
+  reg [ 63:0] r2_mask_q;
+  reg [511:0] r2_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2_write_q <= 1'b0;
+      r2_done_q  <= 1'b0;
+    end else begin
+      r2_write_q <= r1_write_q;
+      r2_done_q  <= r1_done_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r1_write_q) begin
+      r2_start_q <= r1_start_q;
+      r2_mask_q  <= r1_mask_rot;
+      r2_data_q  <= r1_data_rot;
+    end
+  end
+
+  wire [511:0] r2_data_rot;
+  wire [ 63:0] r2_mask_rot;
+
+  mz_rrc_rot #(
+      .LANE_W  (8),
+      .LANES   (64),
+      .LEVEL_LO(3),
+      .LEVEL_HI(5),
+      .LEFT    (1)
+  ) u_rot_data_hi (
+      .mz_rrc_rot_data_i  (r2_data_q),
+      .mz_rrc_rot_amount_i(r2_start_q[5:0]),
+      .mz_rrc_rot_data_o  (r2_data_rot)
+  );
+
+  mz_rrc_rot #(
+      .LANE_W  (1),
+      .LANES   (64),
+      .LEVEL_LO(3),
+      .LEVEL_HI(5),
+      .LEFT    (1)
+  ) u_rot_mask_hi (
+      .mz_rrc_rot_data_i  (r2_mask_q),
+      .mz_rrc_rot_amount_i(r2_start_q[5:0]),
+      .mz_rrc_rot_data_o  (r2_mask_rot)
+  );
+
+  reg         r3_write_q;
+  reg         r3_done_q;
+  reg [ 14:0] r3_start_q;
+  reg [ 63:0] r3_mask_q;
+  reg [511:0] r3_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r3_write_q <= 1'b0;
+      r3_done_q  <= 1'b0;
+    end else begin
+      r3_write_q <= r2_write_q;
+      r3_done_q  <= r2_done_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r2_write_q) begin
+      r3_start_q <= r2_start_q;
+      r3_mask_q  <= r2_mask_rot;
+      r3_data_q  <= r2_data_rot;
+    end
+  end
+
+  assign walk_done = r3_done_q;
+  assign mz_sor_walk_done_o = r3_done_q;
+  assign mz_sor_walk_wr_en_o = r3_write_q;
+  assign mz_sor_walk_wr_start_o = r3_start_q;
+  assign mz_sor_walk_wr_mask_o = r3_mask_q;
+  assign mz_sor_walk_wr_data_o = r3_data_q;
+  assign mz_sor_walk_idle_o = (state_q == ST_IDLE);
+
+  wire unused = (|base_q) | (|filler_q) | (|left_in_e[16:7]) | (|to_filler[15:7]);
+
+endmodule
