@@ -1,0 +1,10 @@
++incdir+rtl/include
+-f rtl/common.f
+rtl/ul/mz_rrc_rot.v
+rtl/ul/mz_sor.v
+rtl/ul/mz_sor_walk.v
+rtl/ul/mz_sor_buf.v
+rtl/ul/mz_sor_tps.v
+rtl/ul/mz_sor_pack.v
+-f dv/common/checkers.f
+dv/sor/tb_mz_sor.sv
