@@ -13,7 +13,8 @@ FORMAL_PROOFS := \
   opk:dv/formal/mz_opk.sby: \
   hcb_wb:dv/formal/mz_hcb_wb.sby: \
   harq_order:dv/formal/mz_harq_order.sby: \
-  jfe:dv/formal/mz_jfe.sby:
+  jfe:dv/formal/mz_jfe.sby: \
+  sor_pack:dv/formal/mz_sor_pack.sby:
 
 formal_word = $(word $(2),$(subst :, ,$(1)) -)
 formal_name = $(call formal_word,$(1),1)
