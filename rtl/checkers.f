@@ -6,6 +6,7 @@ rtl/ul/mz_tbm_checker.sv
 rtl/ul/mz_opk_checker.sv
 rtl/ul/mz_dsp_checker.sv
 rtl/ul/mz_rrc_checker.sv
+rtl/ul/mz_sor_checker.sv
 rtl/ul/mz_hcb_checker.sv
 rtl/ul/mz_dma_checker.sv
 -f rtl/dl/mz_enc_checkers.f

@@ -7,4 +7,5 @@ rtl/ul/mz_sor_buf.v
 rtl/ul/mz_sor_tps.v
 rtl/ul/mz_sor_pack.v
 -f dv/common/checkers.f
+rtl/ul/mz_sor_checker.sv
 dv/sor/tb_mz_sor.sv
