@@ -220,35 +220,75 @@ Soft-output rate matcher
 SOR mirrors rate recovery. It serves one engine's readout at a time, queue 0
 first and then in the order in which the readouts became valid, and takes
 the block's E, k0, ``NCB``, Zc, K', K, Qm, job and soft-output address from
-the engine's code-block parameters.
+the engine's code-block parameters. The unit is split into ``mz_sor`` (engine
+choice, buffer states, write request and ``done``), ``mz_sor_walk``,
+``mz_sor_buf`` (one transmit buffer), ``mz_sor_tps`` (drain and transposer)
+and ``mz_sor_pack``.
 
+* The choice takes a cycle and the walk's setup two more, so the first chunk
+  of a block is taken four cycles after the choice. An arrival matrix keeps
+  the order of the waiting readouts, and readouts that become valid in the
+  same cycle are taken in engine order. A block is chosen only when the walk
+  is idle and the next transmit buffer is free.
 * The walk takes a chunk of n positions from k and turns it into one run of
-  consecutive e-indices per lap. It keeps the count of non-filler positions
-  passed, so a chunk at k >= k0 starts at e = nf(k) - nf(k0) and one below k0
-  at e = L_nf - nf(k0) + nf(k), where nf counts non-filler positions below
-  its argument and L_nf is the non-filler length of the circular buffer. The
-  positions of a chunk inside the filler range are dropped. Each further lap
-  adds L_nf while the run starts below E, and a run is cut at E. A run costs
-  one cycle, so the walk takes one cycle per chunk plus one per extra lap.
+  consecutive e-indices per lap. A chunk at k >= k0 starts at
+  e = nf(k) - nf(k0) and one below k0 at e = L_nf - nf(k0) + nf(k), where nf
+  counts non-filler positions below its argument and L_nf is the non-filler
+  length of the circular buffer. The four offsets from k to e are formed in
+  the setup, so a chunk needs one add. The positions of a chunk inside the
+  filler range are dropped. Each further lap adds L_nf while the run starts
+  below E, and a run is cut at E. A run costs one cycle, so the walk takes
+  one cycle per chunk plus one per extra lap. A two-stage rotator puts the run
+  onto the RAM lanes.
 * Two transmit buffers, each 64 byte-wide single-port RAMs with their own
   addresses (bank b holds e-indices b mod 64), take a run at any alignment in
-  one cycle. One buffer is walked while the other drains.
-* The drain reads Qm runs of 64 e-indices, one per interleaver row starting at
-  i E/Qm, into a ping-pong transposer of 2 x Qm x 64 bytes, and emits Qm
-  beats of 64 LLRs in ingress order, so it runs at 64 LLRs per cycle.
-* The packer shifts the stream to the block's byte offset, keeps the carry
-  across beats, and writes one request per block with exact ``WSTRB`` on
-  the first and last beat, through write client 3 of the DMA on the queue's ID.
+  one cycle. A buffer is free, walked, full or drained. One buffer is walked
+  while the other drains, and a buffer is free again with the last read of
+  its drain.
+* The drain reads Qm runs of 64 e-indices, one per interleaver row starting
+  at i E/Qm, rotates each back to column order and hands it to the
+  transposer through a four-entry row FIFO. A RAM read cannot be held, so a
+  read issues only against a free FIFO entry. The transposer holds two halves
+  of 8 x 64 bytes. A half is filled one row per cycle and emits Qm beats of
+  64 LLRs in ingress order while the other half fills, so the drain runs at
+  64 LLRs per cycle. Beat b, lane l of a group takes row (64b + l) mod Qm,
+  column (64b + l) / Qm. The last group of a block carries only its
+  remaining columns, and its beats carry a byte count.
+* The packer rotates each beat to the block's address offset, keeps the
+  lanes below the offset as carry for the next beat, and sends one extra beat
+  when the carry of a block's last beat is not empty. Strobes are exact on
+  the first and last beat. Each beat carries its block's offset, so blocks
+  follow each other through the drain without a gap.
+* The write request (the soft-output address aligned down to 64 bytes,
+  ceil((offset + E)/64) beats, ID the queue, tag {2'b00, 8'd0, job}) is
+  raised when the drain of its block starts. Beats may go ahead of the
+  request, which the DMA allows. The next drain starts only once the request
+  has been accepted.
 
-E/Qm comes from a shift-subtract step sequence, as in rate recovery, with no
-divider. A block SOR has taken runs to its end whatever aborts are raised,
-and its writes run to their responses. When the last request of a block has
-been issued on AW, SOR pulses ``done`` for the engine that holds the block.
+E/Qm is formed when the block is chosen, with Qm 6 taken as a multiply by a
+constant, as in rate recovery, and with no divider. A block SOR has taken
+runs to its end whatever aborts are raised, and its writes run to their
+responses. The engines of accepted requests wait in a four-entry FIFO. Each
+``wrreq_issued`` pulse takes the oldest, because the DMA issues a client's
+requests in order, and ``done`` is pulsed for that engine in the next cycle.
+An engine holds at most one block in SOR, so four entries cover every
+engine. SOR does not check E, Qm or the filler against each other, and
+relies on the descriptor checks for them.
 
-While an engine holds a queue-0 readout that SOR has not taken, SOR raises
-``urgent`` and the DMA grants its write bursts ahead of the other clients, so
+``urgent`` is the OR over the engines of a valid readout of a queue-0 block
+that SOR has not chosen, so it drops in the cycle after the choice. While it
+is high the DMA grants SOR's write bursts ahead of the other clients, so
 that the drain ahead of the queue-0 block is not held behind other queues'
-writes (DR18).
+writes (DR18). ``idle`` is high when no block is chosen, walked, held in a
+buffer, drained or packed and no request waits for its ``issued`` pulse. A
+readout that SOR has not chosen does not make it busy.
+
+With every ready high the unit bench measures (``make sim-sor_rate``) a
+walk of 404 cycles for a BG1 block at Zc = 384 and full ``NCB`` (396
+chunks and 8 extra laps over the filler), and 517 cycles for E = 32,768. A
+block's drain takes one cycle per write beat (397 and 513). Back to back on
+two engines the pair takes 1,459 cycles, one walk, the longer of the first
+drain and the second walk, and the second drain, with 25 cycles of overhead.
 
 OPK writes the CB status record of a block with ``SOFT_EN`` only after
 ``done`` for its engine, so the record and TBM's written event follow the
@@ -760,5 +800,9 @@ Memories
      - 1RW each
    * - transposer
      - SOR
-     - 2 x Qm x 64 bytes
+     - 2 x 8 x 64 bytes
+     - flops
+   * - row FIFO
+     - SOR
+     - 4 x (512 + 19)
      - flops

@@ -113,6 +113,35 @@ Unit testbenches
      - the DMA alone against a memory with random latency and ID reordering:
        32 reads and 16 writes outstanding and never more, every beat checked,
        hazard holds against one and two open entries
+   * - ``dv/sor`` (``sor_*``)
+     - the soft-output rate matcher with three engines against a reference
+       in the bench (bit selection from k0 with filler and laps, the Qm
+       interleaver, byte placement): every Qm with rv 0 to 3, limited-buffer
+       Ncb with wrap, repetition laps, Zc = 2 with filler, E = 32,768,
+       back-to-back blocks from two engines, a queue-0 readout during a
+       queue-1 walk, reset in mid-drain with a readout offered in the first
+       cycle after it, random blocks, and the walk and drain cycle counts
+       with every ready high
+
+The SOR bench drives each engine's readout with random gaps and chunk
+lengths that never cross a column, and keeps the parameters until some cycles
+after ``done``, as an engine does. Its DMA model takes requests and beats with
+random ready, and pulses ``wrreq_issued`` a random time after each request.
+Every strobed byte is compared with the reference, and a byte written twice or
+outside its block's [address, address + E) fails the test, as does a block
+with fewer than E bytes. The bench also checks the request fields, that
+``done`` comes once for the engine whose request was issued, that no block
+outside queue 0 is taken while a queue-0 readout waits, the order of the other
+readouts, and ``urgent``. ``sor_rate`` checks that a walk takes one cycle per
+chunk and extra lap, a drain one cycle per beat, and that the second of two
+blocks walks while the first drains. The checker ``mz_sor_checker`` carries
+the same byte accounting as concurrent assertions and the cover points
+``c_qm_1`` to ``c_qm_8``, ``c_repetition_lap``, ``c_wrap_ncb``,
+``c_unaligned_start``, ``c_unaligned_end``, ``c_readout_stall``,
+``c_both_buffers_busy``, ``c_urgent`` and ``c_flush_beat``.
+``sor_directed``, ``sor_reset_mid``, ``sor_random`` and ``sor_rate`` are in
+``make test``, and two more random seeds with heavier backpressure are in
+``make regress``.
 
 Top-level testbench
 -------------------
