@@ -6,7 +6,8 @@ module tb_mz_sor;
   localparam int ENGINES = 3;
   localparam int CBP_W = MZ_CBP_W;
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int RATE_OVERHEAD = 40;  // walk setup, pipelines and the hand-over between blocks
+  localparam int RATE_OVERHEAD = 40;
+  localparam int WALK_OVERHEAD = 16;  // choice, setup, gather and lap pipelines, request  // walk setup, pipelines and the hand-over between blocks
   localparam int CHOICE_CYCLES = 5;  // choice to first chunk, with a cycle to spare
 
   // BLOCKS
@@ -32,6 +33,7 @@ module tb_mz_sor;
     bit              finished;
     longint unsigned first_chunk;
     longint unsigned last_chunk;
+    longint unsigned request_cycle;  // write request raised, two cycles after the walk ends
     longint unsigned first_beat;
     longint unsigned last_beat;
   endclass
@@ -268,6 +270,7 @@ module tb_mz_sor;
   // A block is taken when its first chunk is accepted. It must be a queue-0 block if any waits,
   // and otherwise the one whose readout became valid first.
   int unsigned urgent_gap = 0;
+  int unsigned urgent_extra = 0;
   bit          urgent_seen = 0;
 
   always @(posedge clk) begin
@@ -275,7 +278,8 @@ module tb_mz_sor;
       bit any_q0;
       any_q0 = 0;
       for (int eng = 0; eng < ENGINES; eng++) begin
-        if (so_valid[eng] && !taken[eng] && current[eng] != null && current[eng].job[5:3] == 0)
+        if (current[eng] != null && current[eng].job[5:3] == 0 &&
+            ((so_valid[eng] && !taken[eng]) || holding[eng]))
           any_q0 = 1;
         if (so_valid[eng] && !so_ready[eng]) stalls_seen++;
         if (so_valid[eng] && so_ready[eng] && so_last[eng] && current[eng] != null)
@@ -305,11 +309,14 @@ module tb_mz_sor;
           end
         end
       end
-      // urgent follows a waiting queue-0 readout within a few cycles, and never without one
+      // urgent stays from a queue-0 block's first chunk offered until its done, give or take the
+      // cycle in which either is seen.
       if (any_q0 && !urgent) urgent_gap++;
       else urgent_gap = 0;
-      if (urgent_gap > 4) fail("a queue-0 readout waits without urgent");
-      if (urgent && !any_q0) fail("urgent without a waiting queue-0 readout");
+      if (!any_q0 && urgent) urgent_extra++;
+      else urgent_extra = 0;
+      if (urgent_gap > 4) fail("a queue-0 block waits or drains without urgent");
+      if (urgent_extra > 1) fail("urgent without a queue-0 block offered and not done");
       if (urgent) urgent_seen = 1;
     end
   end
@@ -352,6 +359,8 @@ module tb_mz_sor;
   } request_t;
 
   request_t        requests[$];
+  int unsigned     requests_raised = 0;
+  bit              wrreq_valid_d = 0;
   block_c          requests_issued[$];  // accepted, issued pulse still to come
   longint unsigned issue_at[$];
   logic [575:0]    beats_in[$];
@@ -370,6 +379,11 @@ module tb_mz_sor;
       wrreq_ready <= ($urandom_range(99) < wrreq_pct);
       wr_ready    <= ($urandom_range(99) < wr_pct);
       wrreq_issued <= 1'b0;
+      wrreq_valid_d <= wrreq_valid;
+      if (wrreq_valid && !wrreq_valid_d) begin
+        if (requests_raised < taken_order.size()) taken_order[requests_raised].request_cycle = cycle;
+        requests_raised++;
+      end
       if (wrreq_valid && wrreq_ready) begin
         request_t request;
         request.addr  = wrreq_addr;
@@ -474,6 +488,8 @@ module tb_mz_sor;
     beat_cycles.delete();
     beat_index = 0;
     requests_seen = 0;
+    requests_raised = 0;
+    wrreq_valid_d = 0;
     issued_count = 0;
     done_count = 0;
     @(posedge clk);
@@ -553,19 +569,27 @@ module tb_mz_sor;
     end
   endtask
 
-  // Full-rate blocks of BG1 Zc = 384 on two engines, with every ready high
+  // Full-rate blocks of BG1 Zc = 384 on two engines, with every ready high, then Zc = 2 with
+  // E = 32,768, whose walk is mostly laps
   task automatic case_rate();
     rate_check = 1;
     plan[0].push_back(make_block(0, 1, 384, 8, 0, 0, 25344, 0, 1));
     plan[1].push_back(make_block(1, 1, 384, 2, 2, 0, 32768, 0, 2));
+    wait_all();
+    plan[2].push_back(make_block(2, 1, 2, 2, 2, 0, 32768, 6, 3));
   endtask
 
+  // A lap of the circular buffer is at most three stretches of positions (from k0 to the filler,
+  // from the filler to Ncb, and from 0 to k0), each walked as runs of up to 64, so a block takes
+  // about E/64 plus three cycles a lap, plus the chunks of its first pass, plus the pipeline.
   function automatic longint unsigned walk_budget(block_c b);
     int unsigned fs = (b.kp > 2 * b.zc) ? b.kp - 2 * b.zc : 0;
     int unsigned fe = b.k - 2 * b.zc;
     int unsigned non_filler = (fs < b.ncb) ? b.ncb - (((fe < b.ncb) ? fe : b.ncb) - fs) : b.ncb;
-    int unsigned extra = (b.e > non_filler) ? (b.e - non_filler + 63) / 64 + 1 : 0;
-    return (b.ncb + 63) / 64 + extra + 2;
+    int unsigned laps = (b.e + non_filler - 1) / non_filler;
+    int unsigned chunks = (b.zc >= 64) ? (b.ncb + 63) / 64 : (b.ncb + b.zc - 1) / b.zc;
+    int unsigned runs = (b.e + 63) / 64 + 3 * laps;
+    return ((chunks > runs) ? chunks : runs) + WALK_OVERHEAD;
   endfunction
 
   task automatic check_rate();
@@ -573,7 +597,7 @@ module tb_mz_sor;
     block_c second = blocks[1];
     foreach (blocks[i]) begin
       block_c b = blocks[i];
-      longint unsigned walk = b.last_chunk - b.first_chunk + 1;
+      longint unsigned walk = b.request_cycle - b.first_chunk + 1;
       longint unsigned drain = b.last_beat - b.first_beat + 1;
       longint unsigned beats = (b.addr % 64 + b.e + 63) / 64;
       $display("rate: block %0d, E = %0d, walk %0d cycles (budget %0d), drain %0d cycles for %0d beats",

@@ -446,7 +446,8 @@ module mz_sor #(
     end
   end
 
-  assign mz_sor_urgent_o = any_q0;
+  // A queue-0 block keeps the DMA priority from its first chunk offered until its done.
+  assign mz_sor_urgent_o = |(eng_q0 & (waiting | held_q));
 
   assign mz_sor_idle_o = (held_q == {NUM_ENGINES{1'b0}}) && !choose_q && walk_idle &&
       (buf_state_q[0] == BUF_FREE) && (buf_state_q[1] == BUF_FREE) && tps_idle && pack_idle &&

@@ -33,6 +33,9 @@ module mz_sor_checker #(
     input logic                         repeat_lap,
     input logic                         wrap_chunk,
     input logic                         flush,
+    input logic                         gather_check,    // a chunk reaches the gather stage
+    input logic                         gather_fill_ok,  // at the fill level predicted for it
+    input logic                         gather_flush,
     input logic                         done_push,
     input logic                         done_push_ready
 );
@@ -242,6 +245,11 @@ module mz_sor_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_push_ready)
   else mz_check_pkg::fail("sor: a_done_room");
 
+  // The rotation of a chunk is chosen two stages ahead of the gather, from the lengths and cuts.
+  a_gather_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_check |-> gather_fill_ok)
+  else mz_check_pkg::fail("sor: a_gather_fill");
+
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> walked.size() == 0 && writing.size() == 0 && !wr_valid && !wrreq_valid)
@@ -269,6 +277,7 @@ module mz_sor_checker #(
       buf_state0 != 2'd0 && buf_state1 != 2'd0);
   c_urgent : cover property (@(posedge clk) disable iff (!rst_n) urgent);
   c_flush_beat : cover property (@(posedge clk) disable iff (!rst_n) flush && wr_valid);
+  c_gather_flush : cover property (@(posedge clk) disable iff (!rst_n) gather_flush);
 
 endmodule
 
@@ -304,6 +313,9 @@ bind mz_sor mz_sor_checker #(
     .repeat_lap     (u_walk.c1_valid_q && u_walk.c1_more),
     .wrap_chunk     (u_walk.c0_move && (u_walk.c0_k_q < u_walk.k0_q) && (u_walk.c0_len != 7'd0)),
     .flush          (u_pack.flush_q),
+    .gather_check   (u_walk.b2_valid_q && !u_walk.gather_alone),
+    .gather_fill_ok (u_walk.b2_fill_q == u_walk.run_len_q),
+    .gather_flush   (u_walk.flush_q),
     .done_push      (req_fire),
     .done_push_ready(done_push_ready)
 );

@@ -44,7 +44,6 @@ module mz_sor_walk (
   reg [15:0] fend_q;  // one past the last filler position, clipped to Ncb
   reg [15:0] filler_q;
   reg [15:0] nonfill_q;  // L_nf
-  reg [15:0] base_q;  // non-filler positions below k0
   reg signed [17:0] e_minus_nf_q;
   reg [15:0] off_q[0:3];  // rank minus k, by {k >= fend, k < k0}
 
@@ -89,7 +88,6 @@ module mz_sor_walk (
     if (state_q == ST_SETUP2) begin
       filler_q     <= filler;
       nonfill_q    <= nonfill;
-      base_q       <= base;
       e_minus_nf_q <= $signed({2'b00, e_q}) - $signed({2'b00, nonfill});
       off_q[0]     <= 16'd0 - base;
       off_q[1]     <= nonfill - base;
@@ -104,9 +102,8 @@ module mz_sor_walk (
   reg [ 15:0] c0_k_q;
   reg [  6:0] c0_count_q;
   reg         c0_last_q;
-  wire        c1_take;
-  wire        c1_valid;
-  wire        c0_move = c0_valid_q && (!c1_valid || c1_take);
+  wire        b1_free;
+  wire        c0_move = c0_valid_q && b1_free;
   wire        chunk_fire = mz_sor_walk_so_valid_i && mz_sor_walk_so_ready_o;
 
   assign mz_sor_walk_so_ready_o = (state_q == ST_RUN) && !last_taken_q && (!c0_valid_q || c0_move);
@@ -138,18 +135,203 @@ module mz_sor_walk (
     end
   end
 
-  // RANK AND DATA LENGTH
+  // DATA LENGTH AND FILL LEVEL
   // Chunks never cross k0 or the filler end, so the data part of a chunk is a prefix ending at the
-  // filler start or at the chunk end, and its ranks are consecutive.
+  // filler start or at the chunk end. A run starts afresh at k0 and after the filler, and ends
+  // with a chunk that reaches the filler or ends the block. The fill level of the run that the
+  // gather stage will hold when this chunk gets there follows from these alone.
   wire [15:0] to_filler = fstart_q - c0_k_q;
   wire        below_fill = (c0_k_q < fstart_q);
   wire        above_fill = (c0_k_q >= fend_q);
   wire [ 6:0] c0_len = below_fill ? ((to_filler < {9'd0, c0_count_q}) ? to_filler[6:0] :
       c0_count_q) : above_fill ? c0_count_q : 7'd0;
-  wire [15:0] c0_rank = c0_k_q + off_q[{above_fill, c0_k_q < k0_q}];
+  wire        c0_break = (c0_k_q == k0_q) || ((c0_k_q == fend_q) && (filler_q != 16'd0));
+  wire        c0_close = (c0_len != c0_count_q) || c0_last_q;
+  reg  [ 5:0] fill_q;
+  wire [ 5:0] c0_fill = c0_break ? 6'd0 : fill_q;
+  wire [ 5:0] c0_next_fill = c0_fill + c0_len[5:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= 6'd0;
+    end else if (state_q == ST_SETUP1) begin
+      fill_q <= 6'd0;
+    end else if (c0_move) begin
+      fill_q <= c0_close ? 6'd0 : c0_next_fill;
+    end
+  end
+
+  // ROTATION TO THE FILL LEVEL
+  // Byte j of the chunk goes to lane (fill + j) mod 64.
+  reg          b1_valid_q;
+  reg  [511:0] b1_data_q;
+  reg  [ 15:0] b1_k_q;
+  reg  [  6:0] b1_len_q;
+  reg  [  5:0] b1_fill_q;
+  reg          b1_break_q;
+  reg          b1_close_q;
+  reg          b1_last_q;
+  wire         b2_free;
+  wire         b1_move = b1_valid_q && b2_free;
+
+  assign b1_free = !b1_valid_q || b1_move;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b1_valid_q <= 1'b0;
+    end else if (c0_move) begin
+      b1_valid_q <= 1'b1;
+    end else if (b1_move) begin
+      b1_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c0_move) begin
+      b1_data_q  <= c0_data_q;
+      b1_k_q     <= c0_k_q;
+      b1_len_q   <= c0_len;
+      b1_fill_q  <= c0_fill;
+      b1_break_q <= c0_break;
+      b1_close_q <= c0_close;
+      b1_last_q  <= c0_last_q;
+    end
+  end
+
+  wire [511:0] b1_data_rot;
+
+  mz_rrc_rot #(
+      .LANE_W  (8),
+      .LANES   (64),
+      .LEVEL_LO(0),
+      .LEVEL_HI(2),
+      .LEFT    (1)
+  ) u_rot_fill_lo (
+      .mz_rrc_rot_data_i  (b1_data_q),
+      .mz_rrc_rot_amount_i(b1_fill_q),
+      .mz_rrc_rot_data_o  (b1_data_rot)
+  );
+
+  reg          b2_valid_q;
+  reg  [511:0] b2_data_q;
+  reg  [ 15:0] b2_k_q;
+  reg  [  6:0] b2_len_q;
+  reg  [  5:0] b2_fill_q;
+  reg          b2_break_q;
+  reg          b2_close_q;
+  reg          b2_last_q;
+  wire         b2_take;
+
+  assign b2_free = !b2_valid_q || b2_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b2_valid_q <= 1'b0;
+    end else if (b1_move) begin
+      b2_valid_q <= 1'b1;
+    end else if (b2_take) begin
+      b2_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b1_move) begin
+      b2_data_q  <= b1_data_rot;
+      b2_k_q     <= b1_k_q;
+      b2_len_q   <= b1_len_q;
+      b2_fill_q  <= b1_fill_q;
+      b2_break_q <= b1_break_q;
+      b2_close_q <= b1_close_q;
+      b2_last_q  <= b1_last_q;
+    end
+  end
+
+  wire [511:0] b2_data_rot;
+
+  mz_rrc_rot #(
+      .LANE_W  (8),
+      .LANES   (64),
+      .LEVEL_LO(3),
+      .LEVEL_HI(5),
+      .LEFT    (1)
+  ) u_rot_fill_hi (
+      .mz_rrc_rot_data_i  (b2_data_q),
+      .mz_rrc_rot_amount_i(b2_fill_q),
+      .mz_rrc_rot_data_o  (b2_data_rot)
+  );
+
+  // GATHER
+  // The run being gathered holds lanes below its length. A full run goes to the lap stage with the
+  // chunk that fills it, and the rest of that chunk stays. At a break the gathered run goes out
+  // alone first, and after a closing chunk that overflowed, the rest goes out in a cycle of its own.
+  reg  [511:0] run_data_q;
+  reg  [  5:0] run_len_q;
+  reg  [ 15:0] run_k_q;
+  reg          flush_q;
+  reg          flush_last_q;
+  wire         c1_free;
+  wire [  6:0] gather_total = {1'b0, run_len_q} + b2_len_q;
+  wire [ 15:0] gather_k = (run_len_q == 6'd0) ? b2_k_q : run_k_q;
+  wire         gather_alone = flush_q || (b2_valid_q && b2_break_q && (run_len_q != 6'd0));
+  wire         gather_full = (gather_total >= 7'd64);
+  wire [511:0] merged;
+  wire [ 63:0] below_run = ~({64{1'b1}} << run_len_q);
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 64; lane = lane + 1) begin : g_merge
+      assign merged[lane*8+:8] = below_run[lane] ? run_data_q[lane*8+:8] : b2_data_rot[lane*8+:8];
+    end
+  endgenerate
+
+  assign b2_take = b2_valid_q && c1_free && !gather_alone;
+
+  wire        emit = c1_free && (gather_alone || (b2_take && (gather_full || b2_close_q)));
+  wire [15:0] emit_k = gather_alone ? run_k_q : gather_k;
+  wire [ 6:0] emit_len = gather_alone ? {1'b0, run_len_q} : gather_full ? 7'd64 : gather_total;
+  wire        emit_last = flush_q ? flush_last_q :
+      (!gather_alone && b2_last_q && !(gather_full && (gather_total != 7'd64)));
+  wire [511:0] emit_data = gather_alone ? run_data_q : merged;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_len_q    <= 6'd0;
+      flush_q      <= 1'b0;
+      flush_last_q <= 1'b0;
+    end else if (c1_free) begin
+      if (gather_alone) begin
+        run_len_q <= 6'd0;
+        flush_q   <= 1'b0;
+      end else if (b2_take) begin
+        if (gather_full) begin
+          run_len_q    <= gather_total[5:0];
+          flush_q      <= b2_close_q && (gather_total != 7'd64);
+          flush_last_q <= b2_last_q;
+        end else begin
+          run_len_q <= b2_close_q ? 6'd0 : gather_total[5:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c1_free && !gather_alone && b2_take) begin
+      if (gather_full) begin
+        run_data_q <= b2_data_rot;
+        run_k_q    <= gather_k + 16'd64;
+      end else begin
+        run_data_q <= merged;
+        run_k_q    <= gather_k;
+      end
+    end
+  end
+
+  // RANK
+  // rank(k) counts the non-filler positions from k0 up to k, around the circular buffer.
+  wire [15:0] emit_rank = emit_k + off_q[{emit_k >= fend_q, emit_k < k0_q}];
 
   // LAP STAGE
-  // One run per lap, t = rank + lap L_nf, while t < E. The chunk stays here until its last lap.
+  // One run per lap, t = rank + lap L_nf, while t < E. The run stays here until its last lap.
   reg         c1_valid_q;
   reg [511:0] c1_data_q;
   reg [ 15:0] c1_t_q;
@@ -160,14 +342,14 @@ module mz_sor_walk (
   wire        c1_write = c1_valid_q && (c1_len_q != 7'd0) && (c1_t_q < e_q);
   wire [ 6:0] c1_run = (left_in_e < {10'd0, c1_len_q}) ? left_in_e[6:0] : c1_len_q;
   wire        c1_more = (c1_len_q != 7'd0) && ($signed({2'b00, c1_t_q}) < e_minus_nf_q);
+  wire        c1_take = c1_valid_q && !c1_more;
 
-  assign c1_valid = c1_valid_q;
-  assign c1_take  = c1_valid_q && !c1_more;
+  assign c1_free = !c1_valid_q || c1_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c1_valid_q <= 1'b0;
-    end else if (c0_move) begin
+    end else if (emit) begin
       c1_valid_q <= 1'b1;
     end else if (c1_take) begin
       c1_valid_q <= 1'b0;
@@ -175,11 +357,11 @@ module mz_sor_walk (
   end
 
   always @(posedge clk) begin
-    if (c0_move) begin
-      c1_data_q <= c0_data_q;
-      c1_t_q    <= c0_rank;
-      c1_len_q  <= c0_len;
-      c1_last_q <= c0_last_q;
+    if (emit) begin
+      c1_data_q <= emit_data;
+      c1_t_q    <= emit_rank;
+      c1_len_q  <= emit_len;
+      c1_last_q <= emit_last;
     end else if (c1_valid_q && c1_more) begin
       c1_t_q <= c1_t_q + nonfill_q;
     end
@@ -188,7 +370,6 @@ module mz_sor_walk (
   // RUN MASK
   wire [63:0] run_mask;
 
-  genvar lane;
   generate
     for (lane = 0; lane < 64; lane = lane + 1) begin : g_mask
       assign run_mask[lane] = (lane < c1_run);
@@ -331,6 +512,6 @@ module mz_sor_walk (
   assign mz_sor_walk_wr_data_o = r3_data_q;
   assign mz_sor_walk_idle_o = (state_q == ST_IDLE);
 
-  wire unused = (|base_q) | (|filler_q) | (|left_in_e[16:7]) | (|to_filler[15:7]);
+  wire unused = |left_in_e[16:7];
 
 endmodule
