@@ -293,12 +293,19 @@ staged beats in front of SOR's. ``idle`` is high when no block is chosen,
 walked, held in a buffer, drained or packed and no request waits for its
 ``issued`` pulse. A readout that SOR has not chosen does not make it busy.
 
-With every ready high the unit bench measures (``make sim-sor_rate``) a
-walk of 404 cycles for a BG1 block at Zc = 384 and full ``NCB``, and 517
-cycles for E = 32,768. A block's drain takes one cycle per write beat (397
-and 513). Back to back on two engines the pair takes 1,459 cycles, one walk,
-the longer of the first drain and the second walk, and the second drain, with
-25 cycles of overhead.
+With every ready high the unit bench measures (``make sim-sor_rate``) the
+walk from the first chunk to the write request, which follows the walk's end
+by two cycles. A BG1 block at Zc = 384 and full ``NCB`` walks in 413 cycles
+with E = 25,344 and in 526 with E = 32,768, and a BG1 block at Zc = 2 with
+E = 32,768 in 1,113 cycles (249 laps, about three runs each, against 16,386
+cycles with one run per chunk and lap). A drain takes one cycle per write
+beat (397 and 513). Back to back on two engines, two BG1 blocks take 1,463
+cycles: one walk, the longer of the first drain and the second walk, and the
+second drain, with 27 cycles of overhead. A lap has up to three stretches of
+positions (k0 to the filler, the filler to ``NCB``, 0 to k0), so the walk
+comes to about E/64 plus three cycles a lap rather than two. The stretch from
+0 to k0 cannot be joined to the one from k0, because the positions from k0
+onward are also written in the first lap.
 
 OPK writes the CB status record of a block with ``SOFT_EN`` only after
 ``done`` for its engine, so the record and TBM's written event follow the

@@ -576,7 +576,9 @@ budgets unless they say otherwise.
        k0 and at the filler range, before the walk, so a block walks in
        about E/64 + 2 laps + ``NCB``/64 cycles.
      - SOR bench with Zc = 2 and E = 32,768, walk cycles against that bound
-     - open
+       (``sor_rate``: 1,113 cycles, with three runs a lap where the bound
+       counts two, see the SOR section of ``doc/architecture.rst``)
+     - fixed, passes
 
 Notes from the same reading, each now stated in the specification:
 

@@ -132,13 +132,18 @@ outside its block's [address, address + E) fails the test, as does a block
 with fewer than E bytes. The bench also checks the request fields, that
 ``done`` comes once for the engine whose request was issued, that no block
 outside queue 0 is taken while a queue-0 readout waits, the order of the other
-readouts, and ``urgent``. ``sor_rate`` checks that a walk takes one cycle per
-chunk and extra lap, a drain one cycle per beat, and that the second of two
-blocks walks while the first drains. The checker ``mz_sor_checker`` carries
+readouts, and that ``urgent`` is high from a queue-0 block's first chunk
+offered until its ``done``. ``sor_rate`` checks a walk against E/64 plus
+three cycles a lap (or the chunks of the first pass, when more) plus 16, a
+drain against one cycle per beat plus 2, and that the second of two blocks
+walks while the first drains. Its Zc = 2 block with E = 32,768 is the
+review's case of a walk made mostly of laps. The checker ``mz_sor_checker`` carries
 the same byte accounting as concurrent assertions and the cover points
 ``c_qm_1`` to ``c_qm_8``, ``c_repetition_lap``, ``c_wrap_ncb``,
 ``c_unaligned_start``, ``c_unaligned_end``, ``c_readout_stall``,
-``c_both_buffers_busy``, ``c_urgent`` and ``c_flush_beat``.
+``c_both_buffers_busy``, ``c_urgent``, ``c_flush_beat`` and
+``c_gather_flush``, and asserts that each chunk reaches the gather stage at
+the fill level chosen for its rotation two stages earlier.
 ``sor_directed``, ``sor_reset_mid``, ``sor_random`` and ``sor_rate`` are in
 ``make test``, and two more random seeds with heavier backpressure are in
 ``make regress``.
@@ -727,6 +732,14 @@ simulations.
        earlier HARQ block has an open hazard entry with its tag until its last
        write request is answered
      - unbounded (k-induction, 2)
+   * - ``formal_sor_pack``
+     - ``mz_sor_pack`` without its data path, blocks of 1 to 192 bytes at
+       any offset, random gaps and write ready, up to three blocks in flight
+     - each write beat strobes exactly the bytes of the oldest unfinished
+       block that fall in it, and a block's beats end with the one holding
+       its last byte, so every byte is written once and none outside the
+       block
+     - unbounded (k-induction, 2)
    * - ``formal_jfe``
      - ``mz_jfe`` with 2 jobs per queue, software writing the global
        registers and queues 0 and 1, decode and encode jobs
@@ -735,6 +748,14 @@ simulations.
        ``CQ_TAIL`` keeps the value the record was formed from until the
        record's response
      - unbounded (k-induction, 2)
+
+In ``formal_sor_pack`` the harness keeps a shadow of each packer stage (the
+block's slot, offset and length and the beat's index), moved by the stage's
+own handshake, and helper assertions give each stage's strobes, the carry and
+the extra beat from it. Each stage holds the beat that follows the one ahead
+of it, and the port's beat count per block matches the oldest stage. The
+same byte accounting is the concurrent assertion ``a_strb_exact`` of
+``mz_sor_checker``, which runs in the SOR bench over the whole unit.
 
 In ``formal_dma_rd_requests`` helper assertions count each client's open
 requests as the last flags set in its flag FIFO plus the requests in its
