@@ -577,7 +577,7 @@ budgets unless they say otherwise.
        about E/64 + 2 laps + ``NCB``/64 cycles.
      - SOR bench with Zc = 2 and E = 32,768, walk cycles against that bound
        (``sor_rate``: 1,113 cycles, with three runs a lap where the bound
-       counts two, see the SOR section of ``doc/architecture.rst``)
+       counts two, see Microarchitecture, Soft-output rate matcher)
      - fixed, passes
 
 Notes from the same reading, each now stated in the specification:
