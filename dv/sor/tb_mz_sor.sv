@@ -251,10 +251,17 @@ module tb_mz_sor;
         so_last[eng] <= (pos + count == b.ncb);
         for (int lane = 0; lane < 64; lane++)
           so_data[eng*512+lane*8+:8] <= (lane < count) ? b.values[pos+lane] : 8'($urandom);
-        @(posedge clk);
-        while (!so_ready[eng] && rst_n) @(posedge clk);
+        // The handshake is read at the falling edge, where every simulator agrees on it.
+        begin
+          bit accepted;
+          do begin
+            @(negedge clk);
+            accepted = so_ready[eng] && rst_n;
+            @(posedge clk);
+            #1;
+          end while (!accepted && rst_n);
+        end
         if (!rst_n) break;
-        #1;
         pos += count;
         so_valid[eng] <= 1'b0;
       end
