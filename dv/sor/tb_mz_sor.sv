@@ -244,7 +244,15 @@ module tb_mz_sor;
         int unsigned room = ((column_end < b.ncb) ? column_end : b.ncb) - pos;
         int unsigned count = (room > 64) ? 64 : room;
         if ($urandom_range(3) == 0 && !rate_check) count = $urandom_range(count, 1);
-        if (!(b.eager && pos == 0)) while ($urandom_range(99) < stall_pct) @(posedge clk);
+        // A gap drops valid. Valid is never set low and high again in one time step, which not
+        // every simulator resolves to the later assignment for a bit of a vector.
+        if (!(b.eager && pos == 0)) begin
+          while ($urandom_range(99) < stall_pct) begin
+            so_valid[eng] <= 1'b0;
+            @(posedge clk);
+            #1;
+          end
+        end
         so_valid[eng] <= 1'b1;
         so_k[eng*16+:16] <= pos;
         so_count[eng*7+:7] <= count;
@@ -263,7 +271,6 @@ module tb_mz_sor;
         end
         if (!rst_n) break;
         pos += count;
-        so_valid[eng] <= 1'b0;
       end
       so_valid[eng] <= 1'b0;
       // The parameters stay until the result is taken, some cycles after done.
