@@ -150,7 +150,8 @@ with fewer than E bytes. The bench also checks the request fields, that
 outside queue 0 is taken while a queue-0 readout waits, the order of the other
 readouts, and that ``urgent`` is high from a queue-0 block's first chunk
 offered until its ``done``. ``sor_rate`` checks a walk against E/64 plus
-three cycles a lap (or the chunks of the first pass, when more) plus 16, a
+three cycles a lap and one per chunk inside the filler (or the chunks of the
+first pass, when more) plus 16, a
 drain against one cycle per beat plus 2, and that the second of two blocks
 walks while the first drains. Its Zc = 2 block with E = 32,768 is the
 review's case of a walk made mostly of laps. The checker ``mz_sor_checker`` carries

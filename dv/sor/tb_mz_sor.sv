@@ -595,14 +595,18 @@ module tb_mz_sor;
 
   // A lap of the circular buffer is at most three stretches of positions (from k0 to the filler,
   // from the filler to Ncb, and from 0 to k0), each walked as runs of up to 64, so a block takes
-  // about E/64 plus three cycles a lap, plus the chunks of its first pass, plus the pipeline.
+  // about E/64 plus three cycles a lap. Chunks inside the filler cost a cycle each, and the
+  // chunks of the first pass bound the walk from below.
   function automatic longint unsigned walk_budget(block_c b);
     int unsigned fs = (b.kp > 2 * b.zc) ? b.kp - 2 * b.zc : 0;
     int unsigned fe = b.k - 2 * b.zc;
-    int unsigned non_filler = (fs < b.ncb) ? b.ncb - (((fe < b.ncb) ? fe : b.ncb) - fs) : b.ncb;
+    int unsigned fe_clip = (fe < b.ncb) ? fe : b.ncb;
+    int unsigned filler = (fs < b.ncb) ? fe_clip - fs : 0;
+    int unsigned non_filler = b.ncb - filler;
     int unsigned laps = (b.e + non_filler - 1) / non_filler;
-    int unsigned chunks = (b.zc >= 64) ? (b.ncb + 63) / 64 : (b.ncb + b.zc - 1) / b.zc;
-    int unsigned runs = (b.e + 63) / 64 + 3 * laps;
+    int unsigned chunk = (b.zc >= 64) ? 64 : b.zc;
+    int unsigned chunks = (b.ncb + chunk - 1) / chunk;
+    int unsigned runs = (b.e + 63) / 64 + 3 * laps + (filler + chunk - 1) / chunk;
     return ((chunks > runs) ? chunks : runs) + WALK_OVERHEAD;
   endfunction
 

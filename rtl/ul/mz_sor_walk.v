@@ -286,7 +286,9 @@ module mz_sor_walk (
 
   assign b2_take = b2_valid_q && c1_free && !gather_alone;
 
-  wire        emit = c1_free && (gather_alone || (b2_take && (gather_full || b2_close_q)));
+  // A closing chunk with nothing gathered, inside the filler, sends nothing unless it ends the block.
+  wire        emit = c1_free && (gather_alone || (b2_take && (gather_full ||
+      (b2_close_q && ((gather_total != 7'd0) || b2_last_q)))));
   wire [15:0] emit_k = gather_alone ? run_k_q : gather_k;
   wire [ 6:0] emit_len = gather_alone ? {1'b0, run_len_q} : gather_full ? 7'd64 : gather_total;
   wire        emit_last = flush_q ? flush_last_q :
