@@ -372,43 +372,90 @@ SOR mirrors rate recovery. It serves one engine's readout at a time, queue 0
 first and then in the order in which the readouts became valid (engine order
 within a cycle), and takes
 the block's E, k0, ``NCB``, Zc, K', K, Qm, job and soft-output address from
-the engine's code-block parameters.
+the engine's code-block parameters. The unit is split into ``mz_sor`` (engine
+choice, buffer states, write request and ``done``), ``mz_sor_walk``,
+``mz_sor_buf`` (one transmit buffer), ``mz_sor_tps`` (drain and transposer)
+and ``mz_sor_pack``.
 
+* The choice takes a cycle and the walk's setup two more, so the first chunk
+  of a block is taken four cycles after the choice. An arrival matrix keeps
+  the order of the waiting readouts. A block is chosen only when the walk is
+  idle and the next transmit buffer is free.
 * A gather stage joins consecutive chunks into runs of up to 64 positions.
-  It drops the filler range and cuts a run at k0 and at the filler range, so
-  a run maps to consecutive e-indices. For Zc below 64 this keeps the walk
-  near E/64 cycles, where one run per chunk and lap would cost
-  66 + 64 x 255 cycles for BG1 Zc = 2 with E = 32,768.
+  It drops the filler range and cuts a run at k0, at the filler range and at
+  the end of the block, so a run maps to consecutive e-indices. For Zc below
+  64 this keeps the walk near E/64 cycles, where one run per chunk and lap
+  would cost 66 + 64 x 255 cycles for BG1 Zc = 2 with E = 32,768. The fill
+  level of the run being gathered is known one stage ahead from the chunk
+  lengths and the cuts, so each chunk is rotated to it in two pipelined
+  stages and merged without a rotator in the loop. A cut with a gathered
+  run, or a chunk that overflows a run at a cut, costs one cycle.
 * The walk takes a run of n positions from k and turns it into one run of
-  consecutive e-indices per lap. It keeps the count of non-filler positions
-  passed, so a chunk at k >= k0 starts at e = nf(k) - nf(k0) and one below k0
-  at e = L_nf - nf(k0) + nf(k), where nf counts non-filler positions below
-  its argument and L_nf is the non-filler length of the circular buffer. The
-  positions of a chunk inside the filler range are dropped. Each further lap
-  adds L_nf while the run starts below E, and a run is cut at E. A run costs
-  one cycle per lap, so a block walks in about E/64 + 2 laps + ``NCB``/64
-  cycles.
+  consecutive e-indices per lap. A run at k >= k0 starts at
+  e = nf(k) - nf(k0) and one below k0 at e = L_nf - nf(k0) + nf(k), where nf
+  counts non-filler positions below its argument and L_nf is the non-filler
+  length of the circular buffer. The four offsets from k to e are formed in
+  the setup, so a run needs one add. Each further lap adds L_nf while the
+  run starts below E, and a run is cut at E. A run costs one cycle per lap,
+  so a block walks in about E/64 + 2 laps + ``NCB``/64 cycles. A two-stage
+  rotator puts the run onto the RAM lanes.
 * Two transmit buffers, each 64 byte-wide single-port RAMs with their own
   addresses (bank b holds e-indices b mod 64), take a run at any alignment in
-  one cycle. One buffer is walked while the other drains.
-* The drain reads Qm runs of 64 e-indices, one per interleaver row starting at
-  i E/Qm, into a ping-pong transposer of 2 x Qm x 64 bytes, and emits Qm
-  beats of 64 LLRs in ingress order, so it runs at 64 LLRs per cycle.
-* The packer shifts the stream to the block's byte offset, keeps the carry
-  across beats, and writes one request per block with exact ``WSTRB`` on
-  the first and last beat, through write client 3 of the DMA on the queue's ID.
+  one cycle. A buffer is free, walked, full or drained. One buffer is walked
+  while the other drains, and a buffer is free again with the last read of
+  its drain.
+* The drain reads Qm runs of 64 e-indices, one per interleaver row starting
+  at i E/Qm, rotates each back to column order and hands it to the
+  transposer through a four-entry row FIFO. A RAM read cannot be held, so a
+  read issues only against a free FIFO entry. The transposer holds two halves
+  of 8 x 64 bytes. A half is filled one row per cycle and emits Qm beats of
+  64 LLRs in ingress order while the other half fills, so the drain runs at
+  64 LLRs per cycle. Beat b, lane l of a group takes row (64b + l) mod Qm,
+  column (64b + l) / Qm. The last group of a block carries only its
+  remaining columns, and its beats carry a byte count.
+* The packer rotates each beat to the block's address offset, keeps the
+  lanes below the offset as carry for the next beat, and sends one extra beat
+  when the carry of a block's last beat is not empty. Strobes are exact on
+  the first and last beat. Each beat carries its block's offset, so blocks
+  follow each other through the drain without a gap.
+* The write request (the soft-output address aligned down to 64 bytes,
+  ceil((offset + E)/64) beats, ID the queue, tag {2'b00, 8'd0, job}) is
+  raised when the drain of its block starts. Beats may go ahead of the
+  request, which the DMA allows. The next drain starts only once the request
+  has been accepted.
 
-E/Qm comes from a shift-subtract step sequence, as in rate recovery, with no
-divider. A block SOR has taken runs to its end whatever aborts are raised,
-and its writes run to their responses. When the last request of a block has
-been issued on AW, SOR pulses ``done`` for the engine that holds the block.
+E/Qm is formed when the block is chosen, with Qm 6 taken as a multiply by a
+constant, as in rate recovery, and with no divider. A block SOR has taken
+runs to its end whatever aborts are raised, and its writes run to their
+responses. The engines of accepted requests wait in a four-entry FIFO. Each
+``wrreq_issued`` pulse takes the oldest, because the DMA issues a client's
+requests in order, and ``done`` is pulsed for that engine in the next cycle.
+An engine holds at most one block in SOR, so four entries cover every
+engine. SOR does not check E, Qm or the filler against each other, and
+relies on the descriptor checks for them.
 
 From the first chunk that an engine offers for a queue-0 block until SOR's
 ``done`` for that block, SOR raises ``urgent`` and the DMA grants its write
 bursts ahead of the other clients, so that the drain ahead of the queue-0
 block and its own drain are not held behind other queues' writes. Each client
 has its own staging in the DMA, so the priority cannot hold another client's
-staged beats in front of SOR's.
+staged beats in front of SOR's. ``idle`` is high when no block is chosen,
+walked, held in a buffer, drained or packed and no request waits for its
+``issued`` pulse. A readout that SOR has not chosen does not make it busy.
+
+With every ready high the unit bench measures (``make sim-sor_rate``) the
+walk from the first chunk to the write request, which follows the walk's end
+by two cycles. A BG1 block at Zc = 384 and full ``NCB`` walks in 413 cycles
+with E = 25,344 and in 526 with E = 32,768, and a BG1 block at Zc = 2 with
+E = 32,768 in 1,113 cycles (249 laps, about three runs each, against 16,386
+cycles with one run per chunk and lap). A drain takes one cycle per write
+beat (397 and 513). Back to back on two engines, two BG1 blocks take 1,463
+cycles: one walk, the longer of the first drain and the second walk, and the
+second drain, with 27 cycles of overhead. A lap has up to three stretches of
+positions (k0 to the filler, the filler to ``NCB``, 0 to k0), so the walk
+comes to about E/64 plus three cycles a lap rather than two. The stretch from
+0 to k0 cannot be joined to the one from k0, because the positions from k0
+onward are also written in the first lap.
 
 OPK writes the CB status record of a block with ``SOFT_EN`` only after
 ``done`` for its engine, so the record and TBM's written event follow the
@@ -965,5 +1012,9 @@ Memories
      - 1RW each
    * - transposer
      - SOR
-     - 2 x Qm x 64 bytes
+     - 2 x 8 x 64 bytes
+     - flops
+   * - row FIFO
+     - SOR
+     - 4 x (512 + 19)
      - flops

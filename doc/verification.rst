@@ -131,6 +131,41 @@ Unit testbenches
        hazard holds against one and two open entries, four write clients with
        the soft output's urgent level high a quarter of the time and at least
        one urgent burst granted ahead of another client
+   * - ``dv/sor`` (``sor_*``)
+     - the soft-output rate matcher with three engines against a reference
+       in the bench (bit selection from k0 with filler and laps, the Qm
+       interleaver, byte placement): every Qm with rv 0 to 3, limited-buffer
+       Ncb with wrap, repetition laps, Zc = 2 with filler, E = 32,768,
+       back-to-back blocks from two engines, a queue-0 readout during a
+       queue-1 walk, reset in mid-drain with a readout offered in the first
+       cycle after it, random blocks, and the walk and drain cycle counts
+       with every ready high
+
+The SOR bench drives each engine's readout with random gaps and chunk
+lengths that never cross a column, and keeps the parameters until some cycles
+after ``done``, as an engine does. Its DMA model takes requests and beats with
+random ready, and pulses ``wrreq_issued`` a random time after each request.
+Every strobed byte is compared with the reference, and a byte written twice or
+outside its block's [address, address + E) fails the test, as does a block
+with fewer than E bytes. The bench also checks the request fields, that
+``done`` comes once for the engine whose request was issued, that no block
+outside queue 0 is taken while a queue-0 readout waits, the order of the other
+readouts, and that ``urgent`` is high from a queue-0 block's first chunk
+offered until its ``done``. ``sor_rate`` checks a walk against E/64 plus
+three cycles a lap and one per chunk inside the filler (or the chunks of the
+first pass, when more) plus 16, a
+drain against one cycle per beat plus 2, and that the second of two blocks
+walks while the first drains. Its Zc = 2 block with E = 32,768 is the
+review's case of a walk made mostly of laps. The checker ``mz_sor_checker`` carries
+the same byte accounting as concurrent assertions and the cover points
+``c_qm_1`` to ``c_qm_8``, ``c_repetition_lap``, ``c_wrap_ncb``,
+``c_unaligned_start``, ``c_unaligned_end``, ``c_readout_stall``,
+``c_both_buffers_busy``, ``c_urgent``, ``c_flush_beat`` and
+``c_gather_flush``, and asserts that each chunk reaches the gather stage at
+the fill level chosen for its rotation two stages earlier.
+``sor_directed``, ``sor_reset_mid``, ``sor_random`` and ``sor_rate`` are in
+``make test``, and two more random seeds with heavier backpressure are in
+``make regress``.
 
 Top-level testbench
 -------------------
@@ -734,6 +769,14 @@ simulations.
        earlier HARQ block without ``HARQ_KEEP`` has an open hazard entry with
        its tag until its last write request is answered
      - unbounded (k-induction, 2)
+   * - ``formal_sor_pack``
+     - ``mz_sor_pack`` without its data path, blocks of 1 to 192 bytes at
+       any offset, random gaps and write ready, up to three blocks in flight
+     - each write beat strobes exactly the bytes of the oldest unfinished
+       block that fall in it, and a block's beats end with the one holding
+       its last byte, so every byte is written once and none outside the
+       block
+     - unbounded (k-induction, 2)
    * - ``formal_jfe``
      - ``mz_jfe`` with 2 jobs per queue, software writing the global
        registers and queues 0 and 1, decode and encode jobs
@@ -742,6 +785,14 @@ simulations.
        ``CQ_TAIL`` keeps the value the record was formed from until the
        record's response
      - unbounded (k-induction, 2)
+
+In ``formal_sor_pack`` the harness keeps a shadow of each packer stage (the
+block's slot, offset and length and the beat's index), moved by the stage's
+own handshake, and helper assertions give each stage's strobes, the carry and
+the extra beat from it. Each stage holds the beat that follows the one ahead
+of it, and the port's beat count per block matches the oldest stage. The
+same byte accounting is the concurrent assertion ``a_strb_exact`` of
+``mz_sor_checker``, which runs in the SOR bench over the whole unit.
 
 In ``formal_dma_rd_requests`` helper assertions count each client's open
 requests as the last flags set in its flag FIFO plus the requests in its
