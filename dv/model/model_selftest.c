@@ -168,6 +168,13 @@ static void test_decoder(void)
         if (res.pass)
             CHECK(memcmp(res.hard, cw, c->kp) == 0 && mz_syndrome(c->bg, c->zc, res.layers, res.hard) == 0,
                   "case %u: passed with wrong bits", i);
+        {
+            int consistent = 1, max_app = (1 << (c->harq_w + 1)) - 1;
+            for (int n = 0; n < mz_bg_cols(c->bg) * c->zc; n++)
+                consistent &= res.hard[n] == (res.app[n] < 0) && res.app[n] <= max_app &&
+                              res.app[n] >= -max_app;
+            CHECK(consistent, "case %u: final APP values disagree with the hard bits", i);
+        }
         if (c->sigma <= 0.5)
             CHECK(res.pass, "case %u: BG%d Zc %d did not decode (iter %d syn %d crc %d)", i, c->bg, c->zc, res.iterations, res.syn_zero, res.crc_ok);
         if (!c->ed_en) {

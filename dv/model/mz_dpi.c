@@ -143,6 +143,17 @@ int mz_dpi_dec_iter_passed(int i)
     return status ? status : engine_result.iter_passed[i];
 }
 
+int mz_dpi_dec_soft(int k, int llr_w)
+{
+    int n;
+    if (!engine_ran)
+        return MZ_ERR_STATE;
+    n = 2 * engine_cfg.zc + k;
+    if (k < 0 || n >= mz_bg_cols(engine_cfg.bg) * engine_cfg.zc || llr_w < 2 || llr_w > 8)
+        return MZ_ERR_ARG;
+    return (uint8_t)mz_sat(engine_result.app[n] - engine_llr[n], llr_w);
+}
+
 /* JOB LEVEL */
 
 static mz_job job;

@@ -528,6 +528,7 @@ int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
 
     /* decision */
     hard_bits(&d, res->hard);
+    memcpy(res->app, d.app, sizeof(int16_t) * (size_t)d.cols * zc);
     res->iterations = iteration;
     res->ed_iterations = ed_iterations;
     res->fallback = fallback;

@@ -122,6 +122,7 @@ typedef struct {
     uint32_t decided_sum;
     int layers;         /* decoded rows */
     uint8_t hard[MZ_MAX_BITS];
+    int16_t app[MZ_MAX_BITS];   /* final APP values, +-A for a bit still decided */
     /* schedule figures; a reload fallback is timed from a start of its own */
     int sched_iters;
     int iter_start[MZ_MAX_ITER];
@@ -238,6 +239,10 @@ int mz_job_run(mz_job *job);  /* completion STATUS, or a negative error */
  *  mz_dpi_dec_iter_last_write(i)           last write issue of iteration i from S_0 of its pass
  *  mz_dpi_dec_iter_app_writes(i)           APP lane writes of iteration i
  *  mz_dpi_dec_iter_passed(i)               1 when iteration i met the iteration rule
+ *  mz_dpi_dec_soft(k, llr_w)               soft value of circular-buffer position k < (cols - 2) Zc,
+ *                                          sat_W(APP(2Zc + k) - D(2Zc + k)) at W = llr_w (2 to 8),
+ *                                          D as given by mz_dpi_dec_set_llr, returned as the byte
+ *                                          of its 8-bit sign extension (0 to 255)
  */
 int mz_dpi_dec_reset(void);
 int mz_dpi_dec_cfg(int bg, int zc, int kp, int crc_sel, int max_iter, int term_en, int ed_en,
@@ -251,6 +256,7 @@ int mz_dpi_dec_iter_cycles(int i);
 int mz_dpi_dec_iter_last_write(int i);
 int mz_dpi_dec_iter_app_writes(int i);
 int mz_dpi_dec_iter_passed(int i);
+int mz_dpi_dec_soft(int k, int llr_w);
 
 /* DPI-C, JOB LEVEL
  *  mz_dpi_job_reset()                      drop every input and output of the job
