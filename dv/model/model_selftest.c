@@ -377,6 +377,109 @@ static void test_job(void)
     free(image);
 }
 
+/* SOFT OUTPUT AND HARQ_KEEP */
+
+/* BG1, Zc 2, K' 24 (filler 20 to 39), NCB 48, rv 2, E 32, Qm 2. k0 = 24 falls in the
+ * filler, so e_0..e_7 take 40..47, e_8..e_27 take 0..19 and a second lap gives
+ * e_28..e_31 40..43. With f_(i + 2j) = e_(16i + j) the bytes carry these positions. */
+static const int soft_positions[32] = {40, 8,  41, 9,  42, 10, 43, 11, 44, 12, 45, 13, 46, 14, 47, 15,
+                                       0,  16, 1,  17, 2,  18, 3,  19, 4,  40, 5,  41, 6,  42, 7,  43};
+
+static void soft_job(mz_job *job, const int8_t *llr, int harq_en, int keep, int soft_en)
+{
+    mz_job_init(job);
+    job->params.llr_w = 6;
+    put(job->desc_bytes, 260, 1, harq_en);
+    put(job->desc_bytes, 263, 1, soft_en);
+    put(job->desc_bytes, 272, 8, 4);
+    put(job->desc_bytes, 288, 9, 2);
+    put(job->desc_bytes, 297, 1, keep);
+    put(job->desc_bytes, 304, 7, 26);
+    put(job->desc_bytes, 312, 8, 1);
+    put(job->desc_bytes, 320, 16, 24);
+    put(job->desc_bytes, 336, 16, 44);
+    put(job->desc_bytes, 352, 16, 20);
+    put(job->desc_bytes, 368, 16, 48);
+    put(job->desc_bytes, 384, 24, 8);
+    put(job->desc_bytes, 408, 8, 1);
+    put(job->desc_bytes, 416, 16, 32);
+    put(job->desc_bytes, 432, 16, 32);
+    put(job->desc_bytes, 448, 4, 2);
+    put(job->desc_bytes, 452, 2, 2);
+    for (int j = 0; j < 32; j++)
+        mz_job_push_llr(job, 0, llr[j]);
+    for (int k = 0; k < 48; k++)
+        mz_job_set_stored(job, k, (k * 7) % 23 - 11);
+}
+
+static void test_soft(void)
+{
+    static int16_t dec_in[MZ_MAX_BITS];
+    static mz_dec_result res;
+    int8_t llr[32];
+    int8_t stored[48];
+    mz_job plain, keep, refused;
+    mz_rr_cfg rr = {1, 2, 24, 44, 48, 32, 2, 2, 6, 8, 1, 0, 0};
+    mz_dec_cfg dc = {1, 2, 24, MZ_CRC16, 4, 0, 0, 0, 0, 0, 0, 26, 8, 96};
+    int positions[32], ok = 1, distinct = 0, status;
+
+    /* four core rows and offset 0, and no combined value of zero, which would hold every message
+     * at zero */
+    for (int k = 0; k < 48; k++)
+        stored[k] = (int8_t)((k * 7) % 23 - 11);
+    for (int tries = 0, zero = 1; zero && tries < 100; tries++) {
+        for (int j = 0; j < 32; j++)
+            llr[j] = (int8_t)((int)(next_random() % 41) - 20);
+        mz_rate_recover(&rr, llr, stored, NULL, NULL, NULL, dec_in);
+        zero = 0;
+        for (int k = 0; k < 48; k++)
+            zero |= (k < 20 || k >= 40) && dec_in[4 + k] == 0;
+    }
+    CHECK(mz_select_positions(1, 2, 24, 44, 48, 2, 32, 2, positions) == 0, "positions");
+    CHECK(memcmp(positions, soft_positions, sizeof positions) == 0, "positions of the hand-worked case");
+
+    /* combined stored buffer; byte j must be soft(k) of its hand-worked position */
+    soft_job(&plain, llr, 1, 0, 1);
+    status = mz_job_run(&plain);
+    CHECK(status >= 0 && plain.desc_err == 0, "soft job status %d", status);
+    CHECK(plain.soft_len == 32 && plain.harq_len == 64, "soft job lengths %d %d", plain.soft_len,
+          plain.harq_len);
+    CHECK(mz_rate_recover(&rr, llr, stored, NULL, NULL, NULL, dec_in) == 0, "soft rate recovery");
+    CHECK(mz_decode(&dc, dec_in, &res) == 0, "soft decode");
+    for (int j = 0; j < 32 && plain.soft; j++) {
+        int n = 4 + soft_positions[j];
+        ok &= plain.soft[j] == (uint8_t)mz_sat(res.app[n] - dec_in[n], 6);
+        distinct += j > 0 && plain.soft[j] != plain.soft[j - 1];
+    }
+    CHECK(ok, "soft bytes differ from soft(k) at the hand-worked positions");
+    CHECK(distinct >= 8, "soft bytes too uniform (%d changes) to check the positions", distinct);
+
+    /* HARQ_KEEP combines the same and writes nothing back */
+    soft_job(&keep, llr, 1, 1, 1);
+    status = mz_job_run(&keep);
+    CHECK(status >= 0 && keep.desc_err == 0 && keep.harq_len == 0 && keep.soft_len == 32,
+          "HARQ_KEEP job: status %d, HARQ bytes %d", status, keep.harq_len);
+    CHECK(plain.soft && keep.soft && memcmp(plain.soft, keep.soft, 32) == 0 &&
+              memcmp(plain.cbs, keep.cbs, 16) == 0 && memcmp(plain.tb, keep.tb, 1) == 0,
+          "HARQ_KEEP changed the decode");
+    mz_job_free(&keep);
+
+    /* check 12, and no soft output without SOFT_EN */
+    soft_job(&refused, llr, 0, 1, 1);
+    status = mz_job_run(&refused);
+    CHECK(status == MZ_ST_DESC_ERR && refused.desc_err == 12 && refused.soft_len == 0 &&
+              refused.cpl[7] == 12,
+          "HARQ_KEEP without HARQ_EN: status %d, code %d", status, refused.desc_err);
+    mz_job_free(&refused);
+    soft_job(&refused, llr, 1, 0, 0);
+    status = mz_job_run(&refused);
+    CHECK(status >= 0 && refused.soft_len == 0 && refused.harq_len == 64 &&
+              memcmp(plain.cbs, refused.cbs, 16) == 0,
+          "job without SOFT_EN: soft bytes %d", refused.soft_len);
+    mz_job_free(&refused);
+    mz_job_free(&plain);
+}
+
 int main(int argc, char **argv)
 {
     int status = mz_bg_load(argc > 1 ? argv[1] : NULL);
@@ -390,6 +493,7 @@ int main(int argc, char **argv)
     test_continued_fallback();
     test_schedule();
     test_job();
+    test_soft();
     printf("%d checks, %d failed\n", checks, failures);
     printf("model_selftest %s\n", failures ? "FAIL" : "PASS");
     return failures ? 1 : 0;

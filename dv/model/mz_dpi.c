@@ -293,3 +293,12 @@ int mz_dpi_job_cpl_word(int w)
     b = job.cpl + 4 * w;
     return (int)((uint32_t)b[0] | (uint32_t)b[1] << 8 | (uint32_t)b[2] << 16 | (uint32_t)b[3] << 24);
 }
+
+int mz_dpi_job_soft_len(void) { return job_ran ? job.soft_len : MZ_ERR_STATE; }
+
+int mz_dpi_job_soft_byte(int i)
+{
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    return (i < 0 || i >= job.soft_len) ? MZ_ERR_ARG : job.soft[i];
+}

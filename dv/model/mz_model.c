@@ -201,6 +201,25 @@ int mz_k0(int bg, int zc, int ncb, int rv)
 
 int mz_harq_stride(int ncb) { return (ncb + 63) / 64 * 64; }
 
+int mz_select_positions(int bg, int zc, int kp, int k, int ncb, int rv, int e, int qm, int *position)
+{
+    int filler_start = imax(kp - 2 * zc, 0), filler_end = k - 2 * zc;
+    int rows, p;
+
+    if (bg < 1 || bg > 2 || qm < 1 || e < qm || e % qm || ncb <= filler_end - filler_start ||
+        filler_end <= 0 || ncb < filler_end)
+        return MZ_ERR_ARG;
+    rows = e / qm;
+    p = mz_k0(bg, zc, ncb, rv);
+    for (int t = 0; t < e; t++) {
+        while (p >= filler_start && p < filler_end)
+            p = (p + 1) % ncb;
+        position[(t / rows) + (t % rows) * qm] = p;
+        p = (p + 1) % ncb;
+    }
+    return 0;
+}
+
 int mz_rate_recover(const mz_rr_cfg *cfg, const int8_t *llr, const int8_t *stored,
                     int16_t *combined, uint8_t *covered, int8_t *harq_image, int16_t *dec_in)
 {
@@ -738,6 +757,8 @@ void mz_desc_parse(const uint8_t bytes[64], mz_desc *d)
     d->harq_en = (int)field(bytes, 260, 1);
     d->term_en = (int)field(bytes, 261, 1);
     d->ed_en = (int)field(bytes, 262, 1);
+    d->soft_en = (int)field(bytes, 263, 1);
+    d->harq_keep = (int)field(bytes, 297, 1);
     d->tag = (int)field(bytes, 264, 8);
     d->max_iter = (int)field(bytes, 272, 8);
     d->ed_limit = (int)field(bytes, 280, 8);
@@ -794,6 +815,8 @@ int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use)
         return 10;
     if (d->op == 0 && (d->max_iter < 1 || (d->ed_en && d->ed_limit < 1)))
         return 11;
+    if (d->op == 0 && d->harq_keep && !d->harq_en)
+        return 12;
     return 0;
 }
 
@@ -815,10 +838,12 @@ static void job_free_outputs(mz_job *job)
     free(job->tb);
     free(job->cbs);
     free(job->harq_image);
+    free(job->soft);
     job->tb = NULL;
     job->cbs = NULL;
     job->harq_image = NULL;
-    job->tb_len = job->harq_len = job->c = 0;
+    job->soft = NULL;
+    job->tb_len = job->harq_len = job->soft_len = job->c = 0;
     memset(job->cpl, 0, sizeof job->cpl);
 }
 
@@ -892,6 +917,8 @@ int mz_job_run(mz_job *job)
     int passed = 0, max_iter = 0, fallback = 0, rd_any = 0, wr_any = 0;
     uint32_t iter_sum = 0, tb_rem;
     uint8_t *tb_bits;
+    int *position = NULL;
+    int write_back, soft_offset = 0;
 
     job_free_outputs(job);
     if (p->llr_w < 6 || p->llr_w > 8 || p->harq_w < 6 || p->harq_w > 8 || p->lanes < 1)
@@ -923,12 +950,20 @@ int mz_job_run(mz_job *job)
     job->tb = calloc(job->tb_len, 1);
     job->cbs = calloc((size_t)d->c * 16, 1);
     tb_bits = calloc((size_t)d->c * payload, 1);
-    if (d->harq_en) {
+    write_back = d->harq_en && !d->harq_keep;
+    if (write_back) {
         job->harq_len = d->c * job->stride;
         job->harq_image = calloc(job->harq_len, 1);
     }
-    if (!job->tb || !job->cbs || !tb_bits || (d->harq_en && !job->harq_image)) {
+    if (d->soft_en) {
+        job->soft_len = d->ea_count * d->ea + (d->c - d->ea_count) * d->eb;
+        job->soft = calloc(job->soft_len, 1);
+        position = malloc(sizeof(int) * (size_t)imax(d->ea, d->eb));
+    }
+    if (!job->tb || !job->cbs || !tb_bits || (write_back && !job->harq_image) ||
+        (d->soft_en && (!job->soft || !position))) {
         free(tb_bits);
+        free(position);
         return MZ_ERR_MEMORY;
     }
 
@@ -938,7 +973,7 @@ int mz_job_run(mz_job *job)
         int8_t *stored = NULL;
         int reads = d->harq_en && !d->new_data;
         int rd_err = reads && job->harq_rd_err[r];
-        int wr_err = d->harq_en && job->harq_wr_err[r];
+        int wr_err = write_back && job->harq_wr_err[r];
         uint8_t *rec = job->cbs + 16 * r;
 
         /* rate recovery and combining */
@@ -959,6 +994,7 @@ int mz_job_run(mz_job *job)
             stored = calloc(d->ncb, 1);
             if (!stored) {
                 free(tb_bits);
+                free(position);
                 return MZ_ERR_MEMORY;
             }
             for (int k = 0; k < d->ncb; k++) {
@@ -968,11 +1004,12 @@ int mz_job_run(mz_job *job)
         }
         status = mz_rate_recover(&rr, job->packet[r], stored,
                                  NULL, NULL,
-                                 d->harq_en ? job->harq_image + (size_t)r * job->stride : NULL,
+                                 write_back ? job->harq_image + (size_t)r * job->stride : NULL,
                                  dec_in);
         free(stored);
         if (status) {
             free(tb_bits);
+            free(position);
             return status;
         }
 
@@ -994,9 +1031,21 @@ int mz_job_run(mz_job *job)
         status = mz_decode(&dc, dec_in, &result);
         if (status) {
             free(tb_bits);
+            free(position);
             return status;
         }
         memcpy(tb_bits + (size_t)r * payload, result.hard, payload);
+
+        /* soft output */
+        if (d->soft_en) {
+            int n;
+            mz_select_positions(d->bg, d->zc, d->kp, d->k, d->ncb, d->rv, rr.e, d->qm, position);
+            for (int j = 0; j < rr.e; j++) {
+                n = 2 * d->zc + position[j];
+                job->soft[soft_offset + j] = (uint8_t)mz_sat(result.app[n] - dec_in[n], p->llr_w);
+            }
+            soft_offset += rr.e;
+        }
 
         /* CB status record */
         mz_put_field(rec, 0, 1, result.pass);
@@ -1025,6 +1074,7 @@ int mz_job_run(mz_job *job)
         job->tb[j / 8] |= (uint8_t)(tb_bits[j] << (j % 8));
     tb_rem = mz_crc(crc_tb == 24 ? MZ_CRC24A : MZ_CRC16, tb_bits, d->tbs + crc_tb);
     free(tb_bits);
+    free(position);
 
     /* completion record */
     status = (passed == d->c && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;

@@ -66,6 +66,10 @@ int mz_crc_len(int sel);
 uint32_t mz_crc(int sel, const uint8_t *bits, int n);
 
 /* RATE RECOVERY AND COMBINING (one code block) */
+/* Circular-buffer position carrying f_j, for j < E (bit selection with laps, then
+ * the Qm interleave). Returns 0 or MZ_ERR_ARG. */
+int mz_select_positions(int bg, int zc, int kp, int k, int ncb, int rv, int e, int qm, int *position);
+
 typedef struct {
     int bg;       /* 1 or 2 */
     int zc;
@@ -167,7 +171,7 @@ int mz_ldpc_encode(int bg, int zc, const uint8_t *msg, uint8_t *cw);
  * the completion record. */
 typedef struct {
     uint64_t harq_addr, in_addr, out_addr, cbs_addr;
-    int op, bg, new_data, harq_en, term_en, ed_en;
+    int op, bg, new_data, harq_en, harq_keep, soft_en, term_en, ed_en;
     int tag, max_iter, ed_limit, zc, cover_cols, c;
     int kp, k, f, ncb, tbs, ea_count, ea, eb, qm, rv, offset, t0, td, cookie;
 } mz_desc;
@@ -203,13 +207,15 @@ typedef struct {
     uint8_t *tb;            /* TBS / 8 bytes */
     int tb_len;
     uint8_t *cbs;           /* 16 bytes per code block */
-    int8_t *harq_image;     /* C S bytes when HARQ_EN, else none */
+    int8_t *harq_image;     /* C S bytes when HARQ_EN without HARQ_KEEP, else none */
     int harq_len;
+    uint8_t *soft;          /* G bytes at IN_ADDR when SOFT_EN, else none */
+    int soft_len;
     uint8_t cpl[64];
 } mz_job;
 
 void mz_desc_parse(const uint8_t bytes[64], mz_desc *d);
-int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use); /* 0 or code 1..11 */
+int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use); /* 0 or code 1..12 */
 void mz_put_field(uint8_t *bytes, int lsb, int width, uint64_t value); /* bit lsb of byte lsb/8 up */
 /* STATUS, TAG, COOKIE, SQ_INDEX, QUEUE and DESC_ERR of a record, every other bit zero */
 void mz_completion_head(uint8_t cpl[64], const mz_desc *d, int sq_index, int queue, int desc_err, int status);
@@ -275,9 +281,13 @@ int mz_dpi_dec_soft(int k, int llr_w);
  *  mz_dpi_job_out_byte(i)                  byte i of the decoded transport block (0 to 255)
  *  mz_dpi_job_num_cbs()                    CB status records written
  *  mz_dpi_job_cbs_word(r, w)               word w (< 4) of the CB status record of code block r
- *  mz_dpi_job_harq_len()                   bytes written at HARQ_ADDR (C S, 0 without HARQ_EN)
+ *  mz_dpi_job_harq_len()                   bytes written at HARQ_ADDR (C S, 0 without HARQ_EN or
+ *                                          with HARQ_KEEP)
  *  mz_dpi_job_harq_byte(i)                 write-back byte at HARQ_ADDR + i (0 to 255)
  *  mz_dpi_job_cpl_word(w)                  word w (< 16) of the completion record
+ *  mz_dpi_job_soft_len()                   bytes written at IN_ADDR (G with SOFT_EN, else 0, and 0
+ *                                          on a descriptor error)
+ *  mz_dpi_job_soft_byte(i)                 soft output byte at IN_ADDR + i (0 to 255)
  */
 int mz_dpi_job_reset(void);
 int mz_dpi_job_params(int llr_w, int harq_w, int lanes, int encoder_present);
@@ -298,6 +308,8 @@ int mz_dpi_job_cbs_word(int r, int w);
 int mz_dpi_job_harq_len(void);
 int mz_dpi_job_harq_byte(int i);
 int mz_dpi_job_cpl_word(int w);
+int mz_dpi_job_soft_len(void);
+int mz_dpi_job_soft_byte(int i);
 
 #ifdef __cplusplus
 }
