@@ -28,6 +28,8 @@ package mz_top_pkg;
   import "DPI-C" function int mz_dpi_job_harq_len();
   import "DPI-C" function int mz_dpi_job_harq_byte(input int i);
   import "DPI-C" function int mz_dpi_job_cpl_word(input int w);
+  import "DPI-C" function int mz_dpi_job_soft_len();
+  import "DPI-C" function int mz_dpi_job_soft_byte(input int i);
   import "DPI-C" function int mz_dpi_enc_reset();
   import "DPI-C" function int mz_dpi_enc_set_desc(input int i, input int word);
   import "DPI-C" function int mz_dpi_enc_set_ring(input int queue_number, input int sq_index);
@@ -107,12 +109,118 @@ package mz_top_pkg;
     bit error;
   } burst_t;
 
+  // SOFT OUTPUT AT THE WRITE PORT
+  // Every code block of a SOFT_EN job is entered with its E_r bytes and its CB status slot. The write
+  // beats, taken in AW order, give each soft byte its block, and a block's status record must find
+  // all of its soft bytes strobed before it.
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned record;
+    int q;
+    string name;
+    int bytes_seen;
+    bit record_seen;
+    longint unsigned record_cycle;
+  } soft_block_t;
+
+  class mz_soft_map;
+    static soft_block_t blocks[$];
+    static int soft_lines[longint unsigned][$];  // block keys by 64-byte line
+    static int record_lines[longint unsigned][$];
+    static int owner[longint unsigned];  // block key of every strobed soft byte
+    static int unsigned beats_checked;
+    static int unsigned records_checked;
+    static int unsigned late_writes;
+    static int unsigned shared_bytes;
+
+    // Key of the new block. Lines of an earlier block at the same place are taken over.
+    static function int add(longint unsigned lo, longint unsigned hi, longint unsigned record, int q,
+                            string name);
+      soft_block_t block;
+      int key = blocks.size();
+      block.lo = lo;
+      block.hi = hi;
+      block.record = record;
+      block.q = q;
+      block.name = name;
+      block.bytes_seen = 0;
+      block.record_seen = 0;
+      blocks.push_back(block);
+      for (longint unsigned line = lo >> 6; line <= (hi - 1) >> 6; line++) begin
+        if (soft_lines.exists(line))
+          for (int i = soft_lines[line].size() - 1; i >= 0; i--)
+            if (blocks[soft_lines[line][i]].lo < hi && blocks[soft_lines[line][i]].hi > lo)
+              soft_lines[line].delete(i);
+        soft_lines[line].push_back(key);
+      end
+      for (longint unsigned addr = lo; addr < hi; addr++) if (owner.exists(addr)) owner.delete(addr);
+      if (record_lines.exists(record >> 6))
+        for (int i = record_lines[record>>6].size() - 1; i >= 0; i--)
+          if (blocks[record_lines[record>>6][i]].record == record) record_lines[record>>6].delete(i);
+      record_lines[record>>6].push_back(key);
+      return key;
+    endfunction
+
+    static function bit record_written(int key);
+      return key >= 0 && key < blocks.size() && blocks[key].record_seen;
+    endfunction
+
+    static function void note_beat(longint unsigned addr, logic [63:0] strobe, int id);
+      longint unsigned line = addr >> 6;
+      if (soft_lines.exists(line)) begin
+        for (int i = 0; i < soft_lines[line].size(); i++) begin
+          int key = soft_lines[line][i];
+          int strobed = 0;
+          for (int b = 0; b < 64; b++) begin
+            longint unsigned byte_addr = addr + b;
+            if (!strobe[b] || byte_addr < blocks[key].lo || byte_addr >= blocks[key].hi) continue;
+            strobed++;
+            if (owner.exists(byte_addr) && owner[byte_addr] != key) begin
+              if (shared_bytes++ < 8)
+                fail($sformatf("soft byte %h strobed by %s after %s", byte_addr, blocks[key].name,
+                               blocks[owner[byte_addr]].name));
+            end else if (!owner.exists(byte_addr)) begin
+              owner[byte_addr] = key;
+              blocks[key].bytes_seen++;
+            end
+          end
+          if (strobed == 0) continue;
+          beats_checked++;
+          if (!passed(id == blocks[key].q))
+            fail($sformatf("soft write of %s with ID %0d", blocks[key].name, id));
+          if (!passed(!blocks[key].record_seen)) begin
+            late_writes++;
+            fail($sformatf("soft write of %s at %h after its CB status record (cycle %0d)",
+                           blocks[key].name, addr, blocks[key].record_cycle));
+          end
+        end
+      end
+      if (record_lines.exists(line)) begin
+        for (int i = 0; i < record_lines[line].size(); i++) begin
+          int key = record_lines[line][i];
+          int offset = int'(blocks[key].record - addr);
+          if (strobe[offset+:16] == 0) continue;
+          records_checked++;
+          if (!passed(id == blocks[key].q))
+            fail($sformatf("CB status record of %s with ID %0d", blocks[key].name, id));
+          if (!passed(blocks[key].bytes_seen == int'(blocks[key].hi - blocks[key].lo)))
+            fail($sformatf("CB status record of %s issued with %0d of its %0d soft bytes written",
+                           blocks[key].name, blocks[key].bytes_seen, blocks[key].hi - blocks[key].lo));
+          blocks[key].record_seen = 1;
+          blocks[key].record_cycle = cycle;
+        end
+      end
+    endfunction
+  endclass
+
   // DDR SLAVE
   class mz_ddr;
     virtual mz_axi_if vif;
     logic [511:0] lines[longint unsigned];
     bit refused_lines[longint unsigned];
     longint unsigned granule_written[longint unsigned];  // first write cycle of each 16 bytes
+    int harq_line_writes[longint unsigned];  // write-back beats of each 64-byte line
     region_t write_regions[$];
     region_t read_regions[$];
     injection_t injections[$];
@@ -384,6 +492,9 @@ package mz_top_pkg;
       for (int g = 0; g < 4; g++)
       if (strobe[16*g+:16] != 0 && !granule_written.exists(4 * line + g))
         granule_written[4*line+g] = cycle;
+      mz_soft_map::note_beat(addr, strobe, item.id);
+      if (item.id == MZ_WID_HARQ && strobe != 0)
+        harq_line_writes[line] = harq_line_writes.exists(line) ? harq_line_writes[line] + 1 : 1;
       if (item.error) refused_lines[line] = 1;
       else begin
         data = lines.exists(line) ? lines[line] : '0;
@@ -519,6 +630,10 @@ package mz_top_pkg;
     byte exp_tb[$];
     byte exp_cbs[$];
     byte exp_harq[$];
+    byte exp_soft[$];
+    byte soft_before[$];  // soft area and CB status slots as they were at submission
+    byte cbs_before[$];
+    int soft_key[$];  // soft map key of each code block
     logic [511:0] exp_cpl;
     int exp_num_cbs;
     byte exp_out[$];  // encode: output bytes at OUT_ADDR
@@ -569,6 +684,20 @@ package mz_top_pkg;
     endfunction
     function int new_data();
       return int'(field(MZ_D_NEW_DATA, 1));
+    endfunction
+    function int soft_en();
+      return int'(field(MZ_D_SOFT_EN, 1));
+    endfunction
+    function int harq_keep();
+      return int'(field(MZ_D_HARQ_KEEP, 1));
+    endfunction
+    function int e_of(int r);
+      return r < int'(field(MZ_D_EA_COUNT, 8)) ? int'(field(MZ_D_EA, 16)) : int'(field(MZ_D_EB, 16));
+    endfunction
+    function int soft_offset(int r);
+      int sum = 0;
+      for (int i = 0; i < r; i++) sum += e_of(i);
+      return sum;
     endfunction
     function int cookie();
       return int'(field(MZ_D_COOKIE, 16));
@@ -758,6 +887,10 @@ package mz_top_pkg;
     int cbs_decoded;
     int cbs_failed;
     int bytes_compared[string];
+    int soft_blocks_compared;  // soft output of a block with a status record, against the model
+    int soft_blocks_kept;  // soft output of a block without one, against its old bytes
+    int soft_saturated;  // compared soft bytes at +-(2^(LLR_W-1) - 1)
+    int keep_areas_checked;  // HARQ areas found unchanged after a HARQ_KEEP job
 
     // Encoder monitor results, kept here so that tests read them without a path into the design
     static int unsigned enc_blocks_checked;
@@ -987,6 +1120,9 @@ package mz_top_pkg;
       job.exp_harq.delete();
       for (int i = 0; i < mz_dpi_job_harq_len(); i++)
       job.exp_harq.push_back(8'(mz_dpi_job_harq_byte(i)));
+      job.exp_soft.delete();
+      for (int i = 0; i < mz_dpi_job_soft_len(); i++)
+      job.exp_soft.push_back(8'(mz_dpi_job_soft_byte(i)));
       for (int w = 0; w < 16; w++) job.exp_cpl[32*w+:32] = mz_dpi_job_cpl_word(w);
 
       // Shadow of the HARQ memory that later jobs combine onto
@@ -1056,11 +1192,12 @@ package mz_top_pkg;
       if (job.exp_desc_err == 0 && job.op() == 0) begin
         ddr.allow_write(job.out_addr(), job.tbs() / 8, {job.name, " output"});
         ddr.allow_write(job.cbs_addr(), 16 * c, {job.name, " CB status"});
-        if (job.harq_en()) begin
+        if (job.harq_en() && !job.harq_keep()) begin
           ddr.allow_write(job.harq_addr(), c * job.stride(), {job.name, " HARQ"});
           harq_writer[job.harq_addr()] = job;
         end
         ddr.allow_read(job.harq_addr(), c * job.stride(), {job.name, " HARQ"});
+        if (job.soft_en()) enter_soft(job);
       end
       // An encode job reads whole beats up to the one holding the last TB byte and writes bytes
       // 0 to ceil(G/8) - 1 of its output, nothing else
@@ -1083,6 +1220,82 @@ package mz_top_pkg;
     task doorbell(int q);
       qwrite(q, MZ_RQ_SQ_TAIL, sq_tail[q]);
     endtask
+
+    // Soft area filled with random bytes, so that a block that writes nothing can be told apart
+    function void enter_soft(mz_job job);
+      longint unsigned area = job.in_addr();
+      int g = job.g();
+      job.soft_before.delete();
+      job.cbs_before.delete();
+      job.soft_key.delete();
+      for (int i = 0; i < g; i++) begin
+        byte value = 8'($urandom());
+        ddr.write_byte(area + i, value);
+        job.soft_before.push_back(value);
+      end
+      for (int i = 0; i < 16 * job.cbs(); i++) job.cbs_before.push_back(ddr.read_byte(job.cbs_addr() + i));
+      ddr.allow_write(area, g, {job.name, " soft output"});
+      for (int r = 0; r < job.cbs(); r++)
+        job.soft_key.push_back(mz_soft_map::add(area + job.soft_offset(r),
+                                                area + job.soft_offset(r) + job.e_of(r),
+                                                job.cbs_addr() + 16 * r, job.queue,
+                                                $sformatf("%s CB %0d", job.name, r)));
+    endfunction
+
+    // Soft output of each block: the model's bytes where the block wrote its status record, its old
+    // bytes where it did not
+    function void check_soft(mz_job job, bit as_model);
+      int limit = (1 << (llr_w - 1)) - 1;
+      for (int r = 0; r < job.cbs() && r < job.soft_key.size(); r++) begin
+        int offset = job.soft_offset(r);
+        int e = job.e_of(r);
+        bit written = mz_soft_map::record_written(job.soft_key[r]);
+        byte expected_bytes[$];
+        if (as_model && !passed(written))
+          fail($sformatf("%s CB %0d: no CB status record seen at the port", job.describe(), r));
+        if (written && job.exp_soft.size() >= offset + e) begin
+          expected_bytes = job.exp_soft[offset:offset+e-1];
+          compare_bytes($sformatf("%s CB %0d soft output", job.name, r), job.in_addr() + offset,
+                        expected_bytes, "soft output");
+          soft_blocks_compared++;
+          foreach (expected_bytes[i])
+            if (expected_bytes[i] == limit || expected_bytes[i] == -limit) soft_saturated++;
+          if (!as_model) begin
+            expected_bytes = job.exp_cbs[16*r:16*r+15];
+            compare_bytes($sformatf("%s CB %0d status", job.name, r), job.cbs_addr() + 16 * r,
+                          expected_bytes, "CB status");
+          end
+        end else if (!written) begin
+          expected_bytes = job.soft_before[offset:offset+e-1];
+          compare_bytes($sformatf("%s CB %0d soft area (no record)", job.name, r),
+                        job.in_addr() + offset, expected_bytes, "soft output kept");
+          expected_bytes = job.cbs_before[16*r:16*r+15];
+          compare_bytes($sformatf("%s CB %0d status slot (no record)", job.name, r),
+                        job.cbs_addr() + 16 * r, expected_bytes, "CB status kept");
+          soft_blocks_kept++;
+        end
+      end
+    endfunction
+
+    // A HARQ_KEEP job leaves the area as the last write-back left it, once no write-back to it is
+    // out
+    function void check_keep(mz_job job);
+      longint unsigned area = job.harq_addr();
+      int mismatches = 0;
+      for (int q = 0; q < 8; q++)
+        for (int i = 0; i < expected[q].size(); i++)
+          if (expected[q][i].op() == 0 && expected[q][i].harq_en() && !expected[q][i].harq_keep() &&
+              expected[q][i].harq_addr() == area)
+            return;
+      if (shadow_undefined.exists(area)) return;
+      for (int i = 0; i < job.cbs() * job.stride(); i++) begin
+        if (ddr.write_injected(area + i) || !shadow.exists(area + i)) continue;
+        if (!passed(ddr.read_byte(area + i) === shadow[area+i]) && mismatches++ < 4)
+          fail($sformatf("%s HARQ byte %0d at %h changed to %h, stored %h", job.describe(), i,
+                         area + i, ddr.read_byte(area + i), shadow[area+i]));
+      end
+      keep_areas_checked++;
+    endfunction
 
     // COMPLETIONS
     function void compare_bytes(string what, longint unsigned addr, ref byte expected_bytes[$],
@@ -1146,6 +1359,10 @@ package mz_top_pkg;
         default: fail($sformatf("%s record seen, but its write should have failed", job.describe()));
       endcase
       if (as_abort) aborted_seen[q] = 1;
+      if (job.op() == 0 && job.exp_desc_err == 0 && job.soft_en() && (as_model || as_abort))
+        check_soft(job, as_model);
+      if (job.op() == 0 && job.exp_desc_err == 0 && job.harq_keep() && (as_model || as_abort))
+        check_keep(job);
       if (as_model && job.exp_desc_err == 0 && job.op() == 1 && !job.in_rd_err)
         compare_bytes({job.name, " encoder output"}, job.out_addr(), job.exp_out, "encoder output");
       if (!as_model || job.exp_desc_err != 0 || job.op() != 0) return;

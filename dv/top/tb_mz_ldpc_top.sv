@@ -234,6 +234,13 @@ module tb_mz_ldpc_top;
     job.set_field(MZ_D_HARQ_ADDR, 64, owner.harq_addr());
   endfunction
 
+  // Soft output into a fresh area of G bytes, which need not start on a 64-byte boundary for a
+  // later block
+  function automatic void soften(mz_job job);
+    job.set_field(MZ_D_SOFT_EN, 1, 1);
+    job.set_field(MZ_D_IN_ADDR, 64, alloc(job.g()));
+  endfunction
+
   // Random LLR packets in place of the vector's, for jobs that are only drained
   function automatic void random_packets(mz_job job, int count, int e);
     job.llr.delete();
@@ -385,6 +392,13 @@ module tb_mz_ldpc_top;
              host.jobs.size(), host.records_seen, check_count, error_count, cycle);
     foreach (host.bytes_compared[kind])
       $display("compared: %0d %s bytes against the model", host.bytes_compared[kind], kind);
+    if (mz_soft_map::blocks.size() != 0)
+      $display({"soft output: %0d blocks against the model, %0d without a record kept, %0d bytes at ",
+                "the bound, %0d beats and %0d status records checked at the port"},
+               host.soft_blocks_compared, host.soft_blocks_kept, host.soft_saturated,
+               mz_soft_map::beats_checked, mz_soft_map::records_checked);
+    if (host.keep_areas_checked != 0)
+      $display("HARQ_KEEP: %0d HARQ areas found unchanged", host.keep_areas_checked);
     $display("memory: %0d read and %0d write bursts, %0d and %0d failed, at most %0d and %0d outstanding",
              ddr.rd_bursts, ddr.wr_bursts, ddr.rd_error_bursts, ddr.wr_error_bursts,
              ddr.max_reads_out, ddr.max_writes_out);
@@ -405,6 +419,7 @@ module tb_mz_ldpc_top;
   `include "tb_mz_top_tests_cover.svh"
   `include "tb_mz_top_tests_closure.svh"
   `include "tb_mz_top_tests_corners.svh"
+  `include "tb_mz_top_tests_soft.svh"
 
   endclass
 

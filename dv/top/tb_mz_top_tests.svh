@@ -280,8 +280,10 @@ task automatic test_single_cb();
   wait_done(job);
   job = load("top_small", 0);
   place(job, 0);
+  soften(job);
   run_job(job);
   wait_done(job);
+  check(soft_blocks_seen(job) == 1, "soft output not compared");
 endtask
 
 // Several multi-CB transport blocks on two queues, decode lengths mixed so that
@@ -595,16 +597,19 @@ task automatic test_random_mix();
     note($sformatf("mix round %0d: %s, %0d transmissions on queue %0d", n, names[pick],
                    transmissions[pick], q));
     place(first, q);
+    soft_draw(first, 0);
     run_job(first);
     for (int t = 1; t < transmissions[pick]; t++) begin
       mz_job job = load(names[pick], t);
       place(job, q);
       share_harq(job, first);
+      soft_draw(job, t);
       run_job(job);
     end
     if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(3000, 0));
   end
   wait_all();
+  soft_require_mix();
 endtask
 
 // A completion ring of two entries holds one record: later records wait, none is lost
@@ -1902,6 +1907,7 @@ task automatic run_test(string name);
       if (!found) run_test_cover(name, found);
       if (!found) run_test_closure(name, found);
       if (!found) run_test_corners(name, found);
+      if (!found) run_test_soft(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase

@@ -269,12 +269,14 @@ task automatic test_ed_random_mix();
     mz_job first = load(names[pick], 0);
     place(first, q);
     if (early) ed_randomize(first);
+    soft_draw(first, 0);
     run_job(first);
     for (int t = 1; t < transmissions[pick]; t++) begin
       mz_job job = load(names[pick], t);
       place(job, q);
       share_harq(job, first);
       if (early) ed_randomize(job);
+      soft_draw(job, t);
       run_job(job);
     end
     if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(3000, 0));
@@ -290,6 +292,7 @@ task automatic test_ed_random_mix();
   ed_check_all();
   check(ed_cbs_decided > 0, "no code block decided a bit");
   check(ed_cbs_fallback > 0, "no code block fell back");
+  soft_require_mix();
 endtask
 
 // Latency of a block whose early-decision pass ends at its limit, so that the fallback
