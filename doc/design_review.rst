@@ -502,10 +502,12 @@ budgets unless they say otherwise.
      - high
      - An abort acts on an engine only until its final readout starts. The
        soft readout is part of that readout, so it is never withdrawn.
-     - top-level abort of a queue while its block's readout waits behind
-       another block in SOR, and while its block is inside SOR, each followed
-       by a job of that queue
-     - open
+     - ``top_soft_abort``: an abort of queue 3 once its block has written its
+       hard bits and none of its soft bytes while a queue-1 block of
+       E = 25,344 is still in the soft path, and again once its block has
+       written some of its soft bytes, each followed by a job of the
+       restarted queue, with every byte and record compared
+     - open, test written, not yet run against the design
    * - S2
      - The latency case on queue 0 (E = 25,344, 8 iterations with the sweep)
        finishes its hard bits while SOR has just taken a queue-3 block with

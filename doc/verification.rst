@@ -23,13 +23,44 @@ Checks outside the simulator
      - the model's CRCs, rate matching and recovery against py3gpp, its
        decoder against a NumPy transcription of the Decoding section, its
        schedule against ``mz_schedule.py``, the descriptor checks, and job
-       cases decoded back to the transport blocks sent
+       cases decoded back to the transport blocks sent. The self-test also
+       checks the soft output of a hand-worked block (see below)
    * - ``regs_header_check``
      - ``sw/mz_ldpc_regs.h`` against ``mz_defs.vh``
    * - ``model_dl_check``
      - the model's encoding (CRC attachment, segmentation, LDPC encoding, rate
        matching, output packing) against py3gpp over both base graphs, Zc = 2
        to 384, every Qm and rv, limited-buffer Ncb and E above Ncb
+
+The model keeps the final APP values of every decode, with +-A for a bit
+still decided at the end. Two DPI-C functions give the soft output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``mz_dpi_dec_soft(k, llr_w)``
+     - after ``mz_dpi_dec_run``, sat_W(APP(2Zc + k) - D(2Zc + k)) for
+       0 <= k < (cols - 2) Zc, with D the input given by
+       ``mz_dpi_dec_set_llr``, as a byte 0 to 255
+   * - ``mz_dpi_job_soft_len()``, ``mz_dpi_job_soft_byte(i)``
+     - the G bytes that a ``SOFT_EN`` job writes at ``IN_ADDR``, 0 bytes
+       without ``SOFT_EN`` or after a descriptor error
+
+The job model parses ``SOFT_EN`` and ``HARQ_KEEP``, applies check 12 after
+check 11, and writes no HARQ image for a ``HARQ_KEEP`` job while combining as
+usual. The self-test of ``model_check`` works one block out by hand: BG1,
+Zc = 2, K' = 24 (filler 20 to 39), ``NCB`` = 48, rv 2, E = 32 and Qm = 2.
+k0 = 24 falls in the filler, so e_0 to e_7 take positions 40 to 47, e_8 to
+e_27 take 0 to 19, and a second lap gives e_28 to e_31 positions 40 to 43.
+The table of the 32 positions that the bytes carry after the Qm interleave
+is written in the test, and each soft byte must equal soft(k) at its
+position, computed from the model's own rate recovery and decoder. The
+model's position function must give the same table. The same block with
+``HARQ_KEEP`` must decode alike and write no HARQ bytes, without
+``HARQ_EN`` it must be refused with code 12, and without ``SOFT_EN`` it must
+write no soft bytes.
 
 Engine testbench
 ----------------
@@ -132,6 +163,28 @@ the top checker and the engine checker report through the bench's own error
 count. An assertion that fails in the time step in which the bench decides is
 counted after the verdict. Such a failure still fails the test through the
 simulator's exit code.
+
+Soft output is checked in two places. The host compares the soft output of
+every code block that wrote its CB status record with the model when the
+job's completion record is read, also in an aborted job. A block without a
+record must leave both its soft bytes and its CB status slot as they were,
+and the bench fills every soft area with random bytes before the job is
+posted, so that a missing write shows. The memory model enters every block
+of a ``SOFT_EN`` job with its E_r bytes and its status slot, and checks the
+write beats at the port in AW order:
+
+- a soft byte is strobed by one block only, on the queue's ID;
+- when a block's CB status record is written, every one of its E_r soft
+  bytes has been strobed, so no record overtakes its data;
+- no soft beat of a block follows its record.
+
+The soft area is the only area of a job with ``SOFT_EN`` open to writes,
+besides the areas of a decode job, and a ``HARQ_KEEP`` job opens no HARQ
+area. After a ``HARQ_KEEP`` job the host compares its HARQ area with the
+stored bytes as soon as no write-back to that area is out. Each test reads
+the counts that the bench prints at its end: soft blocks compared, blocks
+without a record, soft bytes at +-(2^(``LLR_W``-1) - 1), beats and records
+checked at the port, and HARQ areas found unchanged.
 
 The encoder monitor (``dv/top/mz_enc_monitor.sv``) sees only the ports, so it
 runs on the netlist too. It takes each encode descriptor from the
@@ -240,12 +293,45 @@ transmitted.
        0, the block's CB status slot must keep its fill, because a block
        stopped by an abort writes no CB status record, and the queue must run
        its next job after a restart
+   * - ``soft_cases``
+     - soft output of every Qm, rv 0 to 3 of one HARQ process, limited
+       buffers with rv 3 wrapping, a repetition lap, Zc = 2 with filler on
+       both base graphs and rv 2 combined onto rv 0, each required among the
+       compared blocks
+   * - ``soft_decode``
+     - a three-block job with EA and EB whose later blocks start inside a
+       beat and must write their status before block 0 (its LLRs are cut to
+       a sixteenth), early decision with decided bits, a CRC fallback and a
+       limit fallback, and a block that fails at its cap
+   * - ``soft_keep``
+     - a write-back and two ``HARQ_KEEP`` passes back to back, after which
+       every line of the HARQ area must have been written once and hold the
+       write-back, then the last pass, after which every line must have been
+       written twice, and check 12
+   * - ``soft_abort``
+     - an abort of queue 3 while its block has written its hard bits and
+       waits behind a large queue-1 block in the soft path, and while its
+       block's soft output is being written, each under a slow write channel
+       and followed by a job of the restarted queue. The aborted block must
+       write its soft output and status record in full, and every byte and
+       record is compared
+   * - ``soft_traffic``
+     - an error response on a soft write (status 4, record rewritten), write
+       stalls and reordered responses, a queue-0 block whose packet arrives
+       while a queue-1 block's soft output is being written, and a reset
+       while soft output is being written, with a register access in the
+       first cycle after it
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)
 
 Each random mix, and each of its builds, runs with a seed of its own, so that
-the builds draw different jobs. A wait for completions fails, and ends the
+the builds draw different jobs. The decode mixes (``random_mix``,
+``ed_random_mix``) set ``SOFT_EN`` on half of their jobs and ``HARQ_KEEP`` on
+a fifth of their retransmissions, and must compare soft output. The 6- and
+7-bit builds must also see a soft byte at the bound. ``single_cb``, which
+runs in the one-, three- and four-engine builds, has soft output on its
+second job. A wait for completions fails, and ends the
 test, after 100,000 cycles without a memory burst, a stream beat or a record.
 
 A test caps the iterations of blocks whose decoding is not its case: the

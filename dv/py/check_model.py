@@ -553,6 +553,7 @@ def check_descriptors(model, report):
         (6, {"EA_COUNT": 3}), (7, {"QM": 3, "EA": 6000, "EB": 6000}), (8, {"CBS_ADDR": 0x300020}),
         (8, {"IN_ADDR": 0x40001}), (9, {}), (10, {"NCB": good["K"] - 2 * good["ZC"] - 1}),
         (10, {"NCB": 66 * good["ZC"] + 1}), (11, {"MAX_ITER": 0}), (11, {"ED_EN": 1, "ED_LIMIT": 0}),
+        (12, {"HARQ_EN": 0, "HARQ_KEEP": 1}),
     ]
     for code, change in broken:
         fields = dict(good, **change)

@@ -36,8 +36,8 @@ FORMATS = """Files (every one goes into the folder given by --out, never into th
 FIELDS = {
     "HARQ_ADDR": (0, 64), "IN_ADDR": (64, 64), "OUT_ADDR": (128, 64), "CBS_ADDR": (192, 64),
     "OP": (256, 2), "BG": (258, 1), "NEW_DATA": (259, 1), "HARQ_EN": (260, 1), "TERM_EN": (261, 1),
-    "ED_EN": (262, 1), "TAG": (264, 8), "MAX_ITER": (272, 8), "ED_LIMIT": (280, 8), "ZC": (288, 9),
-    "COVER_COLS": (304, 7), "C": (312, 8), "KP": (320, 16), "K": (336, 16), "F": (352, 16),
+    "ED_EN": (262, 1), "SOFT_EN": (263, 1), "TAG": (264, 8), "MAX_ITER": (272, 8), "ED_LIMIT": (280, 8),
+    "ZC": (288, 9), "HARQ_KEEP": (297, 1), "COVER_COLS": (304, 7), "C": (312, 8), "KP": (320, 16), "K": (336, 16), "F": (352, 16),
     "NCB": (368, 16), "TBS": (384, 24), "EA_COUNT": (408, 8), "EA": (416, 16), "EB": (432, 16),
     "QM": (448, 4), "RV": (452, 2), "OFFSET": (456, 3), "T0": (464, 10), "TD": (480, 8),
     "COOKIE": (496, 16),

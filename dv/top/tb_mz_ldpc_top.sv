@@ -393,8 +393,7 @@ module tb_mz_ldpc_top;
     foreach (host.bytes_compared[kind])
       $display("compared: %0d %s bytes against the model", host.bytes_compared[kind], kind);
     if (mz_soft_map::blocks.size() != 0)
-      $display({"soft output: %0d blocks against the model, %0d without a record kept, %0d bytes at ",
-                "the bound, %0d beats and %0d status records checked at the port"},
+      $display("soft output: %0d blocks against the model, %0d without a record kept, %0d bytes at the bound, %0d beats and %0d status records checked at the port",
                host.soft_blocks_compared, host.soft_blocks_kept, host.soft_saturated,
                mz_soft_map::beats_checked, mz_soft_map::records_checked);
     if (host.keep_areas_checked != 0)
