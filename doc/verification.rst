@@ -178,6 +178,12 @@ write beats at the port in AW order:
   bytes has been strobed, so no record overtakes its data;
 - no soft beat of a block follows its record.
 
+These port checks are themselves run by ``soft_map`` (``dv/top/tb_soft_map.sv``),
+which feeds made-up beats of two small blocks to the memory model's checker
+and requires each case to give its number of failures: a record before its
+block's bytes, a byte after its record, a byte on another ID, a beat across
+two blocks, and a clean block of a new job at the same place.
+
 The soft area is the only area of a job with ``SOFT_EN`` open to writes,
 besides the areas of a decode job, and a ``HARQ_KEEP`` job opens no HARQ
 area. After a ``HARQ_KEEP`` job the host compares its HARQ area with the

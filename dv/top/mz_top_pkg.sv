@@ -59,9 +59,12 @@ package mz_top_pkg;
   int unsigned check_count;
   longint unsigned cycle;
 
+  bit failures_expected;  // a bench that provokes failures on purpose counts them without $error
+
   function automatic void fail(input string message);
     error_count++;
-    $error("cycle %0d: %s", cycle, message);
+    if (failures_expected) $display("cycle %0d: provoked failure: %s", cycle, message);
+    else $error("cycle %0d: %s", cycle, message);
   endfunction
 
   function automatic void check(input bit ok, input string message);
@@ -111,8 +114,8 @@ package mz_top_pkg;
 
   // SOFT OUTPUT AT THE WRITE PORT
   // Every code block of a SOFT_EN job is entered with its E_r bytes and its CB status slot. The write
-  // beats, taken in AW order, give each soft byte its block, and a block's status record must find
-  // all of its soft bytes strobed before it.
+  // beats are taken in AW order. A beat may strobe the soft bytes of one block only, and a block's
+  // status record must find all of its soft bytes strobed before it.
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
@@ -128,7 +131,7 @@ package mz_top_pkg;
     static soft_block_t blocks[$];
     static int soft_lines[longint unsigned][$];  // block keys by 64-byte line
     static int record_lines[longint unsigned][$];
-    static int owner[longint unsigned];  // block key of every strobed soft byte
+    static bit strobed_bytes[longint unsigned];
     static int unsigned beats_checked;
     static int unsigned records_checked;
     static int unsigned late_writes;
@@ -154,7 +157,8 @@ package mz_top_pkg;
               soft_lines[line].delete(i);
         soft_lines[line].push_back(key);
       end
-      for (longint unsigned addr = lo; addr < hi; addr++) if (owner.exists(addr)) owner.delete(addr);
+      for (longint unsigned addr = lo; addr < hi; addr++)
+        if (strobed_bytes.exists(addr)) strobed_bytes.delete(addr);
       if (record_lines.exists(record >> 6))
         for (int i = record_lines[record>>6].size() - 1; i >= 0; i--)
           if (blocks[record_lines[record>>6][i]].record == record) record_lines[record>>6].delete(i);
@@ -169,6 +173,7 @@ package mz_top_pkg;
     static function void note_beat(longint unsigned addr, logic [63:0] strobe, int id);
       longint unsigned line = addr >> 6;
       if (soft_lines.exists(line)) begin
+        int first_key = -1;
         for (int i = 0; i < soft_lines[line].size(); i++) begin
           int key = soft_lines[line][i];
           int strobed = 0;
@@ -176,17 +181,17 @@ package mz_top_pkg;
             longint unsigned byte_addr = addr + b;
             if (!strobe[b] || byte_addr < blocks[key].lo || byte_addr >= blocks[key].hi) continue;
             strobed++;
-            if (owner.exists(byte_addr) && owner[byte_addr] != key) begin
-              if (shared_bytes++ < 8)
-                fail($sformatf("soft byte %h strobed by %s after %s", byte_addr, blocks[key].name,
-                               blocks[owner[byte_addr]].name));
-            end else if (!owner.exists(byte_addr)) begin
-              owner[byte_addr] = key;
+            if (!strobed_bytes.exists(byte_addr)) begin
+              strobed_bytes[byte_addr] = 1;
               blocks[key].bytes_seen++;
             end
           end
           if (strobed == 0) continue;
           beats_checked++;
+          if (first_key >= 0 && shared_bytes++ < 8)
+            fail($sformatf("one write beat at %h strobes soft bytes of %s and of %s", addr,
+                           blocks[first_key].name, blocks[key].name));
+          if (first_key < 0) first_key = key;
           if (!passed(id == blocks[key].q))
             fail($sformatf("soft write of %s with ID %0d", blocks[key].name, id));
           if (!passed(!blocks[key].record_seen)) begin

@@ -379,7 +379,7 @@ task automatic test_soft_traffic();
   place(urgent, 0);
   soften(urgent);
   host.submit(urgent);
-  while (waited < 400000 && !(soft_bytes_seen(big, 0) > 0)) begin
+  while (waited < 400000 && soft_bytes_seen(big, 0) == 0 && !record_issued(big, 0)) begin
     @(posedge clk);
     waited++;
   end
@@ -404,7 +404,7 @@ task automatic test_soft_traffic();
   run_job(big);
   waited = 0;
   ddr.w_ready_pct = 30;
-  while (waited < 400000 && !(soft_bytes_seen(big, 0) > 0)) begin
+  while (waited < 400000 && soft_bytes_seen(big, 0) == 0 && !record_issued(big, 0)) begin
     @(posedge clk);
     waited++;
   end
