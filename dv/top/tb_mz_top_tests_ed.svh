@@ -282,10 +282,11 @@ task automatic test_ed_random_mix();
     if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(3000, 0));
   end
 
-  // Two jobs that always reach a decision and a fallback, whatever the draws
+  // A job that always reaches a decision and a fallback, whatever the draws, with soft output
   begin
     mz_job job = load("top_ed_crc_crcbad", 0);
     place(job, 0);
+    soften(job);
     run_job(job);
   end
   wait_all();
