@@ -264,7 +264,10 @@ task automatic soft_abort_case(bit in_sor);
   mz_job after;
   bit [31:0] data;
   bit ready = 0;
+  bit record_before_abort;
   int waited = 0;
+  longint unsigned abort_cycle;
+  longint unsigned slot;
   big = load("top_latency", 0);
   place(big, 1);
   soften(big);
@@ -281,7 +284,10 @@ task automatic soft_abort_case(bit in_sor);
     @(posedge clk);
     waited++;
   end
+  // Interrupt service is held so that the abort's register write waits for no record reads
   ddr.w_ready_pct = 25;
+  host.service_on[1] = 0;
+  host.service_on[3] = 0;
   source.send(victim, 0, victim.packet_len.size());
   waited = 0;
   while (!ready && waited < 200000 && !record_issued(victim, 0)) begin
@@ -301,8 +307,20 @@ task automatic soft_abort_case(bit in_sor);
                    big.e_of(0), big.name));
   end
   set_queue_enable(3, 1, 1);
+  abort_cycle = cycle;
+  record_before_abort = record_issued(victim, 0);
+  note($sformatf("abort written at cycle %0d, %0d of %0d soft bytes of %s written by then%s", abort_cycle,
+                 soft_bytes_seen(victim, 0), victim.e_of(0), victim.name,
+                 record_before_abort ? ", and its CB status record" : ""));
+  check(!record_before_abort, "the victim's CB status record was issued before the abort's register write ended");
   ddr.w_ready_pct = 85;
+  host.service_on[1] = 1;
+  host.service_on[3] = 1;
   wait_done(victim);
+  slot = (host.cq_base[3] + 64 * victim.sq_index) >> 4;
+  if (ddr.granule_written.exists(slot))
+    note($sformatf("%s completion record written at cycle %0d, %0d cycles after the abort", victim.name,
+                   ddr.granule_written[slot], ddr.granule_written[slot] - abort_cycle));
   wait_done(big);
   poll(host.qreg(3, MZ_RQ_STATUS), 32'h2, 32'h2, 20000, data);
   check(record_issued(victim, 0), $sformatf("%s: aborted block wrote no CB status record", victim.name));
