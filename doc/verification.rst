@@ -318,9 +318,11 @@ transmitted.
      - an abort of queue 3 while its block has written its hard bits and
        waits behind a large queue-1 block in the soft path, and while its
        block's soft output is being written, each under a slow write channel
-       and followed by a job of the restarted queue. The aborted block must
-       write its soft output and status record in full, and every byte and
-       record is compared
+       and followed by a job of the restarted queue. Interrupt service is held
+       while the abort is written, and the block's status record must not have
+       been written when the register write ends. The aborted block must
+       write its soft output and status record in full, the job must complete
+       with status 3, and every byte and record is compared
    * - ``soft_traffic``
      - an error response on a soft write (status 4, record rewritten), write
        stalls and reordered responses, a queue-0 block whose packet arrives
