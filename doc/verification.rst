@@ -324,7 +324,8 @@ transmitted.
        write its soft output and status record in full, the job must complete
        with status 3, and every byte and record is compared
    * - ``soft_traffic``
-     - an error response on a soft write (status 4, record rewritten), write
+     - an error response on a soft write (status 4 with ``DATA_WR_ERR`` and
+       ``ERR[10]``; a rewrite of the record is allowed, not required), write
        stalls and reordered responses, a queue-0 block whose packet arrives
        while a queue-1 block's soft output is being written, and a reset
        while soft output is being written, with a register access in the
