@@ -310,10 +310,12 @@ transmitted.
        a sixteenth), early decision with decided bits, a CRC fallback and a
        limit fallback, and a block that fails at its cap
    * - ``soft_keep``
-     - a write-back and two ``HARQ_KEEP`` passes back to back, after which
-       every line of the HARQ area must have been written once and hold the
-       write-back, then the last pass, after which every line must have been
-       written twice, and check 12
+     - a write-back and two ``HARQ_KEEP`` passes back to back, the first
+       pass's LLRs arriving before the write-back's last beat. Every line of
+       the HARQ area must then have been written once and hold the
+       write-back. After the last pass every line must have been written
+       twice. A ``HARQ_KEEP`` job without ``HARQ_EN`` must be refused with
+       check 12
    * - ``soft_abort``
      - an abort of queue 3 while its block has written its hard bits and
        waits behind a large queue-1 block in the soft path, and while its

@@ -226,6 +226,7 @@ package mz_top_pkg;
     bit refused_lines[longint unsigned];
     longint unsigned granule_written[longint unsigned];  // first write cycle of each 16 bytes
     int harq_line_writes[longint unsigned];  // write-back beats of each 64-byte line
+    longint unsigned harq_line_cycle[longint unsigned];  // and the cycle of the last one
     region_t write_regions[$];
     region_t read_regions[$];
     injection_t injections[$];
@@ -498,8 +499,10 @@ package mz_top_pkg;
       if (strobe[16*g+:16] != 0 && !granule_written.exists(4 * line + g))
         granule_written[4*line+g] = cycle;
       mz_soft_map::note_beat(addr, strobe, item.id);
-      if (item.id == MZ_WID_HARQ && strobe != 0)
+      if (item.id == MZ_WID_HARQ && strobe != 0) begin
         harq_line_writes[line] = harq_line_writes.exists(line) ? harq_line_writes[line] + 1 : 1;
+        harq_line_cycle[line] = cycle;
+      end
       if (item.error) refused_lines[line] = 1;
       else begin
         data = lines.exists(line) ? lines[line] : '0;

@@ -208,6 +208,7 @@ task automatic test_soft_keep();
   int lines;
   int once = 0;
   int twice = 0;
+  longint unsigned written_back = 0;
   setup_queue(0);
   setup_queue(1);
   first = load("top_harq_retx", 0);
@@ -232,6 +233,12 @@ task automatic test_soft_keep();
     if (ddr.harq_line_writes.exists((area >> 6) + l) && ddr.harq_line_writes[(area>>6)+l] == 1) once++;
   check(once == lines, $sformatf("%0d of %0d HARQ lines written once after the HARQ_KEEP passes", once,
                                  lines));
+  for (int l = 0; l < lines; l++)
+    if (ddr.harq_line_cycle.exists((area >> 6) + l) && ddr.harq_line_cycle[(area>>6)+l] > written_back)
+      written_back = ddr.harq_line_cycle[(area>>6)+l];
+  note($sformatf("write-back of %s ends at cycle %0d, the HARQ_KEEP passes' first LLR beats at %0d and %0d",
+                 first.name, written_back, keep[0].first_beat_cycle, keep[1].first_beat_cycle));
+  check(keep[0].first_beat_cycle < written_back, "the first HARQ_KEEP pass came after the write-back ended");
 
   last = load("top_harq_retx", 1);
   place(last, 0);
