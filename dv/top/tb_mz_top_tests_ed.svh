@@ -269,27 +269,31 @@ task automatic test_ed_random_mix();
     mz_job first = load(names[pick], 0);
     place(first, q);
     if (early) ed_randomize(first);
+    soft_draw(first, 0);
     run_job(first);
     for (int t = 1; t < transmissions[pick]; t++) begin
       mz_job job = load(names[pick], t);
       place(job, q);
       share_harq(job, first);
       if (early) ed_randomize(job);
+      soft_draw(job, t);
       run_job(job);
     end
     if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(3000, 0));
   end
 
-  // Two jobs that always reach a decision and a fallback, whatever the draws
+  // A job that always reaches a decision and a fallback, whatever the draws, with soft output
   begin
     mz_job job = load("top_ed_crc_crcbad", 0);
     place(job, 0);
+    soften(job);
     run_job(job);
   end
   wait_all();
   ed_check_all();
   check(ed_cbs_decided > 0, "no code block decided a bit");
   check(ed_cbs_fallback > 0, "no code block fell back");
+  soft_require_mix();
 endtask
 
 // Bits re-enabled by the engines' checkers, before a fallback or in all
