@@ -1359,6 +1359,16 @@ endtask
 // meets the same contender.
 int soft_lead = 24;  // cycles from the contender's last hard-bit beat to queue 0's first
 
+// The queue-0 packet cannot enter before the contender's walk ends, so the contender decodes 11
+// iterations to end its hard bits behind queue 0's.
+function automatic mz_job soft_contender();
+  mz_job contender = load("top_soft_long", 0);
+  place(contender, 3);
+  contender.set_field(MZ_D_MAX_ITER, 8, 11);
+  soft_on(contender);
+  return contender;
+endfunction
+
 task automatic soft_contention_run(bit soft_output, ref longint offset, output bit happened, output longint unsigned latency);
   mz_job contender;
   mz_job job;
@@ -1366,9 +1376,7 @@ task automatic soft_contention_run(bit soft_output, ref longint offset, output b
   int area;
   longint gap;
   longint unsigned mark = soft_bytes_compared();
-  contender = load("top_soft_long", 0);
-  place(contender, 3);
-  soft_on(contender);
+  contender = soft_contender();
   retransmission("top_latency", 0, 1, job);
   if (soft_output) soft_on(job);
   host.submit(contender);
@@ -1420,9 +1428,7 @@ task automatic test_perf_latency_soft_dr18();
   wait_cycles(10);
   void'(latency_report("with soft output", job, area));
   queue0_hard = watch_first[area] - job.first_beat_cycle;
-  contender = load("top_soft_long", 0);
-  place(contender, 3);
-  soft_on(contender);
+  contender = soft_contender();
   run_job(contender);
   area = watch_job(contender);
   wait_done(contender);
