@@ -523,7 +523,8 @@ budgets unless they say otherwise.
      - ``make latency``: ``perf_latency_soft`` alone, and
        ``perf_latency_soft_dr18`` behind a queue-3 soft block of E = 32,768,
        with and without ``SOFT_EN`` on the queue-0 job
-     - open, not yet run on the soft-output RTL
+     - passes: 4,487 cycles alone, 5,068 behind the queue-3 block whose hard
+       bits end 56 cycles before queue 0's, 3,715 without ``SOFT_EN``
    * - S3
      - The budgets counted the walk as E/64 where the engine emits all
        ``NCB`` positions, and started from measured figures. From the plan's
@@ -535,7 +536,8 @@ budgets unless they say otherwise.
        that frees the engine at one word per cycle.
      - ``make throughput``: ``perf_throughput_soft``, rv 0 alone and rv 2
        onto rv 0
-     - open, not yet run on the soft-output RTL
+     - passes: 2.64 Gb/s for rv 0 alone and 2.20 Gb/s for rv 2 onto rv 0
+       over six blocks
    * - S4
      - The engine is held until SOR has issued the drain of its block. In
        the throughput case that adds 264 beats and the write latency to the
@@ -547,7 +549,8 @@ budgets unless they say otherwise.
        hold, and the engine is freed when SOR has taken its readout if the
        measurement misses.
      - ``make throughput``: ``perf_throughput_soft``
-     - open, not yet run on the soft-output RTL
+     - measured with the hold: 2.20 Gb/s for rv 2 onto rv 0, so the hold
+       stays
    * - S5
      - OPK locked on one block from its hard bits to its status record. A
        queue-3 soft block whose hard bits OPK took just before queue 0's then
@@ -560,7 +563,8 @@ budgets unless they say otherwise.
        back for the status record when the engine's result is valid and
        ``done`` was seen, queue 0 first.
      - ``make latency``: ``perf_latency_soft_dr18``
-     - open, not yet run on the soft-output RTL
+     - passes: a queue-0 job without ``SOFT_EN`` takes 3,715 cycles behind
+       the soft block, against 3,660 alone
    * - S6
      - ``urgent`` was high only while a queue-0 readout waited to be taken.
        The walk of the block ahead makes no writes, so the priority was gone
@@ -570,7 +574,8 @@ budgets unless they say otherwise.
      - ``urgent`` is high from the first chunk a queue-0 block offers until
        SOR's ``done`` for it.
      - ``make latency``: ``perf_latency_soft_dr18``
-     - open, not yet run on the soft-output RTL
+     - passes: queue 0's soft output starts 2 cycles after the queue-3
+       drain ends, 5,068 cycles in all
    * - S7
      - Chunks never cross a column, so for Zc below 64 each chunk costs one
        cycle per lap. BG1 Zc = 2, ``NCB`` = 132, E = 32,768 walks in

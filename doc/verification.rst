@@ -546,7 +546,7 @@ compared and written ahead of the record, and fail above 6,000 cycles.
 
 ``perf_latency_soft_dr18`` first runs the queue-0 latency job (soft) and a
 queue-3 soft block of BG1 K = 8,448, E = 32,768 (a second lap of the circular
-buffer, 10 iterations) each alone, and takes from each the time from its
+buffer, 11 iterations) each alone, and takes from each the time from its
 first LLR beat to its hard-bit writes. It then submits both, sends the
 contender's packet, and sends the queue-0 packet at the offset that puts the
 contender's last hard-bit beat 24 cycles ahead of queue 0's first. The case
@@ -555,7 +555,11 @@ queue 0's begin and the contender's soft output is still being written when
 queue 0's hard bits end. A run that misses is repeated, up to three times,
 with the offset moved by the error. The same is then done with ``SOFT_EN``
 clear on the queue-0 job. The test fails if either case is never reached or
-any queue-0 latency is above 6,000 cycles.
+any queue-0 latency is above 6,000 cycles. The queue-0 packet cannot enter
+before the contender's walk has ended, so with 10 iterations the contender's
+hard bits ended at least 114 cycles ahead of queue 0's whatever the offset.
+With 11 the first run reached the case, 56 cycles ahead with ``SOFT_EN`` and
+38 without.
 
 Cover points
 ~~~~~~~~~~~~

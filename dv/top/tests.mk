@@ -29,7 +29,7 @@ TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM
   perf_latency_soft perf_latency_soft_dr18 perf_throughput perf_throughput_soft q0_preempt stop_pending desc_checks desc_tiny_tbs desc_ed_limit read_stall
 
 # Tests of the block that fail today (see the known-issues list); they still run
-TOP_KNOWN_FAILS := top_perf_latency_soft top_perf_latency_soft_dr18 top_perf_throughput_soft
+TOP_KNOWN_FAILS :=
 
 # Random mixes, and the further seeds that run in make regress alone
 TOP_MIX_TESTS := top_random_mix top_random_mix_s2

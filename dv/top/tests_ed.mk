@@ -5,7 +5,6 @@ TOP_ED_TESTS := ed_queues ed_queues:e1:-GNUM_ENGINES=1 ed_crc_fallback ed_limit 
   ed_random_mix:w6:-GLLR_W=6,-GHARQ_W=6,+ROUNDS=4 ed_random_mix:w7:-GLLR_W=7,-GHARQ_W=7,+ROUNDS=4 perf_latency_ed \
   perf_latency_ed_soft
 TOP_TESTS += $(TOP_ED_TESTS)
-TOP_KNOWN_FAILS += top_perf_latency_ed_soft
 
 # Codewords with a wrong CRC, written next to the other vectors
 TOP_ED_VECTORS := $(TOP_VECTORS)/crcbad.done
