@@ -397,7 +397,8 @@ and ``mz_sor_pack``.
   length of the circular buffer. The four offsets from k to e are formed in
   the setup, so a run needs one add. Each further lap adds L_nf while the
   run starts below E, and a run is cut at E. A run costs one cycle per lap,
-  so a block walks in about E/64 + 2 laps + ``NCB``/64 cycles. A two-stage
+  so a block walks in about E/64 + 3 laps + ``NCB``/64 cycles (see below). A
+  two-stage
   rotator puts the run onto the RAM lanes.
 * Two transmit buffers, each 64 byte-wide single-port RAMs with their own
   addresses (bank b holds e-indices b mod 64), take a run at any alignment in

@@ -517,7 +517,9 @@ otherwise.
    * - 9
      - decode only: no live uplink job and no drain entry has this ``TAG``
    * - 10
-     - ``K`` - 2 ``ZC`` <= ``NCB`` <= N
+     - ``K`` - 2 ``ZC`` <= ``NCB`` <= N, and ``NCB`` > ``K`` - 2 ``ZC`` when
+       ``KP`` <= 2 ``ZC``, so that the circular buffer holds a bit outside
+       the filler range
    * - 11
      - decode only: 1 <= ``MAX_ITER``, and ``ED_LIMIT`` >= 1 when ``ED_EN``
        is set

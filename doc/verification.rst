@@ -395,7 +395,12 @@ with the encoder of release 1.0, which let issued blocks run to their end,
        while the abort is written, and the block's status record must not have
        been written when the register write ends. The aborted block must
        write its soft output and status record in full, the job must complete
-       with status 3, and every byte and record is compared
+       with status 3, and every byte and record is compared. The block
+       aborted inside SOR has E = 16,896, more than the DMA's 128 beats of
+       write staging. The first version used a block of 1,200 bytes, whose
+       whole soft output sat in the staging with its last request issued, so
+       its record had been chosen, and rightly completed with status 0,
+       before its first soft bytes reached memory
    * - ``soft_traffic``
      - an error response on a soft write (status 4 with ``DATA_WR_ERR`` and
        ``ERR[10]``; a rewrite of the record is allowed, not required), write

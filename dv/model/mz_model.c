@@ -811,7 +811,7 @@ int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use)
         return 8;
     if (d->op == 0 && tag_in_use)
         return 9;
-    if (d->ncb < d->k - 2 * d->zc || d->ncb > n)
+    if (d->ncb < d->k - 2 * d->zc || d->ncb > n || (d->kp <= 2 * d->zc && d->ncb == d->k - 2 * d->zc))
         return 10;
     if (d->op == 0 && (d->max_iter < 1 || (d->ed_en && d->ed_limit < 1)))
         return 11;

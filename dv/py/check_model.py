@@ -563,6 +563,14 @@ def check_descriptors(model, report):
         expect(record_field(result["cpl"], 56, 8) == code and record_field(result["cpl"], 16, 16) == good["COOKIE"]
                and not any(result["cpl"][2:]) and not result["out"] and not result["cbs"],
                f"record of descriptor error {code}")
+    # K' at most 2Zc: NCB = K - 2Zc would hold filler positions only
+    tiny = {"name": "desc_tiny", "bg": 2, "tbs": 8, "qm": 2, "g": 200, "rv": [0], "snr": None}
+    tiny_job = vec.transmissions(tiny, 1)
+    tiny_fields = dict(tiny_job["tx"][0]["fields"], ZC=12, K=120, F=120 - tiny_job["tx"][0]["fields"]["KP"])
+    for ncb, code in ((96, 10), (97, 0)):
+        result = model.job(vec.pack_descriptor(dict(tiny_fields, NCB=ncb)), tiny_job["tx"][0]["packets"])
+        expect(result["desc_err"] == code, f"NCB {ncb} with K' {tiny_fields['KP']} and Zc 12 gave code "
+               f"{result['desc_err']}, expected {code}")
     result = model.job(vec.pack_descriptor(good), job["tx"][0]["packets"], data_err=True)
     expect(result["status"] == 4 and record_field(result["cpl"], 92, 1) == 1, "data write error")
     report.append(f"descriptor checks: {len(broken)} broken descriptors give their error codes, "

@@ -279,7 +279,9 @@ task automatic soft_abort_case(bit in_sor);
   place(big, 1);
   soften(big);
   run_job(big);
-  victim = load(in_sor ? "top_qm2" : "top_small", 0);
+  // Inside SOR the victim must outlast the DMA's 128-beat write staging, or its last request has
+  // been issued, and its record chosen, before its first soft bytes reach memory.
+  victim = load(in_sor ? "top_abort" : "top_small", 0);
   place(victim, 3);
   soften(victim);
   victim.outcome = OUTCOME_ABORT;

@@ -2,9 +2,6 @@
 TOP_SOFT_TESTS := soft_cases soft_decode soft_keep soft_abort soft_traffic
 TOP_TESTS += $(TOP_SOFT_TESTS)
 
-# An abort while the block's soft output is being written gives status 0 (see the known-issues list)
-TOP_KNOWN_FAILS += top_soft_abort
-
 # The early-decision cases of soft_decode use the codewords with a wrong CRC
 $(foreach test,$(TOP_SOFT_TESTS),$(eval $(BUILD)/sim/top_$(test).rc: $(TOP_ED_VECTORS)))
 

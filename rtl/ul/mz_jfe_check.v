@@ -190,7 +190,11 @@ module mz_jfe_check (
   assign mz_jfe_check_fail_o[7] = qm_bad;
   assign mz_jfe_check_fail_o[8] = align_bad_q;
   assign mz_jfe_check_fail_o[9] = 1'b0;
-  assign mz_jfe_check_fail_o[10] = ({1'b0, ncb_q} < ncb_min) || ({1'b0, ncb_q} > n_value);
+  // With K' at most 2Zc the filler range starts at 0, so NCB = K - 2Zc would hold no bit to send.
+  wire        ncb_all_filler = ({1'b0, kp_q} <= {1'b0, zc_wide << 1}) && ({1'b0, ncb_q} == ncb_min);
+
+  assign mz_jfe_check_fail_o[10] = ({1'b0, ncb_q} < ncb_min) || ({1'b0, ncb_q} > n_value) ||
+      ncb_all_filler;
   assign mz_jfe_check_fail_o[11] = iter_bad_q && (op_q == MZ_OP_DECODE);
   assign mz_jfe_check_fail_o[12] = keep_bad_q && (op_q == MZ_OP_DECODE);
 

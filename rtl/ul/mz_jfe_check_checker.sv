@@ -15,6 +15,7 @@ module mz_jfe_check_checker (
   int unsigned zc;
   int unsigned c;
   int unsigned k;
+  int unsigned kp;
   int unsigned ncb;
   int unsigned ea_count;
   int unsigned ea;
@@ -30,6 +31,7 @@ module mz_jfe_check_checker (
       zc        <= desc[MZ_D_ZC+:9];
       c         <= desc[MZ_D_C+:8];
       k         <= desc[MZ_D_K+:16];
+      kp        <= desc[MZ_D_KP+:16];
       ncb       <= desc[MZ_D_NCB+:16];
       ea_count  <= desc[MZ_D_EA_COUNT+:8];
       ea        <= desc[MZ_D_EA+:16];
@@ -48,7 +50,8 @@ module mz_jfe_check_checker (
 
   wire          qm_valid = qm inside {1, 2, 4, 6, 8};
   wire          k_right = k == (bg ? 10 : 22) * zc;  // BG set is BG2
-  wire          ncb_wrong = ncb + 2 * zc < k || ncb > (bg ? 50 : 66) * zc;
+  wire          ncb_wrong = ncb + 2 * zc < k || ncb > (bg ? 50 : 66) * zc ||
+      (kp <= 2 * zc && ncb + 2 * zc == k);
   wire          e_fields_wrong = e_wrong(ea, qm) || e_wrong(eb, qm) || ea_count > c;
 
   // RESULTS
