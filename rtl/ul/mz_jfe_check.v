@@ -162,7 +162,9 @@ module mz_jfe_check (
       ((zc_wide << 4) + (zc_wide << 2) + (zc_wide << 1));
   wire [16:0] n_value = bg_q ? ({1'b0, zc_wide << 5} + {1'b0, zc_wide << 4} + {1'b0, zc_wide << 1}) :
       ({1'b0, zc_wide << 6} + {1'b0, zc_wide << 1});
-  wire [16:0] ncb_min = {1'b0, k_q} - {1'b0, zc_wide << 1};
+  // With K' at most 2Zc the filler range starts at 0, so NCB must pass K - 2Zc to hold a bit to send.
+  wire        kp_punctured = (kp_q <= (zc_wide << 1));
+  wire [16:0] ncb_min = {1'b0, k_q} - {1'b0, zc_wide << 1} + {16'd0, kp_punctured};
   wire [24:0] tbs_total = {1'b0, tbs_q} + ((tbs_q > 24'd3824) ? 25'd24 : 25'd16);
 
   function e_bad;
@@ -190,11 +192,7 @@ module mz_jfe_check (
   assign mz_jfe_check_fail_o[7] = qm_bad;
   assign mz_jfe_check_fail_o[8] = align_bad_q;
   assign mz_jfe_check_fail_o[9] = 1'b0;
-  // With K' at most 2Zc the filler range starts at 0, so NCB = K - 2Zc would hold no bit to send.
-  wire        ncb_all_filler = ({1'b0, kp_q} <= {1'b0, zc_wide << 1}) && ({1'b0, ncb_q} == ncb_min);
-
-  assign mz_jfe_check_fail_o[10] = ({1'b0, ncb_q} < ncb_min) || ({1'b0, ncb_q} > n_value) ||
-      ncb_all_filler;
+  assign mz_jfe_check_fail_o[10] = ({1'b0, ncb_q} < ncb_min) || ({1'b0, ncb_q} > n_value);
   assign mz_jfe_check_fail_o[11] = iter_bad_q && (op_q == MZ_OP_DECODE);
   assign mz_jfe_check_fail_o[12] = keep_bad_q && (op_q == MZ_OP_DECODE);
 
