@@ -146,8 +146,9 @@ module mz_rmt_walk (
   wire [CNT_W-1:0] added = col_valid_q ? {2'b0, col_len_q} : {CNT_W{1'b0}};
   wire [COL_W-1:0] col_bits = col_valid_q ? col_data_q : {COL_W{1'b0}};
   wire [ACC_W-1:0] merged = acc_q | ({{(ACC_W - COL_W) {1'b0}}, col_bits} << count_q);
-  wire [     63:0] low_mask = take_low_q[6] ? {64{1'b1}} : ((64'd1 << take_low_q[5:0]) - 64'd1);
-  wire [     63:0] high_mask = take_high_q[6] ? {64{1'b1}} : ((64'd1 << take_high_q[5:0]) - 64'd1);
+  // The masks are formed by shifting ones, not as 2^n - 1, which synthesis once built as a long borrow chain.
+  wire [     63:0] low_mask = take_low_q[6] ? {64{1'b1}} : ~({64{1'b1}} << take_low_q[5:0]);
+  wire [     63:0] high_mask = take_high_q[6] ? {64{1'b1}} : ~({64{1'b1}} << take_high_q[5:0]);
   wire [      2:0] bank_low = row_q + word_q[2:0];
   wire [      9:0] word_high = word_q + 10'd1;
   wire [      2:0] bank_high = row_q + word_high[2:0];
