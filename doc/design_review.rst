@@ -311,8 +311,9 @@ Each was worked through and fixed the same way.
        with the advance selecting last, the window count kept off the block
        take.
      - ``make synth``
-     - passes: top +60.5 ps of netlist slack (estimate +0.7 ps), engines
-       +228.7 and +113.4 ps, no failing endpoint
+     - fails: top −255.9 ps of netlist slack (estimate +18.2 ps) and 96-lane
+       engine −40.4 ps on paths outside this row, 384-lane engine +186.7 ps
+       (the README's known issues)
    * - F1
      - The RTL model of the 1R1W RAM holds its read data and the macros do
        not, so a FIFO fault that used stale read data passed a proof against

@@ -171,13 +171,11 @@ only when both are positive:
 Results
 -------
 
-Figures of the RTL as committed. The top and the 384-lane engine were
-measured by ``make synth`` and the 96-lane engine by ``make synth
-ENGINE_LANES=96``, each on a clean clone of commit 1b2a641 and on six cores
-of a machine whose other two ran a two-core CI run (199 s and 173 s of wall
-time for the two commands, each of which synthesizes the top too). Both gave
-the figures of commit 5ac0a16 again, whose RTL, file lists, constraints and
-synthesis script are the same. Cells exclude the macros.
+Figures of the RTL as committed, measured by
+``make build/synth/engine_384/summary.txt``,
+``make build/synth/engine_96/summary.txt`` and
+``make build/synth/top/summary.txt`` on a machine shared with other builds.
+Cells exclude the macros.
 
 .. list-table::
    :header-rows: 1
@@ -189,40 +187,63 @@ synthesis script are the same. Cells exclude the macros.
      - Estimate slack (ps)
      - Failing endpoints
    * - Engine, 96 lanes
-     - 156,446
+     - 161,389
      - 84
-     - +113.4
-     - +8.2
-     - 0
+     - −40.4
+     - +2.3
+     - 1
    * - Engine, 384 lanes
-     - 509,947
+     - 525,600
      - 195
-     - +228.7
-     - +65.1
+     - +186.7
+     - +82.9
      - 0
    * - Top, default build
-     - 1,430,063
+     - 1,452,059
      - 631
-     - +60.5
-     - +0.7
-     - 0
+     - −255.9
+     - +18.2
+     - 463
 
-These are the figures of this tree, and all three designs meet the clock. The
-top's cells take 204,014.1 um² and its macros 418,361.1 um², 622,375.2 um² in
-all. Its worst netlist path runs from ``u_rmt.in_e_q`` into
-``u_rmt.in_row_bits_q``. Its worst estimate runs from ``ed_thr_q`` of engine 1,
-whose inverters drive about 190 inputs each, into the early-decision count of
-``u_ddp``. These paths gave +23.4 ps before the job front end's change, which
-touches no unit on them, so the estimate there moves with the synthesis of
-other units and leaves the top almost no margin. The run took 571 s of CPU and
-14.5 minutes of wall time on a heavily loaded machine, with a peak of 4.1 GB.
-An earlier run of the same tree reported the same netlist slack and estimate
-and was then stopped in its reports by the out-of-memory killer at 4.7 GB.
-After the datapath checker of the engine changed, a third run gave a netlist
-identical to the byte, in 520 s of CPU and 12.9 minutes, with a peak of
-4.0 GB. The
-worst estimate of the 96-lane engine runs from the hard-bit packer into the
-CRC of a readout, which moved into ``mz_dct_ed`` unchanged.
+Only the 384-lane engine meets the clock, so ``make synth`` fails (see the
+known issues of the README). The top's cells take 207,115.1 um² and its
+macros 418,361.1 um², 625,476.2 um² in all. Its worst estimate runs inside
+the rate matcher's column walk (``u_rmt.u_walk.count_q``), and the
+early-decision paths of the engines, which limited the top before, now have
++53.0 ps. Its failing netlist paths run from the burst take of the DMA's
+write arbiter into ``act_addr_q`` of the write splitters (−255.9 ps) and from
+the read pointer of the HARQ prefetch FIFO into the rate-recovery packer
+(−124.0 ps). Along them single small cells drive 30 to 220 loads, which the
+netlist timing counts without the buffers that layout will add. The 96-lane
+engine fails from ``out_nbits_q`` of the hard-bit packer, which drives 133
+loads, into the readout CRC. The run of the top took 6 minutes of wall time
+with a peak of 5.3 GB.
+
+The RTL before the lane-group copies below gave +52.7 ps of netlist slack
+and +1.3 ps of estimate for the top on the same flow, with its worst
+estimate from ``ed_thr_q`` of an engine. Once those paths had room, the
+synthesis reported the clock as loose and traded speed for area across the
+design, and the netlist paths above lost their margin. An earlier build of
+the same RTL failed instead in the rate matcher, where the emit mask
+(2^n − 1) had been built as a borrow chain of 64 stages (−255.2 ps). That
+mask is now formed by shifting ones, and the next build moved the failure to
+the DMA. The failing endpoints therefore change from one build to the next.
+
+The engine's lane controls are copied for each group of 32 lanes in
+``mz_ddp`` (12 copies at 384 lanes), and every copy loads from the same
+source in the same cycle as the register it replaces:
+
+- the early-decision threshold, T0, decide enable and release flag;
+- the APP write enable, loaded from the datapath's own Q-read stage, which the
+  sequencer's write enable follows by one cycle;
+- the bank of the check-memory write.
+
+The check processors keep their own flops of the Q-read bank, slot and bypass
+flag, as the RTL always meant, because synthesis had joined the 384 copies
+into one whose inverters drove every lane. All of these copies are under
+``dont_touch``, and the datapath's checker asserts that every copy equals its
+source. The per-lane flops add about 3,000 registers and 2,000 um² to the
+384-lane engine.
 
 The top met the clock after two changes to the RTL, each measured by
 ``make build/synth/top/summary.txt``:

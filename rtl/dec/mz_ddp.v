@@ -97,6 +97,8 @@ module mz_ddp #(
   localparam integer CM_DEPTH = MZ_MAX_ROWS * MAXP;
   localparam [10:0] APP_MAX = (11'd1 << (HARQ_W + 1)) - 11'd1;
   localparam [10:0] T0_MAX = APP_MAX + (11'd1 << (HARQ_W - 1)) - 11'd1;
+  localparam integer GROUP_LANES = 32;  // lanes that read one copy of a lane control
+  localparam integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   function [Q_AW-1:0] q_addr;
     input [1:0] bank;
@@ -118,6 +120,7 @@ module mz_ddp #(
   endgenerate
 
   genvar lane;
+  genvar group;
 
   // LANE WINDOW
   reg [LANES-1:0] window_q;
@@ -241,17 +244,24 @@ module mz_ddp #(
   wire [       LANES-1:0] decide_p2;
   wire [       LANES-1:0] reenable_p2;
   wire [       LANES-1:0] app_lane_we;
+  wire [       LANES-1:0] write_lanes;
+
+  // Each group of lanes reads its own copy of the write enable, so that no flop drives the write
+  // selects of every lane. The copies are under dont_touch because synthesis otherwise joins them.
+  (* dont_touch = "true" *) reg [GROUPS-1:0] write_en_q;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_load
       assign app_load[lane*LANE_W+:LANE_W] = mz_dct_ld_zero_i ? {LANE_W{1'b0}} :
           {1'b0, {2{ib_q[lane*HARQ_W+HARQ_W-1]}}, ib_q[lane*HARQ_W+:HARQ_W]};
+      assign write_lanes[lane] = write_en_q[lane/GROUP_LANES];
+      assign app_wdata[lane*LANE_W+:LANE_W] = write_lanes[lane] ? app_p2[lane*LANE_W+:LANE_W] :
+          app_load[lane*LANE_W+:LANE_W];
     end
   endgenerate
 
-  assign app_wdata = mz_dct_wr_en_i ? app_p2 : app_load;
   assign app_lane_we = window_q & ({LANES{mz_dct_ld_en_i}} |
-      ({LANES{mz_dct_wr_en_i}} & ~(kept_p2 & {LANES{mz_dct_wr_same_i}})));
+      (write_lanes & ~(kept_p2 & {LANES{mz_dct_wr_same_i}})));
 
   mz_ram_1r1w #(
       .DEPTH(APP_DEPTH),
@@ -289,7 +299,7 @@ module mz_ddp #(
   reg                    cm_valid_s2_q;
   reg                    cm_pend_q;
   reg  [      CM_AW-1:0] cm_waddr_q;
-  reg  [            1:0] cm_wbank_q;
+  (* dont_touch = "true" *) reg [2*GROUPS-1:0] cm_wbank_q;  // a copy for each group of lanes
   reg                    cm_read_q;
   reg                    cm_write_q;
   reg                    cm_en_q;
@@ -313,7 +323,6 @@ module mz_ddp #(
       cm_valid_s2_q <= 1'b0;
       cm_pend_q     <= 1'b0;
       cm_waddr_q    <= {CM_AW{1'b0}};
-      cm_wbank_q    <= 2'd0;
       cm_read_q     <= 1'b0;
       cm_write_q    <= 1'b0;
       cm_en_q       <= 1'b0;
@@ -327,15 +336,24 @@ module mz_ddp #(
       cm_valid_s2_q <= cm_valid_q[s1_cm_q];
       cm_pend_q     <= cm_pend_next;
       cm_waddr_q    <= cm_waddr_next;
-      if (cm_finish) begin
-        cm_wbank_q <= s4_bank_q;
-      end
       cm_read_q  <= cm_read_next;
       cm_write_q <= cm_write_next;
       cm_en_q    <= cm_read_next || cm_write_next;
       cm_addr_q  <= cm_read_next ? mz_dct_rd_cm_addr_i : cm_waddr_next;
     end
   end
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_cm_wbank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cm_wbank_q[group*2+:2] <= 2'd0;
+        end else if (cm_finish) begin
+          cm_wbank_q[group*2+:2] <= s4_bank_q;
+        end
+      end
+    end
+  endgenerate
 
   mz_ram_sp #(
       .DEPTH(CM_DEPTH),
@@ -366,6 +384,19 @@ module mz_ddp #(
     end
   end
 
+  // The sequencer writes two cycles after its Q read, so the copies load from the Q read stage.
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_write_en
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_en_q[group] <= 1'b0;
+        end else begin
+          write_en_q[group] <= p1_valid_q;
+        end
+      end
+    end
+  endgenerate
+
   mz_ram_1r1w #(
       .DEPTH(Q_DEPTH),
       .WIDTH(LANES * QE_W),
@@ -383,24 +414,34 @@ module mz_ddp #(
   // EARLY DECISION SETTINGS
   // A threshold at or above the largest APP magnitude decides nothing. T0 is clamped where the
   // saturated re-enable value no longer depends on it.
-  reg             ed_decide_en_q;
-  reg             ed_release_q;  // a write re-enables every decided lane
-  reg [APP_W-1:0] ed_thr_q;
-  reg [APP_W-1:0] ed_t0_q;
+  wire ed_decide_en = mz_dct_ed_on_i && (mz_dct_ed_thr_i < APP_MAX);
+  wire [APP_W-1:0] ed_t0 = ({1'b0, mz_dct_ed_t0_i} < T0_MAX) ? mz_dct_ed_t0_i[APP_W-1:0] : T0_MAX[APP_W-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ed_decide_en_q <= 1'b0;
-      ed_release_q   <= 1'b0;
-      ed_thr_q       <= {APP_W{1'b0}};
-      ed_t0_q        <= {APP_W{1'b0}};
-    end else begin
-      ed_decide_en_q <= mz_dct_ed_on_i && (mz_dct_ed_thr_i < APP_MAX);
-      ed_release_q   <= !mz_dct_ed_on_i;
-      ed_thr_q       <= mz_dct_ed_thr_i[APP_W-1:0];
-      ed_t0_q        <= ({1'b0, mz_dct_ed_t0_i} < T0_MAX) ? mz_dct_ed_t0_i[APP_W-1:0] : T0_MAX[APP_W-1:0];
+  // Each group of lanes compares against its own copy of the settings, so that no register drives the
+  // threshold inputs of every lane. The copies are under dont_touch because synthesis otherwise joins
+  // registers that are equal from reset on.
+  (* dont_touch = "true" *) reg [GROUPS-1:0] ed_decide_en_q;
+  (* dont_touch = "true" *) reg [GROUPS-1:0] ed_release_q;  // a write re-enables every decided lane
+  (* dont_touch = "true" *) reg [GROUPS*APP_W-1:0] ed_thr_q;
+  (* dont_touch = "true" *) reg [GROUPS*APP_W-1:0] ed_t0_q;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_ed_copy
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ed_decide_en_q[group]        <= 1'b0;
+          ed_release_q[group]          <= 1'b0;
+          ed_thr_q[group*APP_W+:APP_W] <= {APP_W{1'b0}};
+          ed_t0_q[group*APP_W+:APP_W]  <= {APP_W{1'b0}};
+        end else begin
+          ed_decide_en_q[group]        <= ed_decide_en;
+          ed_release_q[group]          <= !mz_dct_ed_on_i;
+          ed_thr_q[group*APP_W+:APP_W] <= mz_dct_ed_thr_i[APP_W-1:0];
+          ed_t0_q[group*APP_W+:APP_W]  <= ed_t0;
+        end
+      end
     end
-  end
+  endgenerate
 
   // CHECK PROCESSORS
   wire [LANES-1:0] parity;
@@ -434,12 +475,12 @@ module mz_ddp #(
           .q_entry_s4_o (q_wdata[lane*QE_W+:QE_W]),
           .parity_s5_o  (parity[lane]),
           .offset_i     (mz_dct_cfg_offset_i),
-          .cm_bank_i    (cm_wbank_q),
+          .cm_bank_i    (cm_wbank_q[(lane/GROUP_LANES)*2+:2]),
           .cm_msg_o     (cm_wdata[lane*MSG_W+:MSG_W]),
-          .decide_en_i  (ed_decide_en_q),
-          .release_i    (ed_release_q),
-          .threshold_i  (ed_thr_q),
-          .t0_i         (ed_t0_q),
+          .decide_en_i  (ed_decide_en_q[lane/GROUP_LANES]),
+          .release_i    (ed_release_q[lane/GROUP_LANES]),
+          .threshold_i  (ed_thr_q[(lane/GROUP_LANES)*APP_W+:APP_W]),
+          .t0_i         (ed_t0_q[(lane/GROUP_LANES)*APP_W+:APP_W]),
           .bank_t_i     (mz_dct_q_rd_bank_i),
           .slot_t_i     (mz_dct_q_rd_slot_i),
           .bypass_t_i   (mz_dct_q_bypass_i),
@@ -459,7 +500,7 @@ module mz_ddp #(
   assign mz_ddp_changed_o = |(changed & window_q);
 
   // LANE COUNTS OF A WRITE
-  wire [LANES-1:0] write_window = window_q & {LANES{mz_dct_wr_en_i}};
+  wire [LANES-1:0] write_window = window_q & write_lanes;
 
   mz_dec_popcount #(
       .WIDTH(LANES)

@@ -3,24 +3,28 @@ module mz_ddp_checker #(
     parameter integer Q_AW   = 6,
     parameter integer LANES  = 384,
     parameter integer APP_W  = 10,
-    parameter integer LANE_W = APP_W + 1  // derived, never overridden
+    parameter integer GROUP_LANES = 32,
+    parameter integer LANE_W = APP_W + 1,  // derived, never overridden
+    parameter integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES  // derived, never overridden
 ) (
     input wire clk,
     input wire rst_n,
 
     // memories
-    input wire            cm_read,
-    input wire            cm_write,
-    input wire            cm_pend_q,
-    input wire            s4_decode,
-    input wire            s4_last_q,
-    input wire            mz_dct_q_rd_en_i,
-    input wire            mz_dct_q_bypass_i,
-    input wire            q_read,
-    input wire [Q_AW-1:0] q_read_addr,
-    input wire [Q_AW-1:0] q_write_addr,
-    input wire            mz_dct_wr_en_i,
-    input wire            mz_dct_ld_en_i,
+    input wire                cm_read,
+    input wire                cm_write,
+    input wire                cm_pend_q,
+    input wire                s4_decode,
+    input wire                s4_last_q,
+    input wire                mz_dct_q_rd_en_i,
+    input wire                mz_dct_q_bypass_i,
+    input wire                q_read,
+    input wire [    Q_AW-1:0] q_read_addr,
+    input wire [    Q_AW-1:0] q_write_addr,
+    input wire                mz_dct_wr_en_i,
+    input wire                mz_dct_ld_en_i,
+    input wire [  GROUPS-1:0] write_en_q,
+    input wire [2*GROUPS-1:0] cm_wbank_q,
 
     // hard bits
     input wire         mz_ddp_hb_valid_o,
@@ -30,16 +34,18 @@ module mz_ddp_checker #(
     input wire         column_issue,
 
     // early decision
-    input wire [       LANES-1:0] window_q,
-    input wire                    s3_valid_q,
-    input wire [LANES*LANE_W-1:0] app_s3,
-    input wire [LANES*LANE_W-1:0] app_wdata,
-    input wire [       LANES-1:0] app_lane_we,
-    input wire [       LANES-1:0] kept_p2,
-    input wire [       LANES-1:0] decide_p2,
-    input wire [       LANES-1:0] changed,
-    input wire                    ed_decide_en_q,
-    input wire                    ed_release_q
+    input wire [          LANES-1:0] window_q,
+    input wire                       s3_valid_q,
+    input wire [   LANES*LANE_W-1:0] app_s3,
+    input wire [   LANES*LANE_W-1:0] app_wdata,
+    input wire [          LANES-1:0] app_lane_we,
+    input wire [          LANES-1:0] kept_p2,
+    input wire [          LANES-1:0] decide_p2,
+    input wire [          LANES-1:0] changed,
+    input wire [      GROUPS-1:0] ed_decide_en_q,
+    input wire [      GROUPS-1:0] ed_release_q,
+    input wire [GROUPS*APP_W-1:0] ed_thr_q,
+    input wire [GROUPS*APP_W-1:0] ed_t0_q
 );
 
   localparam [APP_W-1:0] APP_MAX = (1 << (APP_W - 1)) - 1;
@@ -52,6 +58,12 @@ module mz_ddp_checker #(
     for (int lane = 0; lane < LANES; lane++) begin
       value = word[lane*LANE_W+:APP_W];
       read_forced[lane] = !word[lane*LANE_W+APP_W] || value == APP_MAX || value == APP_MIN;
+    end
+  endfunction
+
+  function automatic logic [LANES-1:0] group_lanes(input logic [GROUPS-1:0] copies);
+    for (int lane = 0; lane < LANES; lane++) begin
+      group_lanes[lane] = copies[lane/GROUP_LANES];
     end
   endfunction
 
@@ -103,13 +115,29 @@ module mz_ddp_checker #(
 
   a_decide_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mz_dct_wr_en_i && !ed_decide_en_q |-> (decide_p2 & window_q) == {LANES{1'b0}})
+      mz_dct_wr_en_i |-> (decide_p2 & window_q & ~group_lanes(ed_decide_en_q)) == {LANES{1'b0}})
   else mz_check_pkg::fail("ddp: bit decided outside the early-decision pass");
 
   a_release_keeps_none :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mz_dct_wr_en_i && ed_release_q |-> (kept_p2 & window_q) == {LANES{1'b0}})
+      mz_dct_wr_en_i |-> (kept_p2 & window_q & group_lanes(ed_release_q)) == {LANES{1'b0}})
   else mz_check_pkg::fail("ddp: decided lane kept by a write with early decision off");
+
+  // LANE GROUP COPIES
+  // Every group of lanes reads its own copy of a lane control, and all copies must agree.
+  a_write_en_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) write_en_q == {GROUPS{mz_dct_wr_en_i}})
+  else mz_check_pkg::fail("ddp: a copy of the APP write enable differs from the sequencer's");
+
+  a_cm_wbank_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_wbank_q == {GROUPS{cm_wbank_q[1:0]}})
+  else mz_check_pkg::fail("ddp: copies of the check memory write bank differ");
+
+  a_ed_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ed_decide_en_q == {GROUPS{ed_decide_en_q[0]}} && ed_release_q == {GROUPS{ed_release_q[0]}} &&
+      ed_thr_q == {GROUPS{ed_thr_q[APP_W-1:0]}} && ed_t0_q == {GROUPS{ed_t0_q[APP_W-1:0]}})
+  else mz_check_pkg::fail("ddp: copies of the early-decision settings differ");
 
   // HARD BITS
   a_credit :
@@ -125,9 +153,10 @@ module mz_ddp_checker #(
 endmodule
 
 bind mz_ddp mz_ddp_checker #(
-    .Q_AW (Q_AW),
-    .LANES(LANES),
-    .APP_W(APP_W)
+    .Q_AW       (Q_AW),
+    .LANES      (LANES),
+    .APP_W      (APP_W),
+    .GROUP_LANES(GROUP_LANES)
 ) u_ddp_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -143,6 +172,8 @@ bind mz_ddp mz_ddp_checker #(
     .q_write_addr     (q_addr(s4_bank_q, s4_slot_q)),
     .mz_dct_wr_en_i   (mz_dct_wr_en_i),
     .mz_dct_ld_en_i   (mz_dct_ld_en_i),
+    .write_en_q       (write_en_q),
+    .cm_wbank_q       (cm_wbank_q),
     .mz_ddp_hb_valid_o(mz_ddp_hb_valid_o),
     .mz_ddp_hb_data_o (mz_ddp_hb_data_o),
     .mz_ddp_hb_nbits_o(mz_ddp_hb_nbits_o),
@@ -157,5 +188,7 @@ bind mz_ddp mz_ddp_checker #(
     .decide_p2        (decide_p2),
     .changed          (changed),
     .ed_decide_en_q   (ed_decide_en_q),
-    .ed_release_q     (ed_release_q)
+    .ed_release_q     (ed_release_q),
+    .ed_thr_q         (ed_thr_q),
+    .ed_t0_q          (ed_t0_q)
 );

@@ -188,9 +188,10 @@ module mz_dec_cnu #(
 
   // PHASE 2
   // Each lane keeps its own copy of the bank and slot, so the wide selection below starts at a local flop.
-  reg  [       1:0] bank_p1_q;
-  reg  [SLOT_W-1:0] slot_p1_q;
-  reg               bypass_p1_q;
+  // The copies are under dont_touch because synthesis otherwise joins the equal flops of all lanes.
+  (* dont_touch = "true" *) reg [       1:0] bank_p1_q;
+  (* dont_touch = "true" *) reg [SLOT_W-1:0] slot_p1_q;
+  (* dont_touch = "true" *) reg              bypass_p1_q;
   reg  [  QE_W-1:0] bypass_entry_q;
   reg               release_p1_q;
 
