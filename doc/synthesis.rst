@@ -376,6 +376,19 @@ net, a router DRC violation, a negative slack at either corner, an XOR2 or
 XNOR2 input not timed at BC, a missing GDS or an equivalence check that does
 not pass.
 
+The equivalence checks let an x of the RTL take no value of its own choosing:
+the netlist must agree whatever the x holds. This needs RTL that reads no
+array past its end, so the edge generator's tables are padded with zeros to
+every index their counters can form, and the check processors, the write-back
+sequencer, the scoreboard and the check memory's valid bits read through
+copies padded to every bank, slot or address number. The only x sources left
+in the engine's reference are the unselected defaults of parallel
+selections, which nothing reads. The synthesized 96-lane engine was proved
+equal to the RTL this way (``make build/pnr/equivalence_synthesized/exit_code``,
+exit code 0). The layout and the routed netlist's check were not run again
+after this change, so the layout figures below still come from the earlier
+checks, which let such an x take any value.
+
 Floorplan
 ~~~~~~~~~
 

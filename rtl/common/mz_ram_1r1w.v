@@ -49,7 +49,8 @@ module mz_ram_1r1w #(
           .wdata (wdata)
       );
     end else begin : g_array
-      reg [WIDTH-1:0] mem[0:DEPTH-1];
+      // The array has a word for every address, so that no read can pass its end.
+      reg [WIDTH-1:0] mem[0:(1<<ADDR_WIDTH)-1];
       reg [WIDTH-1:0] rdata_q;
       genvar lane;
 
@@ -63,9 +64,13 @@ module mz_ram_1r1w #(
       end
 
       // READ
+      // An address above the last word reads word 0 instead.
+      wire [ADDR_WIDTH-1:0] read_addr =
+          ({1'b0, raddr} < DEPTH[ADDR_WIDTH:0]) ? raddr : {ADDR_WIDTH{1'b0}};
+
       always @(posedge clk) begin
         if (re) begin
-          rdata_q <= mem[raddr];
+          rdata_q <= mem[read_addr];
         end
       end
 

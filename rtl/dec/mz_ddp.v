@@ -307,6 +307,11 @@ module mz_ddp #(
   wire [LANES*MSG_W-1:0] cm_rdata;
   wire [LANES*MSG_W-1:0] cm_wdata;
 
+  // The valid bits are read through a copy padded to every address, so that no read passes the end.
+  localparam integer CM_SPAN = 1 << CM_AW;
+
+  wire [CM_SPAN-1:0] cm_valid_all = {{(CM_SPAN - CM_DEPTH) {1'b0}}, cm_valid_q};
+
   // The memory controls come straight from flops, because at 384 lanes they drive about 60 macros.
   wire                   cm_read = cm_read_q;
   // The same as cm_write_q, built apart from it so that the macro-facing flop drives only the macros.
@@ -333,7 +338,7 @@ module mz_ddp #(
       end else if (cm_write) begin
         cm_valid_q[cm_waddr_q] <= 1'b1;
       end
-      cm_valid_s2_q <= cm_valid_q[s1_cm_q];
+      cm_valid_s2_q <= cm_valid_all[s1_cm_q];
       cm_pend_q     <= cm_pend_next;
       cm_waddr_q    <= cm_waddr_next;
       cm_read_q  <= cm_read_next;

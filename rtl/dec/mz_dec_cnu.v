@@ -55,6 +55,11 @@ module mz_dec_cnu #(
   localparam signed [APP_W:0] APP_MAX = (1 <<< (APP_W - 1)) - 1;
   localparam signed [APP_W:0] APP_MIN = -APP_MAX;
 
+  // Reads by bank or slot number go through copies padded with zeros to every number, so that no read
+  // passes the end of an array. Bank 3 never occurs, and nor do slots past the largest degree.
+  localparam integer BANK_SPAN = 4;
+  localparam integer SLOT_SPAN = 1 << SLOT_W;
+
   // MESSAGE FIELDS
   localparam integer M_MIN1 = 0;
   localparam integer M_MIN2 = MAG_W;
@@ -91,7 +96,7 @@ module mz_dec_cnu #(
   reg                old_negative_s3_q;
 
   wire [  MSG_W-1:0] old_msg = load_old_s2_i ? old_msg_s2_i : old_msg_q;
-  wire [MAX_DEG-1:0] old_signs = old_msg[M_SIGNS+:MAX_DEG];
+  wire [SLOT_SPAN-1:0] old_signs = {{(SLOT_SPAN - MAX_DEG) {1'b0}}, old_msg[M_SIGNS+:MAX_DEG]};
 
   always @(posedge clk) begin
     old_msg_q         <= old_msg;
@@ -134,8 +139,34 @@ module mz_dec_cnu #(
   reg  [MAX_DEG-1:0] signs_q;
   reg  [MAX_DEG-1:0] signs_done_q;
 
-  wire [  MAG_W-1:0] run_min1 = min1_q[bank_s4_i];
-  wire [  MAG_W-1:0] run_min2 = min2_q[bank_s4_i];
+  wire [  MAG_W-1:0] min1_all                                 [0:BANK_SPAN-1];
+  wire [  MAG_W-1:0] min2_all                                 [0:BANK_SPAN-1];
+  wire [ SLOT_W-1:0] index_all                                [0:BANK_SPAN-1];
+  wire               negative_all                             [0:BANK_SPAN-1];
+  wire               parity_done_all                          [0:BANK_SPAN-1];
+
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < BANK_SPAN; bank = bank + 1) begin : g_bank
+      if (bank < Q_BANKS) begin : g_used
+        assign min1_all[bank]        = min1_q[bank];
+        assign min2_all[bank]        = min2_q[bank];
+        assign index_all[bank]       = index_q[bank];
+        assign negative_all[bank]    = negative_q[bank];
+        assign parity_done_all[bank] = parity_done_q[bank];
+      end else begin : g_pad
+        assign min1_all[bank]        = {MAG_W{1'b0}};
+        assign min2_all[bank]        = {MAG_W{1'b0}};
+        assign index_all[bank]       = {SLOT_W{1'b0}};
+        assign negative_all[bank]    = 1'b0;
+        assign parity_done_all[bank] = 1'b0;
+      end
+    end
+  endgenerate
+
+  wire [  MAG_W-1:0] run_min1 = min1_all[bank_s4_i];
+  wire [  MAG_W-1:0] run_min2 = min2_all[bank_s4_i];
   wire               s4_negative = q_s4_q[APP_W-1];
   wire [  MAG_W-1:0] s4_mag = less_offset(mag_s4_q, offset_i);
 
@@ -154,7 +185,7 @@ module mz_dec_cnu #(
         end else if (s4_mag < run_min2) begin
           min2_q[bank_s4_i] <= s4_mag;
         end
-        negative_q[bank_s4_i] <= negative_q[bank_s4_i] ^ s4_negative;
+        negative_q[bank_s4_i] <= negative_all[bank_s4_i] ^ s4_negative;
       end
     end
   end
@@ -181,10 +212,10 @@ module mz_dec_cnu #(
 
   // CHECK MEMORY WORD
   // Stored signs are the signs of the new messages, so rebuilding an old message needs no sign total.
-  assign cm_msg_o[M_MIN1+:MAG_W] = min1_q[cm_bank_i];
-  assign cm_msg_o[M_MIN2+:MAG_W] = min2_q[cm_bank_i];
-  assign cm_msg_o[M_INDEX+:SLOT_W] = index_q[cm_bank_i];
-  assign cm_msg_o[M_SIGNS+:MAX_DEG] = signs_done_q ^ {MAX_DEG{negative_q[cm_bank_i]}};
+  assign cm_msg_o[M_MIN1+:MAG_W] = min1_all[cm_bank_i];
+  assign cm_msg_o[M_MIN2+:MAG_W] = min2_all[cm_bank_i];
+  assign cm_msg_o[M_INDEX+:SLOT_W] = index_all[cm_bank_i];
+  assign cm_msg_o[M_SIGNS+:MAX_DEG] = signs_done_q ^ {MAX_DEG{negative_all[cm_bank_i]}};
 
   // PHASE 2
   // Each lane keeps its own copy of the bank and slot, so the wide selection below starts at a local flop.
@@ -204,7 +235,7 @@ module mz_dec_cnu #(
     bank_p1_q <= bank_t_i;
     slot_p1_q <= slot_t_i;
     bypass_p1_q <= bypass_t_i;
-    release_p1_q <= (parity_finish ? parity_next : parity_done_q[bank_t_i]) || release_i;
+    release_p1_q <= (parity_finish ? parity_next : parity_done_all[bank_t_i]) || release_i;
     if (bypass_t_i) begin
       bypass_entry_q <= q_entry_s4_o;
     end
@@ -214,8 +245,8 @@ module mz_dec_cnu #(
   wire [APP_W-1:0] p1_q = p1_entry[APP_W-1:0];
   wire p1_decided = p1_entry[QE_W-2];
   wire p1_old_hard = p1_entry[QE_W-1];
-  wire [MAG_W-1:0] new_mag = (slot_p1_q == index_q[bank_p1_q]) ? min2_q[bank_p1_q] : min1_q[bank_p1_q];
-  wire new_negative = negative_q[bank_p1_q] ^ p1_q[APP_W-1];
+  wire [MAG_W-1:0] new_mag = (slot_p1_q == index_all[bank_p1_q]) ? min2_all[bank_p1_q] : min1_all[bank_p1_q];
+  wire new_negative = negative_all[bank_p1_q] ^ p1_q[APP_W-1];
   wire signed [APP_W:0] new_abs = $signed({{(APP_W + 1 - MAG_W) {1'b0}}, new_mag});
   wire signed [APP_W:0] new_value = new_negative ? -new_abs : new_abs;
 

@@ -113,12 +113,60 @@ module mz_dec_edgegen #(
   wire               advance = run_q && (booked < DEPTH_LIMIT);
   wire               readout = (mode_q == MODE_READOUT);
 
+  // PADDED TABLES
+  // The tables are padded to every index that the layer, row and edge counters can form.
+  localparam integer ROW_ENTRIES = 64;
+  localparam integer EDGE_ENTRIES = 512;
+  localparam integer SHIFT_ENTRIES = EDGE_ENTRIES * 8;
+  localparam [ROW_ENTRIES*6-1:0] BG1_LAYER_ROW = {
+    {(ROW_ENTRIES - MZ_BG1_ROWS) {6'd0}}, MZ_BG1_LAYER_ROW
+  };
+  localparam [ROW_ENTRIES*6-1:0] BG2_LAYER_ROW = {
+    {(ROW_ENTRIES - MZ_BG2_ROWS) {6'd0}}, MZ_BG2_LAYER_ROW
+  };
+  localparam [ROW_ENTRIES*9-1:0] BG1_ROW_START = {
+    {(ROW_ENTRIES - MZ_BG1_ROWS) {9'd0}}, MZ_BG1_ROW_START
+  };
+  localparam [ROW_ENTRIES*9-1:0] BG2_ROW_START = {
+    {(ROW_ENTRIES - MZ_BG2_ROWS) {9'd0}}, MZ_BG2_ROW_START
+  };
+  localparam [ROW_ENTRIES*5-1:0] BG1_ROW_DEG = {
+    {(ROW_ENTRIES - MZ_BG1_ROWS) {5'd0}}, MZ_BG1_ROW_DEG
+  };
+  localparam [ROW_ENTRIES*5-1:0] BG2_ROW_DEG = {
+    {(ROW_ENTRIES - MZ_BG2_ROWS) {5'd0}}, MZ_BG2_ROW_DEG
+  };
+  localparam [EDGE_ENTRIES*5-1:0] BG1_RD_ORDER = {
+    {(EDGE_ENTRIES - MZ_BG1_EDGES) {5'd0}}, MZ_BG1_RD_ORDER
+  };
+  localparam [EDGE_ENTRIES*5-1:0] BG2_RD_ORDER = {
+    {(EDGE_ENTRIES - MZ_BG2_EDGES) {5'd0}}, MZ_BG2_RD_ORDER
+  };
+  localparam [EDGE_ENTRIES*5-1:0] BG1_WR_ORDER = {
+    {(EDGE_ENTRIES - MZ_BG1_EDGES) {5'd0}}, MZ_BG1_WR_ORDER
+  };
+  localparam [EDGE_ENTRIES*5-1:0] BG2_WR_ORDER = {
+    {(EDGE_ENTRIES - MZ_BG2_EDGES) {5'd0}}, MZ_BG2_WR_ORDER
+  };
+  localparam [EDGE_ENTRIES*7-1:0] BG1_EDGE_COL = {
+    {(EDGE_ENTRIES - MZ_BG1_EDGES) {7'd0}}, MZ_BG1_EDGE_COL
+  };
+  localparam [EDGE_ENTRIES*7-1:0] BG2_EDGE_COL = {
+    {(EDGE_ENTRIES - MZ_BG2_EDGES) {7'd0}}, MZ_BG2_EDGE_COL
+  };
+  localparam [SHIFT_ENTRIES*9-1:0] BG1_EDGE_SHIFT = {
+    {(SHIFT_ENTRIES - MZ_BG1_EDGES * 8) {9'd0}}, MZ_BG1_EDGE_SHIFT
+  };
+  localparam [SHIFT_ENTRIES*9-1:0] BG2_EDGE_SHIFT = {
+    {(SHIFT_ENTRIES - MZ_BG2_EDGES * 8) {9'd0}}, MZ_BG2_EDGE_SHIFT
+  };
+
   // LAYER TABLE
   wire [        5:0] layer_last = cfg_layers_i - 6'd1;
   wire [        5:0] layer_next = (start_i || layer_q == layer_last) ? 6'd0 : layer_q + 6'd1;
-  wire [        5:0] row_next = cfg_bg_i ? MZ_BG2_LAYER_ROW[layer_next*6+:6] : MZ_BG1_LAYER_ROW[layer_next*6+:6];
-  wire [        8:0] base_next = cfg_bg_i ? MZ_BG2_ROW_START[row_next*9+:9] : MZ_BG1_ROW_START[row_next*9+:9];
-  wire [        4:0] deg_next = cfg_bg_i ? MZ_BG2_ROW_DEG[row_next*5+:5] : MZ_BG1_ROW_DEG[row_next*5+:5];
+  wire [        5:0] row_next = cfg_bg_i ? BG2_LAYER_ROW[layer_next*6+:6] : BG1_LAYER_ROW[layer_next*6+:6];
+  wire [        8:0] base_next = cfg_bg_i ? BG2_ROW_START[row_next*9+:9] : BG1_ROW_START[row_next*9+:9];
+  wire [        4:0] deg_next = cfg_bg_i ? BG2_ROW_DEG[row_next*5+:5] : BG1_ROW_DEG[row_next*5+:5];
 
   // ITEM AT THE COUNTERS
   wire               sub_last = (pos_q == deg_q - 5'd1);
@@ -133,8 +181,8 @@ module mz_dec_edgegen #(
   wire [        8:0] order_index = base_q + {4'd0, pos_q};
 
   // ORDER TABLE
-  wire [        4:0] order_read = cfg_bg_i ? MZ_BG2_RD_ORDER[order_index*5+:5] : MZ_BG1_RD_ORDER[order_index*5+:5];
-  wire [        4:0] order_write = cfg_bg_i ? MZ_BG2_WR_ORDER[order_index*5+:5] : MZ_BG1_WR_ORDER[order_index*5+:5];
+  wire [        4:0] order_read = cfg_bg_i ? BG2_RD_ORDER[order_index*5+:5] : BG1_RD_ORDER[order_index*5+:5];
+  wire [        4:0] order_write = cfg_bg_i ? BG2_WR_ORDER[order_index*5+:5] : BG1_WR_ORDER[order_index*5+:5];
 
   wire [  TAG_W-1:0] item_tag;
   assign item_tag[F_IPAR] = ipar_q;
@@ -277,9 +325,9 @@ module mz_dec_edgegen #(
 
   // EDGE TABLE
   wire [8:0] edge_index = g1_base_q + {4'd0, g1_tag_q[F_SLOT+:5]};
-  wire [COL_W-1:0] table_col = cfg_bg_i ? MZ_BG2_EDGE_COL[edge_index*7+:7] : MZ_BG1_EDGE_COL[edge_index*7+:7];
-  wire [  V_W-1:0] table_shift = cfg_bg_i ? MZ_BG2_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9] :
-      MZ_BG1_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9];
+  wire [COL_W-1:0] table_col = cfg_bg_i ? BG2_EDGE_COL[edge_index*7+:7] : BG1_EDGE_COL[edge_index*7+:7];
+  wire [  V_W-1:0] table_shift = cfg_bg_i ? BG2_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9] :
+      BG1_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9];
 
   always @(posedge clk) begin
     g1_col_q   <= col_q;

@@ -69,7 +69,25 @@ module mz_dec_sboard #(
 
   // LOOKUP
   // The pending bit and stored rotation of the queue head are looked up a cycle early for both
-  // candidate heads, then corrected for the read and write issued since.
+  // candidate heads, then corrected for the read and write issued since. The lookups read copies
+  // padded with zeros to every address, so that no read passes the end.
+  localparam integer ADDR_SPAN = 1 << APP_AW;
+
+  wire [ADDR_SPAN-1:0] pend_all = {{(ADDR_SPAN - APP_DEPTH) {1'b0}}, pend_q};
+  wire [     SH_W-1:0] rot_all  [0:ADDR_SPAN-1];
+
+  genvar word;
+
+  generate
+    for (word = 0; word < ADDR_SPAN; word = word + 1) begin : g_rot
+      if (word < APP_DEPTH) begin : g_stored
+        assign rot_all[word] = rot_store_q[word];
+      end else begin : g_pad
+        assign rot_all[word] = {SH_W{1'b0}};
+      end
+    end
+  endgenerate
+
   reg              look_head_q;
   reg [  SH_W-1:0] look_head_rot_q;
   reg [  SH_W-1:0] look_next_rot_q;
@@ -98,11 +116,11 @@ module mz_dec_sboard #(
       write_prev_q      <= 1'b0;
       write_prev_addr_q <= {APP_AW{1'b0}};
     end else begin
-      look_head_q       <= pend_q[head_addr_i];
-      look_head_rot_q   <= rot_store_q[head_addr_i];
-      look_next_rot_q   <= rot_store_q[next_addr_i];
+      look_head_q       <= pend_all[head_addr_i];
+      look_head_rot_q   <= rot_all[head_addr_i];
+      look_next_rot_q   <= rot_all[next_addr_i];
       write_prev_rot_q  <= write_rot_i;
-      look_next_q       <= pend_q[next_addr_i];
+      look_next_q       <= pend_all[next_addr_i];
       look_head_ok_q    <= head_valid_i && !start_i;
       look_next_ok_q    <= next_valid_i && !start_i;
       popped_q          <= pop_i;

@@ -43,7 +43,6 @@ module mz_dec_setup #(
   // SETUP
   // The lifting-size set is the odd factor a of Zc = a 2^j, and set = (a - 1) / 2.
   reg  [ 3:0] zc_zeros;
-  wire [11:0] zc_wide = {3'd0, cmd_zc_i};
 
   always @(*) begin
     casez (cmd_zc_i)
@@ -59,7 +58,11 @@ module mz_dec_setup #(
     endcase
   end
 
-  wire [2:0] setup_set = zc_wide[zc_zeros+4'd1+:3];
+  // A shift and not a part-select, because a select past the end of Zc would read x.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [8:0] zc_odd = cmd_zc_i >> zc_zeros;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] setup_set = zc_odd[3:1];
 
   wire [1:0] setup_log2p = ({1'b0, cmd_zc_i} <= ONE_PASS_MAX) ? 2'd0 : ({1'b0, cmd_zc_i} <= TWO_PASS_MAX) ? 2'd1 : 2'd2;
   // Zc / P is at most LANES, so the top bits are zero below 384 lanes.

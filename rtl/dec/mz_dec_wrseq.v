@@ -57,22 +57,29 @@ module mz_dec_wrseq #(
 
   // EDGE SLOT INFORMATION AND WRITE ORDER
   // One array per Q bank, so the read needs no address arithmetic. The write order is kept by
-  // position, and the edge of the next position is looked up a cycle ahead.
-  wire    [SINFO_W-1:0] sinfo_read [0:Q_BANKS-1];
-  wire    [        4:0] order_first[0:Q_BANKS-1];
-  wire    [        4:0] order_next [0:Q_BANKS-1];
+  // position, and the edge of the next position is looked up a cycle ahead. Reads go through copies
+  // padded with zeros to every bank and slot number, so that no read passes the end.
+  localparam integer BANK_SPAN = 4;
+  localparam integer SLOT_SPAN = 32;
+
+  wire    [SINFO_W-1:0] sinfo_read [0:BANK_SPAN-1];
+  wire    [        4:0] order_first[0:BANK_SPAN-1];
+  wire    [        4:0] order_next [0:BANK_SPAN-1];
   wire    [        1:0] sel_bank;
   wire    [        4:0] sel_slot;
   wire    [        4:0] sel_pos;
 
   genvar bank;
+  genvar slot;
 
   generate
     for (bank = 0; bank < Q_BANKS; bank = bank + 1) begin : g_sinfo
       localparam [1:0] BANK = bank;
 
-      reg [SINFO_W-1:0] sinfo_q[0:MAX_DEG-1];
-      reg [        4:0] order_q[0:MAX_DEG-1];
+      reg  [SINFO_W-1:0] sinfo_q  [  0:MAX_DEG-1];
+      reg  [        4:0] order_q  [  0:MAX_DEG-1];
+      wire [SINFO_W-1:0] sinfo_all[0:SLOT_SPAN-1];
+      wire [        4:0] order_all[0:SLOT_SPAN-1];
 
       always @(posedge clk) begin
         if (issue_i && issue_bank_i == BANK) begin
@@ -81,9 +88,25 @@ module mz_dec_wrseq #(
         end
       end
 
-      assign sinfo_read[bank]  = sinfo_q[sel_slot];
+      for (slot = 0; slot < SLOT_SPAN; slot = slot + 1) begin : g_slot
+        if (slot < MAX_DEG) begin : g_stored
+          assign sinfo_all[slot] = sinfo_q[slot];
+          assign order_all[slot] = order_q[slot];
+        end else begin : g_pad
+          assign sinfo_all[slot] = {SINFO_W{1'b0}};
+          assign order_all[slot] = 5'd0;
+        end
+      end
+
+      assign sinfo_read[bank]  = sinfo_all[sel_slot];
       assign order_first[bank] = order_q[0];
-      assign order_next[bank]  = order_q[sel_pos+5'd1];
+      assign order_next[bank]  = order_all[sel_pos+5'd1];
+    end
+
+    for (bank = Q_BANKS; bank < BANK_SPAN; bank = bank + 1) begin : g_sinfo_pad
+      assign sinfo_read[bank]  = {SINFO_W{1'b0}};
+      assign order_first[bank] = 5'd0;
+      assign order_next[bank]  = 5'd0;
     end
   endgenerate
 
