@@ -63,10 +63,9 @@ $(PNR_RESULTS)/6_final.gds: $(PNR_DIR)/synth/netlist.v $(wildcard syn/pnr/*)
 
 # EQUIVALENCE
 # The checker refuses inputs in its working folder and paths through symbolic links, so each job
-# runs in a folder of its own with hard-linked copies of its inputs one folder below. An x of the
-# RTL (reads past the end of an array, listed in ref/findings.txt) may take any value. Registers
-# are compared from the reset on, because a register without partner may else start in a state
-# that the RTL cannot reach.
+# runs in a folder of its own with hard-linked copies of its inputs one folder below. The netlist
+# must agree whatever value an x of the RTL takes (golden_x: free). Registers are compared from the
+# reset on, because a register without partner may else start in a state that the RTL cannot reach.
 # $(call pnr_equivalence,FOLDER,NETLIST)
 define pnr_equivalence
 @echo "equivalence of $(2) with the RTL"
@@ -82,7 +81,7 @@ define pnr_equivalence
   echo "verilog_design2_top: 'mz_dec_engine'"; \
   echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(foreach lib,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS),'$(lib)'))]"; \
   echo "mode: replace"; \
-  echo "golden_x: dont_care"; \
+  echo "golden_x: free"; \
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
   echo "reset: {rst_n: 0}"; \
