@@ -171,11 +171,12 @@ only when both are positive:
 Results
 -------
 
-Figures of the RTL as committed, measured by
+Figures of the RTL with the lane-group copies described below, measured by
 ``make build/synth/engine_384/summary.txt``,
 ``make build/synth/engine_96/summary.txt`` and
 ``make build/synth/top/summary.txt`` on a machine shared with other builds.
-Cells exclude the macros.
+They were not measured again after the array reads were bounded and the soft
+readout joined the engine. Cells exclude the macros.
 
 .. list-table::
    :header-rows: 1
