@@ -175,8 +175,12 @@ Figures of the RTL with the lane-group copies described below, measured by
 ``make build/synth/engine_384/summary.txt``,
 ``make build/synth/engine_96/summary.txt`` and
 ``make build/synth/top/summary.txt`` on a machine shared with other builds.
-They were not measured again after the array reads were bounded and the soft
-readout joined the engine. Cells exclude the macros.
+After the array reads were bounded and the soft readout joined the engine,
+one more build of the top gave −72.7 ps of netlist slack on 12 endpoints
+(``u_tbm.done_fields_q`` and the rate matcher's write address) and +1.1 ps
+of estimate, with its worst estimate in the rate matcher's column walk and
+none in the engines' lanes. The engines were not built again then. Cells
+exclude the macros.
 
 .. list-table::
    :header-rows: 1
