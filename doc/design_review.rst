@@ -192,7 +192,7 @@ Second reading and schedule generator
      - The re-enabled bit is written as s T0 + R_new, without a decision
        test on that write. Specified for the model too.
      - early-decision engine test against the model
-     - passes: ``eng_ed_directed`` cases ``ed_wrong_reenabled`` and ``ed_wrong_reenabled_bg2`` (re-enables counted by the checker, decisions the model overturns), ``ed_reenable_then_cap`` and ``ed_reenable_then_cap_bg2`` (bits re-enabled by an unsatisfied check in the pass, then a continued fallback at ``ED_LIMIT`` that carries decided bits, re-enables them at their first write and uses up the cap), ``ed_limit_fallback`` (a continued fallback with carried bits that passes), with hard bits and counts bit-exact, and ``top_ed_limit`` at the ports. The value written at a re-enable is seen only through these results
+     - passes: ``eng_ed_directed`` cases ``ed_wrong_reenabled`` and ``ed_wrong_reenabled_bg2`` (re-enables counted by the checker, decisions the model overturns), ``ed_reenable_then_cap`` and ``ed_reenable_then_cap_bg2`` (bits re-enabled by an unsatisfied check in the pass, then a continued fallback at ``ED_LIMIT`` that carries decided bits, re-enables them at their first write and uses up the cap), ``ed_limit_fallback`` (a continued fallback with carried bits that passes), with hard bits and counts bit-exact, and ``top_ed_limit`` and ``top_ed_reenable_cap`` (re-enables counted by the checkers before the fallback, then the cap used up without a pass) at the ports. The value written at a re-enable is seen only through these results
    * - R4
      - A lower-priority block waiting in the single receive buffer for a
        pool buffer kept a queue-0 packet out of the reserved buffer and the
@@ -408,8 +408,9 @@ review.
        ``T0`` above B is a condition of the measured figures.
      - ``make ed`` (1,234 of 5,000 blocks fell back, 1,191 of them passed,
        FER 1.10 times standard decoding), ``eng_ed_directed`` cases
-       ``ed_limit_fallback`` and ``ed_reenable_then_cap`` against the model.
-       The case ``ed_limit_correct_decided`` was not written
+       ``ed_limit_fallback`` and ``ed_reenable_then_cap`` against the model,
+       and ``top_ed_reenable_cap`` at the ports. The case
+       ``ed_limit_correct_decided`` was not written
      - not fixed, measured
    * - DR17
      - The interface specification says that a decided bit's APP is not
@@ -503,10 +504,14 @@ budgets unless they say otherwise.
      - high
      - An abort acts on an engine only until its final readout starts. The
        soft readout is part of that readout, so it is never withdrawn.
-     - top-level abort of a queue while its block's readout waits behind
-       another block in SOR, and while its block is inside SOR, each followed
-       by a job of that queue
-     - open
+     - ``top_soft_abort``: an abort of queue 3 once its block has written its
+       hard bits and none of its soft bytes while a queue-1 block of
+       E = 25,344 is still in the soft path, and again once its block has
+       written some of its soft bytes, each followed by a job of the
+       restarted queue, with every byte and record compared
+     - open. The aborted block writes its soft output and status record in
+       full in both cases, but in the second the job completes with
+       status 0 (known-issues list of the README)
    * - S2
      - The latency case on queue 0 (E = 25,344, 8 iterations with the sweep)
        finishes its hard bits while SOR has just taken a queue-3 block with
@@ -516,9 +521,11 @@ budgets unless they say otherwise.
      - high
      - Two transmit buffers, a ping-pong transposer, and queue-0 priority for
        SOR's writes while a queue-0 block waits (about 5,580 cycles).
-     - ``make latency`` with ``SOFT_EN``, alone and behind a queue-3 soft block
-       of E = 32,768
-     - open
+     - ``make latency``: ``perf_latency_soft`` alone, and
+       ``perf_latency_soft_dr18`` behind a queue-3 soft block of E = 32,768,
+       with and without ``SOFT_EN`` on the queue-0 job
+     - passes: 4,487 cycles alone, 5,068 behind the queue-3 block whose hard
+       bits end 56 cycles before queue 0's, 3,715 without ``SOFT_EN``
    * - S3
      - The budgets counted the walk as E/64 where the engine emits all
        ``NCB`` positions, and started from measured figures. From the plan's
@@ -528,8 +535,10 @@ budgets unless they say otherwise.
      - Budgets restated, with the walk at ``NCB``/64 plus one cycle per extra
        lap. A measured miss is redesigned, for example with a staging buffer
        that frees the engine at one word per cycle.
-     - ``make throughput`` with ``SOFT_EN``, rv 0 alone and rv 2 onto rv 0
-     - open
+     - ``make throughput``: ``perf_throughput_soft``, rv 0 alone and rv 2
+       onto rv 0
+     - passes: 2.64 Gb/s for rv 0 alone and 2.20 Gb/s for rv 2 onto rv 0
+       over six blocks
    * - S4
      - The engine is held until SOR has issued the drain of its block. In
        the throughput case that adds 264 beats and the write latency to the
@@ -540,8 +549,9 @@ budgets unless they say otherwise.
      - None in the first design. The throughput case is measured with the
        hold, and the engine is freed when SOR has taken its readout if the
        measurement misses.
-     - ``make throughput`` with ``SOFT_EN``
-     - open
+     - ``make throughput``: ``perf_throughput_soft``
+     - measured with the hold: 2.20 Gb/s for rv 2 onto rv 0, so the hold
+       stays
    * - S5
      - OPK locked on one block from its hard bits to its status record. A
        queue-3 soft block whose hard bits OPK took just before queue 0's then
@@ -553,9 +563,9 @@ budgets unless they say otherwise.
        pending flag, the block's partial CRC and a sticky ``done``. It comes
        back for the status record when the engine's result is valid and
        ``done`` was seen, queue 0 first.
-     - ``make latency`` with ``SOFT_EN`` behind a queue-3 soft block of
-       E = 32,768
-     - open
+     - ``make latency``: ``perf_latency_soft_dr18``
+     - passes: a queue-0 job without ``SOFT_EN`` takes 3,715 cycles behind
+       the soft block, against 3,660 alone
    * - S6
      - ``urgent`` was high only while a queue-0 readout waited to be taken.
        The walk of the block ahead makes no writes, so the priority was gone
@@ -564,9 +574,9 @@ budgets unless they say otherwise.
      - medium
      - ``urgent`` is high from the first chunk a queue-0 block offers until
        SOR's ``done`` for it.
-     - ``make latency`` with ``SOFT_EN`` behind a queue-3 soft block of
-       E = 32,768
-     - open
+     - ``make latency``: ``perf_latency_soft_dr18``
+     - passes: queue 0's soft output starts 2 cycles after the queue-3
+       drain ends, 5,068 cycles in all
    * - S7
      - Chunks never cross a column, so for Zc below 64 each chunk costs one
        cycle per lap. BG1 Zc = 2, ``NCB`` = 132, E = 32,768 walks in
@@ -577,7 +587,9 @@ budgets unless they say otherwise.
        k0 and at the filler range, before the walk, so a block walks in
        about E/64 + 2 laps + ``NCB``/64 cycles.
      - SOR bench with Zc = 2 and E = 32,768, walk cycles against that bound
-     - open
+       (``sor_rate``: 1,113 cycles, with three runs a lap where the bound
+       counts two, see Microarchitecture, Soft-output rate matcher)
+     - fixed, passes
 
 Notes from the same reading, each now stated in the specification:
 
