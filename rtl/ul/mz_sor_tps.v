@@ -218,7 +218,7 @@ module mz_sor_tps (
   reg  [  3:0] half_qm_q      [0:1];
   reg  [  5:0] half_offset_q  [0:1];
   reg  [  1:0] half_last_q;
-  reg  [511:0] cell_q         [0:2*ROWS-1];
+  wire [2*ROWS*512-1:0] cells;  // row r of half h at (h ROWS + r) 512
 
   wire [  9:0] cols_word = {3'd0, row_cols};
   wire [  9:0] group_bytes = (row_qm == 4'd1) ? cols_word :
@@ -266,10 +266,24 @@ module mz_sor_tps (
     end
   end
 
-  always @(posedge clk) begin
-    if (row_pop) begin
-      cell_q[{fill_half_q, fill_row_q}] <= row_data;
+  // The cells are single registers rather than an array, so that synthesis keeps them as flops.
+  genvar entry;
+  generate
+    for (entry = 0; entry < 2 * ROWS; entry = entry + 1) begin : g_cell
+      localparam [3:0] CELL_INDEX = entry;
+      reg [511:0] cell_q;
+
+      always @(posedge clk) begin
+        if (row_pop && ({fill_half_q, fill_row_q} == CELL_INDEX)) begin
+          cell_q <= row_data;
+        end
+      end
+
+      assign cells[entry*512+:512] = cell_q;
     end
+  endgenerate
+
+  always @(posedge clk) begin
     if (row_pop && row_group_end) begin
       half_bytes_q[fill_half_q]  <= group_bytes;
       half_qm_q[fill_half_q]     <= row_qm;
@@ -293,7 +307,7 @@ module mz_sor_tps (
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_rows
       localparam [2:0] ROW_INDEX = row;
-      assign emit_rows[row*512+:512] = cell_q[{emit_half_q, ROW_INDEX}];
+      assign emit_rows[row*512+:512] = cells[{emit_half_q, ROW_INDEX}*512+:512];
     end
 
     for (lane = 0; lane < COLS; lane = lane + 1) begin : g_lane
