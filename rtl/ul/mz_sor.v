@@ -205,28 +205,49 @@ module mz_sor #(
   reg  [ 5:0] ctx_job_q   [0:1];
   reg  [ENG_W-1:0] ctx_eng_q[0:1];
 
-  // E / Qm. Qm 6 divides E/2 by 3 as (x * 43691) >> 17, exact for x below 2^16.
-  wire [31:0] third = {17'd0, prm_e[15:1]} * 32'd43691;
+  // E / Qm. Qm 6 divides E/2 by 3 as (x * 43691) >> 17, exact for x below 2^16. The product
+  // takes the cycle after the choice, from registered E and Qm.
+  reg         row_load_q;
+  reg  [15:0] row_e_q;
+  reg  [ 3:0] row_qm_q;
+  wire [31:0] third = {17'd0, row_e_q[15:1]} * 32'd43691;
   reg  [15:0] row_len;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_load_q <= 1'b0;
+    end else begin
+      row_load_q <= choose_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (choose_q) begin
+      row_e_q  <= prm_e;
+      row_qm_q <= prm_qm;
+    end
+  end
+
   always @* begin
-    case (prm_qm)
-      4'd2:    row_len = {1'b0, prm_e[15:1]};
-      4'd4:    row_len = {2'b0, prm_e[15:2]};
+    case (row_qm_q)
+      4'd2:    row_len = {1'b0, row_e_q[15:1]};
+      4'd4:    row_len = {2'b0, row_e_q[15:2]};
       4'd6:    row_len = {1'b0, third[31:17]};
-      4'd8:    row_len = {3'b0, prm_e[15:3]};
-      default: row_len = prm_e;
+      4'd8:    row_len = {3'b0, row_e_q[15:3]};
+      default: row_len = row_e_q;
     endcase
   end
 
   always @(posedge clk) begin
     if (choose_q) begin
       ctx_e_q[walk_buf_q]    <= prm_e;
-      ctx_row_q[walk_buf_q]  <= row_len;
       ctx_qm_q[walk_buf_q]   <= prm_qm;
       ctx_addr_q[walk_buf_q] <= prm_soft_addr;
       ctx_job_q[walk_buf_q]  <= prm_job;
       ctx_eng_q[walk_buf_q]  <= walk_eng_q;
+    end
+    if (row_load_q) begin
+      ctx_row_q[walk_buf_q] <= row_len;
     end
   end
 

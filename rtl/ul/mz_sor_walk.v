@@ -147,6 +147,11 @@ module mz_sor_walk (
       c0_count_q) : above_fill ? c0_count_q : 7'd0;
   wire        c0_break = (c0_k_q == k0_q) || ((c0_k_q == fend_q) && (filler_q != 16'd0));
   wire        c0_close = (c0_len != c0_count_q) || c0_last_q;
+
+  // RANK
+  // rank(k) counts the non-filler positions from k0 up to k, around the circular buffer. A run
+  // never crosses k0 or the filler, so its ranks follow on from its first chunk's.
+  wire [15:0] c0_rank = c0_k_q + off_q[{above_fill, c0_k_q < k0_q}];
   reg  [ 5:0] fill_q;
   wire [ 5:0] c0_fill = c0_break ? 6'd0 : fill_q;
   wire [ 5:0] c0_next_fill = c0_fill + c0_len[5:0];
@@ -165,7 +170,7 @@ module mz_sor_walk (
   // Byte j of the chunk goes to lane (fill + j) mod 64.
   reg          b1_valid_q;
   reg  [511:0] b1_data_q;
-  reg  [ 15:0] b1_k_q;
+  reg  [ 15:0] b1_rank_q;
   reg  [  6:0] b1_len_q;
   reg  [  5:0] b1_fill_q;
   reg          b1_break_q;
@@ -189,7 +194,7 @@ module mz_sor_walk (
   always @(posedge clk) begin
     if (c0_move) begin
       b1_data_q  <= c0_data_q;
-      b1_k_q     <= c0_k_q;
+      b1_rank_q  <= c0_rank;
       b1_len_q   <= c0_len;
       b1_fill_q  <= c0_fill;
       b1_break_q <= c0_break;
@@ -214,7 +219,7 @@ module mz_sor_walk (
 
   reg          b2_valid_q;
   reg  [511:0] b2_data_q;
-  reg  [ 15:0] b2_k_q;
+  reg  [ 15:0] b2_rank_q;
   reg  [  6:0] b2_len_q;
   reg  [  5:0] b2_fill_q;
   reg          b2_break_q;
@@ -237,7 +242,7 @@ module mz_sor_walk (
   always @(posedge clk) begin
     if (b1_move) begin
       b2_data_q  <= b1_data_rot;
-      b2_k_q     <= b1_k_q;
+      b2_rank_q  <= b1_rank_q;
       b2_len_q   <= b1_len_q;
       b2_fill_q  <= b1_fill_q;
       b2_break_q <= b1_break_q;
@@ -266,12 +271,12 @@ module mz_sor_walk (
   // alone first, and after a closing chunk that overflowed, the rest goes out in a cycle of its own.
   reg  [511:0] run_data_q;
   reg  [  5:0] run_len_q;
-  reg  [ 15:0] run_k_q;
+  reg  [ 15:0] run_rank_q;
   reg          flush_q;
   reg          flush_last_q;
   wire         c1_free;
   wire [  6:0] gather_total = {1'b0, run_len_q} + b2_len_q;
-  wire [ 15:0] gather_k = (run_len_q == 6'd0) ? b2_k_q : run_k_q;
+  wire [ 15:0] gather_rank = (run_len_q == 6'd0) ? b2_rank_q : run_rank_q;
   wire         gather_alone = flush_q || (b2_valid_q && b2_break_q && (run_len_q != 6'd0));
   wire         gather_full = (gather_total >= 7'd64);
   wire [511:0] merged;
@@ -289,7 +294,7 @@ module mz_sor_walk (
   // A closing chunk with nothing gathered, inside the filler, sends nothing unless it ends the block.
   wire        emit = c1_free && (gather_alone || (b2_take && (gather_full ||
       (b2_close_q && ((gather_total != 7'd0) || b2_last_q)))));
-  wire [15:0] emit_k = gather_alone ? run_k_q : gather_k;
+  wire [15:0] emit_rank = gather_alone ? run_rank_q : gather_rank;
   wire [ 6:0] emit_len = gather_alone ? {1'b0, run_len_q} : gather_full ? 7'd64 : gather_total;
   wire        emit_last = flush_q ? flush_last_q :
       (!gather_alone && b2_last_q && !(gather_full && (gather_total != 7'd64)));
@@ -320,17 +325,14 @@ module mz_sor_walk (
     if (c1_free && !gather_alone && b2_take) begin
       if (gather_full) begin
         run_data_q <= b2_data_rot;
-        run_k_q    <= gather_k + 16'd64;
+        run_rank_q <= gather_rank + 16'd64;
       end else begin
         run_data_q <= merged;
-        run_k_q    <= gather_k;
+        run_rank_q <= gather_rank;
       end
     end
   end
 
-  // RANK
-  // rank(k) counts the non-filler positions from k0 up to k, around the circular buffer.
-  wire [15:0] emit_rank = emit_k + off_q[{emit_k >= fend_q, emit_k < k0_q}];
 
   // LAP STAGE
   // One run per lap, t = rank + lap L_nf, while t < E. The run stays here until its last lap.
