@@ -552,10 +552,11 @@ unconditional group from each input beside the two conditional ones, and the
 slow-corner library has none. The router's timer maps the conditional groups
 onto the cell and passes the third by, which was earlier taken for a dropped
 arc. The unconditional group is the envelope of the conditional ones, so no
-early arrival is lost. ``signoff.tcl`` checks for up to 20 cells of each such
-master that both inputs have hold paths at BC with arc delays below three
-quarters of those at WC. In the layout of this tree 98 inputs were checked
-and none was untimed.
+early arrival is lost. ``signoff.tcl`` takes the first 20 cells of each such
+master, and every input of them that has a hold path at WC must have one at
+BC, with arc delays below three quarters of those at WC. An input without a
+hold path at WC is not counted. In the layout of this tree 98 inputs were
+checked and none was untimed.
 
 The detailed router peaks at 3.6 GB. The machine's out-of-memory killer ended
 several earlier runs, and ``PNR_RESUME=1`` continues from the last finished
