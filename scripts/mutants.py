@@ -3,14 +3,13 @@
 
 draw:  picks lines with shuf, half in control logic, and one operator from a fixed list for each.
 run:   applies each row to a copy of the tree and runs the row's make target there; a row whose test is
-       eqy or seq is proved equivalent instead, and a waived row (at most two) is only counted.
-equiv: proves a row's module equal to the unmutated one, by eqy, or by a sequential miter for a seq row.
-miter: runs a seq harness on the faults it must find, then on its own row.
+       eqy is proved equivalent instead, and a waived row (at most two) is only counted.
+equiv: proves a row's module equal to the unmutated one by eqy.
+harness: runs an eqy harness on the faults it must find, then on its own row.
 """
 import argparse
 import concurrent.futures
 import csv
-import fnmatch
 import json
 import os
 import random
@@ -137,7 +136,7 @@ def write_table(rows):
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: each row is a one-line fault planted in a copy of the tree\n")
         handle.write("# by scripts/mutants.py run, never in the product. The test named must fail on it, a row\n")
-        handle.write("# marked eqy or seq is proved equal to the product instead, and a waived row gives its reason.\n")
+        handle.write("# marked eqy is proved equal to the product instead, and a waived row gives its reason.\n")
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n", restval="")
         writer.writeheader()
         writer.writerows(rows)
@@ -223,9 +222,9 @@ def run(args):
         return 1
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    simulated = [row for row in rows if row["test"] not in ("eqy", "seq", "waived")]
+    simulated = [row for row in rows if row["test"] not in ("eqy", "waived")]
     # The proof of the largest module first, because it takes the longest
-    proofs = sorted((row for row in rows if row["test"] in ("eqy", "seq")),
+    proofs = sorted((row for row in rows if row["test"] == "eqy"),
                     key=lambda row: -os.path.getsize(os.path.join(ROOT, row["file"])))
 
     def timed(task, row):
@@ -262,131 +261,59 @@ def run(args):
     return 1 if bad else 0
 
 
+# EQUIVALENCE BY EQY
+# A row whose test is eqy is proved equal to the product by eqy, on the module that holds its line or on
+# the harness's top. The modules below it are black boxes, the same in both copies, unless the harness
+# flattens them in. eqy cuts both copies at every net that they share by name, and proves each part
+# first by induction over one step and, where that is undecided, by PDR. Gold registers start unknown,
+# and an unknown gold value is compared with nothing, so a register is compared from its reset on.
+#
+# The harness dv/mutants/ID.txt, where a row has one, holds one setting a line:
+#   top MODULE              the module proved (the row's own module by default)
+#   flatten MODULE ...      submodules read whole and flattened into the top
+#   nomatch NET ...         nets left out of the cut, so that the part which holds them also holds the
+#                           state that they depend on; a name may be a pattern (*)
+#   valid VALID FIELD ...   output fields compared only while VALID is high; VALID itself is compared
+#                           through its complement, a net of its own, so that no cut falls on it
+#   fails ID | FILE LINE    a fault that the proof must find: a table row, or a line whose old and new
+#                           text follow on the next two lines, each after a tab
+
 EQY_CONFIG = """[gold]
-{gold_lib}read_verilog -I {include} {gold}
-prep -top {top}
-
+{gold}
 [gate]
-{gate_lib}read_verilog -I {include} {gate}
-prep -top {top}
+{gate}
+{nomatch}[collect *]
+join *
 
-{nomatch}[strategy sat]
+[strategy sat]
 use sat
 depth 1
+
+[strategy pdr]
+use sby
+engine abc pdr
 """
 
-
-def prove(row):
-    """Prove a row's module equal to the unmutated one; True when eqy proves it."""
-    folder = os.path.join(ROOT, "build", "mutants", "equiv", row["id"])
-    shutil.rmtree(folder, ignore_errors=True)
-    for side in ("gold", "gate"):
-        extract(os.path.join(folder, side), "rtl")
-    if not plant(row, os.path.join(folder, "gate")):
-        return False
-    top = os.path.splitext(os.path.basename(row["file"]))[0]
-
-    # Only the module that holds the line is proved. The modules that it instantiates are read as
-    # black boxes, which are the same in both copies, so their outputs are common inputs of the proof
-    # and their inputs are compared like the module's outputs.
-    def sources(side):
-        return sorted(os.path.join(folder, side, "rtl", part, name)
-                      for part in ("common", "dec", "ul", "dl")
-                      for name in os.listdir(os.path.join(folder, side, "rtl", part))
-                      if name.endswith(".v") and "asap7" not in name)
-
-    def own(side):
-        return os.path.join(folder, side, row["file"])
-
-    # The files of the modules that it instantiates, one module sitting in each
-    with open(own("gold")) as handle:
-        children = set(re.findall(r"^\s*(mz_\w+)\s*(?:#\s*\(|\w+\s*\()", handle.read(), re.M))
-
-    def library(side):
-        paths = [path for path in sources(side) if path != own(side)
-                 and os.path.splitext(os.path.basename(path))[0] in children]
-        include = os.path.join(folder, "gold", "rtl", "include")
-        return f"read_verilog -I {include} -lib {' '.join(paths)}\n" if paths else ""
-    # A note may name nets that the proof leaves unmatched ("unmatched: a b"), where the fault sits on a net
-    # whose value differs although every output agrees
-    unmatched = re.search(r"unmatched: ([\w* ]+)", row.get("note", ""))
-    nomatch = ""
-    if unmatched:
-        nomatch = f"[match {top}]\n" + "".join(f"gold-nomatch {net}\n" for net in unmatched.group(1).split()) + "\n"
-    with open(os.path.join(folder, "check.eqy"), "w") as handle:
-        handle.write(EQY_CONFIG.format(include=os.path.join(folder, "gold", "rtl", "include"), top=top,
-                                       gold=own("gold"), gate=own("gate"), gold_lib=library("gold"),
-                                       gate_lib=library("gate"), nomatch=nomatch))
-    return subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=subprocess.DEVNULL,
-                          stderr=subprocess.DEVNULL).returncode == 0
-
-
-# SEQUENTIAL MITER
-# A row whose test is seq is proved by a miter of two flattened copies of the harness's top, the product
-# (gold) and the mutant (gate), on common inputs from a common reset. Every register of both copies is
-# cut out and held in the miter. A register outside the differ list is held once for both copies, and
-# the miter asserts in every cycle that both copies compute the same next value, reset and reset value
-# for it, so by induction it holds the same value in two separate copies. A register in the differ list
-# is held twice, once a copy. The outputs are asserted equal, and the harness's lemmas relate the
-# registers held twice. An undefined constant or undriven net is zero in both copies, because the solver
-# would otherwise choose it apart in each, and an array read past its end gives zeros in the solver.
-#
-# The harness dv/mutants/ID.txt holds one setting a line:
-#   top MODULE              the module flattened on both sides (the row's own module by default)
-#   engine WORDS            the sby engine line (smtbmc bitwuzla by default)
-#   depth N                 the induction depth (2 by default), or the bound of a bmc run
-#   mode bmc                a bounded search for a fault that is not equal, which never proves a row
-#   differ REG ...          registers held once a copy, the mutant's own register among them; a name
-#                           may be a pattern (*), and !PATTERN takes registers out again
-#   valid VALID FIELD ...   output fields compared only while the product's VALID is high
-#   lemma EXPR              an assertion over gold_NAME and gate_NAME, proved with the rest
-#   fails ID | FILE LINE    a fault that the miter must find: a table row, or a line whose old and new
-#                           text follow on the next two lines, each after a tab
-#   expect fail             the row's own fault is not equal to the product, and the miter must show it
-
-SEQ_SCRIPT = """verilog_defaults -add -I {include}
-read_verilog {source}
-hierarchy -check -top {top} {libdirs}
-proc
-flatten
-memory -nomap
+READ_SCRIPT = """verilog_defaults -add -I {include}
+{library}read_verilog {sources}
+prep -top {top} -flatten
 memory_map
 opt_clean
-setundef -undriven -zero
-write_json {side}_flat.json
-expose -evert-dff t:$dff t:$adff
-opt_clean
-rename {top} {top}_{side}
-write_rtlil {side}.il
-write_json {side}.json
 """
 
-SEQ_SBY = """[options]
-mode {mode}
-depth {depth}
-
-[engines]
-{engine}
-
-[script]
-read_rtlil gold.il
-read_rtlil gate.il
-read_verilog -formal miter.v
-prep -flatten -top mz_miter
-
-[files]
-gold.il
-gate.il
-miter.v
+PORTS_SCRIPT = """verilog_defaults -add -I {include}
+{library}read_verilog {sources}
+hierarchy -top {top}
+proc
+write_json {output}
 """
-
-REGISTER_TYPES = {"$dff", "$adff"}
 
 
 def read_harness(ident, base):
     path = os.path.join(base, "dv", "mutants", ident + ".txt")
-    settings = {"top": None, "engine": "smtbmc bitwuzla", "depth": "2", "differ": [], "valid": [],
-                "lemma": [], "fails": [], "expect": "pass", "mode": "prove"}
+    settings = {"top": None, "flatten": [], "nomatch": [], "valid": [], "fails": []}
+    if not os.path.exists(path):
+        return settings
     with open(path) as handle:
         lines = [line.rstrip("\n") for line in handle]
     index = 0
@@ -396,15 +323,13 @@ def read_harness(ident, base):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         key, _, value = line.strip().partition(" ")
-        if key in ("top", "engine", "depth", "expect", "mode"):
-            settings[key] = value.strip()
-        elif key == "differ":
-            settings["differ"] += value.split()
+        if key == "top":
+            settings["top"] = value.strip()
+        elif key in ("flatten", "nomatch"):
+            settings[key] += value.split()
         elif key == "valid":
             words = value.split()
             settings["valid"].append((words[0], words[1:]))
-        elif key == "lemma":
-            settings["lemma"].append(value.strip())
         elif key == "fails":
             words = value.split()
             if len(words) == 1:
@@ -420,143 +345,55 @@ def read_harness(ident, base):
     return settings
 
 
-def signal_name(name):
-    return re.sub(r"\W", "_", name)
+def module_file(rtl, module):
+    found = [os.path.join(rtl, part, module + ".v") for part in ("common", "dec", "ul", "dl")
+             if os.path.exists(os.path.join(rtl, part, module + ".v"))]
+    if len(found) != 1:
+        raise ValueError(f"no single file holds module {module}")
+    return found[0]
 
 
-def escaped(name):
-    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\" + name + " "
-
-
-def module_ports(path, module):
-    with open(path) as handle:
-        design = json.load(handle)
-    ports = design["modules"][module]["ports"]
-    return {name: (port["direction"], len(port["bits"])) for name, port in ports.items()}
-
-
-def check_registers(path, module):
-    """Refuse a flattened copy whose registers are not all flops on the rising edge of clk, with at most
-    an asynchronous reset, which are what the miter's own registers model."""
-    with open(path) as handle:
-        design = json.load(handle)["modules"][module]
-    clock = design["ports"]["clk"]["bits"]
-    for name, cell in design["cells"].items():
-        kind = cell["type"]
-        if kind.startswith("$") and ("dff" in kind or "latch" in kind or kind in ("$ff", "$sr", "$mem", "$mem_v2")):
-            if (kind not in REGISTER_TYPES or int(cell["parameters"].get("CLK_POLARITY", "1"), 2) != 1
-                    or cell["connections"]["CLK"] != clock):
-                raise ValueError(f"{module}: register {name} of type {kind} is not modelled by the miter")
-
-
-def write_miter(folder, top, settings, ports, original):
-    """Write miter.v over the cut copies, from the ports of each copy and the module's own ports."""
-    gold, gate = ports
-    if gold != gate:
-        raise ValueError(f"the copies differ in their ports: {sorted(set(gold).symmetric_difference(gate))[:8]}")
-    names = {}
-    for name in gold:
-        names.setdefault(signal_name(name), []).append(name)
-    clashes = [name for name, group in names.items() if len(group) > 1]
-    if clashes:
-        raise ValueError(f"port names clash after renaming: {clashes[:4]}")
-    inputs = [name for name in gold if name in original and gold[name][0] == "input"]
-    outputs = [name for name in gold if name in original and gold[name][0] == "output"]
-    registers = [name[:-2] for name in gold if name not in original and name.endswith(".q")]
-    # Names in the differ list may be patterns, and a name after ! takes registers out of it again
-    differ = set()
-    for pattern in settings["differ"]:
-        matched = fnmatch.filter(registers, pattern.lstrip("!"))
-        if not matched:
-            raise ValueError(f"differ {pattern} names no register of {top}")
-        differ = differ - set(matched) if pattern.startswith("!") else differ | set(matched)
+def write_wrapper(folder, top, ports, valid):
+    """A top over the module that leaves each qualified field unknown while its valid is low, and gives
+    each valid inverted, so that the valid's own net is no port and stays out of the cut."""
     qualified = {}
-    for valid, fields in settings["valid"]:
-        for field in fields:
-            if field not in outputs or valid not in outputs:
-                raise ValueError(f"valid {valid} {field}: not an output of {top}")
-            qualified[field] = valid
-    if set(original) - set(inputs) - set(outputs) or "rst_n" not in inputs or "clk" not in inputs:
-        raise ValueError(f"{top}: ports not modelled, or no clk and rst_n")
-
-    def width(name):
-        return f"[{gold[name][1] - 1}:0]"
-
-    pins = {register: [part for part in ("d", "r", "v") if f"{register}.{part}" in gold] for register in registers}
-    for register in registers:
-        if "d" not in pins[register]:
-            raise ValueError(f"register {register} has no data pin")
-    lines = ["module mz_miter (", ",\n".join(f"    input wire {width(name)} {signal_name(name)}" for name in inputs),
-             ");", ""]
-    for side in ("gold", "gate"):
-        for name in outputs:
-            lines.append(f"  wire {width(name)} {side}_port_{signal_name(name)};")
-        for register in registers:
-            base = signal_name(register)
-            lines.append(f"  wire {width(register + '.q')} {side}_{base};")
-            lines += [f"  wire {width(register + '.' + part)} {side}_{base}__{part};" for part in pins[register]]
-
-    # Registers: one for both copies, or one a copy for those in the differ list
-    lines.append("")
-    for register in registers:
-        base = signal_name(register)
-        held = ["gold", "gate"] if register in differ else ["gold"]
-        # An asynchronous reset shows its value at once and is sampled at the edge, as async2sync models it
-        for side in held:
-            state = f"{side}_{base}__state" if register in differ else f"{base}__state"
-            lines.append(f"  reg {width(register + '.q')} {state};")
-            if "r" in pins[register]:
-                lines.append(f"  always @(posedge clk) {state} <= {side}_{base}__r ? {side}_{base}__v : {side}_{base}__d;")
-            else:
-                lines.append(f"  always @(posedge clk) {state} <= {side}_{base}__d;")
-        for side in ("gold", "gate"):
-            state = f"{side}_{base}__state" if register in differ else f"{base}__state"
-            if "r" in pins[register]:
-                lines.append(f"  assign {side}_{base} = {side}_{base}__r ? {side}_{base}__v : {state};")
-            else:
-                lines.append(f"  assign {side}_{base} = {state};")
-
-    for side in ("gold", "gate"):
-        connections = [f"      .{escaped(name)}({signal_name(name)})" for name in inputs]
-        connections += [f"      .{escaped(name)}({side}_port_{signal_name(name)})" for name in outputs]
-        for register in registers:
-            base = signal_name(register)
-            connections.append(f"      .{escaped(register + '.q')}({side}_{base})")
-            connections += [f"      .{escaped(register + '.' + part)}({side}_{base}__{part})"
-                            for part in pins[register]]
-        lines += ["", f"  {top}_{side} {side} (", ",\n".join(connections), "  );"]
-
-    # Both copies start from the same state, in reset; a reset value of their own shows at once
-    lines += ["", "  always @(*) begin", "    if ($initstate) assume (!rst_n);"]
-    lines += [f"    if ($initstate) assume (gold_{signal_name(register)}__state == gate_{signal_name(register)}__state);"
-              for register in registers if register in differ]
-    for name in outputs:
-        check = f"gold_port_{signal_name(name)} == gate_port_{signal_name(name)}"
-        if name in qualified:
-            lines.append(f"    if (gold_port_{signal_name(qualified[name])}) assert ({check});")
+    for flag, fields in valid:
+        for field in [flag] + fields:
+            if field not in ports or ports[field][0] != "output":
+                raise ValueError(f"valid {flag}: {field} is not an output of {top}")
+        qualified.update({field: flag for field in fields})
+    flags = {flag for flag, _ in valid}
+    declared = []
+    body = []
+    connections = []
+    for name, (direction, width) in ports.items():
+        if name in flags:
+            declared.append(f"    output wire [{width - 1}:0] not_{name}")
+            body.append(f"  wire [{width - 1}:0] {name};")
+            body.append(f"  assign not_{name} = ~{name};")
+            connections.append(f"      .{name}({name})")
+        elif name in qualified:
+            declared.append(f"    output wire [{width - 1}:0] {name}")
+            body.append(f"  wire [{width - 1}:0] field_{name};")
+            body.append(f"  assign {name} = {qualified[name]} ? field_{name} : {{{width}{{1'bx}}}};")
+            connections.append(f"      .{name}(field_{name})")
         else:
-            lines.append(f"    assert ({check});")
-    for register in registers:
-        if register not in differ:
-            base = signal_name(register)
-            lines += [f"    assert (gold_{base}__{part} == gate_{base}__{part});" for part in pins[register]]
-    lines += [f"    assert ({lemma});" for lemma in settings["lemma"]]
-    lines += ["  end", "", "endmodule", ""]
-    with open(os.path.join(folder, "miter.v"), "w") as handle:
+            declared.append(f"    {direction} wire [{width - 1}:0] {name}")
+            connections.append(f"      .{name}({name})")
+    lines = [f"module {top}_eqy (", ",\n".join(declared), ");", ""] + body
+    lines += ["", f"  {top} product (", ",\n".join(connections), "  );", "", "endmodule", ""]
+    path = os.path.join(folder, "wrapper.v")
+    with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    return len(outputs), len(registers), len(differ)
+    return path
 
 
-def seq_folder(row, harness_id, label):
-    name = row["id"] if harness_id == row["id"] else f"{harness_id}-{signal_name(row['id'])}"
-    return os.path.join(ROOT, "build", "mutants", label, name)
-
-
-def prove_seq(row, harness_id=None, label="seq"):
-    """Prove a row's fault equal to the product by the sequential miter of its harness. Returns PASS, FAIL
-    (a trace from reset on which an assertion fails), or another word for a run that decided nothing."""
+def prove(row, harness_id=None, label="equiv"):
+    """Prove a row's fault equal to the product by eqy. Returns PASS, FAIL (a part that is not equal), or
+    another word for a run that decided nothing."""
     harness_id = harness_id or row["id"]
-    folder = seq_folder(row, harness_id, label)
+    name = row["id"] if harness_id == row["id"] else f"{harness_id}-{re.sub(r'[^A-Za-z0-9]', '_', row['id'])}"
+    folder = os.path.join(ROOT, "build", "mutants", label, name)
     shutil.rmtree(folder, ignore_errors=True)
     for side in ("gold", "gate"):
         extract(os.path.join(folder, side), "rtl", "dv/mutants")
@@ -564,94 +401,101 @@ def prove_seq(row, harness_id=None, label="seq"):
     if not plant(row, os.path.join(folder, "gate")):
         return "LINE GONE"
     top = settings["top"] or os.path.splitext(os.path.basename(row["file"]))[0]
-    with open(os.path.join(folder, "seq.log"), "w") as log:
-        # The top's file is read, and each submodule from the file of its name, one module sitting in each
-        for side in ("gold", "gate"):
-            rtl = os.path.join(folder, side, "rtl")
-            found = [os.path.join(rtl, part, top + ".v") for part in ("common", "dec", "ul", "dl")
-                     if os.path.exists(os.path.join(rtl, part, top + ".v"))]
-            if len(found) != 1:
-                return "ERROR"
-            with open(os.path.join(folder, side + ".ys"), "w") as handle:
-                handle.write(SEQ_SCRIPT.format(
-                    include=os.path.join(rtl, "include"), source=found[0], top=top, side=side,
-                    libdirs=" ".join(f"-libdir {os.path.join(rtl, part)}" for part in ("common", "dec", "ul", "dl"))))
-            if subprocess.run(["yosys", "-q", "-s", side + ".ys"], cwd=folder, stdout=log,
+    include = os.path.join(folder, "gold", "rtl", "include")
+
+    # The top and the flattened modules are read whole, and every other module as a black box
+    def parts(side):
+        rtl = os.path.join(folder, side, "rtl")
+        whole = [module_file(rtl, module) for module in [top] + settings["flatten"]]
+        library = sorted(os.path.join(rtl, part, name) for part in ("common", "dec", "ul", "dl")
+                         for name in os.listdir(os.path.join(rtl, part))
+                         if name.endswith(".v") and "asap7" not in name
+                         and os.path.join(rtl, part, name) not in whole)
+        return whole, f"read_verilog -lib {' '.join(library)}\n"
+
+    with open(os.path.join(folder, "eqy.log"), "w") as log:
+        proved = top
+        wrapper = []
+        if settings["valid"]:
+            whole, library = parts("gold")
+            with open(os.path.join(folder, "ports.ys"), "w") as handle:
+                handle.write(PORTS_SCRIPT.format(include=include, library=library, sources=" ".join(whole),
+                                                 top=top, output=os.path.join(folder, "ports.json")))
+            if subprocess.run(["yosys", "-q", "-s", "ports.ys"], cwd=folder, stdout=log,
                               stderr=subprocess.STDOUT).returncode != 0:
                 return "ERROR"
-            check_registers(os.path.join(folder, side + "_flat.json"), top)
-        original = set(module_ports(os.path.join(folder, "gold_flat.json"), top))
-        ports = [module_ports(os.path.join(folder, side + ".json"), f"{top}_{side}") for side in ("gold", "gate")]
-        counts = write_miter(folder, top, settings, ports, original)
-        log.write("miter: %d outputs, %d registers, %d held once a copy\n" % counts)
-        log.flush()
-        with open(os.path.join(folder, "miter.sby"), "w") as handle:
-            handle.write(SEQ_SBY.format(mode=settings["mode"], depth=settings["depth"], engine=settings["engine"]))
-        subprocess.run(["sby", "-f", "miter.sby"], cwd=folder, stdout=log, stderr=subprocess.STDOUT,
-                       timeout=MUTANT_TIMEOUT)
-    status = os.path.join(folder, "miter", "status")
-    if not os.path.exists(status):
-        return "ERROR"
-    with open(status) as handle:
-        words = handle.read().split()
-    # A bounded run that finds nothing proves nothing
-    if words and words[0] == "PASS" and settings["mode"] != "prove":
-        return "BOUNDED"
-    return words[0] if words else "ERROR"
+            with open(os.path.join(folder, "ports.json")) as handle:
+                described = json.load(handle)["modules"][top]["ports"]
+            ports = {port: (value["direction"], len(value["bits"])) for port, value in described.items()}
+            wrapper = [write_wrapper(folder, top, ports, settings["valid"])]
+            proved = top + "_eqy"
+        scripts = {}
+        for side in ("gold", "gate"):
+            whole, library = parts(side)
+            scripts[side] = READ_SCRIPT.format(include=include, library=library,
+                                               sources=" ".join(wrapper + whole), top=proved)
+        # Inside the wrapper the module's nets sit below its instance. A valid, and each field and its
+        # masked value, differ between the copies where the field is not compared, so none is cut.
+        nets = list(settings["nomatch"])
+        if wrapper:
+            nets = [f"product.{net}" for net in nets]
+            for flag, fields in settings["valid"]:
+                nets += [flag, f"product.{flag}"] + [f"{prefix}{field}" for field in fields
+                                                     for prefix in ("field_", "product.")]
+        nomatch = ""
+        if nets:
+            nomatch = "[match *]\n" + "".join(f"gold-nomatch {net}\n" for net in nets) + "\n"
+        with open(os.path.join(folder, "check.eqy"), "w") as handle:
+            handle.write(EQY_CONFIG.format(gold=scripts["gold"], gate=scripts["gate"], nomatch=nomatch))
+        try:
+            code = subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=MUTANT_TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            return "TIMEOUT"
+    with open(os.path.join(folder, "eqy.log")) as handle:
+        text = handle.read()
+    if code == 0 and "Successfully proved designs equivalent" in text:
+        return "PASS"
+    # A part shown unequal is a failure of the proof; any other end decided nothing
+    if "partitions not equivalent" in text:
+        return "FAIL"
+    return "UNKNOWN"
 
 
-def failed_assertions(row, harness_id, label):
-    """The text of the miter lines whose assertions failed in a run, from its log."""
-    folder = seq_folder(row, harness_id, label)
-    with open(os.path.join(folder, "seq.log")) as handle:
-        numbers = sorted({int(number) for number in re.findall(r"failed assertion .* at miter\.v:(\d+)", handle.read())})
-    with open(os.path.join(folder, "miter.v")) as handle:
-        text = handle.read().split("\n")
-    return [text[number - 1].strip() for number in numbers]
-
-
-def seq_verdict(row, harness_id=None, label="seq"):
+def verdict(row, harness_id=None, label="equiv"):
     try:
-        return prove_seq(row, harness_id, label)
-    except (OSError, ValueError, KeyError, subprocess.TimeoutExpired) as error:
+        return prove(row, harness_id, label)
+    except (OSError, ValueError, KeyError) as error:
         print(f"{row['id']}: {error}")
         return "ERROR"
 
 
 def prove_any(row):
-    if row["test"] == "seq":
-        return seq_verdict(row) == "PASS"
-    return prove(row)
+    return verdict(row) == "PASS"
 
 
-def miter_check(args):
-    """Run each harness's own faults, which its miter must find (FAIL), and its row, which it must prove."""
+def harness_check(args):
+    """Run each harness on the faults that its proof must find (FAIL), then on its own row (PASS)."""
     table = {row["id"]: row for row in read_table()}
     bad = 0
     for ident in args.ids:
         settings = read_harness(ident, ROOT)
         for fault in settings["fails"]:
             row = table[fault] if isinstance(fault, str) else fault
-            verdict = seq_verdict(row, ident, "miter")
-            good = verdict == "FAIL"
-            bad += not good
-            print(f"{ident} miter on {row['file']}:{row['line']}"
-                  + (f" ({row['id']})" if isinstance(fault, str) else "") + f": {verdict}"
-                  + ("" if good else " (the miter must find this fault)"))
-            for text in failed_assertions(row, ident, "miter") if good else []:
-                print(f"  failed: {text}")
+            result = verdict(row, ident, "harness")
+            bad += result != "FAIL"
+            print(f"{ident} harness on {row['file']}:{row['line']}"
+                  + (f" ({row['id']})" if isinstance(fault, str) else "") + f": {result}"
+                  + ("" if result == "FAIL" else " (the proof must find this fault)"))
         # A folder of its own, so that a run of the table's proofs may go on beside it
-        verdict = seq_verdict(table[ident], label="miter")
-        expected = settings["expect"].upper()
-        bad += verdict != expected
-        print(f"{ident} miter on its own fault: {verdict}" + ("" if verdict == expected else f", {expected} expected"))
-        for text in failed_assertions(table[ident], ident, "miter") if verdict == "FAIL" else []:
-            print(f"  failed: {text}")
+        result = verdict(table[ident], label="harness")
+        bad += result != "PASS"
+        print(f"{ident} harness on its own fault: {result}")
     return 1 if bad else 0
 
 
 def equiv(args):
-    rows = [row for row in read_table() if row["id"] in args.ids]
+    rows = [row for row in read_table() if row["id"] in args.ids and row["test"] == "eqy"]
     results = [(row, prove_any(row)) for row in rows]
     for row, proved in results:
         print(f"{row['id']} {row['file']}:{row['line']} {'proved equivalent' if proved else 'not proved'}")
@@ -671,10 +515,10 @@ def main():
     p_run.add_argument("--known", nargs="*", default=[], help="rows that survive today, in the known-issues list")
     p_equiv = sub.add_parser("equiv")
     p_equiv.add_argument("ids", nargs="+")
-    p_miter = sub.add_parser("miter", help="check the seq harnesses of rows: their faults fail, their row passes")
-    p_miter.add_argument("ids", nargs="+")
+    p_harness = sub.add_parser("harness", help="check the eqy harnesses of rows: their faults fail, their row passes")
+    p_harness.add_argument("ids", nargs="+")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "equiv": equiv, "miter": miter_check}[args.command](args)
+    return {"draw": draw, "run": run, "equiv": equiv, "harness": harness_check}[args.command](args)
 
 
 if __name__ == "__main__":
