@@ -272,7 +272,8 @@ def run(args):
 #   top MODULE              the module proved (the row's own module by default)
 #   flatten MODULE ...      submodules read whole and flattened into the top
 #   nomatch NET ...         nets left out of the cut, so that the part which holds them also holds the
-#                           state that they depend on; a name may be a pattern (*)
+#                           state that they depend on; a name may be a pattern (*), or a regular
+#                           expression between slashes, which the wrapper's instance name does not prefix
 #   valid VALID FIELD ...   output fields compared only while VALID is high; VALID itself is compared
 #                           through its complement, a net of its own, so that no cut falls on it
 #   fails ID | FILE LINE    a fault that the proof must find: a table row, or a line whose old and new
@@ -403,15 +404,21 @@ def prove(row, harness_id=None, label="equiv"):
     top = settings["top"] or os.path.splitext(os.path.basename(row["file"]))[0]
     include = os.path.join(folder, "gold", "rtl", "include")
 
-    # The top and the flattened modules are read whole, and every other module as a black box
+    # The top and the flattened modules are read whole, and the modules that they instantiate as black
+    # boxes, one module sitting in each file
     def parts(side):
         rtl = os.path.join(folder, side, "rtl")
-        whole = [module_file(rtl, module) for module in [top] + settings["flatten"]]
-        library = sorted(os.path.join(rtl, part, name) for part in ("common", "dec", "ul", "dl")
-                         for name in os.listdir(os.path.join(rtl, part))
-                         if name.endswith(".v") and "asap7" not in name
-                         and os.path.join(rtl, part, name) not in whole)
-        return whole, f"read_verilog -lib {' '.join(library)}\n"
+        modules = [top] + settings["flatten"]
+        whole = [module_file(rtl, module) for module in modules]
+        children = set()
+        for path in whole:
+            with open(path) as handle:
+                children |= set(re.findall(r"^\s*(mz_\w+)\s*(?:#\s*\(|\w+\s*\()", handle.read(), re.M))
+        # A name without a file is a parameter check that instantiates a missing module on purpose
+        library = sorted(os.path.join(rtl, part, module + ".v") for module in children - set(modules)
+                         for part in ("common", "dec", "ul", "dl")
+                         if os.path.exists(os.path.join(rtl, part, module + ".v")))
+        return whole, f"read_verilog -lib {' '.join(library)}\n" if library else ""
 
     with open(os.path.join(folder, "eqy.log"), "w") as log:
         proved = top
@@ -438,7 +445,7 @@ def prove(row, harness_id=None, label="equiv"):
         # masked value, differ between the copies where the field is not compared, so none is cut.
         nets = list(settings["nomatch"])
         if wrapper:
-            nets = [f"product.{net}" for net in nets]
+            nets = [net if net.startswith(("/", "*")) else f"product.{net}" for net in nets]
             for flag, fields in settings["valid"]:
                 nets += [flag, f"product.{flag}"] + [f"{prefix}{field}" for field in fields
                                                      for prefix in ("field_", "product.")]
