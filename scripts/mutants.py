@@ -295,9 +295,16 @@ use sby
 engine abc pdr
 """
 
+# No opt_merge: a comparison that a state machine shares with the pin of a black box would take the cut
+# at that pin into the state machine
 READ_SCRIPT = """verilog_defaults -add -I {include}
 {library}read_verilog {sources}
-prep -top {top} -flatten
+hierarchy -check -top {top}
+proc
+flatten
+opt_expr -keepdc
+opt_clean
+memory -nomap
 memory_map
 opt_clean
 """
