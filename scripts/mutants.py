@@ -276,6 +276,8 @@ def run(args):
 #                           expression between slashes, which the wrapper's instance name does not prefix
 #   valid VALID FIELD ...   output fields compared only while VALID is high; VALID itself is compared
 #                           through its complement, a net of its own, so that no cut falls on it
+#   uncut PORT ...          outputs compared through their complement likewise, because eqy always cuts
+#                           at a port, and a port that is another name of an internal net would cut it
 #   fails ID | FILE LINE    a fault that the proof must find: a table row, or a line whose old and new
 #                           text follow on the next two lines, each after a tab
 
@@ -319,7 +321,7 @@ write_json {output}
 
 def read_harness(ident, base):
     path = os.path.join(base, "dv", "mutants", ident + ".txt")
-    settings = {"top": None, "flatten": [], "nomatch": [], "valid": [], "fails": []}
+    settings = {"top": None, "flatten": [], "nomatch": [], "valid": [], "uncut": [], "fails": []}
     if not os.path.exists(path):
         return settings
     with open(path) as handle:
@@ -333,7 +335,7 @@ def read_harness(ident, base):
         key, _, value = line.strip().partition(" ")
         if key == "top":
             settings["top"] = value.strip()
-        elif key in ("flatten", "nomatch"):
+        elif key in ("flatten", "nomatch", "uncut"):
             settings[key] += value.split()
         elif key == "valid":
             words = value.split()
@@ -361,7 +363,7 @@ def module_file(rtl, module):
     return found[0]
 
 
-def write_wrapper(folder, top, ports, valid):
+def write_wrapper(folder, top, ports, valid, uncut):
     """A top over the module that leaves each qualified field unknown while its valid is low, and gives
     each valid inverted, so that the valid's own net is no port and stays out of the cut."""
     qualified = {}
@@ -370,7 +372,10 @@ def write_wrapper(folder, top, ports, valid):
             if field not in ports or ports[field][0] != "output":
                 raise ValueError(f"valid {flag}: {field} is not an output of {top}")
         qualified.update({field: flag for field in fields})
-    flags = {flag for flag, _ in valid}
+    flags = {flag for flag, _ in valid} | set(uncut)
+    for name in uncut:
+        if name not in ports or ports[name][0] != "output":
+            raise ValueError(f"uncut {name}: not an output of {top}")
     declared = []
     body = []
     connections = []
@@ -430,7 +435,7 @@ def prove(row, harness_id=None, label="equiv"):
     with open(os.path.join(folder, "eqy.log"), "w") as log:
         proved = top
         wrapper = []
-        if settings["valid"]:
+        if settings["valid"] or settings["uncut"]:
             whole, library = parts("gold")
             with open(os.path.join(folder, "ports.ys"), "w") as handle:
                 handle.write(PORTS_SCRIPT.format(include=include, library=library, sources=" ".join(whole),
@@ -441,7 +446,7 @@ def prove(row, harness_id=None, label="equiv"):
             with open(os.path.join(folder, "ports.json")) as handle:
                 described = json.load(handle)["modules"][top]["ports"]
             ports = {port: (value["direction"], len(value["bits"])) for port, value in described.items()}
-            wrapper = [write_wrapper(folder, top, ports, settings["valid"])]
+            wrapper = [write_wrapper(folder, top, ports, settings["valid"], settings["uncut"])]
             proved = top + "_eqy"
         scripts = {}
         for side in ("gold", "gate"):
@@ -456,6 +461,7 @@ def prove(row, harness_id=None, label="equiv"):
             for flag, fields in settings["valid"]:
                 nets += [flag, f"product.{flag}"] + [f"{prefix}{field}" for field in fields
                                                      for prefix in ("field_", "product.")]
+            nets += [name for port in settings["uncut"] for name in (port, f"product.{port}")]
         nomatch = ""
         if nets:
             nomatch = "[match *]\n" + "".join(f"gold-nomatch {net}\n" for net in nets) + "\n"
