@@ -197,6 +197,156 @@ Soft readout
 ~~~~~~~~~~~~
 
 With ``soft_en`` in the command, the final readout does not end with the
+last hard bits. The edge sequence goes on from column 2 with code bits k = 0
+to ``NCB`` - 1, and each APP word is read through the shifter while the
+input-buffer word of the same column is read into the load register, so both
+reach the unit ``mz_dec_soft`` at s3. Each lane gives sat(APP - L) at
+``LLR_W`` bits, sign-extended to a byte at the port. A bit still decided at
+the end is stored as +-A, so it needs no special case. The P words of a column
+are gathered into bit order in one register of 384 positions, and the column
+leaves in chunks of at most 64 consecutive positions that never cross a
+column boundary. k0 and the end of the filler range both lie on column
+boundaries, so they always start a chunk. The last chunk ends at ``NCB``.
+
+* A chunk is one of the ceil(Zc / 64) aligned 64-position pieces of the
+  gathered column, masked to its count. For Zc below 64 a chunk is the whole
+  column.
+* Chunks wait in a queue of five entries whose head drives the port. The
+  datapath cannot stall, so the first word of a column is issued only when
+  the gather register will be free when the word lands three cycles later,
+  and when the queue has room for every chunk issued and not yet queued.
+  Pushes therefore never wait on ``so_ready``.
+* At P = 1 the readout sends one chunk per cycle while SOR keeps up, for any
+  Zc. BG1 at Zc = 384 and full ``NCB`` takes 396 cycles at 384 lanes. At
+  P = 2 and P = 4 the gather register is not double-buffered, so a column
+  takes ceil(Zc / 64) + P - 1 cycles (461 cycles for the same block at 192
+  lanes). The two figures come from ``make sim-eng_soft`` and
+  ``make sim-eng_soft_lanes192``.
+* Columns past the loaded ones (the information columns and the decoded
+  layers' parity columns) were never loaded and never updated, so their APP
+  equals their input and their soft values are zero. Their words pass the
+  pipeline without an APP or input-buffer read, and their chunks are sent as
+  zeros.
+* Positions in the filler range are sent like any other. SOR drops them.
+
+The result handshake follows the last chunk, so the engine holds its input
+buffer and its result until SOR has taken the whole readout. The readout into
+the CRC alone of the early-decision pass emits nothing, and with ``soft_en``
+clear the engine's schedule and cycle counts are those of a decode without
+soft output. An abort is not seen once the hard-bit stream has started, so a
+soft readout is never withdrawn.
+
+Soft-output rate matcher
+     - ``mz_sor``
+     - ``rtl/ul/mz_sor*.v``
+   * - Top level
+     - ``mz_ldpc_top``
+     - ``rtl/top``
+
+Decoder engine
+--------------
+
+The engine decodes one code block at a time from its input buffer, with
+exact layered semantics, so results do not depend on stalls. Its ports are in
+the table at the end of this document.
+
+The control unit ``mz_dct`` holds the command, the edge generator, the
+scoreboard, the read and write issue and the state machine. Its submodule
+``mz_dct_ed`` decides each iteration: it tracks the parity evaluations and
+changed hard bits, counts iterations, runs the early-decision pass with its
+threshold, limit and fallback, computes the CRC of every readout and keeps
+the result counters. The datapath ``mz_ddp`` holds the memories, the shifter,
+the check processors and the hard-bit packer.
+
+Schedule
+~~~~~~~~
+
+The engine follows a cycle model that the table generator
+(``dv/py/mz_schedule.py``), the reference model and the engine testbench all
+share. The testbench checks every iteration's cycle count against it.
+
+* One word is read per cycle in phase 1 and one written per cycle in phase 2.
+  A decode is a sequence of sub-layers u: for each iteration, each decoded
+  layer in order, and sub-layers p = 0 to P - 1. Sub-layer u has n_u reads
+  (the row degree) in the layer's read order and n_u writes in its write
+  order.
+* Reads issue in order. Read k of sub-layer u issues at
+  R_u[k] = max(R_u[k-1] + 1, ready(word)), and the first read at
+  max(R_(u-1)[last] + 1, ready(word), qfree_u). A word is pending from the
+  issue of its read to the issue of its write, and ready(word) is the cycle
+  after that write issue.
+* W_u[0] = max(R_u[last] + DEPTH, W_(u-1)[last] + 1) and W_u[k] = W_u[0] + k,
+  with DEPTH = 6.
+* The Q store has three banks and sub-layer u uses bank u mod 3, so
+  qfree_u = W_(u-3)[last] + 1.
+* With termination or early decision on, the first read of an iteration
+  issues no earlier than the previous iteration's last write plus
+  DRAIN_GAP = 2, because the pass decision must be known first.
+* S_i is the first read issue of iteration i. An iteration's cycle count is
+  S_(i+1) - S_i, and for the last one its last write issue + 1 - S_i.
+
+The constants are ``MZ_DEC_DEPTH``, ``MZ_DEC_DRAIN_GAP`` and
+``MZ_DEC_Q_BANKS`` in ``mz_defs.vh``.
+
+The engine, the reference model and the testbench use the read and write
+orders of the base-graph table (``MZ_BGn_RD_ORDER`` and ``MZ_BGn_WR_ORDER``,
+made by the table generator), which read the columns shared with the previous
+layer late and write those shared with the next layer early. When a
+sub-layer's first write is the edge it read last and its writes start at the
+read-to-write depth, the Q entry is taken from a bypass register, because the
+Q store is written and read at that slot in the same cycle.
+
+We depart from the plan here. With two Q banks the generator found 447 cycles
+per BG1 iteration at Zc = 384 with the best read and write orders, against the
+380-cycle budget, because a sub-layer waits for the last write of the
+sub-layer two back. A third bank brings the table's orders to 353 cycles
+(natural order 461), which the engine measures (``make sim-eng_sizes``). The Q
+store therefore holds three banks of 19 edge slots (64 entries), 295 kbit at
+384 lanes instead of 221 kbit.
+
+Datapath notes
+~~~~~~~~~~~~~~
+
+* Hard decisions are the sign bits of the APP memory, read back through the
+  same shifter. There is no separate hard-decision shadow. The readout
+  therefore runs at Zc bits per cycle for Zc below 128, and at 96 bits per
+  cycle with P = 4.
+* The check-message magnitude has ``HARQ_W`` - 1 bits, so the compressed row
+  word is 2 (``HARQ_W`` - 1) + 5 + 19 bits per lane.
+* Shifts V mod Zc are formed by conditional subtraction over three pipeline
+  stages of the edge generator, with no divider.
+* Abort stops issue at the next layer boundary during the load, the
+  iterations or the sweep. Once the hard-bit stream has started, the decode
+  completes normally and the result is not marked aborted.
+* Each APP lane holds a decided flag beside its value, so an APP word is
+  ``LANES`` x (``HARQ_W`` + 3) bits. Phase 1 carries the flag and the old hard
+  bit in the Q entry, and phase 2 decides, keeps or re-enables the bit at the
+  write, so each phase makes one read and one write per cycle.
+* A word is stored in the rotation of the row that wrote it last, so a decided
+  lane is rewritten with its forced value when its word moves to another
+  rotation. Its lane enable is dropped only when the rotation stays. The
+  logical APP value never changes and ``APP_WRITES`` does not count the lane.
+* A passing iteration of the early-decision pass is followed by a readout into
+  the CRC alone. A matching CRC starts the real readout. The early-decision
+  schedule is the gated one, 363 cycles per BG1 iteration at Zc = 384 and 384
+  lanes.
+* A fallback at ``ED_LIMIT`` keeps the APP and check memories. The next
+  iteration issues as any gated iteration does, with early decision off, and
+  phase 2 treats a decided lane that it writes while early decision is off as
+  a re-enable. The check processors fold this into the flag that selects a
+  re-enable, so the wide stage of phase 2 is unchanged. A fallback after a CRC
+  mismatch clears the scoreboard, the check messages and the decided count,
+  and reloads the APP memory from the input buffer.
+* An abort seen in the cycle that decides the last iteration of the pass ends
+  the decode there, without a fallback. An abort seen after that cycle stops
+  the fallback at its next layer boundary.
+* The abort input is registered before the issue logic, so an abort stops one
+  cycle later than the port shows it.
+
+Soft readout
+~~~~~~~~~~~~
+
+With ``soft_en`` in the command, the final readout does not end with the
 last hard bits. The engine goes on over columns 2 onward, code bits k = 0 to
 ``NCB`` - 1, and reads each APP word through the shifter together with the
 input-buffer word of the same column. Each lane gives sat(APP - L) at
@@ -210,7 +360,8 @@ so the readout of BG1 at full ``NCB`` takes 396 cycles when SOR keeps up.
 The result handshake follows the last chunk, so the engine holds its input
 buffer and its result until SOR has taken the whole readout. The readout into
 the CRC alone of the early-decision pass emits nothing, and with ``soft_en``
-clear the engine's schedule and cycle counts are those of release 1.0. An
+clear the engine's schedule and cycle counts are those of a decode without
+soft output. An
 abort is not seen once the hard-bit stream has started, so a soft readout
 is never withdrawn.
 
@@ -218,48 +369,109 @@ Soft-output rate matcher
 ------------------------
 
 SOR mirrors rate recovery. It serves one engine's readout at a time, queue 0
-first and then in the order in which the readouts became valid, and takes
+first and then in the order in which the readouts became valid (engine order
+within a cycle), and takes
 the block's E, k0, ``NCB``, Zc, K', K, Qm, job and soft-output address from
-the engine's code-block parameters.
+the engine's code-block parameters. The unit is split into ``mz_sor`` (engine
+choice, buffer states, write request and ``done``), ``mz_sor_walk``,
+``mz_sor_buf`` (one transmit buffer), ``mz_sor_tps`` (drain and transposer)
+and ``mz_sor_pack``.
 
-* The walk takes a chunk of n positions from k and turns it into one run of
-  consecutive e-indices per lap. It keeps the count of non-filler positions
-  passed, so a chunk at k >= k0 starts at e = nf(k) - nf(k0) and one below k0
-  at e = L_nf - nf(k0) + nf(k), where nf counts non-filler positions below
-  its argument and L_nf is the non-filler length of the circular buffer. The
-  positions of a chunk inside the filler range are dropped. Each further lap
-  adds L_nf while the run starts below E, and a run is cut at E. A run costs
-  one cycle, so the walk takes one cycle per chunk plus one per extra lap.
+* The choice takes a cycle and the walk's setup two more, so the first chunk
+  of a block is taken four cycles after the choice. An arrival matrix keeps
+  the order of the waiting readouts. A block is chosen only when the walk is
+  idle and the next transmit buffer is free.
+* A gather stage joins consecutive chunks into runs of up to 64 positions.
+  It drops the filler range and cuts a run at k0, at the filler range and at
+  the end of the block, so a run maps to consecutive e-indices. For Zc below
+  64 this keeps the walk near E/64 cycles, where one run per chunk and lap
+  would cost 66 + 64 x 255 cycles for BG1 Zc = 2 with E = 32,768. The fill
+  level of the run being gathered is known one stage ahead from the chunk
+  lengths and the cuts, so each chunk is rotated to it in two pipelined
+  stages and merged without a rotator in the loop. A cut with a gathered
+  run, or a chunk that overflows a run at a cut, costs one cycle.
+* The walk takes a run of n positions from k and turns it into one run of
+  consecutive e-indices per lap. A run at k >= k0 starts at
+  e = nf(k) - nf(k0) and one below k0 at e = L_nf - nf(k0) + nf(k), where nf
+  counts non-filler positions below its argument and L_nf is the non-filler
+  length of the circular buffer. The four offsets from k to e are formed in
+  the setup, so a run needs one add. Each further lap adds L_nf while the
+  run starts below E, and a run is cut at E. A run costs one cycle per lap,
+  so a block walks in about E/64 + 2 laps + ``NCB``/64 cycles. A two-stage
+  rotator puts the run onto the RAM lanes.
 * Two transmit buffers, each 64 byte-wide single-port RAMs with their own
   addresses (bank b holds e-indices b mod 64), take a run at any alignment in
-  one cycle. One buffer is walked while the other drains.
-* The drain reads Qm runs of 64 e-indices, one per interleaver row starting at
-  i E/Qm, into a ping-pong transposer of 2 x Qm x 64 bytes, and emits Qm
-  beats of 64 LLRs in ingress order, so it runs at 64 LLRs per cycle.
-* The packer shifts the stream to the block's byte offset, keeps the carry
-  across beats, and writes one request per block with exact ``WSTRB`` on
-  the first and last beat, through write client 3 of the DMA on the queue's ID.
+  one cycle. A buffer is free, walked, full or drained. One buffer is walked
+  while the other drains, and a buffer is free again with the last read of
+  its drain.
+* The drain reads Qm runs of 64 e-indices, one per interleaver row starting
+  at i E/Qm, rotates each back to column order and hands it to the
+  transposer through a four-entry row FIFO. A RAM read cannot be held, so a
+  read issues only against a free FIFO entry. The transposer holds two halves
+  of 8 x 64 bytes. A half is filled one row per cycle and emits Qm beats of
+  64 LLRs in ingress order while the other half fills, so the drain runs at
+  64 LLRs per cycle. Beat b, lane l of a group takes row (64b + l) mod Qm,
+  column (64b + l) / Qm. The last group of a block carries only its
+  remaining columns, and its beats carry a byte count.
+* The packer rotates each beat to the block's address offset, keeps the
+  lanes below the offset as carry for the next beat, and sends one extra beat
+  when the carry of a block's last beat is not empty. Strobes are exact on
+  the first and last beat. Each beat carries its block's offset, so blocks
+  follow each other through the drain without a gap.
+* The write request (the soft-output address aligned down to 64 bytes,
+  ceil((offset + E)/64) beats, ID the queue, tag {2'b00, 8'd0, job}) is
+  raised when the drain of its block starts. Beats may go ahead of the
+  request, which the DMA allows. The next drain starts only once the request
+  has been accepted.
 
-E/Qm comes from a shift-subtract step sequence, as in rate recovery, with no
-divider. A block SOR has taken runs to its end whatever aborts are raised,
-and its writes run to their responses. When the last request of a block has
-been issued on AW, SOR pulses ``done`` for the engine that holds the block.
+E/Qm is formed when the block is chosen, with Qm 6 taken as a multiply by a
+constant, as in rate recovery, and with no divider. A block SOR has taken
+runs to its end whatever aborts are raised, and its writes run to their
+responses. The engines of accepted requests wait in a four-entry FIFO. Each
+``wrreq_issued`` pulse takes the oldest, because the DMA issues a client's
+requests in order, and ``done`` is pulsed for that engine in the next cycle.
+An engine holds at most one block in SOR, so four entries cover every
+engine. SOR does not check E, Qm or the filler against each other, and
+relies on the descriptor checks for them.
 
-While an engine holds a queue-0 readout that SOR has not taken, SOR raises
-``urgent`` and the DMA grants its write bursts ahead of the other clients, so
-that the drain ahead of the queue-0 block is not held behind other queues'
-writes (DR18).
+From the first chunk that an engine offers for a queue-0 block until SOR's
+``done`` for that block, SOR raises ``urgent`` and the DMA grants its write
+bursts ahead of the other clients, so that the drain ahead of the queue-0
+block and its own drain are not held behind other queues' writes. Each client
+has its own staging in the DMA, so the priority cannot hold another client's
+staged beats in front of SOR's. ``idle`` is high when no block is chosen,
+walked, held in a buffer, drained or packed and no request waits for its
+``issued`` pulse. A readout that SOR has not chosen does not make it busy.
+
+With every ready high the unit bench measures (``make sim-sor_rate``) the
+walk from the first chunk to the write request, which follows the walk's end
+by two cycles. A BG1 block at Zc = 384 and full ``NCB`` walks in 413 cycles
+with E = 25,344 and in 526 with E = 32,768, and a BG1 block at Zc = 2 with
+E = 32,768 in 1,113 cycles (249 laps, about three runs each, against 16,386
+cycles with one run per chunk and lap). A drain takes one cycle per write
+beat (397 and 513). Back to back on two engines, two BG1 blocks take 1,463
+cycles: one walk, the longer of the first drain and the second walk, and the
+second drain, with 27 cycles of overhead. A lap has up to three stretches of
+positions (k0 to the filler, the filler to ``NCB``, 0 to k0), so the walk
+comes to about E/64 plus three cycles a lap rather than two. The stretch from
+0 to k0 cannot be joined to the one from k0, because the positions from k0
+onward are also written in the first lap.
 
 OPK writes the CB status record of a block with ``SOFT_EN`` only after
 ``done`` for its engine, so the record and TBM's written event follow the
-block's last soft-output request on the same ID. It takes the engine's result
-when the record's beat is written, as for any block.
+block's last soft-output request on the same ID. OPK does not wait for it on
+the block. Once the block's hard bits are written, OPK leaves it with a
+pending flag, the block's partial CRC and a sticky ``done`` for the engine,
+and serves other engines' hard bits. It comes back for the status record
+when the engine's result is valid and ``done`` was seen, queue 0 first, and
+takes the result when the record's beat is written. An aborted result is
+taken without waiting for ``done``.
 
 We depart from the plan here. The plan frees the engine when SOR has taken its
-readout. Here the engine also waits while SOR drains the block, because OPK
-writes the status record and takes the result of one block at a time. This
-adds E/64 cycles and the write latency to each soft block on an engine, about
-300 cycles in the throughput case.
+readout. Here the engine also waits while SOR drains the block, because its
+result is taken with the status record. This adds E/64 cycles and the write
+latency to each soft block on an engine, about 300 cycles in the throughput
+case, which ``make throughput`` measures.
 
 Unit interfaces
 ---------------
@@ -336,7 +548,8 @@ the engine.
      - packed code-block parameters (``mz_defs.vh``, CBP fields): E, k0,
        Ncb, Zc, BG, K', K, Qm, ``NEW_DATA``, ``HARQ_EN``, HARQ area address,
        iteration cap, termination, early decision, offset, ``COVER_COLS``,
-       CRC select, job id and r
+       CRC select, job id and r, ``SOFT_EN``, ``HARQ_KEEP`` and the
+       soft-output address
 
 Code-block events (to TBM)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -472,9 +685,37 @@ The code-block parameters gain ``MZ_P_SOFT_EN``, ``MZ_P_HARQ_KEEP`` and
 ``MZ_P_SOFT_ADDR``, the byte address of the block's soft output, which TBM
 forms as ``IN_ADDR`` plus the E of the blocks before it.
 
-HCB reads ``MZ_P_HARQ_KEEP``. Such a block opens no hazard entry and makes no
-write request, and its write-back event follows its walk with both error flags
-from the read only. Its first read request still takes the hazard snapshot.
+We form that sum without a running total per job. With m = min(r,
+``EA_COUNT``), the offset is m ``EA`` + (r - m) ``EB``, and the two 8 x 16
+products sit in the same pipeline stage as the HARQ and output offsets. The
+address then takes the same carry-select add as the other addresses, so the
+answer does not depend on the order in which blocks are requested.
+
+HCB reads ``MZ_P_HARQ_KEEP``. Such a block opens no hazard entry, stages no
+beats and makes no write request, and its write-back event follows its walk
+with the read error flag only. Its first read request still takes the hazard
+snapshot. The block still takes one of the four entries of the write-back
+queue, so its event comes in walk order behind the write-backs opened before
+it. Its combined beats are dropped once the walk before it has all its write
+requests. Responses go to the oldest entry that still owes them, and a kept
+entry never does.
+
+OPK keeps per engine a pending flag, the partial CRC of the block's hard bits
+and a sticky ``done``, which is set by the engine's ``mz_sor_done_o`` pulse
+and cleared when OPK takes the engine's result. A block with ``MZ_P_SOFT_EN``
+whose hard bits are written, and whose result or ``done`` is still missing,
+is left pending. An engine that is pending, has its result valid and has seen
+``done`` competes for OPK with the engines offering hard bits, by queue and
+then engine, and OPK then goes straight to the block's status record. The
+job, index and status address come back from the engine's own parameters,
+which DSP holds until the result is taken. Soft-output write responses
+(``mz_dma_wrrsp_valid[3]``) share the tag and error lines with OPK's own and
+mark the job in the same way.
+
+While ``mz_sor_urgent_o`` is high, a soft-output burst that is ready wins the
+DMA's write arbitration. Such a grant leaves the round-robin turn where it
+was, so the other three clients keep their order. ``STATUS.IDLE`` also waits
+for ``mz_sor_idle_o``, which the top combines with OPK's idle.
 
 Stop and abort
 ~~~~~~~~~~~~~~
@@ -529,7 +770,8 @@ Receive path (DSP, RRC, HCB, pool)
 A HARQ read error can arrive after the walk has already combined earlier
 beats. RRC then walks the block a second time with stored values of zero and
 rewrites the pool buffer and the HARQ area, and the write-back event follows
-all responses of both passes.
+all responses of both passes. A block with ``HARQ_KEEP`` rewrites the pool
+buffer only, and its event follows the second walk.
 
 DMA clients
 ~~~~~~~~~~~
@@ -649,8 +891,9 @@ that failed its checks.
        the output
    * - ``mz_enc_cb_skip``
      - 1
-     - no code word: the job ends here as aborted (with ``last``). Only job,
-       index, ``first``, ``last`` and ``in_rd_err`` are defined
+     - no code word: the job ends here as aborted (with ``last``), at the
+       index of its first block not begun. Only job, index, ``first``,
+       ``last`` and ``in_rd_err`` are defined
    * - ``mz_enc_cb_num_cb``, ``_tb_crc``, ``_in_rd_err``
      - 8, 24, 1
      - for the record, valid with ``last``
@@ -674,6 +917,15 @@ CRC of queues 1 to 7 has its own register, which dropped blocks never update.
 The loader begins a block of queues 1 to 7 only after the previous one has
 written its first column, so at most one block of the running job begins after
 the queue-0 job arrives.
+
+An abort uses the same drop. The loader begins no block of an aborted queue.
+Before it picks anything else, ENC drops the blocks of the aborted job that the
+loader has not begun, in either slot, and then ends the job with a skip at the
+index of the first of them. The blocks already begun run to their end, so the
+job stops at the next code-block boundary. For queue 0 only a count of the
+blocks not begun is kept, because an aborted queue-0 job is never resumed. A
+queue-0 job therefore starts only once the loader has begun every block of the
+queue-0 job before it.
 
 RMT keeps both code-word buffers in one 1R1W RAM of 136 x 384 bits. For each
 block it computes k0 with a divider of the TBM's kind, then k0/Zc and E/Qm by
@@ -760,5 +1012,9 @@ Memories
      - 1RW each
    * - transposer
      - SOR
-     - 2 x Qm x 64 bytes
+     - 2 x 8 x 64 bytes
+     - flops
+   * - row FIFO
+     - SOR
+     - 4 x (512 + 19)
      - flops

@@ -23,13 +23,44 @@ Checks outside the simulator
      - the model's CRCs, rate matching and recovery against py3gpp, its
        decoder against a NumPy transcription of the Decoding section, its
        schedule against ``mz_schedule.py``, the descriptor checks, and job
-       cases decoded back to the transport blocks sent
+       cases decoded back to the transport blocks sent. The self-test also
+       checks the soft output of a hand-worked block (see below)
    * - ``regs_header_check``
      - ``sw/mz_ldpc_regs.h`` against ``mz_defs.vh``
    * - ``model_dl_check``
      - the model's encoding (CRC attachment, segmentation, LDPC encoding, rate
        matching, output packing) against py3gpp over both base graphs, Zc = 2
        to 384, every Qm and rv, limited-buffer Ncb and E above Ncb
+
+The model keeps the final APP values of every decode, with +-A for a bit
+still decided at the end. Two DPI-C functions give the soft output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``mz_dpi_dec_soft(k, llr_w)``
+     - after ``mz_dpi_dec_run``, sat_W(APP(2Zc + k) - D(2Zc + k)) for
+       0 <= k < (cols - 2) Zc, with D the input given by
+       ``mz_dpi_dec_set_llr``, as a byte 0 to 255
+   * - ``mz_dpi_job_soft_len()``, ``mz_dpi_job_soft_byte(i)``
+     - the G bytes that a ``SOFT_EN`` job writes at ``IN_ADDR``, 0 bytes
+       without ``SOFT_EN`` or after a descriptor error
+
+The job model parses ``SOFT_EN`` and ``HARQ_KEEP``, applies check 12 after
+check 11, and writes no HARQ image for a ``HARQ_KEEP`` job while combining as
+usual. The self-test of ``model_check`` works one block out by hand: BG1,
+Zc = 2, K' = 24 (filler 20 to 39), ``NCB`` = 48, rv 2, E = 32 and Qm = 2.
+k0 = 24 falls in the filler, so e_0 to e_7 take positions 40 to 47, e_8 to
+e_27 take 0 to 19, and a second lap gives e_28 to e_31 positions 40 to 43.
+The table of the 32 positions that the bytes carry after the Qm interleave
+is written in the test, and each soft byte must equal soft(k) at its
+position, computed from the model's own rate recovery and decoder. The
+model's position function must give the same table. The same block with
+``HARQ_KEEP`` must decode alike and write no HARQ bytes, without
+``HARQ_EN`` it must be refused with code 12, and without ``SOFT_EN`` it must
+write no soft bytes.
 
 Engine testbench
 ----------------
@@ -45,6 +76,14 @@ the model that the results are checked against: overturned decisions,
 re-enables in the pass, how the pass ended, and decided bits carried into a
 continued fallback. A directed case whose event no longer happens fails the
 suite.
+
+With ``soft_en`` the testbench takes every soft-output chunk, checks that
+the chunks follow each other in k order with counts of 1 to 64, zero bytes
+past the count and the last flag at ``NCB``, and compares every position
+with the model's soft value at the bench's ``LLR_W``. The result must follow
+the last chunk. With ready high and one word a column, the readout must take
+exactly one cycle a chunk, ceil(Zc / 64) chunks a column. A case can require
+values at the saturation bound (``softsat``).
 
 Three abort actions are timed from the model's iteration figures into one
 phase of a decode that falls back: the middle of the early-decision pass, the
@@ -80,6 +119,14 @@ checks the phase from the engine's iteration pulses when it raises the abort.
        ``MAX_ITER`` = 1, and aborts in the pass, between the pass and the
        fallback (after the limit and after a CRC mismatch) and in the
        fallback
+   * - ``eng_soft``, ``eng_soft_lanes192``, ``eng_soft_lanes96``,
+       ``eng_soft_llr6``
+     - the soft readout: BG1 at full ``NCB`` with ready high (396 cycles at
+       Zc = 384), both base graphs with a random ``NCB``, Zc = 2, 15, 104 and
+       384, random ready low, an abort, a reset in the hard-bit stream, bits
+       still decided after a passing early-decision pass, a fallback, a block
+       that fails at its cap, two and four words a column, and ``LLR_W`` = 6
+       with values at +-31
    * - ``ed_sample_ci``
      - eight blocks of the early-decision experiment at its operating point
        (``make ed-sample`` runs fifty)
@@ -112,7 +159,44 @@ Unit testbenches
    * - ``dv/dma`` (``dma_outstanding``)
      - the DMA alone against a memory with random latency and ID reordering:
        32 reads and 16 writes outstanding and never more, every beat checked,
-       hazard holds against one and two open entries
+       hazard holds against one and two open entries, four write clients with
+       the soft output's urgent level high a quarter of the time and at least
+       one urgent burst granted ahead of another client
+   * - ``dv/sor`` (``sor_*``)
+     - the soft-output rate matcher with three engines against a reference
+       in the bench (bit selection from k0 with filler and laps, the Qm
+       interleaver, byte placement): every Qm with rv 0 to 3, limited-buffer
+       Ncb with wrap, repetition laps, Zc = 2 with filler, E = 32,768,
+       back-to-back blocks from two engines, a queue-0 readout during a
+       queue-1 walk, reset in mid-drain with a readout offered in the first
+       cycle after it, random blocks, and the walk and drain cycle counts
+       with every ready high
+
+The SOR bench drives each engine's readout with random gaps and chunk
+lengths that never cross a column, and keeps the parameters until some cycles
+after ``done``, as an engine does. Its DMA model takes requests and beats with
+random ready, and pulses ``wrreq_issued`` a random time after each request.
+Every strobed byte is compared with the reference, and a byte written twice or
+outside its block's [address, address + E) fails the test, as does a block
+with fewer than E bytes. The bench also checks the request fields, that
+``done`` comes once for the engine whose request was issued, that no block
+outside queue 0 is taken while a queue-0 readout waits, the order of the other
+readouts, and that ``urgent`` is high from a queue-0 block's first chunk
+offered until its ``done``. ``sor_rate`` checks a walk against E/64 plus
+three cycles a lap and one per chunk inside the filler (or the chunks of the
+first pass, when more) plus 16, a
+drain against one cycle per beat plus 2, and that the second of two blocks
+walks while the first drains. Its Zc = 2 block with E = 32,768 is the
+review's case of a walk made mostly of laps. The checker ``mz_sor_checker`` carries
+the same byte accounting as concurrent assertions and the cover points
+``c_qm_1`` to ``c_qm_8``, ``c_repetition_lap``, ``c_wrap_ncb``,
+``c_unaligned_start``, ``c_unaligned_end``, ``c_readout_stall``,
+``c_both_buffers_busy``, ``c_urgent``, ``c_flush_beat`` and
+``c_gather_flush``, and asserts that each chunk reaches the gather stage at
+the fill level chosen for its rotation two stages earlier.
+``sor_directed``, ``sor_reset_mid``, ``sor_random`` and ``sor_rate`` are in
+``make test``, and two more random seeds with heavier backpressure are in
+``make regress``.
 
 Top-level testbench
 -------------------
@@ -133,6 +217,34 @@ count. An assertion that fails in the time step in which the bench decides is
 counted after the verdict. Such a failure still fails the test through the
 simulator's exit code.
 
+Soft output is checked in two places. The host compares the soft output of
+every code block that wrote its CB status record with the model when the
+job's completion record is read, also in an aborted job. A block without a
+record must leave both its soft bytes and its CB status slot as they were,
+and the bench fills every soft area with random bytes before the job is
+posted, so that a missing write shows. The memory model enters every block
+of a ``SOFT_EN`` job with its E_r bytes and its status slot, and checks the
+write beats at the port in AW order:
+
+- a soft byte is strobed by one block only, on the queue's ID;
+- when a block's CB status record is written, every one of its E_r soft
+  bytes has been strobed, so no record overtakes its data;
+- no soft beat of a block follows its record.
+
+These port checks are themselves run by ``soft_map`` (``dv/top/tb_soft_map.sv``),
+which feeds made-up beats of two small blocks to the memory model's checker
+and requires each case to give its number of failures: a record before its
+block's bytes, a byte after its record, a byte on another ID, a beat across
+two blocks, and a clean block of a new job at the same place.
+
+The soft area is the only area of a job with ``SOFT_EN`` open to writes,
+besides the areas of a decode job, and a ``HARQ_KEEP`` job opens no HARQ
+area. After a ``HARQ_KEEP`` job the host compares its HARQ area with the
+stored bytes as soon as no write-back to that area is out. Each test reads
+the counts that the bench prints at its end: soft blocks compared, blocks
+without a record, soft bytes at +-(2^(``LLR_W``-1) - 1), beats and records
+checked at the port, and HARQ areas found unchanged.
+
 The encoder monitor (``dv/top/mz_enc_monitor.sv``) sees only the ports, so it
 runs on the netlist too. It takes each encode descriptor from the
 descriptor-fetch read data and the transport block from the encoder input read
@@ -151,6 +263,16 @@ left out, ``enc_graphs`` fails on the monitor alone as well, all 11 code words
 with unsatisfied checks. At the ports a word is seen only as far as the job
 transmits it: 1 of the 11 code words of ``enc_graphs`` has every bit of d
 transmitted.
+
+The ports do not show which blocks the loader had begun when an abort came,
+so the encoder checker holds the exact boundary at RTL. Once a queue is
+aborted, the loader begins no block of it, every code word handed to the rate
+matcher belongs to a block already begun, and the skip that ends an aborted
+job carries the index of its first block not begun. ``enc_abort`` shows the
+drop at the ports by a block whose input was read before the abort. On a copy
+with the encoder of release 1.0, which let issued blocks run to their end,
+``top_enc_abort`` fails on the bytes of that block and the checker fails
+``a_abort_no_begin`` there and 9 times in the encoder bench's ``enc_abort``.
 
 .. list-table::
    :header-rows: 1
@@ -191,13 +313,21 @@ transmitted.
      - encode jobs on both base graphs, Zc = 2 with filler, Zc = 384, every
        Qm, rv 0 to 3, limited-buffer Ncb with rv 3 wrapping, CRC16 and
        CRC24A, E above Ncb, in every build
-   * - ``enc_preempt``, ``enc_order``, ``enc_abort``, ``enc_slverr_in``,
+   * - ``enc_preempt``, ``enc_order``, ``enc_slverr_in``,
        ``enc_slverr_out``, ``enc_stop_idle``, ``enc_reset_mid``,
        ``enc_random_mix``, ``enc_loop``
      - queue-0 preemption of an encode job, record order across encode and
-       decode jobs, abort, errors, stop, reset, random mixes, and a
-       transport block encoded and decoded by the block through a noiseless
-       and a noisy channel
+       decode jobs, errors, stop, reset, random mixes, and a transport block
+       encoded and decoded by the block through a noiseless and a noisy
+       channel
+   * - ``enc_abort``
+     - an abort of a running encode job just after the input read of a
+       block that waits behind the one in the encoder, with a job of the
+       queue not yet started. No byte of the waiting block or a later one is
+       written, the written output has no gap and covers every block whose
+       writes had begun, and the record has status 3 and follows the
+       responses of the output writes. A queue-0 job then runs, and the
+       queue restarts
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry
@@ -240,12 +370,50 @@ transmitted.
        0, the block's CB status slot must keep its fill, because a block
        stopped by an abort writes no CB status record, and the queue must run
        its next job after a restart
+   * - ``soft_cases``
+     - soft output of every Qm, rv 0 to 3 of one HARQ process, limited
+       buffers with rv 3 wrapping, a repetition lap, Zc = 2 with filler on
+       both base graphs and rv 2 combined onto rv 0, each required among the
+       compared blocks
+   * - ``soft_decode``
+     - a three-block job with EA and EB whose later blocks start inside a
+       beat and must write their status before block 0 (its LLRs are cut to
+       a sixteenth), early decision with decided bits, a CRC fallback and a
+       limit fallback, and a block that fails at its cap
+   * - ``soft_keep``
+     - a write-back and two ``HARQ_KEEP`` passes back to back, the first
+       pass's LLRs arriving before the write-back's last beat. Every line of
+       the HARQ area must then have been written once and hold the
+       write-back. After the last pass every line must have been written
+       twice. A ``HARQ_KEEP`` job without ``HARQ_EN`` must be refused with
+       check 12
+   * - ``soft_abort``
+     - an abort of queue 3 while its block has written its hard bits and
+       waits behind a large queue-1 block in the soft path, and while its
+       block's soft output is being written, each under a slow write channel
+       and followed by a job of the restarted queue. Interrupt service is held
+       while the abort is written, and the block's status record must not have
+       been written when the register write ends. The aborted block must
+       write its soft output and status record in full, the job must complete
+       with status 3, and every byte and record is compared
+   * - ``soft_traffic``
+     - an error response on a soft write (status 4 with ``DATA_WR_ERR`` and
+       ``ERR[10]``; a rewrite of the record is allowed, not required), write
+       stalls and reordered responses, a queue-0 block whose packet arrives
+       while a queue-1 block's soft output is being written, and a reset
+       while soft output is being written, with a register access in the
+       first cycle after it
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)
 
 Each random mix, and each of its builds, runs with a seed of its own, so that
-the builds draw different jobs. A wait for completions fails, and ends the
+the builds draw different jobs. The decode mixes (``random_mix``,
+``ed_random_mix``) set ``SOFT_EN`` on half of their jobs and ``HARQ_KEEP`` on
+a fifth of their retransmissions, and must compare soft output. The 6- and
+7-bit builds must also see a soft byte at the bound. ``single_cb``, which
+runs in the one-, three- and four-engine builds, has soft output on its
+second job. A wait for completions fails, and ends the
 test, after 100,000 cycles without a memory burst, a stream beat or a record.
 
 A test caps the iterations of blocks whose decoding is not its case: the
@@ -695,8 +863,16 @@ simulations.
      - the block sequence of ``mz_rrc``, ``mz_hcb`` and ``mz_dma_hz`` with 3
        entries
      - when a block's first prefetch request is taken, the write-back of every
-       earlier HARQ block has an open hazard entry with its tag until its last
-       write request is answered
+       earlier HARQ block without ``HARQ_KEEP`` has an open hazard entry with
+       its tag until its last write request is answered
+     - unbounded (k-induction, 2)
+   * - ``formal_sor_pack``
+     - ``mz_sor_pack`` without its data path, blocks of 1 to 192 bytes at
+       any offset, random gaps and write ready, up to three blocks in flight
+     - each write beat strobes exactly the bytes of the oldest unfinished
+       block that fall in it, and a block's beats end with the one holding
+       its last byte, so every byte is written once and none outside the
+       block
      - unbounded (k-induction, 2)
    * - ``formal_jfe``
      - ``mz_jfe`` with 2 jobs per queue, software writing the global
@@ -706,6 +882,14 @@ simulations.
        ``CQ_TAIL`` keeps the value the record was formed from until the
        record's response
      - unbounded (k-induction, 2)
+
+In ``formal_sor_pack`` the harness keeps a shadow of each packer stage (the
+block's slot, offset and length and the beat's index), moved by the stage's
+own handshake, and helper assertions give each stage's strobes, the carry and
+the extra beat from it. Each stage holds the beat that follows the one ahead
+of it, and the port's beat count per block matches the oldest stage. The
+same byte accounting is the concurrent assertion ``a_strb_exact`` of
+``mz_sor_checker``, which runs in the SOR bench over the whole unit.
 
 In ``formal_dma_rd_requests`` helper assertions count each client's open
 requests as the last flags set in its flag FIFO plus the requests in its
@@ -764,9 +948,10 @@ than the bound needed at depth 12:
 - A request starts at beat 0, 62 or 63 of its page. With at most three beats
   only a start on the last two beats splits the request, and a start below
   62 gives the same bursts as beat 0 and differs only in the AW address.
-- The packer and the rate matcher use IDs 0 and 1 only, and HARQ write-back
-  ID 8. This keeps one ID shared by two clients and one that is not. The
-  burst FIFOs of IDs 2 to 7 are the same RTL as those of 0 and 1.
+- The packer, the rate matcher and the soft output use IDs 0 and 1 only, and
+  HARQ write-back ID 8. This keeps one ID shared by several clients and one
+  that is not. The burst FIFOs of IDs 2 to 7 are the same RTL as those of 0
+  and 1. The soft output's urgent level is free.
 
 With all three, ``make check-formal_dma_wr_responses`` passed in 517 s, of
 which 124 s were processor time, and ``make check-formal_dma_wr_reach`` in
@@ -796,7 +981,8 @@ loaded machine, so it is not a row of ``formal_faults``, which keeps one fault
 for each proof.
 
 In ``formal_hcb_wb`` the combiner flags the first beat of a walk only when
-the previous walk has closed, and the DMA side is free.
+the previous walk has closed, and the DMA side and the keep flag of an opened
+block are free.
 
 ``formal_harq_order`` checks the order that the hazard snapshot relies on. The
 property is stronger than the one needed, because it leaves out the overlap
