@@ -221,7 +221,7 @@ synth: $(BUILD)/synth/engine_$(ENGINE_LANES)/summary.txt $(BUILD)/synth/top/summ
 FORCE:
 
 # PERFORMANCE AND MUTANTS
-.PHONY: latency throughput mutants compile-check mut-engine mut-top
+.PHONY: latency throughput mutants compile-check mut-engine mut-top mut-sor
 latency: sim-top_perf_latency sim-top_perf_latency_ed
 	@grep -h '^PERF' $(BUILD)/sim/top_perf_latency.log $(BUILD)/sim/top_perf_latency_ed.log
 
@@ -231,7 +231,7 @@ throughput: sim-top_perf_throughput
 # Each row of dv/mutants.tsv whose unit is in MUTANT_UNITS is planted in a copy and must fail its test.
 # A copy that does not compile is a build error, never a kill.
 # Rows in MUTANT_KNOWN survive today and stand in the known-issues list of the README.
-MUTANT_UNITS := dct ddp fifo crc jfe dsp tbm dma rrc hcb opk enc rmt
+MUTANT_UNITS := dct ddp fifo crc jfe dsp tbm dma rrc hcb opk enc rmt sor
 MUTANT_KNOWN :=
 mutants: check-tools
 	python3 scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS) --known $(MUTANT_KNOWN)
@@ -242,3 +242,4 @@ compile-check:
 # Short test sets that the mutants of the engine and of the uplink units must fail
 mut-engine: sim-eng_noisy sim-eng_corner
 mut-top: sim-top_multi_cb sim-top_rv_all sim-top_bad_desc_drain sim-top_slverr_cpl sim-top_desc_checks sim-top_reset_mid
+mut-sor: sim-sor_directed sim-sor_random sim-sor_reset_mid
