@@ -120,7 +120,9 @@ def draw(args):
             with open(os.path.join(ROOT, path)) as handle:
                 old = handle.read().splitlines()[int(number) - 1]
             unit, test = owner[entry]
-            rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+            # Numbers continue after the highest in the table, because a row that left it keeps its number
+            number = max((int(row["id"][1:]) for row in rows), default=0) + 1
+            rows.append({"id": f"M{number:02d}", "unit": unit, "kind": kind, "file": path,
                          "line": number, "old": old.strip(), "new": mutate(old).strip(), "test": test})
     write_table(rows)
     print(f"{len(rows) - len(existing)} rows drawn, {len(rows)} in the table")
