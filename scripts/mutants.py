@@ -520,7 +520,7 @@ def harness_check(args):
 
 
 def equiv(args):
-    rows = [row for row in read_table() if row["id"] in args.ids and row["test"] == "eqy"]
+    rows = [row for row in read_table() if row["id"] in args.ids]
     results = [(row, prove_any(row)) for row in rows]
     for row, proved in results:
         print(f"{row['id']} {row['file']}:{row['line']} {'proved equivalent' if proved else 'not proved'}")
