@@ -283,6 +283,7 @@ def run(args):
 #                           through its complement, a net of its own, so that no cut falls on it
 #   uncut PORT ...          outputs compared through their complement likewise, because eqy always cuts
 #                           at a port, and a port that is another name of an internal net would cut it
+#   bits                    one part per bit, where a wide net's whole cone in one part is slower
 #   fails ID | FILE LINE    a fault that the proof must find: a table row, or a line whose old and new
 #                           text follow on the next two lines, each after a tab
 
@@ -290,10 +291,7 @@ EQY_CONFIG = """[gold]
 {gold}
 [gate]
 {gate}
-{nomatch}[collect *]
-join *
-
-[strategy sat]
+{nomatch}{collect}[strategy sat]
 use sat
 depth 1
 
@@ -326,7 +324,7 @@ write_json {output}
 
 def read_harness(ident, base):
     path = os.path.join(base, "dv", "mutants", ident + ".txt")
-    settings = {"top": None, "flatten": [], "nomatch": [], "valid": [], "uncut": [], "fails": []}
+    settings = {"top": None, "flatten": [], "nomatch": [], "valid": [], "uncut": [], "fails": [], "bits": False}
     if not os.path.exists(path):
         return settings
     with open(path) as handle:
@@ -340,6 +338,8 @@ def read_harness(ident, base):
         key, _, value = line.strip().partition(" ")
         if key == "top":
             settings["top"] = value.strip()
+        elif key == "bits":
+            settings["bits"] = True
         elif key in ("flatten", "nomatch", "uncut"):
             settings[key] += value.split()
         elif key == "valid":
@@ -471,7 +471,9 @@ def prove(row, harness_id=None, label="equiv"):
         if nets:
             nomatch = "[match *]\n" + "".join(f"gold-nomatch {net}\n" for net in nets) + "\n"
         with open(os.path.join(folder, "check.eqy"), "w") as handle:
-            handle.write(EQY_CONFIG.format(gold=scripts["gold"], gate=scripts["gate"], nomatch=nomatch))
+            collect = "" if settings["bits"] else "[collect *]\njoin *\n\n"
+            handle.write(EQY_CONFIG.format(gold=scripts["gold"], gate=scripts["gate"], nomatch=nomatch,
+                                           collect=collect))
         try:
             code = subprocess.run(["eqy", "-f", "check.eqy"], cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                   timeout=MUTANT_TIMEOUT).returncode
