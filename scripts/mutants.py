@@ -284,6 +284,7 @@ def run(args):
 #   uncut PORT ...          outputs compared through their complement likewise, because eqy always cuts
 #                           at a port, and a port that is another name of an internal net would cut it
 #   bits                    one part per bit, where a wide net's whole cone in one part is slower
+#   merge                   equal cells merged on reading, where no black box shares a comparison
 #   fails ID | FILE LINE    a fault that the proof must find: a table row, or a line whose old and new
 #                           text follow on the next two lines, each after a tab
 
@@ -314,6 +315,14 @@ memory_map
 opt_clean
 """
 
+# With merging, for a harness that names it: a part per bit of a wide gather is then much faster
+MERGED_SCRIPT = """verilog_defaults -add -I {include}
+{library}read_verilog {sources}
+prep -top {top} -flatten
+memory_map
+opt_clean
+"""
+
 PORTS_SCRIPT = """verilog_defaults -add -I {include}
 {library}read_verilog {sources}
 hierarchy -top {top}
@@ -324,7 +333,7 @@ write_json {output}
 
 def read_harness(ident, base):
     path = os.path.join(base, "dv", "mutants", ident + ".txt")
-    settings = {"top": None, "flatten": [], "nomatch": [], "valid": [], "uncut": [], "fails": [], "bits": False}
+    settings = {"top": None, "flatten": [], "nomatch": [], "valid": [], "uncut": [], "fails": [], "bits": False, "merge": False}
     if not os.path.exists(path):
         return settings
     with open(path) as handle:
@@ -338,8 +347,8 @@ def read_harness(ident, base):
         key, _, value = line.strip().partition(" ")
         if key == "top":
             settings["top"] = value.strip()
-        elif key == "bits":
-            settings["bits"] = True
+        elif key in ("bits", "merge"):
+            settings[key] = True
         elif key in ("flatten", "nomatch", "uncut"):
             settings[key] += value.split()
         elif key == "valid":
@@ -456,7 +465,7 @@ def prove(row, harness_id=None, label="equiv"):
         scripts = {}
         for side in ("gold", "gate"):
             whole, library = parts(side)
-            scripts[side] = READ_SCRIPT.format(include=include, library=library,
+            scripts[side] = (MERGED_SCRIPT if settings["merge"] else READ_SCRIPT).format(include=include, library=library,
                                                sources=" ".join(wrapper + whole), top=proved)
         # Inside the wrapper the module's nets sit below its instance. A valid, and each field and its
         # masked value, differ between the copies where the field is not compared, so none is cut.
