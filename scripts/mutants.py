@@ -284,7 +284,8 @@ def run(args):
 #   uncut PORT ...          outputs compared through their complement likewise, because eqy always cuts
 #                           at a port, and a port that is another name of an internal net would cut it
 #   bits                    one part per bit, where a wide net's whole cone in one part is slower
-#   merge                   equal cells merged on reading, where no black box shares a comparison
+#   merge                   equal cells merged and memories kept whole on reading, where no black box
+#                           shares a comparison
 #   fails ID | FILE LINE    a fault that the proof must find: a table row, or a line whose old and new
 #                           text follow on the next two lines, each after a tab
 
@@ -315,12 +316,11 @@ memory_map
 opt_clean
 """
 
-# With merging, for a harness that names it: a part per bit of a wide gather is then much faster
+# With merging and memories kept whole, for a harness that names it: the parts of a wide gather are
+# then decided in seconds where mapped memories took minutes
 MERGED_SCRIPT = """verilog_defaults -add -I {include}
 {library}read_verilog {sources}
 prep -top {top} -flatten
-memory_map
-opt_clean
 """
 
 PORTS_SCRIPT = """verilog_defaults -add -I {include}
