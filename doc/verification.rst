@@ -1298,7 +1298,7 @@ about 220.
    * - M02
      - ``mz_tbm_gfmul``
      - none
-     - @M02@
+     - 15 s
    * - M12
      - ``mz_jfe``
      - none
@@ -1315,7 +1315,7 @@ about 220.
    * - M27
      - ``mz_dec_hbpack``
      - a part per bit, equal cells merged and memories kept whole
-     - @M27@
+     - 152 s
    * - M39
      - ``mz_enc_jobs``
      - none
@@ -1323,7 +1323,7 @@ about 220.
    * - M26, M30, M40
      - ``mz_hcb_wb``, ``mz_hcb_wb``, ``mz_enc_rd``
      - none
-     - @REST@
+     - 15 s, 15 s, 2 s
    * - M43
      - ``mz_sor_pack``
      - none
@@ -1491,11 +1491,14 @@ shared machine. M10 was not tried against a shorter test. M34, M36 and M38
 also fail ``rmt_small`` or ``enc_basic``, but their rows took under 40 s and
 were not measured again, so they keep ``top_enc_graphs``.
 
-After the move to eqy and the draw of SOR's rows, each proved row was run
-alone by ``python3 scripts/mutants.py``, with one other proof or simulation
-beside it on the shared machine at a load average of about 10. The run
-times of the table above are eqy's wall times from those runs. They add up
-to @TOTAL@ of one core, against 353 s for all of ``make mutants`` on two cores
-at release 1.0. ``make mutants JOBS=2`` was not run in full after the change,
-because its simulated rows other than SOR's are unchanged. SOR's three killed
-rows each failed ``sor_directed`` within 7 s.
+After the move to eqy and the draw of SOR's rows, the proved rows and SOR's
+killed rows were run by ``python3 scripts/mutants.py run --ids`` and
+``equiv``, with one other proof or simulation beside each on the shared
+machine at a load average of 5 to 19. The run times of the table above are
+the wall times of those runs. They add up to 734 s of one core, about 370 s
+of CI's two, against 353 s for all of ``make mutants`` on two cores at release
+1.0, whose sequential miters took 30 s to 70 s each. ``make mutants JOBS=2``
+was not run in full after the change, because its simulated rows other than
+SOR's are unchanged, so the new total of ``make mutants`` is not measured.
+SOR's three killed rows each failed ``sor_directed`` within 7 s. The faults
+that the harnesses must find (``harness``) were not run after the move.
