@@ -509,9 +509,8 @@ budgets unless they say otherwise.
        E = 25,344 is still in the soft path, and again once its block has
        written some of its soft bytes, each followed by a job of the
        restarted queue, with every byte and record compared
-     - open. The aborted block writes its soft output and status record in
-       full in both cases, but in the second the job completes with
-       status 0 (known-issues list of the README)
+     - passes. The second case aborts a block of E = 16,896 while its soft
+       output drains, so that its last request is not yet issued
    * - S2
      - The latency case on queue 0 (E = 25,344, 8 iterations with the sweep)
        finishes its hard bits while SOR has just taken a queue-3 block with
