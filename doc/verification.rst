@@ -1500,5 +1500,8 @@ of CI's two, against 353 s for all of ``make mutants`` on two cores at release
 1.0, whose sequential miters took 30 s to 70 s each. ``make mutants JOBS=2``
 was not run in full after the change, because its simulated rows other than
 SOR's are unchanged, so the new total of ``make mutants`` is not measured.
-SOR's three killed rows each failed ``sor_directed`` within 7 s. The faults
-that the harnesses must find (``harness``) were not run after the move.
+SOR's three killed rows each failed ``sor_directed`` within 7 s. After the
+move, ``python3 scripts/mutants.py harness`` was run for M01 and M17, the two
+rows whose fields are compared under their valid. Each of their two planted
+faults was found unequal and each row was proved. The harnesses of the other
+rows were not run after the move.
