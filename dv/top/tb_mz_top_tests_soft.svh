@@ -53,9 +53,10 @@ function automatic void soft_tally();
     int zc = int'(job.field(MZ_D_ZC, 9));
     int rv = int'(job.field(MZ_D_RV, 2));
     int bg = int'(job.field(MZ_D_BG, 1));
+    int qm = int'(job.field(MZ_D_QM, 4));
     int n = (bg == 0 ? 66 : 50) * zc;
     if (seen == 0) continue;
-    soft_qm[int'(job.field(MZ_D_QM, 4))] += seen;
+    soft_qm[qm] += seen;
     soft_rv[rv] += seen;
     soft_bg[bg] += seen;
     for (int r = 0; r < job.cbs(); r++) begin
