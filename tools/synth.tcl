@@ -1,4 +1,4 @@
-set options [dict create effort medium threads 1 parameters {}]
+set options [dict create effort medium threads 1 parameters {} period {}]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "not a NAME=VALUE setting: $word"
@@ -80,7 +80,13 @@ set_design_rules -same_polarity
 set ::env(MZ_BEFORE_PLACEMENT) 1
 read_sdc $sdc
 
-synthesize -effort $effort
+# A period below the SDC's builds the netlist with a margin for the loads that layout buffers. The
+# reports still time against the SDC.
+if {$period ne ""} {
+  synthesize -effort $effort -period $period
+} else {
+  synthesize -effort $effort
+}
 
 # REPORTS
 report_results > $out/results.txt

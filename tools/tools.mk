@@ -31,6 +31,9 @@ ELAB_PARAM := -G
 # The build uses at most four threads because the machine is shared.
 SYNTH := gatesyn tools/synth.tcl
 SYNTH_FLAGS := threads=4 effort=medium
+# make synth builds at 90 % of the period, so that the netlist keeps a margin for the loads that layout
+# buffers, and times the result against the SDC. The layout's synthesis builds at the SDC's period.
+SYNTH_MARGIN := period=2344
 SYNTH_PLATFORM := platform=
 SYNTH_TOP := top=
 SYNTH_FILES := files=
