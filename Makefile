@@ -193,7 +193,7 @@ elab: $(FIRST_BUILDS) $(foreach build,$(LINT_BUILDS),elab.$(call build_name,$(bu
 # macros, and fails while either misses the clock. The figures stand in $(BUILD)/synth/*/summary.txt.
 ENGINE_LANES := 384
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
-synth_run = $(SYNTH) $(SYNTH_FLAGS) $(SYNTH_PLATFORM)$(PLATFORM_DIR) $(SYNTH_SDC)syn/mz.sdc \
+synth_run = $(SYNTH) $(SYNTH_FLAGS) $(SYNTH_MARGIN) $(SYNTH_PLATFORM)$(PLATFORM_DIR) $(SYNTH_SDC)syn/mz.sdc \
   $(SYNTH_TOP)$(1) $(SYNTH_FILES)$(2) $(SYNTH_OUT)$(BUILD)/synth/$(3) $(addprefix $(SYNTH_PARAM),$(4))
 
 $(BUILD)/synth/engine_%/summary.txt: FORCE check-tools rtl/mz_dec_engine.f | $(BUILD)/synth
