@@ -234,6 +234,49 @@ the same RTL failed instead in the rate matcher, where the emit mask
 mask is now formed by shifting ones, and the next build moved the failure to
 the DMA. The failing endpoints therefore change from one build to the next.
 
+With the soft output in, the builds at the clock period gave the results
+below, each by ``make build/synth/.../summary.txt`` at 2,604 ps. The first
+build of the top stopped on SOR's transposer, whose cells synthesis took for an
+8,192-bit memory. With the cells kept as single registers it missed by
+99.9 ps (estimate +28.9 ps) on four groups: SOR's gather into the lap stage,
+the choice of a block into its E/Qm product, the hard-bit packer into the
+readout CRC and the rate matcher's write address. The first two were fixed in
+SOR (the run's rank is carried through the gather stage, and E/Qm is taken a
+cycle after the choice). The next build moved the failure to the read pointer
+of the HARQ prefetch FIFO, whose logic drives the 435-load enable of the
+rate-recovery packer's data register (−39.4 ps, estimate +37.6 ps), and the
+384-lane engine missed by 261.3 ps (estimate +88.7 ps) from ``out_nbits_q``
+of the hard-bit packer into the readout CRC. A limit of 32 on fan-out in the
+SDC made the top worse (−382.0 ps on 618 endpoints) and was dropped.
+
+``make synth`` therefore builds at a period of 2,344 ps, 90 % of the clock,
+and times the netlist against the SDC's 2,604 ps. The layout's synthesis
+still builds at the clock period, because layout repairs its own timing. The
+margin is a setting of the synthesis and does not fix the paths above, which
+need fewer loads in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design, built at 2,344 ps
+     - Cells
+     - Macros
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - Engine, 384 lanes
+     - 555,138
+     - 195
+     - +301.4
+     - +17.0
+     - 0
+   * - Top, default build
+     - 1,608,491
+     - 769
+     - +69.8
+     - +17.3
+     - 0
+
 The engine's lane controls are copied for each group of 32 lanes in
 ``mz_ddp`` (12 copies at 384 lanes), and every copy loads from the same
 source in the same cycle as the register it replaces:
