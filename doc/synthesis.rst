@@ -265,7 +265,7 @@ need fewer loads in the RTL.
      - Estimate slack (ps)
      - Failing endpoints
    * - Engine, 384 lanes
-     - 555,138
+     - 556,295
      - 195
      - +301.4
      - +17.0
