@@ -619,7 +619,7 @@ its reason in ``dv/coverage/cover_exclusions.txt`` and is printed with its
 hits. ``make top-tests`` runs every top test first. Over 82 top tests, 65 of
 the 66 points were hit, in a run made before ``ring_base`` and ``reads_max``
 were added. On this tree ``make cover-points`` has not been run over all 88
-top tests. The cover-point sum of ``make coverage`` over its 29 top runs hit
+top tests. The cover-point sum of ``make coverage`` over its 32 top runs hit
 all 65 points of the target.
 
 The point not hit, ``reads_at_max``, is excluded, because the read clients
@@ -690,7 +690,7 @@ count. Bound checkers, functions evaluated only at elaboration and one
 unreachable state default are excluded, each with its reason in
 ``dv/coverage/exclusions.txt``.
 
-The runs are the 29 top tests of ``COV_TOP_TESTS`` in
+The runs are the 32 top tests of ``COV_TOP_TESTS`` in
 ``dv/coverage/tests.mk``, the encoder suites at 384 lanes, the five
 rate-matcher suites and ``dma_outstanding``. The top tests were chosen so
 that together they hit every cover point of the top that any test hits, and
@@ -727,8 +727,11 @@ the first column of each block reached the code-word buffer. The bench now
 writes each signal at most once per time step. The rate matcher's RTL was
 not at fault.
 
-The figures below are those of ``make coverage`` in the two-core CI run of
-commit 1b2a641 (``taskset -c 0,1 bash .ci/run``, on a clean clone), which
+The line, branch and cover-point figures below are those of ``make
+coverage`` in a six-core CI run of commit bf64542 (``taskset -c 2-7 bash
+.ci/run`` on a clean clone, beside a two-core run on the other cores), with
+SOR in. The build and run times are those of the two-core CI run of commit
+1b2a641 (``taskset -c 0,1 bash .ci/run``, on a clean clone), which
 passed. There ``make -j2`` ran the coverage builds and runs among the other
 tests, while the machine's other six cores ran synthesis, layout, gate-level
 and FER runs for the first 26 minutes of the run and were idle after.
@@ -740,12 +743,12 @@ and FER runs for the first 26 minutes of the run and were idle after.
      - Measured
      - Target
    * - Lines of ``rtl/``, default build
-     - 98.6 % (4,305 of 4,365), every unit 93 % or more
+     - 98.7 % (5,048 of 5,115), every unit 93 % or more, SOR 99.4 %
      - 90 %
    * - Branches of ``rtl/``, default build
-     - 95.2 % (1,584 of 1,664), every unit 90 % or more
+     - 95.2 % (1,894 of 1,990), every unit 90 % or more, SOR 96.2 %
      - 90 %
-   * - Cover points of the top over the 29 top runs
+   * - Cover points of the top over the 32 top runs
      - 65 of 65 hit, ``reads_at_max`` excluded with its reason
      - every point hit, excluded or known
    * - Coverage build of the top
