@@ -589,6 +589,17 @@ budgets unless they say otherwise.
        (``sor_rate``: 1,113 cycles, with three runs a lap where the bound
        counts two, see Microarchitecture, Soft-output rate matcher)
      - fixed, passes
+   * - S8
+     - Found while SOR was built. With K' at most 2Zc the filler range starts
+       at position 0, and check 10 let ``NCB`` = K - 2Zc, which leaves no
+       position outside the filler. The walk of SOR would add a lap of
+       length 0 forever, and bit selection maps no E to such a buffer.
+     - medium
+     - Check 10 also refuses ``NCB`` = K - 2Zc when K' <= 2Zc.
+     - ``check-model_check`` (``NCB`` 96 refused and 97 taken for K' 24,
+       Zc 12) and the job front end's checker, which holds code 10 to the
+       rule in every top test
+     - fixed, passes
 
 Notes from the same reading, each now stated in the specification:
 
