@@ -270,7 +270,7 @@ aborted, the loader begins no block of it, every code word handed to the rate
 matcher belongs to a block already begun, and the skip that ends an aborted
 job carries the index of its first block not begun. ``enc_abort`` shows the
 drop at the ports by a block whose input was read before the abort. On a copy
-with the encoder of release 1.0, which let issued blocks run to their end,
+with the encoder of commit d683bd0, which let issued blocks run to their end,
 ``top_enc_abort`` fails on the bytes of that block and the checker fails
 ``a_abort_no_begin`` there and 9 times in the encoder bench's ``enc_abort``.
 
