@@ -374,7 +374,7 @@ within a cycle), and takes
 the block's E, k0, ``NCB``, Zc, K', K, Qm, job and soft-output address from
 the engine's code-block parameters. The unit is split into ``mz_sor`` (engine
 choice, buffer states, write request and ``done``), ``mz_sor_walk``,
-``mz_sor_buf`` (one transmit buffer), ``mz_sor_tps`` (drain and transposer)
+``mz_lane_buf`` in ``rtl/common`` (one transmit buffer, the same module as the receive buffer of RRC), ``mz_sor_tps`` (drain and transposer)
 and ``mz_sor_pack``.
 
 * The choice takes a cycle and the walk's setup two more, so the first chunk

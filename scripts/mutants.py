@@ -40,9 +40,9 @@ UNITS = [
     ("opk", "data", r"rtl/ul/mz_opk.*\.v$", "mut-top"),
     ("enc", "data", r"rtl/dl/mz_enc.*\.v$", "mut-dl"),
     ("rmt", "control", r"rtl/dl/mz_rmt.*\.v$", "mut-dl"),
-    # SOR's walk and its buffer and request control, and its transposer, packer and buffer wrapper
+    # SOR's walk and its buffer and request control, and its transposer and packer
     ("sor", "control", r"rtl/ul/mz_sor(_walk)?\.v$", "mut-sor"),
-    ("sor", "data", r"rtl/ul/mz_sor_(tps|pack|buf)\.v$", "mut-sor"),
+    ("sor", "data", r"rtl/ul/mz_sor_(tps|pack)\.v$", "mut-sor"),
 ]
 
 # OPERATORS: a fixed list of (pattern, replacement)

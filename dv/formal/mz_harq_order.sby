@@ -7,7 +7,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_verilog -lib -I. mz_rrc_tps.v mz_rrc_walk.v mz_rrc_pack.v mz_ram_sp.v mz_ram_1r1w.v
+read_verilog -lib -I. mz_rrc_tps.v mz_rrc_walk.v mz_rrc_pack.v mz_lane_buf.v mz_ram_sp.v mz_ram_1r1w.v
 read_verilog -formal -I. mz_fifo.v mz_rrc.v mz_hcb_pf.v mz_hcb_wb.v mz_hcb.v mz_dma_hz.v
 read_verilog -sv -formal -I. mz_harq_order_formal.sv
 hierarchy -top mz_harq_order_formal
@@ -26,6 +26,7 @@ setundef -anyseq
 [files]
 rtl/include/mz_defs.vh
 rtl/common/mz_fifo.v
+rtl/common/mz_lane_buf.v
 rtl/common/mz_ram_sp.v
 rtl/common/mz_ram_1r1w.v
 rtl/ul/mz_rrc.v

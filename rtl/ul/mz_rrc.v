@@ -272,31 +272,17 @@ module mz_rrc #(
   );
 
   // RECEIVE BUFFER
-  // Lane l holds e-indices l mod 64, so a run from e-index s at any alignment takes one access:
-  // lanes below s mod 64 use the next row. Runs are written only while no walk reads.
-  wire [14:0] rxb_start = tps_wr_valid ? tps_wr_start : walk_rd_start;
-  wire [63:0] rxb_next_row = ~({64{1'b1}} << rxb_start[5:0]);
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < 64; lane = lane + 1) begin : g_rxb
-      wire [8:0] row = rxb_start[14:6] + {8'd0, rxb_next_row[lane]};
-      wire       write = tps_wr_valid && tps_wr_mask[lane];
-
-      mz_ram_sp #(
-          .DEPTH(512),
-          .WIDTH(8),
-          .LANES(1)
-      ) u_ram (
-          .clk  (clk),
-          .en   (write || walk_rd_en),
-          .we   (write),
-          .addr (row),
-          .wdata(tps_wr_data[lane*8+:8]),
-          .rdata(rxb_rdata[lane*8+:8])
-      );
-    end
-  endgenerate
+  // Runs are written only while no walk reads.
+  mz_lane_buf u_rxb (
+      .clk                   (clk),
+      .mz_lane_buf_wr_en_i   (tps_wr_valid),
+      .mz_lane_buf_wr_start_i(tps_wr_start),
+      .mz_lane_buf_wr_mask_i (tps_wr_mask),
+      .mz_lane_buf_wr_data_i (tps_wr_data),
+      .mz_lane_buf_rd_en_i   (walk_rd_en),
+      .mz_lane_buf_rd_start_i(walk_rd_start),
+      .mz_lane_buf_rd_data_o (rxb_rdata)
+  );
 
   // CHUNK FIFO
   wire [CHUNK_W-1:0] chunk_pop_data;

@@ -365,15 +365,15 @@ module mz_sor #(
   genvar half;
   generate
     for (half = 0; half < 2; half = half + 1) begin : g_buf
-      mz_sor_buf u_buf (
+      mz_lane_buf u_buf (
           .clk                  (clk),
-          .mz_sor_buf_wr_en_i   (walk_wr_en && (walk_buf_q == half)),
-          .mz_sor_buf_wr_start_i(walk_wr_start),
-          .mz_sor_buf_wr_mask_i (walk_wr_mask),
-          .mz_sor_buf_wr_data_i (walk_wr_data),
-          .mz_sor_buf_rd_en_i   (tps_rd_en && (drain_buf_q == half)),
-          .mz_sor_buf_rd_start_i(tps_rd_start),
-          .mz_sor_buf_rd_data_o (buf_rd_data[half*512+:512])
+          .mz_lane_buf_wr_en_i   (walk_wr_en && (walk_buf_q == half)),
+          .mz_lane_buf_wr_start_i(walk_wr_start),
+          .mz_lane_buf_wr_mask_i (walk_wr_mask),
+          .mz_lane_buf_wr_data_i (walk_wr_data),
+          .mz_lane_buf_rd_en_i   (tps_rd_en && (drain_buf_q == half)),
+          .mz_lane_buf_rd_start_i(tps_rd_start),
+          .mz_lane_buf_rd_data_o (buf_rd_data[half*512+:512])
       );
     end
   endgenerate
