@@ -124,6 +124,8 @@ struct mz_desc {
 
 #define MZ_D_ZC(v)           ((uint32_t)(v) & 0x1FFu)
 #define MZ_D_HARQ_KEEP       (1u << 9)
+#define MZ_D_CBG_EN          (1u << 10)
+#define MZ_D_CBG_MAX(v)      (((uint32_t)(v) & 0xFu) << 12)
 #define MZ_D_COVER_COLS(v)   (((uint32_t)(v) & 0x7Fu) << 16)
 #define MZ_D_C(v)            (((uint32_t)(v) & 0xFFu) << 24)
 
@@ -140,6 +142,7 @@ struct mz_desc {
 #define MZ_D_OFFSET(v)       (((uint32_t)(v) & 0x7u) << 8)
 #define MZ_D_T0(v)           (((uint32_t)(v) & 0x3FFu) << 16)
 #define MZ_D_TD(v)           ((uint32_t)(v) & 0xFFu)
+#define MZ_D_CBGTI(v)        (((uint32_t)(v) & 0xFFu) << 8)
 #define MZ_D_COOKIE(v)       (((uint32_t)(v) & 0xFFFFu) << 16)
 
 #define MZ_DE_NONE           0u
@@ -155,6 +158,10 @@ struct mz_desc {
 #define MZ_DE_NCB            10u
 #define MZ_DE_ITER           11u
 #define MZ_DE_KEEP           12u
+#define MZ_DE_CBG_MAX        13u
+#define MZ_DE_CBGTI_EMPTY    14u
+#define MZ_DE_CBGTI_RANGE    15u
+#define MZ_DE_CBG_EA_COUNT   16u
 
 /* COMPLETION RECORD, 64 BYTES */
 struct mz_cpl {
@@ -189,6 +196,8 @@ struct mz_cpl {
 #define MZ_C_FALLBACK        (1u << 27)
 #define MZ_C_DATA_WR_ERR     (1u << 28)
 #define MZ_C_IN_RD_ERR       (1u << 29)
+#define MZ_C_CBG_CTX_ERR     (1u << 30)
+#define MZ_C_CBG_ACK(v)      (((v) >> 24) & 0xFFu)
 
 /* CB STATUS RECORD, 16 BYTES */
 struct mz_cbs {
@@ -208,6 +217,21 @@ struct mz_cbs {
 #define MZ_S_CB_INDEX(v)     (((v) >> 16) & 0xFFFFu)
 #define MZ_S_CB_CRC(v)       ((v) & 0xFFFFFFu)
 #define MZ_S_ED_ITER(v)      (((v) >> 24) & 0xFFu)
+
+/* CBG CONTEXT RECORD, 64 BYTES AT CBS_ADDR + 64 CEIL(C/4) */
+struct mz_cbg_ctx {
+    uint32_t c_m;           /* C, M */
+    uint32_t tbs;
+    uint32_t group[8];      /* transport-block CRC term, passed count */
+    uint32_t reserved[6];
+};
+
+#define MZ_X_C(v)            ((v) & 0xFFu)
+#define MZ_X_M(v)            (((v) >> 8) & 0xFu)
+#define MZ_X_TBS(v)          ((v) & 0xFFFFFFu)
+#define MZ_X_TERM(v)         ((v) & 0xFFFFFFu)
+#define MZ_X_PASSED(v)       (((v) >> 24) & 0xFFu)
+#define MZ_CBG_CTX_ADDR(cbs_addr, c) ((cbs_addr) + 64u * (((uint64_t)(c) + 3u) / 4u))
 
 /* HARQ AREA STRIDE */
 #define MZ_HARQ_STRIDE(ncb)  ((((uint32_t)(ncb)) + 63u) & ~63u)

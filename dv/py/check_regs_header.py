@@ -58,6 +58,8 @@ int main(void) {
     SHOW("MZ_D_QM", qm + lowest(MZ_D_QM(1))); SHOW("MZ_D_RV", qm + lowest(MZ_D_RV(1)));
     SHOW("MZ_D_OFFSET", qm + lowest(MZ_D_OFFSET(1))); SHOW("MZ_D_T0", qm + lowest(MZ_D_T0(1)));
     SHOW("MZ_D_TD", td + lowest(MZ_D_TD(1))); SHOW("MZ_D_COOKIE", td + lowest(MZ_D_COOKIE(1)));
+    SHOW("MZ_D_CBG_EN", shape + lowest(MZ_D_CBG_EN)); SHOW("MZ_D_CBG_MAX", shape + lowest(MZ_D_CBG_MAX(1)));
+    SHOW("MZ_D_CBGTI", td + lowest(MZ_D_CBGTI(1)));
     /* completion record */
     SHOW("MZ_C_STATUS", lowest(MZ_C_STATUS(0xFFu))); SHOW("MZ_C_TAG", 8); SHOW("MZ_C_COOKIE", 16);
     unsigned w1 = 8 * offsetof(struct mz_cpl, index_queue_desc_err), w2 = 8 * offsetof(struct mz_cpl, counts_flags);
@@ -66,6 +68,8 @@ int main(void) {
     SHOW("MZ_C_TB_CRC_OK", w2 + lowest(MZ_C_TB_CRC_OK)); SHOW("MZ_C_HARQ_RD_ERR", w2 + lowest(MZ_C_HARQ_RD_ERR));
     SHOW("MZ_C_HARQ_WR_ERR", w2 + lowest(MZ_C_HARQ_WR_ERR)); SHOW("MZ_C_FALLBACK", w2 + lowest(MZ_C_FALLBACK));
     SHOW("MZ_C_DATA_WR_ERR", w2 + lowest(MZ_C_DATA_WR_ERR)); SHOW("MZ_C_IN_RD_ERR", w2 + lowest(MZ_C_IN_RD_ERR));
+    SHOW("MZ_C_CBG_CTX_ERR", w2 + lowest(MZ_C_CBG_CTX_ERR)); unsigned ack = 0; while (!MZ_C_CBG_ACK(1u << ack)) ack++;
+    SHOW("MZ_C_CBG_ACK", 8 * offsetof(struct mz_cpl, tb_crc) + ack);
     SHOW("MZ_C_TB_CRC", 8 * offsetof(struct mz_cpl, tb_crc)); SHOW("MZ_C_ITER_SUM", 8 * offsetof(struct mz_cpl, iter_sum));
     SHOW("MZ_ST_OK", MZ_ST_OK); SHOW("MZ_ST_DECODE_FAIL", MZ_ST_DECODE_FAIL); SHOW("MZ_ST_DESC_ERR", MZ_ST_DESC_ERR);
     SHOW("MZ_ST_ABORTED", MZ_ST_ABORTED); SHOW("MZ_ST_WRITE_ERR", MZ_ST_WRITE_ERR); SHOW("MZ_ST_FETCH_ERR", MZ_ST_FETCH_ERR);
@@ -73,7 +77,15 @@ int main(void) {
     SHOW("MZ_DE_OP", MZ_DE_OP); SHOW("MZ_DE_ZC", MZ_DE_ZC); SHOW("MZ_DE_K", MZ_DE_K); SHOW("MZ_DE_FILLER", MZ_DE_FILLER);
     SHOW("MZ_DE_TBS", MZ_DE_TBS); SHOW("MZ_DE_E", MZ_DE_E); SHOW("MZ_DE_QM", MZ_DE_QM); SHOW("MZ_DE_ALIGN", MZ_DE_ALIGN);
     SHOW("MZ_DE_TAG", MZ_DE_TAG); SHOW("MZ_DE_NCB", MZ_DE_NCB); SHOW("MZ_DE_ITER", MZ_DE_ITER);
-    SHOW("MZ_DE_KEEP", MZ_DE_KEEP);
+    SHOW("MZ_DE_KEEP", MZ_DE_KEEP); SHOW("MZ_DE_CBG_MAX", MZ_DE_CBG_MAX); SHOW("MZ_DE_CBGTI_EMPTY", MZ_DE_CBGTI_EMPTY);
+    SHOW("MZ_DE_CBGTI_RANGE", MZ_DE_CBGTI_RANGE); SHOW("MZ_DE_CBG_EA_COUNT", MZ_DE_CBG_EA_COUNT);
+    /* CBG context record */
+    SHOW("MZ_X_C", lowest(MZ_X_C(0xFFu))); unsigned m_at = 0; while (!MZ_X_M(1u << m_at)) m_at++;
+    SHOW("MZ_X_M", m_at);
+    SHOW("MZ_X_TBS", 8 * offsetof(struct mz_cbg_ctx, tbs)); SHOW("MZ_X_GROUP", 8 * offsetof(struct mz_cbg_ctx, group));
+    SHOW("MZ_X_GROUP_W", 8 * sizeof(((struct mz_cbg_ctx *)0)->group[0]));
+    unsigned passed = 0; while (!MZ_X_PASSED(1u << passed)) passed++;
+    SHOW("MZ_X_PASSED", passed); SHOW("MZ_X_TERM", lowest(MZ_X_TERM(0xFFFFFFu)));
     /* CB status record */
     SHOW("MZ_S_PASS", lowest(MZ_S_PASS)); SHOW("MZ_S_CRC_OK", lowest(MZ_S_CRC_OK)); SHOW("MZ_S_SYN_ZERO", lowest(MZ_S_SYN_ZERO));
     SHOW("MZ_S_FALLBACK", lowest(MZ_S_FALLBACK)); SHOW("MZ_S_HARQ_RD_ERR", lowest(MZ_S_HARQ_RD_ERR));
@@ -83,6 +95,7 @@ int main(void) {
     SHOW("MZ_S_APP_WRITES", 8 * offsetof(struct mz_cbs, app_writes));
     SHOW("MZ_S_CB_CRC", 8 * offsetof(struct mz_cbs, crc_ed_iter)); SHOW("MZ_S_ED_ITER", 8 * offsetof(struct mz_cbs, crc_ed_iter) + 24);
     SHOW("MZ_DESC_BYTES", sizeof(struct mz_desc)); SHOW("MZ_CPL_BYTES", sizeof(struct mz_cpl)); SHOW("MZ_CBS_BYTES", sizeof(struct mz_cbs));
+    if (sizeof(struct mz_cbg_ctx) != 64) { printf("context size %u\n", (unsigned)sizeof(struct mz_cbg_ctx)); return 1; }
     return 0;
 }
 """

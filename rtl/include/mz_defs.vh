@@ -55,6 +55,8 @@ localparam integer MZ_D_MAX_ITER = 272;  // 8 bits
 localparam integer MZ_D_ED_LIMIT = 280;  // 8 bits
 localparam integer MZ_D_ZC = 288;  // 9 bits
 localparam integer MZ_D_HARQ_KEEP = 297;
+localparam integer MZ_D_CBG_EN = 298;
+localparam integer MZ_D_CBG_MAX = 300;  // 4 bits, N
 localparam integer MZ_D_COVER_COLS = 304;  // 7 bits
 localparam integer MZ_D_C = 312;  // 8 bits
 localparam integer MZ_D_KP = 320;  // 16 bits
@@ -70,6 +72,7 @@ localparam integer MZ_D_RV = 452;  // 2 bits
 localparam integer MZ_D_OFFSET = 456;  // 3 bits
 localparam integer MZ_D_T0 = 464;  // 10 bits
 localparam integer MZ_D_TD = 480;  // 8 bits
+localparam integer MZ_D_CBGTI = 488;  // 8 bits, groups carried
 localparam integer MZ_D_COOKIE = 496;  // 16 bits
 
 localparam [1:0] MZ_OP_DECODE = 2'd0;
@@ -91,7 +94,9 @@ localparam integer MZ_C_HARQ_WR_ERR = 90;
 localparam integer MZ_C_FALLBACK = 91;
 localparam integer MZ_C_DATA_WR_ERR = 92;
 localparam integer MZ_C_IN_RD_ERR = 93;
+localparam integer MZ_C_CBG_CTX_ERR = 94;
 localparam integer MZ_C_TB_CRC = 96;  // 24 bits
+localparam integer MZ_C_CBG_ACK = 120;  // 8 bits
 localparam integer MZ_C_ITER_SUM = 128;  // 32 bits
 
 // COMPLETION STATUS
@@ -117,6 +122,10 @@ localparam [7:0] MZ_DE_TAG = 8'd9;
 localparam [7:0] MZ_DE_NCB = 8'd10;
 localparam [7:0] MZ_DE_ITER = 8'd11;
 localparam [7:0] MZ_DE_KEEP = 8'd12;
+localparam [7:0] MZ_DE_CBG_MAX = 8'd13;  // codes 13 to 16 are checked right after code 5
+localparam [7:0] MZ_DE_CBGTI_EMPTY = 8'd14;
+localparam [7:0] MZ_DE_CBGTI_RANGE = 8'd15;
+localparam [7:0] MZ_DE_CBG_EA_COUNT = 8'd16;
 
 // CB STATUS RECORD FIELDS
 localparam integer MZ_S_PASS = 0;
@@ -131,6 +140,24 @@ localparam integer MZ_S_DECIDED_SUM = 32;  // 32 bits
 localparam integer MZ_S_APP_WRITES = 64;  // 32 bits
 localparam integer MZ_S_CB_CRC = 96;  // 24 bits
 localparam integer MZ_S_ED_ITER = 120;  // 8 bits
+
+// CBG CONTEXT RECORD (64 bytes at CBS_ADDR + 64 ceil(C/4))
+localparam integer MZ_CBG_GROUPS = 8;
+localparam integer MZ_X_C = 0;  // 8 bits
+localparam integer MZ_X_M = 8;  // 4 bits
+localparam integer MZ_X_TBS = 32;  // 24 bits
+localparam integer MZ_X_GROUP = 64;  // group m at MZ_X_GROUP + m * MZ_X_GROUP_W
+localparam integer MZ_X_GROUP_W = 32;
+localparam integer MZ_X_TERM = 0;  // 24 bits within a group
+localparam integer MZ_X_PASSED = 24;  // 8 bits within a group
+localparam integer MZ_X_USED = 320;
+
+// CONTEXT TO WRITE (TBM to JFE to OPK, beside the completion record)
+localparam integer MZ_XW_W = 393;
+localparam integer MZ_XW_EN = 0;  // write a context ahead of the record
+localparam integer MZ_XW_CARRIED = 1;  // 8 bits, emptied by a rewrite after a data write error
+localparam integer MZ_XW_ADDR = 9;  // 64 bits
+localparam integer MZ_XW_REC = 73;  // MZ_X_USED bits of the record
 
 // CRC SELECT
 localparam [1:0] MZ_CRC_24A = 2'd0;
