@@ -433,6 +433,12 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
      - ``HARQ_KEEP``
      - combine with the HARQ buffer but write nothing back (decode, with
        ``HARQ_EN``)
+   * - 298
+     - ``CBG_EN``
+     - code-block-group job (see Code-block groups)
+   * - 303:300
+     - ``CBG_MAX``
+     - N, the most code-block groups of the transport block: 2, 4, 6 or 8
    * - 310:304
      - ``COVER_COLS``
      - leading codeword columns covered by this transmission or the stored
@@ -479,14 +485,18 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
    * - 487:480
      - ``TD``
      - early-decision threshold step per iteration
+   * - 495:488
+     - ``CBGTI``
+     - groups carried by this transmission, bit m for group m
    * - 511:496
      - ``COOKIE``
      - copied into the completion record
 
 Bits not listed are reserved and must be zero. The block does not check them.
 
-The block checks a descriptor before it touches any data. The first failing
-check in the list gives the error code, and the job completes with status
+The block checks a descriptor before it touches any data. The checks are
+evaluated in the order 1 to 5, 13 to 16, then 6 to 12, and the first failing
+check gives the error code. The job then completes with status
 ``DESC_ERR``. Let N = 66 ``ZC`` for BG1 and 50 ``ZC`` for BG2, L = 24 when
 ``C`` > 1 and 0 otherwise, and L_TB = 24 when ``TBS`` > 3824 and 16
 otherwise.
@@ -509,7 +519,8 @@ otherwise.
        of 8, and ``C`` (``KP`` - L) = ``TBS`` + L_TB
    * - 6
      - ``EA`` and ``EB`` are at least ``QM``, at most 32,768 and multiples
-       of ``QM``, and ``EA_COUNT`` <= ``C``
+       of ``QM``, and ``EA_COUNT`` <= C', the number of scheduled code
+       blocks (``C`` without ``CBG_EN``)
    * - 7
      - ``QM`` is 1, 2, 4, 6 or 8
    * - 8
@@ -525,6 +536,18 @@ otherwise.
        is set
    * - 12
      - decode only: ``HARQ_KEEP`` is set only with ``HARQ_EN``
+   * - 13
+     - with ``CBG_EN``: ``CBG_MAX`` is 2, 4, 6 or 8
+   * - 14
+     - with ``CBG_EN``: ``CBGTI`` is not zero
+   * - 15
+     - with ``CBG_EN``: no bit of ``CBGTI`` at M or above
+   * - 16
+     - with ``CBG_EN``: ``EA_COUNT`` <= C'
+
+Codes 13 to 16 are checked right after code 5, so that a job with a bad group
+field fails on it and not on check 6, whose count of code blocks depends on
+``CBGTI``.
 
 Completion record
 -----------------
@@ -584,15 +607,26 @@ Every fetched descriptor gives exactly one 64-byte record, written at
    * - 93
      - ``IN_RD_ERR``
      - an encoder input read had an error
+   * - 94
+     - ``CBG_CTX_ERR``
+     - the CBG context read had an error or did not match the job
    * - 119:96
      - ``TB_CRC``
      - remainder of the transport block CRC (16 bits for CRC16)
+   * - 127:120
+     - ``CBG_ACK``
+     - bit m set when code-block group m has passed after this job (decode
+       with ``CBG_EN``)
    * - 159:128
      - ``ITER_SUM``
      - iterations summed over the code blocks
 
 A decode job is OK when every code block passed and the transport block CRC
-matched. ``DATA_WR_ERR`` turns the status into 4. With status 2, 3 or 5 only
+matched. A decode job with ``CBG_EN`` reports on the whole transport block
+after this transmission (see Code-block groups): ``CB_PASSED`` counts the
+passed code blocks of every group, and the job is OK when every group has
+passed and the combined remainder is zero. ``MAX_ITER``, ``ITER_SUM``,
+``FALLBACK`` and the HARQ error flags cover the code blocks of this job. ``DATA_WR_ERR`` turns the status into 4. With status 2, 3 or 5 only
 ``STATUS``, ``TAG``, ``COOKIE``, ``SQ_INDEX``, ``QUEUE`` and ``DESC_ERR`` are
 defined (``TAG`` and ``COOKIE`` are zero for status 5), and the other fields
 are zero.
@@ -601,8 +635,9 @@ An encode job is OK unless one of its reads or writes had an error. Its record
 has ``NUM_CB`` = ``C``, ``CB_PASSED`` = the code blocks whose output was
 written, ``TB_CRC`` = the transport block CRC attached (p_0 in the most
 significant of its L_TB bits), ``IN_RD_ERR`` and ``DATA_WR_ERR``, and zero in
-``MAX_ITER``, ``TB_CRC_OK``, ``HARQ_RD_ERR``, ``HARQ_WR_ERR``, ``FALLBACK``
-and ``ITER_SUM``. ``DATA_WR_ERR`` gives status 4, otherwise ``IN_RD_ERR``
+``MAX_ITER``, ``TB_CRC_OK``, ``HARQ_RD_ERR``, ``HARQ_WR_ERR``, ``FALLBACK``,
+``ITER_SUM``, ``CBG_CTX_ERR`` and ``CBG_ACK``. With ``CBG_EN`` only the
+scheduled blocks are written, and ``CB_PASSED`` counts them. ``DATA_WR_ERR`` gives status 4, otherwise ``IN_RD_ERR``
 gives status 6. An aborted encode job has status 3 and the fields of a
 status-3 record.
 
@@ -696,6 +731,14 @@ Soft output
   ``WSTRB``, so neighbouring blocks never write the same byte. A decode job
   writes no byte outside its G bytes. The soft output of a block stopped by
   an abort before its readout keeps what it held.
+  With ``CBG_EN`` the buffer holds the scheduled blocks alone, in j order:
+  block j starts at the sum of E over scheduled blocks 0 to j - 1, and G sums
+  E over the scheduled blocks.
+
+CBG context record
+  64 bytes at ``CBS_ADDR`` + 64 ceil(``C``/4), the first beat after the CB
+  status records, read and written by decode jobs with ``CBG_EN`` (see
+  Code-block groups).
 
 Encoder input
   The transport block, ``TBS``/8 bytes from ``IN_ADDR``. The block reads
@@ -705,15 +748,16 @@ Encoder input
 Encoder output
   The rate-matched bits f of all code blocks, in code block order with no
   padding between them, bit j at bit (j mod 8) of byte (j div 8) from
-  ``OUT_ADDR``, G bits in all, where G sums E over the code blocks. The last
-  byte is padded with zero bits. An encode job writes bytes 0 to
+  ``OUT_ADDR``, G bits in all, where G sums E over the code blocks (over the
+  scheduled blocks with ``CBG_EN``). The last byte is padded with zero bits. An encode job writes bytes 0 to
   ceil(G/8) - 1 and no other byte (``WSTRB`` clears the rest of the last
   beat).
 
 Ingress packets
 ---------------
 
-One packet carries the LLRs of one code block: ceil(E/64) beats, ``TLAST`` on
+One packet carries the LLRs of one scheduled code block (every code block
+without ``CBG_EN``), in index order: ceil(E/64) beats, ``TLAST`` on
 the last, and the job's tag in ``TUSER`` on every beat. LLR j of beat b
 (``TDATA[8j+7:8j]``) is the LLR of transmitted bit f_(64b+j). LLRs beyond E
 in the last beat are ignored. A positive LLR favours bit 0. Each LLR is
@@ -735,9 +779,9 @@ Drain table
 
 An uplink job that completes before all its packets have arrived (descriptor
 error, abort, stop) leaves a drain entry with its tag and the
-count of packets still due. A job whose ``C`` was not checked or failed its
-check (descriptor error codes 2 to 5) leaves the count
-0xFFFF, which never decrements. A descriptor refused with code 1 is not a
+count of packets still due, out of C'. A job whose ``C`` or group fields were
+not checked or failed their check (descriptor error codes 2 to 5 and 13 to 16)
+leaves the count 0xFFFF, which never decrements. A descriptor refused with code 1 is not a
 decode job and leaves no entry, so packets sent with its tag are held until
 software discards them. A packet whose tag
 matches an entry is accepted and dropped, and the count decrements at its
@@ -753,8 +797,8 @@ on a drain.
 Rate recovery and combining
 ---------------------------
 
-For code block r of a decode job, E is ``EA`` when r < ``EA_COUNT`` and
-``EB`` otherwise. Let N be as above, Zc = ``ZC``, and
+For the j-th scheduled code block of a job (j = r without ``CBG_EN``), E is
+``EA`` when j < ``EA_COUNT`` and ``EB`` otherwise. Let N be as above, Zc = ``ZC``, and
 
 * k0 = 0 for rv 0, and floor(a ``NCB`` / N) Zc for rv 1, 2, 3, with
   a = 17, 33, 56 for BG1 and a = 13, 25, 43 for BG2;
@@ -945,6 +989,99 @@ the encoder picks the next job by strict priority, then age. Encode and
 decode jobs run on separate units, so neither waits for the other, and their
 records of one queue still follow descriptor order.
 
+Code-block groups
+-----------------
+
+A transport block can be retransmitted one code-block group at a time, in
+both directions. With ``CBG_EN`` set, the C code blocks form M = min(N, C)
+groups, where N is ``CBG_MAX``, as in TS 38.214 section 6.1.5.1 (uplink) and
+section 5.1.7.1 (downlink). With K1 = ceil(C/M), K2 = floor(C/M) and
+M1 = C mod M, group m holds K1 consecutive code blocks from m K1 when m < M1,
+and K2 code blocks from M1 K1 + (m - M1) K2 otherwise. For example C = 10 and
+N = 4 give groups of 3, 3, 2 and 2 blocks.
+
+The scheduled code blocks are the C' blocks of the groups set in ``CBGTI``.
+The j-th scheduled block in index order uses ``EA`` when j < ``EA_COUNT``
+and ``EB`` otherwise (TS 38.212 section 5.4.2.1 with C' in place of C), so
+software gives ``EA``, ``EB`` and ``EA_COUNT`` for C'. A block that is not
+scheduled has no ingress packet and is not decoded, and its hard bits, HARQ
+area, CB status record and soft output are not touched. A scheduled block r
+keeps the HARQ area, output position and CB status record of r.
+``NEW_DATA`` on a CBG job is the flush indication and discards the stored
+buffers of the scheduled blocks only.
+
+Decode jobs keep the state of the transport block between transmissions in a
+CBG context record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``C``
+     - code blocks of the transport block
+   * - 11:8
+     - ``M``
+     - groups
+   * - 55:32
+     - ``TBS``
+     - transport block size
+   * - 64 + 32m + 23 : 64 + 32m
+     - ``TERM`` of group m
+     - XOR of the terms p_r x^(S(C-1-r)) mod g of its blocks, passed or not,
+       where p_r is the remainder of the transport block CRC over the
+       S = ``KP`` - L payload bits of block r (16 bits for CRC16)
+   * - 64 + 32m + 31 : 64 + 32m + 24
+     - ``PASSED`` of group m
+     - code blocks of group m that passed
+
+Other bits, and the groups at M and above, are zero. The XOR of the terms of
+all C blocks is the remainder of the transport block CRC.
+
+A decode job with ``CBG_EN`` that passes its checks and whose ``CBGTI``
+leaves out a group below M reads the context when it starts. A context that
+got a read error, or whose C, M or ``TBS`` differ from the job's, is not used.
+Every group that the job does not carry then counts with zero term and zero
+passed blocks, and the record has ``CBG_CTX_ERR``. At the end of the job the
+carried groups take the terms and passed counts of this job's blocks, and the
+other groups those read. Group m has passed when its count equals its size,
+and the combined remainder is the XOR of the eight terms. The job writes the
+new context on its queue's write ID ahead of its completion record, so the
+context's response returns before the record's and before the interrupt. A
+job whose ``CBGTI`` holds every group reads no context but writes one. A
+descriptor error reads and writes no context, and a job without ``CBG_EN``
+neither reads nor writes one.
+
+A context write error is a data write error (status 4, record rewritten). A
+data write error of any kind in a CBG job also rewrites the context, ahead of
+the rewritten record, with the carried groups emptied (zero term and count).
+The rewritten record has the carried groups cleared in ``CBG_ACK``, so that
+no later retransmission can report OK over bytes that did not land. An aborted
+CBG job waits for its context read if one is out, then writes its context with
+the carried groups emptied and the other groups as read.
+
+Software must follow three rules:
+
+* Set ``CBG_EN`` on every transmission of a transport block that may later be
+  retransmitted by group, with every group in ``CBGTI`` for a first
+  transmission or a retransmission of the whole block. A job without
+  ``CBG_EN`` writes no context, so a later CBG retransmission would combine
+  its groups with a context that lacks that job's results.
+* Post a CBG retransmission only after the completion record of the
+  transmission before it, which software needs anyway to form ``CBGTI``. The
+  block does not order one job's context read behind an earlier job's context
+  write, so a job posted earlier may read either context.
+* Give each transmission with ``SOFT_EN`` a soft-output buffer of its own,
+  because a retransmission writes its scheduled blocks from the start of the
+  buffer.
+
+An encode job with ``CBG_EN`` reads the whole transport block and forms every
+CRC, but encodes and writes the scheduled blocks alone, and has no context. A
+block that is not scheduled is a code-block boundary for preemption and abort,
+and a job whose last blocks are not scheduled ends normally.
+
 Jobs and order
 --------------
 
@@ -1015,6 +1152,13 @@ Ordering where requests meet
        response
    * - encode and decode jobs of one queue
      - records in descriptor order, whichever finishes first
+   * - CBG context write and completion record of one job
+     - one ID, the context is issued first, so its response returns first; a
+       rewrite also writes the context first
+   * - CBG context read of a job and the context write of an earlier job of
+       the same transport block
+     - order free; software posts a retransmission only after the earlier
+       job's completion record
    * - a queue-0 encode job posted while another queue's encode job runs
      - the queue-0 job starts at the next code-block boundary of the running
        job
@@ -1038,7 +1182,13 @@ Errors
    * - data, soft output or CB status write error
      - status 4 and ``DATA_WR_ERR`` in the record, which is rewritten before
        ``CQ_TAIL`` moves, ``ERR[10]``. The bytes of a failed soft output burst
-       are undefined
+       are undefined. A CBG job also rewrites its context with the carried
+       groups emptied
+   * - CBG context read error or header mismatch
+     - groups not carried count as failed with zero term and count,
+       ``CBG_CTX_ERR`` in the record
+   * - CBG context write error
+     - as a data write error
    * - encoder input read error
      - the job runs to its end, its output bytes are undefined, status 6
        and ``IN_RD_ERR`` in the record, ``ERR[11]``
