@@ -910,23 +910,32 @@ issues one rotated word per cycle into the core parity and then the extension
 rows, 326 cycles per BG1 block at Zc = 384 and 384 lanes. ``mz_enc_idle``
 tells JFE that no encode job is held.
 
-ENC keeps the position of every block of queues 1 to 7 that the loader has
-not begun. When a queue-0 encode job arrives, those blocks are dropped, the job
-is wound back to the first of them, and the loader discards the beats already
-read for them, which are read again when the job resumes. The transport-block
+ENC keeps every block command that the loader has not taken, with its slot,
+its job and its position, in the order of the loader's command FIFO, so the
+head of that list is the loader's next block. Jobs of one slot overlap in the
+loader: a queue-0 job starts as soon as the one before has issued its last
+block, and a job of queues 1 to 7 as soon as at most one block of slot 0 waits
+not begun. A block that is not to begin is marked dead, and the loader drops
+it with the beats already read for it.
+
+When a queue-0 encode job arrives, the blocks of the job in slot 0 that the
+loader has not begun die, and that job is wound back to the first of them. The
+beats read for them are read again when the job resumes. A block of the job
+before it, of which at most one waits, is left to begin. The transport-block
 CRC of queues 1 to 7 has its own register, which dropped blocks never update.
 The loader begins a block of queues 1 to 7 only after the previous one has
-written its first column, so at most one block of the running job begins after
+written its first column, so at most one block of queues 1 to 7 begins after
 the queue-0 job arrives.
 
-An abort uses the same drop. The loader begins no block of an aborted queue.
-Before it picks anything else, ENC drops the blocks of the aborted job that the
-loader has not begun, in either slot, and then ends the job with a skip at the
-index of the first of them. The blocks already begun run to their end, so the
-job stops at the next code-block boundary. For queue 0 only a count of the
-blocks not begun is kept, because an aborted queue-0 job is never resumed. A
-queue-0 job therefore starts only once the loader has begun every block of the
-queue-0 job before it.
+An abort kills the blocks of its queue only, and the loader begins no block of
+an aborted queue. The first dead block of each aborted job carries the job's
+skip, and the loader gives that skip in its place, at the index of the job's
+first block not begun, after the beats of the block are drained. A job with no
+block waiting gets its skip from the scheduler, at the index after its last
+block, ahead of any new block. The blocks already begun run to their end, so
+the job stops at the next code-block boundary. A block in the command register
+keeps its mark until it enters the loader, since the abort may fall once the
+skip has gone out.
 
 RMT keeps both code-word buffers in one 1R1W RAM of 136 x 384 bits. For each
 block it computes k0 with a divider of the TBM's kind, then k0/Zc and E/Qm by

@@ -273,6 +273,10 @@ drop at the ports by a block whose input was read before the abort. On a copy
 with the encoder of commit d683bd0, which let issued blocks run to their end,
 ``top_enc_abort`` fails on the bytes of that block and the checker fails
 ``a_abort_no_begin`` there and 9 times in the encoder bench's ``enc_abort``.
+The scheduler keeps the job of every block the loader has not begun, so an
+abort kills only its own queue's blocks, and the checker's
+``a_preempt_one_block`` counts every block of queues 1 to 7 begun after a
+queue-0 job event, whichever job it belongs to.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +339,13 @@ with the encoder of commit d683bd0, which let issued blocks run to their end,
        writes had begun, and the record has status 3 and follows the
        responses of the output writes. A queue-0 job then runs, and the
        queue restarts
+   * - ``enc_back_to_back``
+     - three one-block encode jobs on queue 3, then three on queue 0, posted
+       together. Each job's input read comes before the header of the job
+       before it, and the encoder checker's ``overlap`` (cover points
+       ``c_overlap_low`` and ``c_overlap_zero``) must see blocks of two jobs
+       of one slot in the loader at once. The monitor checks every output
+       byte
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry

@@ -795,6 +795,79 @@ task automatic desc_encode_jobs();
   dl_finish();
 endtask
 
+// Back-to-back one-block encode jobs, three on queue 3 and then three on queue 0. Each job starts
+// while the loader still holds the block of the one before, so the input read of every job after
+// the first is issued before the header of the job before it, and the encoder checker sees blocks
+// of two jobs of one slot in the loader at once. The monitor checks every output byte.
+task automatic test_enc_back_to_back();
+  int queues[2] = '{3, 0};
+  bit overlap_seen[2];
+  bit watching;
+  mz_job jobs[2][$];
+  int hdr_jobs[$];
+  int hdr_blocks[$];
+  longint unsigned hdr_cycles[$];
+
+  dl_start();
+  setup_queue(0);
+  setup_queue(3);
+  overlap_seen = '{0, 0};
+  watching = 1;
+`ifndef MZ_LOOPBACK
+`ifndef MZ_GLS
+  fork
+    while (watching) begin
+      @(posedge clk);
+      if (u_dut.u_enc.u_enc_checker.overlap[0] === 1'b1) overlap_seen[0] = 1;
+      if (u_dut.u_enc.u_enc_checker.overlap[1] === 1'b1) overlap_seen[1] = 1;
+    end
+  join_none
+`endif
+`endif
+  foreach (queues[n]) begin
+    for (int i = 0; i < 3; i++) begin
+      mz_job job = encode_job($sformatf("q%0d one block %0d", queues[n], i), 2, 1000 + 64 * i,
+                              2 * (i + 1), 1800 + 96 * i, i);
+      place_encode(job, queues[n]);
+      host.submit(job, 0);
+      jobs[n].push_back(job);
+    end
+    host.doorbell(queues[n]);
+    wait_all();
+  end
+  watching = 0;
+
+  // The input reads of each job against the header of the job before it
+  enc_headers(hdr_jobs, hdr_blocks, hdr_cycles);
+  foreach (queues[n]) begin
+    longint unsigned headers[$];
+    foreach (hdr_jobs[h]) if (header_queue(hdr_jobs[h]) == queues[n]) headers.push_back(hdr_cycles[h]);
+    check(headers.size() == 3, $sformatf("%0d headers of queue %0d, expected 3", headers.size(),
+                                         queues[n]));
+    for (int i = 1; i < 3 && i < headers.size(); i++) begin
+      longint unsigned read_at = 0;
+      foreach (dl_ar_addr[a])
+      if (read_at == 0 && dl_ar_addr[a] >= jobs[n][i].in_addr() &&
+          dl_ar_addr[a] < jobs[n][i].in_addr() + jobs[n][i].tb_in.size())
+        read_at = dl_ar_cycle[a];
+      $display("BACK TO BACK: queue %0d job %0d input read at %0d, header of job %0d at %0d",
+               queues[n], i, read_at, i - 1, headers[i-1]);
+      check(read_at != 0 && read_at < headers[i-1], $sformatf(
+            "queue %0d job %0d read its input at %0d, not before the header of the job before it at %0d",
+            queues[n], i, read_at, headers[i-1]));
+    end
+  end
+`ifndef MZ_LOOPBACK
+`ifndef MZ_GLS
+  $display("BACK TO BACK: blocks of two jobs in the loader at once, queues 1 to 7 %0d, queue 0 %0d",
+           overlap_seen[0], overlap_seen[1]);
+  check(overlap_seen[0], "the loader never held blocks of two queue 1 to 7 jobs at once");
+  check(overlap_seen[1], "the loader never held blocks of two queue-0 jobs at once");
+`endif
+`endif
+  dl_finish();
+endtask
+
 task automatic run_test_dl(string name, output bit found);
   found = 1;
   case (name)
@@ -810,6 +883,7 @@ task automatic run_test_dl(string name, output bit found);
     "enc_small": test_enc_small();
     "enc_random_mix": test_enc_random_mix();
     "enc_loop": test_enc_loop();
+    "enc_back_to_back": test_enc_back_to_back();
     default: found = 0;
   endcase
 endtask

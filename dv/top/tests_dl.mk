@@ -11,7 +11,7 @@ model_dl_check_CMD := mkdir -p $(MODEL_DL_BUILD) && \
 # TOP-LEVEL ENCODE TESTS
 TOP_MODEL_EXTRA += dv/model/mz_model_dl.c dv/model/mz_dpi_dl.c
 TOP_TESTS += enc_graphs enc_qm_rv enc_preempt enc_order enc_abort enc_slverr_in enc_slverr_out \
-  enc_stop_idle enc_reset_mid enc_random_mix enc_loop enc_small:e1:-GNUM_ENGINES=1 \
+  enc_stop_idle enc_reset_mid enc_random_mix enc_loop enc_back_to_back enc_small:e1:-GNUM_ENGINES=1 \
   enc_small:e4:-GNUM_ENGINES=4 enc_small:l96:-GLANES=96 enc_small:l192:-GLANES=192
 
 # Short test set that the mutants of the encoder and rate matcher must fail

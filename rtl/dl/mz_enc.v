@@ -92,14 +92,10 @@ module mz_enc #(
   wire [63:0] req_base;
   wire [17:0] req_offset;
   wire [ 4:0] req_beats;
-  wire        load_begin;
-  wire        drop_valid;
-  wire [ 2:0] drop_count;
-  wire        drop_busy;
-  wire        load_begin_zero;
-  wire        drop_zero_valid;
-  wire [ 2:0] drop_zero_count;
-  wire        drop_zero_busy;
+  wire        load_pop;
+  wire        head_dead;
+  wire        head_skip;
+  wire        load_hold;
   wire        jobs_idle;
 
   mz_enc_jobs u_jobs (
@@ -140,14 +136,10 @@ module mz_enc #(
       .mz_enc_req_base_o       (req_base),
       .mz_enc_req_offset_o     (req_offset),
       .mz_enc_req_beats_o      (req_beats),
-      .mz_enc_load_begin_i     (load_begin),
-      .mz_enc_drop_valid_o     (drop_valid),
-      .mz_enc_drop_count_o     (drop_count),
-      .mz_enc_drop_busy_i      (drop_busy),
-      .mz_enc_load_begin_zero_i(load_begin_zero),
-      .mz_enc_drop_zero_valid_o(drop_zero_valid),
-      .mz_enc_drop_zero_count_o(drop_zero_count),
-      .mz_enc_drop_zero_busy_i (drop_zero_busy),
+      .mz_enc_load_pop_i       (load_pop),
+      .mz_enc_head_dead_o      (head_dead),
+      .mz_enc_head_skip_o      (head_skip),
+      .mz_enc_hold_o           (load_hold),
       .mz_enc_jobs_idle_o      (jobs_idle)
   );
 
@@ -248,14 +240,10 @@ module mz_enc #(
       .mz_enc_cmd_crc_start_i  (cmd_crc_start),
       .mz_enc_cmd_crc_bytes_i  (cmd_crc_bytes),
       .mz_jfe_abort_i          (mz_jfe_abort_i),
-      .mz_enc_drop_valid_i     (drop_valid),
-      .mz_enc_drop_count_i     (drop_count),
-      .mz_enc_drop_busy_o      (drop_busy),
-      .mz_enc_load_begin_o     (load_begin),
-      .mz_enc_drop_zero_valid_i(drop_zero_valid),
-      .mz_enc_drop_zero_count_i(drop_zero_count),
-      .mz_enc_drop_zero_busy_o (drop_zero_busy),
-      .mz_enc_load_begin_zero_o(load_begin_zero),
+      .mz_enc_head_dead_i      (head_dead),
+      .mz_enc_head_skip_i      (head_skip),
+      .mz_enc_hold_i           (load_hold),
+      .mz_enc_load_pop_o       (load_pop),
       .mz_enc_core_held_i      (core_held),
       .mz_enc_beat_valid_i     (beat_valid),
       .mz_enc_beat_ready_o     (beat_ready),

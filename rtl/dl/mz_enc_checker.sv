@@ -39,7 +39,11 @@ module mz_enc_checker (
     input logic [  5:0] desc_job,
     input logic         job_start,
     input logic         load_payload,
-    input logic [  5:0] load_window
+    input logic [  5:0] load_window,
+    input logic [ 31:0] flight_jobs,
+    input logic         load_busy,
+    input logic         load_cur_slot,
+    input logic [  5:0] load_cur_job
 );
 
   logic hdr_fire;
@@ -88,8 +92,8 @@ module mz_enc_checker (
   else mz_check_pkg::fail("enc: a_flight_bound");
 
   // From a queue-0 job event to the first block of that job, the loader begins at most one block
-  // of the job in slot 0. An abort of either job ends the count, since an aborted job ends by its
-  // own rule below.
+  // of queues 1 to 7, of the job in slot 0 or of the one before it, whose blocks overlap. An abort
+  // of either job ends the count, since an aborted job ends by its own rule below.
   logic       watch_q;
   logic [5:0] watch_running_q;
   logic [5:0] watch_urgent_q;
@@ -126,8 +130,7 @@ module mz_enc_checker (
       end
     end else if (watch_end) begin
       watch_q <= 1'b0;
-    end else if (load_take && !load_skip && !load_slot && (load_job == watch_running_q) &&
-                 (watch_begun_q != 3'd7)) begin
+    end else if (load_take && !load_skip && !load_slot && (watch_begun_q != 3'd7)) begin
       watch_begun_q <= watch_begun_q + 3'd1;
     end
   end
@@ -175,6 +178,31 @@ module mz_enc_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       hdr_fire && cb_skip |-> hdr_cb == begun_q[hdr_job])
   else mz_check_pkg::fail("enc: a_abort_skip_boundary");
+
+  // OVERLAP
+  // Blocks of two jobs of one slot in the loader at once: one in progress or waiting in its FIFO,
+  // and one of another job waiting behind it. Commands wait in the FIFO in the scheduler's order.
+  logic [1:0] overlap;
+
+  always_comb begin
+    overlap = 2'b00;
+    for (int a = 0; a < 4; a++) begin
+      if (flight_jobs[a*8+7] && load_busy && (flight_jobs[a*8+6] == load_cur_slot) &&
+          (flight_jobs[a*8+:6] != load_cur_job)) begin
+        overlap[load_cur_slot] = 1'b1;
+      end
+      for (int b = 0; b < a; b++) begin
+        if (flight_jobs[a*8+7] && flight_jobs[b*8+7] &&
+            (flight_jobs[a*8+6] == flight_jobs[b*8+6]) &&
+            (flight_jobs[a*8+:6] != flight_jobs[b*8+:6])) begin
+          overlap[flight_jobs[a*8+6]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_overlap_low : cover property (@(posedge clk) disable iff (!rst_n) overlap[0]);
+  c_overlap_zero : cover property (@(posedge clk) disable iff (!rst_n) overlap[1]);
 
   // HEADERS
   a_cb_hold :
@@ -328,5 +356,10 @@ bind mz_enc mz_enc_checker u_enc_checker (
     .desc_job(u_jobs.desc_job),
     .job_start(u_jobs.start_new),
     .load_payload(u_load.state_q == u_load.LD_PAYLOAD),
-    .load_window(u_load.window_count_q)
+    .load_window(u_load.window_count_q),
+    .flight_jobs(u_jobs.flight_jobs),
+    .load_busy((u_load.state_q != u_load.LD_IDLE) && (u_load.state_q != u_load.LD_DRAIN) &&
+               !u_load.cur_skip),
+    .load_cur_slot(u_load.cur_slot),
+    .load_cur_job(u_load.cur_q[214+:6])
 );

@@ -44,17 +44,14 @@ module mz_enc_jobs (
     output reg  [ 4:0] mz_enc_req_beats_o,
 
     // PREEMPTION AND ABORT
-    // Blocks of queues 1 to 7 that the loader has not begun are dropped when a queue-0 job arrives,
-    // and the job is wound back to the first of them. An abort drops the blocks not begun of the
-    // aborted job, in either slot, and the job then ends by a skip at the first of them.
-    input  wire       mz_enc_load_begin_i,       // the loader began a queue 1 to 7 block
-    output wire       mz_enc_drop_valid_o,
-    output wire [2:0] mz_enc_drop_count_o,
-    input  wire       mz_enc_drop_busy_i,        // dropped blocks not yet drained
-    input  wire       mz_enc_load_begin_zero_i,  // the loader began a queue-0 block
-    output wire       mz_enc_drop_zero_valid_o,
-    output wire [2:0] mz_enc_drop_zero_count_o,
-    input  wire       mz_enc_drop_zero_busy_i,
+    // The scheduler keeps every block command that the loader has not taken, with its job. A
+    // queue-0 job kills the blocks of the job in slot 0 and winds that job back to the first of
+    // them. An abort kills the blocks of its queue, and the first of an aborted job that has no
+    // block begun or live before it carries the job's skip, which the loader gives in its place.
+    input  wire mz_enc_load_pop_i,   // the loader took the block at the head: begun, dropped or skip
+    output wire mz_enc_head_dead_o,  // the block at the head is not begun
+    output wire mz_enc_head_skip_o,  // and ends its job by a skip at its index
+    output wire mz_enc_hold_o,       // the loader takes nothing in this cycle
 
     output wire mz_enc_jobs_idle_o
 );
@@ -225,8 +222,7 @@ module mz_enc_jobs (
   reg cmd_valid_q;
   reg cmd_no_read_q;
   wire drop;
-  wire drop_zero;
-  wire dropping = drop || drop_zero;
+  wire dropping = drop;
   wire fire = cmd_valid_q && !dropping && mz_enc_cmd_ready_i && (cmd_no_read_q || mz_enc_req_ready_i);
   wire cmd_free = !cmd_valid_q || fire;
 
@@ -234,56 +230,166 @@ module mz_enc_jobs (
   assign mz_enc_req_valid_o = cmd_valid_q && !dropping && !cmd_no_read_q && mz_enc_cmd_ready_i;
 
   // BLOCKS IN FLIGHT
-  // Position of every queue 1 to 7 block that waits in the loader, oldest at the head. A job of
-  // queues 1 to 7 starts only once the loader has begun every block of the one before, so all of
-  // them belong to the job in slot 0.
+  // Every block command that the loader has not taken, oldest at the head, with its slot, job and
+  // position. The loader takes commands in order, so the head is its next block. Jobs of one slot
+  // overlap there: a job starts while blocks of the one before still wait. A dead block is not
+  // begun: the loader drops it with its beats, or gives its skip in its place.
   localparam integer FLIGHT = 4;  // command FIFO of the loader
   localparam integer P_BIT = 0;  // fields of a block position
   localparam integer P_LEFT = 32;
   localparam integer P_BYTE = 57;
   localparam integer P_CB = 81;
-  localparam integer POS_W = 89;
+  localparam integer P_JOB = 89;
+  localparam integer P_SLOT = 95;
+  localparam integer POS_W = 96;
 
   reg [POS_W-1:0] flight_q[0:FLIGHT-1];
+  reg [FLIGHT-1:0] dead_q;
+  reg [FLIGHT-1:0] skip_here_q;
   reg [1:0] flight_head_q;
   reg [2:0] flight_count_q;
-  wire cmd_held = cmd_valid_q && !mz_enc_cmd_skip_o && !mz_enc_cmd_slot_o;
+  reg cmd_dead_q;  // the block in the command register is not to begin
+  reg cmd_skip_here_q;
+  wire cmd_block = cmd_valid_q && !mz_enc_cmd_skip_o;
+  wire cmd_held = cmd_block && !mz_enc_cmd_slot_o && !cmd_dead_q;  // of the job in slot 0
   wire [POS_W-1:0] cmd_pos = {
+    mz_enc_cmd_slot_o,
+    mz_enc_cmd_job_o,
     mz_enc_cmd_cb_o,
     mz_enc_req_offset_o,
     mz_enc_cmd_start_byte_o,
     cmd_left_q,
     mz_enc_cmd_bit_offset_o
   };
-  wire flight_push = fire && !mz_enc_cmd_skip_o && !mz_enc_cmd_slot_o;
+  wire flight_push = fire && !mz_enc_cmd_skip_o;
   wire [1:0] flight_tail = flight_head_q + flight_count_q[1:0];
-  wire flight_empty = (flight_count_q == 3'd0) && !cmd_held;
 
-  wire [POS_W-1:0] resume = (flight_count_q != 3'd0) ? flight_q[flight_head_q] : cmd_pos;
+  // Entries in order from the head. An entry keeps its job's skip from a later one when it is
+  // live or carries that skip itself.
+  reg [FLIGHT-1:0] ord_valid;
+  reg [FLIGHT-1:0] ord_live;
+  reg [FLIGHT-1:0] ord_keeps;
+  reg [FLIGHT-1:0] ord_slot;
+  reg [FLIGHT*6-1:0] ord_job;
+  reg [FLIGHT*2-1:0] ord_at;
+  reg [FLIGHT-1:0] kill_abort;  // by storage position
+  reg [FLIGHT-1:0] kill_skip;
+  reg [FLIGHT-1:0] kill_preempt;
+  reg push_kept;  // an entry of the pushed block's job keeps its skip
+  reg [1:0] slot_kept;  // an entry of the job in each slot keeps its skip
+  reg cur0_live;  // a live entry of the job in slot 0
+  reg [1:0] cur0_first;
+  reg [2:0] live0_count;  // live entries of slot 0
+  reg [FLIGHT-1:0] kept_before;
+  integer k;
+  integer j;
+
+  always @(*) begin
+    ord_valid    = {FLIGHT{1'b0}};
+    ord_live     = {FLIGHT{1'b0}};
+    ord_keeps    = {FLIGHT{1'b0}};
+    ord_slot     = {FLIGHT{1'b0}};
+    ord_job      = {FLIGHT * 6{1'b0}};
+    ord_at       = {FLIGHT * 2{1'b0}};
+    kill_abort   = {FLIGHT{1'b0}};
+    kill_skip    = {FLIGHT{1'b0}};
+    kill_preempt = {FLIGHT{1'b0}};
+    push_kept    = 1'b0;
+    slot_kept    = 2'b00;
+    cur0_live    = 1'b0;
+    cur0_first   = 2'd0;
+    live0_count  = {2'd0, cmd_held};
+    kept_before  = {FLIGHT{1'b0}};
+    for (k = 0; k < FLIGHT; k = k + 1) begin
+      ord_at[k*2+:2] = flight_head_q + k[1:0];
+      ord_valid[k]   = (k < flight_count_q);
+      ord_slot[k]    = flight_q[ord_at[k*2+:2]][P_SLOT];
+      ord_job[k*6+:6] = flight_q[ord_at[k*2+:2]][P_JOB+:6];
+      ord_live[k]    = ord_valid[k] && !dead_q[ord_at[k*2+:2]];
+      ord_keeps[k]   = ord_live[k] || (ord_valid[k] && skip_here_q[ord_at[k*2+:2]]);
+    end
+    for (k = 0; k < FLIGHT; k = k + 1) begin
+      for (j = 0; j < k; j = j + 1) begin
+        if (ord_keeps[j] && (ord_job[j*6+:6] == ord_job[k*6+:6])) begin
+          kept_before[k] = 1'b1;
+        end
+      end
+      if (ord_live[k] && mz_jfe_abort_i[ord_job[k*6+3+:3]]) begin
+        kill_abort[ord_at[k*2+:2]] = 1'b1;
+        kill_skip[ord_at[k*2+:2]]  = !kept_before[k];
+      end
+      if (ord_live[k] && !ord_slot[k] && (ord_job[k*6+:6] == slot_job_q[0])) begin
+        kill_preempt[ord_at[k*2+:2]] = 1'b1;
+        if (!cur0_live) begin
+          cur0_first = ord_at[k*2+:2];
+        end
+        cur0_live = 1'b1;
+      end
+      if (ord_live[k] && !ord_slot[k]) begin
+        live0_count = live0_count + 3'd1;
+      end
+      if (ord_keeps[k] && (ord_job[k*6+:6] == mz_enc_cmd_job_o)) begin
+        push_kept = 1'b1;
+      end
+      if (ord_keeps[k] && (ord_job[k*6+:6] == slot_job_q[0])) begin
+        slot_kept[0] = 1'b1;
+      end
+      if (ord_keeps[k] && (ord_job[k*6+:6] == slot_job_q[1])) begin
+        slot_kept[1] = 1'b1;
+      end
+    end
+  end
+
+  // A queue-0 job waits until the job in slot 0 has no live block ahead of it. Those blocks die,
+  // and the job is wound back to the first of them. Blocks of the job before it go on.
+  wire slot0_aborted = mz_jfe_abort_i[slot_job_q[0][5:3]];
+  assign drop = (state_q == SC_PICK) && waiting[0] && !active_q[1] && !slot0_aborted &&
+      (cur0_live || cmd_held);
+  assign mz_enc_hold_o = drop;
+  assign mz_enc_head_dead_o = (flight_count_q != 3'd0) && dead_q[flight_head_q];
+  assign mz_enc_head_skip_o = skip_here_q[flight_head_q];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POS_W-1:0] resume = cur0_live ? flight_q[cur0_first] : cmd_pos;  // slot and job unused
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] resume_cb = resume[P_CB+:8];
   wire [23:0] resume_byte = resume[P_BYTE+:24];
   wire [24:0] resume_left = resume[P_LEFT+:25];
   wire [31:0] resume_bit = resume[P_BIT+:32];
 
-  // Slot 0 drops for a queue-0 job or for an abort of its own queue. A drop waits until the loader
-  // has drained the last one, which keeps a single count there.
-  wire low_aborted = mz_jfe_abort_i[slot_job_q[0][5:3]];
-  assign drop = (state_q == SC_PICK) && ((waiting[0] && !active_q[1]) || low_aborted) &&
-      !mz_enc_drop_busy_i && !flight_empty;
-  assign mz_enc_drop_valid_o = drop;
-  assign mz_enc_drop_count_o = flight_count_q;
+  // A block in the command register dies with its queue's abort, and keeps that mark until it is
+  // pushed, since the abort may fall once the job's skip has gone out. Whether it carries the skip
+  // is settled in the same cycle as for the blocks ahead of it.
+  wire cmd_aborted = cmd_block && mz_jfe_abort_i[mz_enc_cmd_job_o[5:3]];
+  wire push_dead = cmd_dead_q || cmd_aborted;
+  wire push_skip = cmd_dead_q ? cmd_skip_here_q : (cmd_aborted && !push_kept);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight_head_q  <= 2'd0;
       flight_count_q <= 3'd0;
-    end else if (drop) begin
-      flight_count_q <= 3'd0;
+      dead_q         <= {FLIGHT{1'b0}};
+      skip_here_q    <= {FLIGHT{1'b0}};
+      cmd_dead_q      <= 1'b0;
+      cmd_skip_here_q <= 1'b0;
     end else begin
-      if (mz_enc_load_begin_i) begin
+      if (mz_enc_load_pop_i) begin
         flight_head_q <= flight_head_q + 2'd1;
       end
-      flight_count_q <= flight_count_q + {2'd0, flight_push} - {2'd0, mz_enc_load_begin_i};
+      flight_count_q <= flight_count_q + {2'd0, flight_push} - {2'd0, mz_enc_load_pop_i};
+      dead_q <= dead_q | kill_abort | (drop ? kill_preempt : {FLIGHT{1'b0}});
+      skip_here_q <= skip_here_q | kill_skip;
+      if (flight_push) begin
+        dead_q[flight_tail]      <= push_dead;
+        skip_here_q[flight_tail] <= push_skip;
+      end
+      if (!cmd_block || fire) begin
+        cmd_dead_q      <= 1'b0;
+        cmd_skip_here_q <= 1'b0;
+      end else if (cmd_aborted && !cmd_dead_q) begin
+        cmd_dead_q      <= 1'b1;
+        cmd_skip_here_q <= !push_kept;
+      end
     end
   end
 
@@ -293,47 +399,42 @@ module mz_enc_jobs (
     end
   end
 
-  // QUEUE-0 BLOCKS IN FLIGHT
-  // Only their count is kept, since an aborted queue-0 job ends and is never resumed. A queue-0
-  // job starts only once the loader has begun every block of the one before.
-  reg  [2:0] zero_count_q;
-  wire       zero_held = cmd_valid_q && !mz_enc_cmd_skip_o && mz_enc_cmd_slot_o;
-  wire       zero_push = fire && !mz_enc_cmd_skip_o && mz_enc_cmd_slot_o;
-  wire       zero_empty = (zero_count_q == 3'd0) && !zero_held;
-  wire [2:0] zero_unbegun = zero_count_q + {2'd0, zero_held};
+  // For the checker and its cover points
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FLIGHT*8-1:0] flight_jobs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  genvar entry;
 
-  assign drop_zero = (state_q == SC_PICK) && mz_jfe_abort_i[0] && !mz_enc_drop_zero_busy_i &&
-      !zero_empty;
-  assign mz_enc_drop_zero_valid_o = drop_zero;
-  assign mz_enc_drop_zero_count_o = zero_count_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zero_count_q <= 3'd0;
-    end else if (drop_zero) begin
-      zero_count_q <= 3'd0;
-    end else begin
-      zero_count_q <= zero_count_q + {2'd0, zero_push} - {2'd0, mz_enc_load_begin_zero_i};
+  generate
+    for (entry = 0; entry < FLIGHT; entry = entry + 1) begin : g_flight_jobs
+      assign flight_jobs[entry*8+:8] = {ord_live[entry], ord_slot[entry], ord_job[entry*6+:6]};
     end
-  end
+  endgenerate
 
   // An aborted job ends by a skip ahead of any new block: waiting jobs first, then a running or
-  // preempted one. A running job first drops the blocks it has issued and the loader has not
-  // begun, and nothing is picked until that drop, so the skip comes at the first of them.
+  // preempted one. A running job whose blocks still wait in the loader, or in the command
+  // register, gets its skip there, at the first of them, and its slot is just freed. Otherwise
+  // its skip comes from the slot, at the index after its last block begun.
   wire [1:0] aborted_slot = active_q &
       {mz_jfe_abort_i[slot_job_q[1][5:3]], mz_jfe_abort_i[slot_job_q[0][5:3]]};
-  wire abort_wait = (low_aborted && !flight_empty) || (mz_jfe_abort_i[0] && !zero_empty);
-  wire pick = (state_q == SC_PICK) && cmd_free && !dropping && !abort_wait;
+  wire [1:0] slot_in_flight = slot_kept |
+      {cmd_block && (mz_enc_cmd_job_o == slot_job_q[1]), cmd_block && (mz_enc_cmd_job_o == slot_job_q[0])};
+  wire [1:0] aborted_quiet = aborted_slot & slot_in_flight;
+  wire [1:0] aborted_loud = aborted_slot & ~slot_in_flight;
+  wire quiet = (state_q == SC_PICK) && (aborted_quiet != 2'b00);
+  wire pick = (state_q == SC_PICK) && cmd_free && !drop && !quiet;
   wire skip_waiting = pick && (aborted_waiting != {QUEUES{1'b0}});
-  wire skip_running = pick && !skip_waiting && (aborted_slot != 2'b00);
-  wire skip_slot = aborted_slot[1];
+  wire skip_running = pick && !skip_waiting && (aborted_loud != 2'b00);
+  wire skip_slot = aborted_loud[1];
   wire skip = skip_waiting || skip_running;
   wire [5:0] skip_job = skip_waiting ? head_job_aborted : slot_job_q[skip_slot];
   wire [7:0] skip_cb = skip_waiting ? 8'd0 : slot_cb_q[skip_slot];
   wire want_slot1 = active_q[1] || waiting[0];
-  wire take_slot1 = pick && !skip && want_slot1 && (active_q[1] || zero_empty);
+  wire take_slot1 = pick && !skip && want_slot1;
+  // A job of queues 1 to 7 starts with at most one live block of slot 0 ahead of it, so a queue-0
+  // job finds at most one block of an earlier job there, which it lets begin.
   wire       take_slot0 = pick && !skip && !want_slot1 &&
-      (active_q[0] || (flight_empty && (waiting[QUEUES-1:1] != {(QUEUES - 1) {1'b0}})));
+      (active_q[0] || ((live0_count <= 3'd1) && (waiting[QUEUES-1:1] != {(QUEUES - 1) {1'b0}})));
   wire pick_slot = take_slot1;
   wire start_new = (take_slot1 && !active_q[1]) || (take_slot0 && !active_q[0]);
   wire need_load = start_new || !loaded_q || (loaded_slot_q != pick_slot);
@@ -462,13 +563,9 @@ module mz_enc_jobs (
         slot_bit_q[0]  <= resume_bit;
       end
 
-      // Slot 1 goes back to its first block not begun only to skip there
-      if (drop_zero) begin
-        if (zero_held) begin
-          cmd_valid_q <= 1'b0;
-        end
-        active_q[1]  <= 1'b1;
-        slot_cb_q[1] <= slot_cb_q[1] - {5'd0, zero_unbegun};
+      // An aborted job whose skip comes from the loader leaves its slot
+      if (quiet) begin
+        active_q <= active_q & ~aborted_quiet;
       end
     end
   end

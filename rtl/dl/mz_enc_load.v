@@ -33,17 +33,14 @@ module mz_enc_load #(
     input  wire [ 1:0] mz_enc_cmd_crc_bytes_i,
 
     // PREEMPTION AND ABORT
-    // The next count blocks of queues 1 to 7, or of queue 0, are dropped with their beats. A block
-    // of an aborted queue is not begun, and waits for its drop.
+    // The scheduler marks the block at the head of the FIFO when it is not to begin: the loader
+    // drops it with its beats, or gives the job's skip in its place. A block of an aborted queue is
+    // not begun, and waits for its mark.
     input  wire [7:0] mz_jfe_abort_i,
-    input  wire       mz_enc_drop_valid_i,
-    input  wire [2:0] mz_enc_drop_count_i,
-    output wire       mz_enc_drop_busy_o,
-    output wire       mz_enc_load_begin_o,       // a queue 1 to 7 block begins
-    input  wire       mz_enc_drop_zero_valid_i,
-    input  wire [2:0] mz_enc_drop_zero_count_i,
-    output wire       mz_enc_drop_zero_busy_o,
-    output wire       mz_enc_load_begin_zero_o,  // a queue-0 block begins
+    input  wire       mz_enc_head_dead_i,
+    input  wire       mz_enc_head_skip_i,
+    input  wire       mz_enc_hold_i,
+    output wire       mz_enc_load_pop_o,  // a block command was taken: begun, dropped or skip
     input  wire       mz_enc_core_held_i,
 
     // BEATS
@@ -172,10 +169,9 @@ module mz_enc_load #(
   wire [10:0] cmd_bytes = cmd[C_BYTES+:11];
 
   // DROPPED COMMANDS
-  reg [2:0] drop_left_q;
-  reg [2:0] drop_zero_left_q;
   reg [4:0] drain_left_q;
-  wire cmd_drop = !cmd_skip && (cmd_slot ? (drop_zero_left_q != 3'd0) : (drop_left_q != 3'd0));
+  reg drain_skip_q;  // the skip of a dropped block follows its beats
+  wire cmd_drop = !cmd_skip && mz_enc_head_dead_i;
   wire cmd_aborted = mz_jfe_abort_i[cmd_queue];
   // Only a block with payload bytes has a read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -183,8 +179,12 @@ module mz_enc_load #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [4:0] cmd_beats = (cmd_bytes == 11'd0) ? 5'd0 : cmd_span[10:6];
 
-  assign mz_enc_drop_busy_o = (drop_left_q != 3'd0);
-  assign mz_enc_drop_zero_busy_o = (drop_zero_left_q != 3'd0);
+  // The skip given in place of a dead block: its job, index and first flag, as the scheduler forms
+  // a skip, and every other field zero
+  wire [CMD_W-1:0] skip_cmd = ({CMD_W{1'b0}} | ({{(CMD_W - 1) {1'b0}}, 1'b1} << C_SKIP) |
+      ({{(CMD_W - 1) {1'b0}}, 1'b1} << C_LAST) | ({{(CMD_W - 1) {1'b0}}, cmd[C_FIRST]} << C_FIRST) |
+      ({{(CMD_W - 6) {1'b0}}, cmd[C_JOB+:6]} << C_JOB) |
+      ({{(CMD_W - 8) {1'b0}}, cmd[C_CB+:8]} << C_CB));
 
   // BLOCK STATE
   localparam [2:0] LD_IDLE = 3'd0;
@@ -215,16 +215,14 @@ module mz_enc_load #(
   wire [1:0] cur_crc_bytes = cur_q[C_CRC_BYTES+:2];
   wire [4:0] kb = cur_bg ? BG2_KB : BG1_KB;
 
-  // Nothing is taken in the cycle of a drop, so the count given covers the whole FIFO. A block of
-  // queues 1 to 7 waits while the core holds one that has written no column, so a queue-0 job
-  // finds at most one such block ahead of it that it cannot drop.
-  wire cmd_take = (state_q == LD_IDLE) && cmd_valid && !mz_enc_drop_valid_i &&
-      !mz_enc_drop_zero_valid_i && (cmd_skip || cmd_drop ||
+  // Nothing is taken in the cycle in which the scheduler marks the blocks of slot 0, so the marks
+  // cover the whole FIFO. A block of queues 1 to 7 waits while the core holds one that has written
+  // no column, so a queue-0 job finds at most one such block ahead of it that it cannot drop.
+  wire cmd_take = (state_q == LD_IDLE) && cmd_valid && !mz_enc_hold_i && (cmd_skip || cmd_drop ||
       (!cmd_aborted && !full_q[bank_q] && (cmd_slot || !mz_enc_core_held_i)));
   wire block_take = cmd_take && !cmd_skip && !cmd_drop;
 
-  assign mz_enc_load_begin_o = block_take && !cmd_slot;
-  assign mz_enc_load_begin_zero_o = block_take && cmd_slot;
+  assign mz_enc_load_pop_o = cmd_take && !cmd_skip;
   wire [1:0] cmd_log2p = ({1'b0, cmd_zc} > 10'd2 * LANES[9:0]) ? 2'd2 :
       ({1'b0, cmd_zc} > LANES[9:0]) ? 2'd1 : 2'd0;
 
@@ -424,6 +422,11 @@ module mz_enc_load #(
         LD_IDLE: begin
           if (cmd_take && cmd_drop) begin
             state_q <= LD_DRAIN;
+            if (mz_enc_head_skip_i) begin
+              cur_q    <= skip_cmd;
+              rd_err_q <= 1'b0;
+              tb_crc_q <= 24'd0;
+            end
           end else if (cmd_take) begin
             cur_q         <= cmd;
             log2p_q       <= cmd_log2p;
@@ -453,7 +456,7 @@ module mz_enc_load #(
         end
         LD_DRAIN: begin
           if (drain_left_q == 5'd0) begin
-            state_q <= LD_IDLE;
+            state_q <= drain_skip_q ? LD_META : LD_IDLE;
           end
         end
         LD_FILL: begin
@@ -476,22 +479,12 @@ module mz_enc_load #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_left_q      <= 3'd0;
-      drop_zero_left_q <= 3'd0;
-      drain_left_q     <= 5'd0;
+      drain_left_q <= 5'd0;
+      drain_skip_q <= 1'b0;
     end else begin
-      if (mz_enc_drop_valid_i) begin
-        drop_left_q <= mz_enc_drop_count_i;
-      end else if (cmd_take && cmd_drop && !cmd_slot) begin
-        drop_left_q <= drop_left_q - 3'd1;
-      end
-      if (mz_enc_drop_zero_valid_i) begin
-        drop_zero_left_q <= mz_enc_drop_zero_count_i;
-      end else if (cmd_take && cmd_drop && cmd_slot) begin
-        drop_zero_left_q <= drop_zero_left_q - 3'd1;
-      end
       if (cmd_take && cmd_drop) begin
         drain_left_q <= cmd_beats;
+        drain_skip_q <= mz_enc_head_skip_i;
       end else if (beat_pop && (state_q == LD_DRAIN)) begin
         drain_left_q <= drain_left_q - 5'd1;
       end
