@@ -895,6 +895,11 @@ that failed its checks.
      - no code word: the job ends here as aborted (with ``last``), at the
        index of its first block not begun. Only job, index, ``first``,
        ``last`` and ``in_rd_err`` are defined
+   * - ``mz_enc_cb_end``
+     - 1
+     - with ``skip`` and ``last``: the job ends here normally at its last
+       block, which CBGTI leaves out. ``bit_offset`` is G, and ``num_cb``,
+       ``tb_crc`` and ``in_rd_err`` are defined as for a last block
    * - ``mz_enc_cb_num_cb``, ``_tb_crc``, ``_in_rd_err``
      - 8, 24, 1
      - for the record, valid with ``last``
@@ -936,6 +941,39 @@ block, ahead of any new block. The blocks already begun run to their end, so
 the job stops at the next code-block boundary. A block in the command register
 keeps its mark until it enters the loader, since the abort may fall once the
 skip has gone out.
+
+A job with ``CBG_EN`` reads its whole transport block and forms every CRC,
+but encodes and writes only the blocks of the groups that CBGTI carries. When
+its first block is loaded, the scheduler forms the group size K2 = floor(C/M),
+with M = min(``CBG_MAX``, C), by eight shift-subtract steps, one a cycle,
+whose remainder is M1 = C - M K2. A job without ``CBG_EN`` takes no such
+step. The scheduler then follows each slot's group, the block's index in the
+group and j, the blocks carried before it, by adds and compares: the first M1
+groups hold K2 + 1 blocks and the others K2. A block carried takes E = ``EA``
+when j < ``EA_COUNT`` and ``EB`` otherwise, and its bit offset is the sum of
+the E of the blocks carried before it, so G sums E over those blocks only. A
+block left out has E = 0 and goes to the loader marked not scheduled, with its
+read. These positions travel with every block in flight, so a preempted job
+winds back to a block left out as to any other.
+
+The loader passes a block left out through the payload and transport-block
+CRC states only, with no code-block CRC, no filler and no write into the word
+store, and takes no bank for it. It waits neither for a free bank nor for the
+first column of the block before it (the first-column gate holds scheduled
+blocks of queues 1 to 7 only), so a job whose next block is left out never
+waits on a column that will not come (review row DR21). Such a block counts
+as begun when the loader takes it and is not dropped after that, so
+preemption and abort find a code-block boundary after it, once its payload
+has entered the CRCs, like after any block. It then hands the core a meta word
+with ``skip``: ``quiet`` for a block before the last, which the core takes
+only for the read-error flag of its job and which gives no header, and
+``end`` for the last block, which gives a header with ``skip`` and ``end``
+carrying G as its bit offset, C, the TB CRC and the read error. RMT starts no
+walk for it: it restores the job's partial beat, writes it as the job's tail
+beat with ``WSTRB`` over ceil(G/8) bytes, and completes the job with status 0
+or 6, not 3. ``CB_PASSED`` counts the blocks written. A scheduled block whose
+index is above 0 but which is the job's first written one finds no partial
+beat of its job and starts a new one.
 
 RMT keeps both code-word buffers in one 1R1W RAM of 136 x 384 bits. For each
 block it computes k0 with a divider of the TBM's kind, then k0/Zc and E/Qm by

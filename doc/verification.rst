@@ -151,11 +151,19 @@ Unit testbenches
      - the encoder against py3gpp code words: every lifting size of both base
        graphs at 96, 192 and 384 lanes, Zc = 2 with filler, C = 1 with CRC16,
        C > 1 with CRC24A, a CRC that starts in an earlier block, preemption,
-       aborts, an input read error, a slow rate matcher, random start state
+       aborts, an input read error, a slow rate matcher, random start state,
+       and code-block groups (``enc_cbg``): the blocks that CBGTI carries,
+       found by the script from TS 38.214 section 5.1.7.1, with E from j, an
+       end without a code word at a last block left out (review row DR21),
+       groups of two sizes, ``CBG_MAX`` above C, and a queue-0 CBG job that
+       preempts a CBG job whose later blocks are left out
    * - ``dv/rmt`` (``rmt_*``)
      - the rate matcher against py3gpp's rate matching: every Qm, rv 0 to 3,
        limited-buffer Ncb with rv 3 wrapping, Zc = 2 with filler, E above Ncb,
-       a preempted job's carry, every tail strobe
+       a preempted job's carry, every tail strobe, and jobs that write only
+       some of their blocks (``rmt_cbg``), packed with no gap, one of them
+       ended by a header without a code word that writes its tail beat, and
+       ``CB_PASSED`` the blocks written
    * - ``dv/dma`` (``dma_outstanding``)
      - the DMA alone against a memory with random latency and ID reordering:
        32 reads and 16 writes outstanding and never more, every beat checked,

@@ -59,6 +59,7 @@ module tb_mz_enc #(
   logic [ 63:0] cb_out_addr;
   logic [ 31:0] cb_bit_offset;
   logic         cb_skip;
+  logic         cb_end;
   logic [  7:0] cb_num_cb;
   logic [ 23:0] cb_tb_crc;
   logic         cb_in_rd_err;
@@ -107,6 +108,7 @@ module tb_mz_enc #(
       .mz_enc_cb_out_addr_o  (cb_out_addr),
       .mz_enc_cb_bit_offset_o(cb_bit_offset),
       .mz_enc_cb_skip_o      (cb_skip),
+      .mz_enc_cb_end_o       (cb_end),
       .mz_enc_cb_num_cb_o    (cb_num_cb),
       .mz_enc_cb_tb_crc_o    (cb_tb_crc),
       .mz_enc_cb_in_rd_err_o (cb_in_rd_err),
@@ -129,6 +131,8 @@ module tb_mz_enc #(
   int job_abort_on[MAX_JOBS];
   int job_err_beat[MAX_JOBS];
   int job_c[MAX_JOBS];
+  bit job_cbg[MAX_JOBS];
+  bit [255:0] job_sched[MAX_JOBS];  // blocks carried, from CBGTI by the suite's script
   logic [511:0] job_descriptor[MAX_JOBS];
   int exp_e[int];
   longint exp_offset[int];
@@ -209,6 +213,11 @@ module tb_mz_enc #(
           void'($fscanf(fd, "%h", column));
           exp_col[col_key(index, r, col)] = column;
         end
+      end else if (word == "SCHED") begin
+        logic [255:0] mask;
+        void'($fscanf(fd, "%d %h", index, mask));
+        job_cbg[index]   = 1'b1;
+        job_sched[index] = mask;
       end else if (word == "ORDER") begin
         void'($fscanf(fd, "%d %d", first, second));
         order_first.push_back(first);
@@ -222,6 +231,7 @@ module tb_mz_enc #(
     $fclose(fd);
     // Error beats are marked in the memory model by their address.
     for (int j = 0; j < jobs; j++) begin
+      if (!job_cbg[j]) job_sched[j] = '1;
       if (job_err_beat[j] >= 0) begin
         mem_err[(job_descriptor[j][127:64]>>6)+job_err_beat[j]] = 1'b1;
       end
@@ -240,6 +250,13 @@ module tb_mz_enc #(
   int next_cb[MAX_JOBS];
   bit skipped[MAX_JOBS];
   bit junk_sent;
+
+  // The index of the next header of a job from block r on: its next block carried, or its last
+  // block, which ends the job without a code word when CBGTI leaves it out
+  function automatic int next_header(int j, int r);
+    for (int i = r; i < job_c[j]; i++) if (job_sched[j][i]) return i;
+    return job_c[j] - 1;
+  endfunction
 
   function automatic int queue_of(int j);
     return job_ident[j] >> 3;
@@ -370,6 +387,21 @@ module tb_mz_enc #(
     end
     d = job_descriptor[j];
     if (!started[j]) first_header_cycle[j] = cycle;
+    if (cb_skip && cb_end) begin
+      check(job_cbg[j], "end without a code word in a job without CBG", j, r);
+      check(r == next_cb[j], $sformatf("end at block %0d, expected %0d", r, next_cb[j]), j, r);
+      check(r == job_c[j] - 1 && !job_sched[j][r], "end at a block carried or not the last", j, r);
+      check(cb_last, "end header without last", j, r);
+      check(cb_first == (r == 0), "first flag of the end header", j, r);
+      check(cb_num_cb == job_c[j], "C", j, r);
+      check(cb_tb_crc == exp_tb_crc[j], $sformatf(
+            "TB CRC %06h, expected %06h", cb_tb_crc, exp_tb_crc[j]), j, r);
+      check(cb_in_rd_err == (job_err_beat[j] >= 0), "in_rd_err", j, r);
+      started[j] = 1'b1;
+      done[j] = 1'b1;
+      done_cycle[j] = cycle;
+      return;
+    end
     if (cb_skip) begin
       check(job_abort[j] != 0, "skip header of a job that was not aborted", j, r);
       check(cb_last, "skip header without last", j, r);
@@ -387,6 +419,7 @@ module tb_mz_enc #(
     started[j] = 1'b1;
     check(job_abort[j] != 1, "a job aborted before it started encoded a block", j, r);
     check(r == next_cb[j], $sformatf("block out of order, expected %0d", next_cb[j]), j, r);
+    check(job_sched[j][r], "code word of a block that CBGTI leaves out", j, r);
     check(cb_first == (r == 0), "first flag", j, r);
     check(cb_last == (r == job_c[j] - 1), "last flag", j, r);
     check(cb_e == exp_e[cb_key(j, r)], $sformatf("E %0d, expected %0d", cb_e, exp_e[cb_key(j, r)]),
@@ -432,7 +465,7 @@ module tb_mz_enc #(
         if (block_start[cb_buf] > post_cycle[other]) begun_after[other]++;
       end
     end
-    next_cb[j] = r + 1;
+    next_cb[j] = next_header(j, r + 1);
     data_headers[j]++;
     header_cycles.push_back(cycle);
     if (cb_last) begin
@@ -500,6 +533,7 @@ module tb_mz_enc #(
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "no +vectors=FILE");
     if (!$value$plusargs("suite=%s", suite)) suite = "enc";
     load_vectors(vectors);
+    for (int j = 0; j < jobs; j++) next_cb[j] = next_header(j, 0);
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n = 1'b1;
     forever begin

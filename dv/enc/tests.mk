@@ -1,7 +1,7 @@
 # Encoder tests as name:LANES, or name:LANES:SUITE to run the vectors of another suite. Each suite
 # draws its jobs and expected code words from py3gpp at build time.
 ENC_TESTS := enc_basic:384 enc_sizes:384 enc_zc_bg1:384 enc_zc_bg2:384 enc_preempt:384 \
-  enc_preempt_small:384 enc_abort:384 enc_abort_preempted:384 enc_rd_err:384 enc_lanes96:96 \
+  enc_preempt_small:384 enc_abort:384 enc_abort_preempted:384 enc_rd_err:384 enc_cbg:384 enc_lanes96:96 \
   enc_lanes192:192 enc_zc_bg1_lanes96:96:enc_zc_bg1 enc_zc_bg2_lanes192:192:enc_zc_bg2 enc_rate:384 \
   enc_rate96:96:enc_rate enc_random_state:384:enc_basic
 

@@ -18,7 +18,7 @@ FIELDS = {
     "IN_ADDR": (64, 64), "OUT_ADDR": (128, 64), "OP": (256, 2), "BG": (258, 1), "TAG": (264, 8),
     "ZC": (288, 9), "C": (312, 8), "KP": (320, 16), "K": (336, 16), "F": (352, 16), "NCB": (368, 16),
     "TBS": (384, 24), "EA_COUNT": (408, 8), "EA": (416, 16), "EB": (432, 16), "QM": (448, 4),
-    "RV": (452, 2), "COOKIE": (496, 16),
+    "RV": (452, 2), "COOKIE": (496, 16), "CBG_EN": (298, 1), "CBG_MAX": (300, 4), "CBGTI": (488, 8),
 }
 
 
@@ -42,6 +42,19 @@ def sizes(rng, bg, zc, c):
             if tbs > 0 and (tbs > 3824) == (ltb == 24):
                 return s, tbs, ltb
     raise ValueError(f"no size for BG{bg} Zc {zc} C {c}")
+
+
+def cbg_scheduled(c, n_max, cbgti):
+    """The blocks that CBGTI carries, by TS 38.214 section 5.1.7.1: M = min(N, C) groups, the
+    first M1 = C mod M of K1 = ceil(C/M) blocks and the rest of K2 = floor(C/M)."""
+    m = min(n_max, c)
+    k1, k2, m1 = -(-c // m), c // m, c % m
+    group = []
+    for g in range(m):
+        size = k1 if g < m1 else k2
+        group += [g] * size
+    assert len(group) == c
+    return [bool(cbgti >> group[r] & 1) for r in range(c)]
 
 
 def lifting_set(zc):
@@ -80,8 +93,12 @@ def check_syndrome(blocks, coded, bg, zc):
 
 
 class Job:
-    def __init__(self, rng, bg, zc, c, queue, slot, base, full=False, payload=None):
+    def __init__(self, rng, bg, zc, c, queue, slot, base, full=False, payload=None, cbg=None):
         self.bg, self.zc, self.c, self.queue, self.slot = bg, zc, c, queue, slot
+        # cbg: (N, CBGTI), or None for a job without CBG
+        self.cbg = cbg
+        self.scheduled = cbg_scheduled(c, *cbg) if cbg else [True] * c
+        assert any(self.scheduled)
         self.k = KB[bg] * zc
         l = 24 if c > 1 else 0
         if full:
@@ -101,7 +118,7 @@ class Job:
         self.qm = rng.choice((1, 2, 4, 6, 8))
         self.ea = self.qm * rng.randint(1, 32768 // self.qm)
         self.eb = self.qm * rng.randint(1, 32768 // self.qm)
-        self.ea_count = rng.randint(0, c)
+        self.ea_count = rng.randint(0, sum(self.scheduled))
         self.rv = rng.randint(0, 3)
         self.in_addr = base
         self.out_addr = rng.randrange(0, 1 << 40) << 6
@@ -142,6 +159,8 @@ class Job:
             "TAG": random.getrandbits(8), "ZC": self.zc, "C": self.c, "KP": self.kp, "K": self.k,
             "F": self.k - self.kp, "NCB": self.ncb, "TBS": self.tbs, "EA_COUNT": self.ea_count,
             "EA": self.ea, "EB": self.eb, "QM": self.qm, "RV": self.rv, "COOKIE": random.getrandbits(16),
+            "CBG_EN": 1 if self.cbg else 0, "CBG_MAX": self.cbg[0] if self.cbg else 0,
+            "CBGTI": self.cbg[1] if self.cbg else 0,
         })
 
     def beats(self, rng):
@@ -163,12 +182,12 @@ class Suite:
                         cb_ready=60)
 
     def add(self, bg, zc, c, queue, cycle=0, after=-1, abort=0, error=False, full=False, payload=None,
-            abort_on=-1):
+            abort_on=-1, cbg=None):
         """abort: 1 from reset, before the job starts; 2 after the first header of job abort_on
         (of this job when -1)."""
         slot = next(s for s in range(8) if (queue, s) not in self.used_slots)
         self.used_slots.add((queue, slot))
-        job = Job(self.rng, bg, zc, c, queue, slot, self.next_base, full=full, payload=payload)
+        job = Job(self.rng, bg, zc, c, queue, slot, self.next_base, full=full, payload=payload, cbg=cbg)
         self.next_base += ((job.tbs // 8 + 4095) // 4096 + 1) * 4096
         self.jobs.append(job)
         error_beat = -1
@@ -194,8 +213,16 @@ class Suite:
             for index, job in enumerate(self.jobs):
                 ncols = NCOLS[job.bg]
                 bit_offset = 0
+                # A block that CBGTI leaves out has no code word, and j counts the blocks carried
+                if job.cbg:
+                    mask = sum(1 << r for r in range(job.c) if job.scheduled[r])
+                    out.write(f"SCHED {index} {mask:x}\n")
+                j = 0
                 for r in range(job.c):
-                    e = job.ea if r < job.ea_count else job.eb
+                    if not job.scheduled[r]:
+                        continue
+                    e = job.ea if j < job.ea_count else job.eb
+                    j += 1
                     out.write(f"CB {index} {r} {e} {bit_offset} {ncols} {job.tb_crc:06x}\n")
                     for col in range(ncols):
                         out.write(f"{job.codewords[r][col]:096x}\n")
@@ -274,6 +301,19 @@ def build(name, seed):
         suite.add(1, 128, 3, 2, error=True)
         suite.add(2, 64, 1, 3, cycle=10)
         suite.add(1, 16, 1, 1, cycle=20, error=True)
+    elif name == "enc_cbg":
+        # Code-block groups (review row DR21): with C = 4 and N = 4, CBGTI 0b1001 leaves blocks 1
+        # and 2 out, and 0b0001 all but block 0, so that job ends at a block it does not send.
+        # Then groups of two sizes (C = 7, N = 4: 2, 2, 2, 1), N above C, and a queue-0 CBG job
+        # that preempts a CBG job of queue 3 whose later blocks are left out.
+        suite.add(2, 16, 4, 2, cbg=(4, 0b1001))
+        suite.add(2, 16, 4, 2, cbg=(4, 0b0001), cycle=10)
+        suite.add(1, 24, 7, 5, cbg=(4, 0b0110), cycle=20)
+        suite.add(2, 32, 5, 6, cbg=(8, 0b10100), cycle=30)
+        suite.add(1, 16, 3, 1, cbg=(2, 0b01), cycle=40)
+        long_job = suite.add(1, 64, 9, 3, cbg=(6, 0b100011), cycle=1500)
+        urgent = suite.add(2, 24, 4, 0, cbg=(2, 0b10), after=long_job, cycle=900)
+        suite.orders.append((urgent, long_job))
     elif name == "enc_rate":
         suite.cfg = dict(lat_min=4, lat_max=8, rdreq_ready=100, beat_gap=0, free_min=0, free_max=0,
                          cb_ready=100)

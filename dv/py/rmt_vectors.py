@@ -23,8 +23,13 @@ ST_IN_RD_ERR = 6
 
 
 class Job:
-    def __init__(self, rng, job, bg, zc, kp, ncb, c, energies, qm, rv, tb_crc=None, in_rd_err=0):
+    def __init__(self, rng, job, bg, zc, kp, ncb, c, energies, qm, rv, tb_crc=None, in_rd_err=0,
+                 carried=None):
         self.job = job
+        # Blocks that the job writes. The encoder sends no code word for the others, whose E is 0,
+        # so the blocks written are packed with no gap.
+        self.carried = carried if carried is not None else [True] * c
+        energies = [e if self.carried[r] else 0 for r, e in enumerate(energies)]
         self.bg = bg
         self.zc = zc
         self.kb = 22 if bg == 1 else 10
@@ -40,7 +45,7 @@ class Job:
         self.tb_crc = int(rng.integers(0, 1 << 24)) if tb_crc is None else tb_crc
         self.in_rd_err = in_rd_err
         self.words = [self.codeword(rng) for _ in range(c)]
-        self.outputs = [self.rate_match(r) for r in range(c)]
+        self.outputs = [self.rate_match(r) if self.carried[r] else np.zeros(0, int) for r in range(c)]
         self.offsets = list(np.cumsum([0] + energies[:-1]))
         self.aborted_at = None
 
@@ -74,6 +79,7 @@ class Job:
     def expected(self):
         blocks = self.c if self.aborted_at is None else self.aborted_at
         bits = np.concatenate(self.outputs[:blocks]) if blocks else np.zeros(0, int)
+        written = sum(self.carried[:blocks])
         status = ST_OK
         if self.aborted_at is not None:
             status = ST_ABORTED
@@ -83,19 +89,21 @@ class Job:
             return status, 0, 0, 0, 0, b""
         padded = np.concatenate([bits, np.zeros((-len(bits)) % 8, int)])
         data = np.packbits(padded.reshape(-1, 8)[:, ::-1], axis=1).flatten().tobytes()
-        return status, self.c, blocks, self.tb_crc, self.in_rd_err, data
+        return status, self.c, written, self.tb_crc, self.in_rd_err, data
 
 
-def block_line(job, r, skip=False):
-    last = skip or r == job.c - 1
+def block_line(job, r, skip=False, end=False):
+    """A header; skip ends the job as aborted, end (skip field 2) at its last block, which it does
+    not write, with the bit offset after the blocks written."""
+    last = skip or end or r == job.c - 1
     fields = [
         job.job, r, int(r == 0), int(last), job.bg - 1, job.zc, job.kp, job.k, job.ncb,
         job.energies[r] if not skip else 0, job.qm, job.rv
     ]
     line = "B " + " ".join(str(int(v)) for v in fields)
-    line += f" {job.out_addr:x} {job.offsets[r] if not skip else 0} {int(skip)} {job.c}"
+    line += f" {job.out_addr:x} {job.offsets[r] if not skip else 0} {2 if end else int(skip)} {job.c}"
     line += f" {job.tb_crc:x} {job.in_rd_err}\n"
-    if skip:
+    if skip or end:
         return line
     word = job.words[r]
     for col in range(COLUMNS):
@@ -205,7 +213,24 @@ def suite_rate(rng):
     return [(one, [0]), (four, [0, 1, 2, 3])]
 
 
+def suite_cbg(rng):
+    # Code-block groups: job a writes blocks 0 and 3 of four (review row DR21), job b only block 0,
+    # so it ends at block 3 without a code word and writes its tail beat there. Job p of queue 3
+    # writes blocks 0 and 2 of four and is preempted after block 0 by job q of queue 0, whose first
+    # block written is its block 1.
+    a = Job(rng, 2 * 8 + 1, 2, 16, pick_kp(rng, 16, 2, 4), max_ncb(2, 16), 4,
+            split_e(rng, 2, 4, 4 * 301), 2, 0, carried=[True, False, False, True])
+    b = Job(rng, 2 * 8 + 2, 1, 24, pick_kp(rng, 24, 1, 4), max_ncb(1, 24), 4,
+            split_e(rng, 4, 4, 4 * 203), 4, 2, carried=[True, False, False, False])
+    p = Job(rng, 3 * 8 + 4, 1, 32, pick_kp(rng, 32, 1, 4), max_ncb(1, 32), 4,
+            split_e(rng, 6, 4, 4 * 157), 6, 1, carried=[True, False, True, False])
+    q = Job(rng, 0 * 8 + 3, 2, 24, pick_kp(rng, 24, 2, 3), max_ncb(2, 24), 3,
+            split_e(rng, 1, 3, 3 * 499), 1, 3, carried=[False, True, True])
+    return [(a, [0, 3]), (b, [0, "end"]), (p, [0]), (q, [1, 2]), (p, [2, "end"])]
+
+
 SUITES = {
+    "rmt_cbg": suite_cbg,
     "rmt_qm": suite_qm,
     "rmt_lbrm": suite_lbrm,
     "rmt_small": suite_small,
@@ -240,6 +265,8 @@ def main():
             for r in blocks:
                 if r == "skip":
                     out.write(block_line(job, job.aborted_at, skip=True))
+                elif r == "end":
+                    out.write(block_line(job, job.c - 1, end=True))
                 else:
                     out.write(block_line(job, r))
         out.write("X\n")

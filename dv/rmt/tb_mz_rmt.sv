@@ -23,6 +23,7 @@ module tb_mz_rmt;
     longint unsigned out_addr;
     int unsigned bit_offset;
     bit          skip;
+    bit          end_ok;  // with skip: the job ends normally
     int unsigned num_cb;
     int unsigned tb_crc;
     bit          in_rd_err;
@@ -92,6 +93,7 @@ module tb_mz_rmt;
       .mz_enc_cb_out_addr_i  (cb.out_addr),
       .mz_enc_cb_bit_offset_i(cb.bit_offset),
       .mz_enc_cb_skip_i      (cb.skip),
+      .mz_enc_cb_end_i       (cb.end_ok),
       .mz_enc_cb_num_cb_i    (cb.num_cb[7:0]),
       .mz_enc_cb_tb_crc_i    (cb.tb_crc[23:0]),
       .mz_enc_cb_in_rd_err_i (cb.in_rd_err),
@@ -184,7 +186,8 @@ module tb_mz_rmt;
         block.first     = first[0];
         block.last      = last[0];
         block.bg        = bg[0];
-        block.skip      = skip[0];
+        block.skip      = (skip != 0);
+        block.end_ok    = (skip == 2);  // 2: a CBG job's last block, not scheduled, ends the job
         block.in_rd_err = in_rd_err[0];
         if (!block.skip) begin
           for (int col = 0; col < COLUMNS; col++) begin

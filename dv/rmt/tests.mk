@@ -1,5 +1,5 @@
 # Suites of dv/py/rmt_vectors.py, each run on tb_mz_rmt with its own vector file
-RMT_SUITES := rmt_qm rmt_lbrm rmt_small rmt_preempt rmt_rate
+RMT_SUITES := rmt_qm rmt_lbrm rmt_small rmt_preempt rmt_rate rmt_cbg
 RMT_VECTORS := $(BUILD)/vectors/rmt_seed$(SEED)
 
 define RMT_TEST

@@ -53,6 +53,7 @@ module mz_enc #(
     output wire [63:0] mz_enc_cb_out_addr_o,
     output wire [31:0] mz_enc_cb_bit_offset_o,
     output wire        mz_enc_cb_skip_o,
+    output wire        mz_enc_cb_end_o,
     output wire [ 7:0] mz_enc_cb_num_cb_o,
     output wire [23:0] mz_enc_cb_tb_crc_o,
     output wire        mz_enc_cb_in_rd_err_o,
@@ -72,6 +73,7 @@ module mz_enc #(
   wire        cmd_first;
   wire        cmd_last;
   wire        cmd_slot;
+  wire        cmd_nosched;
   wire        cmd_bg;
   wire [ 8:0] cmd_zc;
   wire [15:0] cmd_kp;
@@ -116,6 +118,7 @@ module mz_enc #(
       .mz_enc_cmd_first_o      (cmd_first),
       .mz_enc_cmd_last_o       (cmd_last),
       .mz_enc_cmd_slot_o       (cmd_slot),
+      .mz_enc_cmd_nosched_o    (cmd_nosched),
       .mz_enc_cmd_bg_o         (cmd_bg),
       .mz_enc_cmd_zc_o         (cmd_zc),
       .mz_enc_cmd_kp_o         (cmd_kp),
@@ -188,6 +191,8 @@ module mz_enc #(
   wire             meta_valid;
   wire             meta_ready;
   wire             meta_skip;
+  wire             meta_end;
+  wire             meta_quiet;
   wire             meta_bank;
   wire [      5:0] meta_job;
   wire [      7:0] meta_cb;
@@ -222,6 +227,7 @@ module mz_enc #(
       .mz_enc_cmd_first_i      (cmd_first),
       .mz_enc_cmd_last_i       (cmd_last),
       .mz_enc_cmd_slot_i       (cmd_slot),
+      .mz_enc_cmd_nosched_i    (cmd_nosched),
       .mz_enc_cmd_bg_i         (cmd_bg),
       .mz_enc_cmd_zc_i         (cmd_zc),
       .mz_enc_cmd_kp_i         (cmd_kp),
@@ -260,6 +266,8 @@ module mz_enc #(
       .mz_enc_meta_valid_o     (meta_valid),
       .mz_enc_meta_ready_i     (meta_ready),
       .mz_enc_meta_skip_o      (meta_skip),
+      .mz_enc_meta_end_o       (meta_end),
+      .mz_enc_meta_quiet_o     (meta_quiet),
       .mz_enc_meta_bank_o      (meta_bank),
       .mz_enc_meta_job_o       (meta_job),
       .mz_enc_meta_cb_o        (meta_cb),
@@ -292,6 +300,8 @@ module mz_enc #(
       .mz_enc_meta_valid_i     (meta_valid),
       .mz_enc_meta_ready_o     (meta_ready),
       .mz_enc_meta_skip_i      (meta_skip),
+      .mz_enc_meta_end_i       (meta_end),
+      .mz_enc_meta_quiet_i     (meta_quiet),
       .mz_enc_meta_bank_i      (meta_bank),
       .mz_enc_meta_job_i       (meta_job),
       .mz_enc_meta_cb_i        (meta_cb),
@@ -341,6 +351,7 @@ module mz_enc #(
       .mz_enc_cb_out_addr_o    (mz_enc_cb_out_addr_o),
       .mz_enc_cb_bit_offset_o  (mz_enc_cb_bit_offset_o),
       .mz_enc_cb_skip_o        (mz_enc_cb_skip_o),
+      .mz_enc_cb_end_o         (mz_enc_cb_end_o),
       .mz_enc_cb_num_cb_o      (mz_enc_cb_num_cb_o),
       .mz_enc_cb_tb_crc_o      (mz_enc_cb_tb_crc_o),
       .mz_enc_cb_in_rd_err_o   (mz_enc_cb_in_rd_err_o),

@@ -20,6 +20,7 @@ module mz_enc_checker (
     input logic         cb_ready,
     input logic         cb_buf,
     input logic         cb_skip,
+    input logic         cb_end,
     input logic         cb_first,
     input logic         cb_last,
     input logic         cb_bg,
@@ -34,7 +35,7 @@ module mz_enc_checker (
     input logic [  5:0] running_job,
     input logic [  2:0] flight_count,
     input logic         load_take,
-    input logic [224:0] load_cmd,
+    input logic [225:0] load_cmd,
     input logic         desc_read,
     input logic [  5:0] desc_job,
     input logic         job_start,
@@ -91,8 +92,9 @@ module mz_enc_checker (
   assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 3'd4)
   else mz_check_pkg::fail("enc: a_flight_bound");
 
-  // From a queue-0 job event to the first block of that job, the loader begins at most one block
-  // of queues 1 to 7, of the job in slot 0 or of the one before it, whose blocks overlap. An abort
+  // From a queue-0 job event to the first block of that job, the loader begins at most one
+  // scheduled block of queues 1 to 7, of the job in slot 0 or of the one before it, whose blocks
+  // overlap. A block that CBGTI leaves out passes for the CRCs alone and is not counted. An abort
   // of either job ends the count, since an aborted job ends by its own rule below.
   logic       watch_q;
   logic [5:0] watch_running_q;
@@ -107,6 +109,7 @@ module mz_enc_checker (
   localparam int C_CB = 206;
   localparam int C_JOB = 214;
   localparam int C_SKIP = 220;
+  localparam int C_NOSCHED = 225;
 
   assign load_skip = load_cmd[C_SKIP];
   assign load_slot = load_cmd[C_SLOT];
@@ -130,7 +133,8 @@ module mz_enc_checker (
       end
     end else if (watch_end) begin
       watch_q <= 1'b0;
-    end else if (load_take && !load_skip && !load_slot && (watch_begun_q != 3'd7)) begin
+    end else if (load_take && !load_skip && !load_slot && !load_cmd[C_NOSCHED] &&
+                 (watch_begun_q != 3'd7)) begin
       watch_begun_q <= watch_begun_q + 3'd1;
     end
   end
@@ -176,7 +180,7 @@ module mz_enc_checker (
 
   a_abort_skip_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_fire && cb_skip |-> hdr_cb == begun_q[hdr_job])
+      hdr_fire && cb_skip && !cb_end |-> hdr_cb == begun_q[hdr_job])
   else mz_check_pkg::fail("enc: a_abort_skip_boundary");
 
   // OVERLAP
@@ -216,6 +220,12 @@ module mz_enc_checker (
   a_skip_ends_job :
   assert property (@(posedge clk) disable iff (!rst_n) cb_valid && cb_skip |-> cb_last)
   else mz_check_pkg::fail("enc: a_skip_ends_job");
+
+  // A job ends without a code word and not aborted only at its last block, which it has begun
+  a_end_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cb_valid && cb_end |-> cb_skip && (hdr_cb + 8'd1 == begun_q[hdr_job]))
+  else mz_check_pkg::fail("enc: a_end_at_last");
 
   // CODE-WORD BUFFERS
   a_write_free :
@@ -324,6 +334,7 @@ bind mz_enc mz_enc_checker u_enc_checker (
     .cb_ready(mz_rmt_cb_ready_i),
     .cb_buf(mz_enc_cb_buf_o),
     .cb_skip(mz_enc_cb_skip_o),
+    .cb_end(mz_enc_cb_end_o),
     .cb_first(mz_enc_cb_first_o),
     .cb_last(mz_enc_cb_last_o),
     .cb_bg(mz_enc_cb_bg_o),

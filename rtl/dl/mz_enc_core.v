@@ -9,6 +9,8 @@ module mz_enc_core #(
     input  wire        mz_enc_meta_valid_i,
     output wire        mz_enc_meta_ready_o,
     input  wire        mz_enc_meta_skip_i,
+    input  wire        mz_enc_meta_end_i,
+    input  wire        mz_enc_meta_quiet_i,
     input  wire        mz_enc_meta_bank_i,
     input  wire [ 5:0] mz_enc_meta_job_i,
     input  wire [ 7:0] mz_enc_meta_cb_i,
@@ -64,6 +66,7 @@ module mz_enc_core #(
     output wire [63:0] mz_enc_cb_out_addr_o,
     output wire [31:0] mz_enc_cb_bit_offset_o,
     output wire        mz_enc_cb_skip_o,
+    output wire        mz_enc_cb_end_o,
     output wire [ 7:0] mz_enc_cb_num_cb_o,
     output wire [23:0] mz_enc_cb_tb_crc_o,
     output wire        mz_enc_cb_in_rd_err_o,
@@ -79,7 +82,7 @@ module mz_enc_core #(
   localparam integer PASS_W = (MAX_PASSES == 4) ? 2 : (MAX_PASSES == 2) ? 1 : 0;
   localparam integer ADDR_W = 6 + PASS_W;  // bank, column, pass
   localparam integer DEPTH = 64 * MAX_PASSES;
-  localparam integer META_W = 227;
+  localparam integer META_W = 229;
   // Field positions of a meta word
   localparam integer M_RD_ERR = 0;
   localparam integer M_TB_CRC = 1;
@@ -100,9 +103,13 @@ module mz_enc_core #(
   localparam integer M_JOB = 219;
   localparam integer M_BANK = 225;
   localparam integer M_SKIP = 226;
+  localparam integer M_END = 227;
+  localparam integer M_QUIET = 228;
 
   // META FIFO
   wire [META_W-1:0] meta_push = {
+    mz_enc_meta_quiet_i,
+    mz_enc_meta_end_i,
     mz_enc_meta_skip_i,
     mz_enc_meta_bank_i,
     mz_enc_meta_job_i,
@@ -144,6 +151,8 @@ module mz_enc_core #(
   );
 
   wire           meta_skip = meta[M_SKIP];
+  wire           meta_end = meta[M_END];
+  wire           meta_quiet = meta[M_QUIET];  // a block not scheduled: its read error, no header
   wire           meta_bank = meta[M_BANK];
   wire    [ 5:0] meta_job = meta[M_JOB+:6];
   wire    [ 7:0] meta_cb = meta[M_CB+:8];
@@ -198,7 +207,8 @@ module mz_enc_core #(
   wire       seq_busy;
   wire       hdr_free = !hdr_valid_q || mz_rmt_cb_ready_i;
   wire       start = (state_q == ST_IDLE) && meta_valid && !meta_skip && mz_rmt_cw_free_i[buf_q];
-  wire       skip_out = (state_q == ST_IDLE) && meta_valid && meta_skip && hdr_free;
+  wire       skip_out = (state_q == ST_IDLE) && meta_valid && meta_skip && (hdr_free || meta_quiet);
+  wire       quiet_out = skip_out && meta_quiet;
   wire       block_out = (state_q == ST_DONE) && hdr_free;
 
   assign meta_pop = skip_out || block_out;
@@ -512,6 +522,7 @@ module mz_enc_core #(
   reg  [63:0] hdr_out_addr_q;
   reg  [31:0] hdr_bit_offset_q;
   reg         hdr_skip_q;
+  reg         hdr_end_q;
   reg  [ 7:0] hdr_num_cb_q;
   reg  [23:0] hdr_tb_crc_q;
   reg         hdr_in_rd_err_q;
@@ -522,8 +533,10 @@ module mz_enc_core #(
       rd_err_seen_q <= 64'd0;
     end else begin
       if (meta_pop) begin
-        hdr_valid_q <= 1'b1;
         rd_err_seen_q[meta_job] <= rd_err_out;
+      end
+      if (meta_pop && !quiet_out) begin
+        hdr_valid_q <= 1'b1;
       end else if (mz_rmt_cb_ready_i) begin
         hdr_valid_q <= 1'b0;
       end
@@ -531,7 +544,7 @@ module mz_enc_core #(
   end
 
   always @(posedge clk) begin
-    if (meta_pop) begin
+    if (meta_pop && !quiet_out) begin
       hdr_buf_q        <= skip_out ? 1'b0 : buf_q;
       hdr_job_q        <= meta_job;
       hdr_cb_q         <= meta_cb;
@@ -548,6 +561,7 @@ module mz_enc_core #(
       hdr_out_addr_q   <= meta_out_addr;
       hdr_bit_offset_q <= meta_bit_offset;
       hdr_skip_q       <= meta_skip;
+      hdr_end_q        <= meta_end;
       hdr_num_cb_q     <= meta_num_cb;
       hdr_tb_crc_q     <= meta_tb_crc;
       hdr_in_rd_err_q  <= rd_err_out;
@@ -571,6 +585,7 @@ module mz_enc_core #(
   assign mz_enc_cb_out_addr_o = hdr_out_addr_q;
   assign mz_enc_cb_bit_offset_o = hdr_bit_offset_q;
   assign mz_enc_cb_skip_o = hdr_skip_q;
+  assign mz_enc_cb_end_o = hdr_end_q;
   assign mz_enc_cb_num_cb_o = hdr_num_cb_q;
   assign mz_enc_cb_tb_crc_o = hdr_tb_crc_q;
   assign mz_enc_cb_in_rd_err_o = hdr_in_rd_err_q;

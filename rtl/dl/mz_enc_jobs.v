@@ -22,6 +22,7 @@ module mz_enc_jobs (
     output reg         mz_enc_cmd_first_o,
     output reg         mz_enc_cmd_last_o,
     output reg         mz_enc_cmd_slot_o,        // 1 for a queue-0 job
+    output reg         mz_enc_cmd_nosched_o,     // not scheduled by CBGTI: for the CRCs alone
     output reg         mz_enc_cmd_bg_o,
     output reg  [ 8:0] mz_enc_cmd_zc_o,
     output reg  [15:0] mz_enc_cmd_kp_o,
@@ -75,7 +76,10 @@ module mz_enc_jobs (
   localparam integer F_OUT_ADDR = 113;
   localparam integer F_IN_ADDR = 177;
   localparam integer F_TB_BYTES = 241;
-  localparam integer DESC_W = 262;
+  localparam integer F_CBG_EN = 262;
+  localparam integer F_CBG_MAX = 263;
+  localparam integer F_CBGTI = 267;
+  localparam integer DESC_W = 275;
 
   // JOB RAM
   // Only the fields an encode job uses are kept, at the job id.
@@ -83,6 +87,9 @@ module mz_enc_jobs (
       (mz_jfe_job_desc_i[MZ_D_OP+:2] == MZ_OP_ENCODE);
   wire tbs_big = (mz_jfe_job_desc_i[MZ_D_TBS+:24] > 24'd3824);
   wire [DESC_W-1:0] desc_in = {
+    mz_jfe_job_desc_i[MZ_D_CBGTI+:8],
+    mz_jfe_job_desc_i[MZ_D_CBG_MAX+:4],
+    mz_jfe_job_desc_i[MZ_D_CBG_EN],
     mz_jfe_job_desc_i[MZ_D_TBS+3+:21],
     mz_jfe_job_desc_i[MZ_D_IN_ADDR+:64],
     mz_jfe_job_desc_i[MZ_D_OUT_ADDR+:64],
@@ -181,18 +188,27 @@ module mz_enc_jobs (
 
   // RUNNING JOBS
   // Slot 0 holds the running or preempted job of queues 1 to 7, slot 1 the queue-0 job.
-  localparam [1:0] SC_PICK = 2'd0;
-  localparam [1:0] SC_READ = 2'd1;
-  localparam [1:0] SC_LOAD = 2'd2;
-  localparam [1:0] SC_EMIT = 2'd3;
+  localparam [2:0] SC_PICK = 3'd0;
+  localparam [2:0] SC_READ = 3'd1;
+  localparam [2:0] SC_LOAD = 3'd2;
+  localparam [2:0] SC_EMIT = 3'd3;
+  localparam [2:0] SC_DIV = 3'd4;  // K2 = floor(C / M) at the start of a CBG job
 
-  reg [1:0] state_q;
+  reg [2:0] state_q;
   reg [1:0] active_q;
   reg [5:0] slot_job_q[0:1];
   reg [7:0] slot_cb_q[0:1];
   reg [23:0] slot_byte_q[0:1];
   reg [31:0] slot_bit_q[0:1];
   reg [24:0] slot_left_q[0:1];
+  // Code-block groups: the group of the next block, its index in the group, and the blocks
+  // scheduled before it (j). A job has M = min(CBG_MAX, C) groups, the first M1 = C - M K2 of
+  // K2 + 1 blocks and the rest of K2 (TS 38.214 section 5.1.7.1).
+  reg [2:0] slot_grp_q[0:1];
+  reg [7:0] slot_ingrp_q[0:1];
+  reg [7:0] slot_sched_q[0:1];
+  reg [7:0] slot_k2_q[0:1];
+  reg [2:0] slot_m1_q[0:1];
   reg sel_q;
   reg bit_update_q;
   reg loaded_q;
@@ -200,6 +216,9 @@ module mz_enc_jobs (
 
   // Position of the block in the command register
   reg [24:0] cmd_left_q;
+  reg [2:0] cmd_grp_q;
+  reg [7:0] cmd_ingrp_q;
+  reg [7:0] cmd_sched_q;
 
   // Descriptor of the selected job
   reg [63:0] in_addr_q;
@@ -217,6 +236,20 @@ module mz_enc_jobs (
   reg [3:0] qm_q;
   reg [1:0] rv_q;
   reg [10:0] seg_bytes_q;
+  reg cbg_en_q;
+  reg [7:0] cbgti_q;
+
+  // K2 by shift and subtract, one quotient bit a cycle, with M1 the remainder
+  reg [3:0] div_n_q;  // M, 1 to 8
+  reg [7:0] div_c_q;
+  reg [2:0] div_rem_q;  // below N
+  reg [7:1] div_quot_q;  // bit 0 is taken straight into K2
+  reg [2:0] div_step_q;
+  wire [3:0] div_shifted = {div_rem_q, div_c_q[div_step_q]};
+  wire div_take = (div_shifted >= div_n_q);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] div_rem_next = div_take ? (div_shifted - div_n_q) : div_shifted;  // below 8
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A skip reads nothing, and neither does a last block whose payload is all transport-block CRC.
   reg cmd_valid_q;
@@ -241,7 +274,10 @@ module mz_enc_jobs (
   localparam integer P_CB = 81;
   localparam integer P_JOB = 89;
   localparam integer P_SLOT = 95;
-  localparam integer POS_W = 96;
+  localparam integer P_GRP = 96;
+  localparam integer P_INGRP = 99;
+  localparam integer P_SCHED = 107;
+  localparam integer POS_W = 115;
 
   reg [POS_W-1:0] flight_q[0:FLIGHT-1];
   reg [FLIGHT-1:0] dead_q;
@@ -253,6 +289,9 @@ module mz_enc_jobs (
   wire cmd_block = cmd_valid_q && !mz_enc_cmd_skip_o;
   wire cmd_held = cmd_block && !mz_enc_cmd_slot_o && !cmd_dead_q;  // of the job in slot 0
   wire [POS_W-1:0] cmd_pos = {
+    cmd_sched_q,
+    cmd_ingrp_q,
+    cmd_grp_q,
     mz_enc_cmd_slot_o,
     mz_enc_cmd_job_o,
     mz_enc_cmd_cb_o,
@@ -356,6 +395,9 @@ module mz_enc_jobs (
   wire [23:0] resume_byte = resume[P_BYTE+:24];
   wire [24:0] resume_left = resume[P_LEFT+:25];
   wire [31:0] resume_bit = resume[P_BIT+:32];
+  wire [2:0] resume_grp = resume[P_GRP+:3];
+  wire [7:0] resume_ingrp = resume[P_INGRP+:8];
+  wire [7:0] resume_sched = resume[P_SCHED+:8];
 
   // A block in the command register dies with its queue's abort, and keeps that mark until it is
   // pushed, since the abort may fall once the job's skip has gone out. Whether it carries the skip
@@ -458,7 +500,16 @@ module mz_enc_jobs (
   wire [7:0] cb = slot_cb_q[sel_q];
   wire [23:0] byte_offset = slot_byte_q[sel_q];
   wire last = (cb == c_q - 8'd1);
-  wire [15:0] block_e = (cb < ea_count_q) ? ea_q : eb_q;
+  // A block not scheduled writes nothing. A scheduled block of a CBG job takes its E from j, the
+  // blocks scheduled before it, so the blocks written are packed with no gap.
+  wire [2:0] grp = slot_grp_q[sel_q];
+  wire [7:0] ingrp = slot_ingrp_q[sel_q];
+  wire [7:0] sched_before = slot_sched_q[sel_q];
+  wire scheduled = !cbg_en_q || cbgti_q[grp];
+  wire [7:0] e_index = cbg_en_q ? sched_before : cb;
+  wire [15:0] block_e = !scheduled ? 16'd0 : (e_index < ea_count_q) ? ea_q : eb_q;
+  wire [7:0] grp_size = slot_k2_q[sel_q] + {7'd0, (grp < slot_m1_q[sel_q])};
+  wire grp_end = (ingrp + 8'd1 == grp_size);
   // Bytes of the transport block left from this block on, negative once its CRC has begun. A
   // block takes them up to K' - L, and fills the rest with CRC bytes, which can start in a block
   // before the last when K' - L is below L_TB.
@@ -477,6 +528,10 @@ module mz_enc_jobs (
   wire [15:0] load_kp = desc_out[F_KP+:16];
   wire [7:0] load_c = desc_out[F_C+:8];
   wire load_tbs_big = desc_out[F_TBS_BIG];
+  wire load_cbg_en = desc_out[F_CBG_EN];
+  wire [3:0] load_cbg_max = desc_out[F_CBG_MAX+:4];
+  // A CBG job forms K2 and M1 when its first block is loaded, and only then
+  wire load_divide = load_cbg_en && (slot_cb_q[sel_q] == 8'd0);
   // K' is at most 8,448 and K' - L a multiple of 8 by the descriptor checks.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [13:0] load_payload = load_kp[13:0] - ((load_c > 8'd1) ? 14'd24 : 14'd0);
@@ -524,6 +579,9 @@ module mz_enc_jobs (
               slot_cb_q[pick_slot]   <= 8'd0;
               slot_byte_q[pick_slot] <= 24'd0;
               slot_bit_q[pick_slot]  <= 32'd0;
+              slot_grp_q[pick_slot]   <= 3'd0;
+              slot_ingrp_q[pick_slot] <= 8'd0;
+              slot_sched_q[pick_slot] <= 8'd0;
             end
           end
         end
@@ -534,9 +592,16 @@ module mz_enc_jobs (
           if (slot_cb_q[sel_q] == 8'd0) begin
             slot_left_q[sel_q] <= {4'd0, desc_out[F_TB_BYTES+:21]};
           end
-          state_q       <= SC_EMIT;
+          state_q       <= load_divide ? SC_DIV : SC_EMIT;
           loaded_q      <= 1'b1;
           loaded_slot_q <= sel_q;
+        end
+        SC_DIV: begin
+          if (div_step_q == 3'd0) begin
+            slot_k2_q[sel_q] <= {div_quot_q[7:1], div_take};
+            slot_m1_q[sel_q] <= div_rem_next[2:0];
+            state_q          <= SC_EMIT;
+          end
         end
         default: begin
           state_q     <= SC_PICK;
@@ -547,6 +612,11 @@ module mz_enc_jobs (
           slot_cb_q[sel_q]   <= cb + 8'd1;
           slot_byte_q[sel_q] <= byte_offset + {13'd0, seg_bytes_q};
           slot_left_q[sel_q] <= remaining - {14'd0, seg_bytes_q};
+          if (cbg_en_q) begin
+            slot_sched_q[sel_q] <= sched_before + {7'd0, scheduled};
+            slot_grp_q[sel_q]   <= grp + {2'd0, grp_end};
+            slot_ingrp_q[sel_q] <= grp_end ? 8'd0 : ingrp + 8'd1;
+          end
         end
       endcase
 
@@ -561,6 +631,9 @@ module mz_enc_jobs (
         slot_byte_q[0] <= resume_byte;
         slot_left_q[0] <= resume_left;
         slot_bit_q[0]  <= resume_bit;
+        slot_grp_q[0]  <= resume_grp;
+        slot_ingrp_q[0] <= resume_ingrp;
+        slot_sched_q[0] <= resume_sched;
       end
 
       // An aborted job whose skip comes from the loader leaves its slot
@@ -587,6 +660,18 @@ module mz_enc_jobs (
       qm_q        <= desc_out[F_QM+:4];
       rv_q        <= desc_out[F_RV+:2];
       seg_bytes_q <= load_payload[13:3];
+      cbg_en_q    <= load_cbg_en;
+      cbgti_q     <= desc_out[F_CBGTI+:8];
+      div_c_q     <= load_c;
+      div_n_q     <= ({4'd0, load_cbg_max} > load_c) ? load_c[3:0] : load_cbg_max;
+      div_rem_q   <= 3'd0;
+      div_step_q  <= 3'd7;
+    end else if (state_q == SC_DIV) begin
+      div_rem_q  <= div_rem_next[2:0];
+      div_step_q <= div_step_q - 3'd1;
+      if (div_step_q != 3'd0) begin
+        div_quot_q[div_step_q] <= div_take;
+      end
     end
   end
 
@@ -600,6 +685,7 @@ module mz_enc_jobs (
       mz_enc_cmd_first_o      <= (skip_cb == 8'd0);
       mz_enc_cmd_last_o       <= 1'b1;
       mz_enc_cmd_slot_o       <= 1'b0;
+      mz_enc_cmd_nosched_o    <= 1'b0;
       mz_enc_cmd_bg_o         <= 1'b0;
       mz_enc_cmd_zc_o         <= 9'd0;
       mz_enc_cmd_kp_o         <= 16'd0;
@@ -628,6 +714,7 @@ module mz_enc_jobs (
       mz_enc_cmd_first_o      <= (cb == 8'd0);
       mz_enc_cmd_last_o       <= last;
       mz_enc_cmd_slot_o       <= sel_q;
+      mz_enc_cmd_nosched_o    <= !scheduled;
       mz_enc_cmd_bg_o         <= bg_q;
       mz_enc_cmd_zc_o         <= zc_q;
       mz_enc_cmd_kp_o         <= kp_q;
@@ -653,7 +740,10 @@ module mz_enc_jobs (
 
   always @(posedge clk) begin
     if (emit) begin
-      cmd_left_q <= remaining;
+      cmd_left_q  <= remaining;
+      cmd_grp_q   <= grp;
+      cmd_ingrp_q <= ingrp;
+      cmd_sched_q <= sched_before;
     end
   end
 

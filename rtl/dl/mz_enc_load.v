@@ -14,6 +14,7 @@ module mz_enc_load #(
     input  wire        mz_enc_cmd_first_i,
     input  wire        mz_enc_cmd_last_i,
     input  wire        mz_enc_cmd_slot_i,
+    input  wire        mz_enc_cmd_nosched_i,
     input  wire        mz_enc_cmd_bg_i,
     input  wire [ 8:0] mz_enc_cmd_zc_i,
     input  wire [15:0] mz_enc_cmd_kp_i,
@@ -62,7 +63,9 @@ module mz_enc_load #(
     // BLOCKS TO THE CORE
     output wire        mz_enc_meta_valid_o,
     input  wire        mz_enc_meta_ready_i,
-    output wire        mz_enc_meta_skip_o,
+    output wire        mz_enc_meta_skip_o,       // no code word
+    output wire        mz_enc_meta_end_o,        // with skip: the job ends here, not aborted
+    output wire        mz_enc_meta_quiet_o,      // with skip: no header, the read error only
     output wire        mz_enc_meta_bank_o,
     output wire [ 5:0] mz_enc_meta_job_o,
     output wire [ 7:0] mz_enc_meta_cb_o,
@@ -85,11 +88,12 @@ module mz_enc_load #(
     output wire mz_enc_load_idle_o
 );
 
-  localparam integer CMD_W = 225;
+  localparam integer CMD_W = 226;
   localparam integer QUARTER = 128;
 
   // COMMAND FIFO
   wire [CMD_W-1:0] cmd_push = {
+    mz_enc_cmd_nosched_i,
     mz_enc_cmd_crc_bytes_i,
     mz_enc_cmd_crc_start_i,
     mz_enc_cmd_skip_i,
@@ -158,11 +162,13 @@ module mz_enc_load #(
   localparam integer C_SKIP = 220;
   localparam integer C_CRC_START = 221;
   localparam integer C_CRC_BYTES = 223;
+  localparam integer C_NOSCHED = 225;
   localparam [4:0] BG1_KB = 5'd22;
   localparam [4:0] BG2_KB = 5'd10;
 
   wire cmd_skip = cmd[C_SKIP];
   wire cmd_slot = cmd[C_SLOT];
+  wire cmd_nosched = cmd[C_NOSCHED];
   wire [2:0] cmd_queue = cmd[C_JOB+3+:3];
   wire [8:0] cmd_zc = cmd[C_ZC+:9];
   wire [5:0] cmd_start_byte = cmd[C_START_BYTE+:6];
@@ -207,6 +213,7 @@ module mz_enc_load #(
   wire cur_first = cur_q[C_FIRST];
   wire cur_last = cur_q[C_LAST];
   wire cur_slot = cur_q[C_SLOT];
+  wire cur_nosched = cur_q[C_NOSCHED];
   wire cur_bg = cur_q[C_BG];
   wire [8:0] cur_zc = cur_q[C_ZC+:9];
   wire cur_tb_crc24 = cur_q[C_TB_CRC24];
@@ -217,9 +224,11 @@ module mz_enc_load #(
 
   // Nothing is taken in the cycle in which the scheduler marks the blocks of slot 0, so the marks
   // cover the whole FIFO. A block of queues 1 to 7 waits while the core holds one that has written
-  // no column, so a queue-0 job finds at most one such block ahead of it that it cannot drop.
+  // no column, so a queue-0 job finds at most one such block ahead of it that it cannot drop. A
+  // block that is not scheduled only passes its bytes into the CRCs: it takes no bank and never
+  // waits for a column.
   wire cmd_take = (state_q == LD_IDLE) && cmd_valid && !mz_enc_hold_i && (cmd_skip || cmd_drop ||
-      (!cmd_aborted && !full_q[bank_q] && (cmd_slot || !mz_enc_core_held_i)));
+      (!cmd_aborted && (cmd_nosched || (!full_q[bank_q] && (cmd_slot || !mz_enc_core_held_i)))));
   wire block_take = cmd_take && !cmd_skip && !cmd_drop;
 
   assign mz_enc_load_pop_o = cmd_take && !cmd_skip;
@@ -385,13 +394,13 @@ module mz_enc_load #(
       .mz_enc_pack_words_o      (words),
       .mz_enc_pack_free_o       (word_free),
       .mz_enc_pack_wr_valid_o   (word_valid),
-      .mz_enc_pack_wr_ready_i   (mz_enc_load_wr_ready_i),
+      .mz_enc_pack_wr_ready_i   (mz_enc_load_wr_ready_i || cur_nosched),
       .mz_enc_pack_wr_col_o     (mz_enc_load_wr_col_o),
       .mz_enc_pack_wr_pass_o    (mz_enc_load_wr_pass_o),
       .mz_enc_pack_wr_data_o    (mz_enc_load_wr_data_o)
   );
 
-  assign mz_enc_load_wr_valid_o = word_valid;
+  assign mz_enc_load_wr_valid_o = word_valid && !cur_nosched;
   assign mz_enc_load_wr_bank_o  = bank_q;
 
   // BLOCK SEQUENCE
@@ -438,7 +447,8 @@ module mz_enc_load #(
         end
         LD_PAYLOAD: begin
           if (payload_done) begin
-            state_q <= (cur_crc_bytes != 2'd0) ? LD_TB_CRC : cur_cb_crc ? LD_CB_CRC : LD_FILL;
+            state_q <= (cur_crc_bytes != 2'd0) ? LD_TB_CRC : cur_nosched ? LD_META :
+                cur_cb_crc ? LD_CB_CRC : LD_FILL;
           end
         end
         LD_TB_CRC: begin
@@ -446,7 +456,7 @@ module mz_enc_load #(
             if (cur_last) begin
               tb_crc_q <= cur_tb_crc24 ? tb_crc : {8'd0, tb_crc[15:0]};
             end
-            state_q <= cur_cb_crc ? LD_CB_CRC : LD_FILL;
+            state_q <= cur_nosched ? LD_META : cur_cb_crc ? LD_CB_CRC : LD_FILL;
           end
         end
         LD_CB_CRC: begin
@@ -467,7 +477,7 @@ module mz_enc_load #(
         default: begin
           if (meta_fire) begin
             state_q <= LD_IDLE;
-            if (!cur_skip) begin
+            if (!cur_skip && !cur_nosched) begin
               full_q[bank_q] <= 1'b1;
               bank_q         <= !bank_q;
             end
@@ -493,7 +503,9 @@ module mz_enc_load #(
 
   // BLOCKS TO THE CORE
   assign mz_enc_meta_valid_o      = (state_q == LD_META) && !word_valid;
-  assign mz_enc_meta_skip_o       = cur_skip;
+  assign mz_enc_meta_skip_o       = cur_skip || cur_nosched;
+  assign mz_enc_meta_end_o        = cur_nosched && cur_last;
+  assign mz_enc_meta_quiet_o      = cur_nosched && !cur_last;
   assign mz_enc_meta_bank_o       = bank_q;
   assign mz_enc_meta_job_o        = cur_q[C_JOB+:6];
   assign mz_enc_meta_cb_o         = cur_q[C_CB+:8];

@@ -29,6 +29,7 @@ module mz_rmt (
     input  wire [63:0] mz_enc_cb_out_addr_i,
     input  wire [31:0] mz_enc_cb_bit_offset_i,
     input  wire        mz_enc_cb_skip_i,
+    input  wire        mz_enc_cb_end_i,   // with skip: the job ends normally, its last block unsent
     input  wire [ 7:0] mz_enc_cb_num_cb_i,
     input  wire [23:0] mz_enc_cb_tb_crc_i,
     input  wire        mz_enc_cb_in_rd_err_i,
@@ -83,6 +84,7 @@ module mz_rmt (
   reg  [63:0] in_out_addr_q;
   reg  [31:0] in_bit_offset_q;
   reg         in_skip_q;
+  reg         in_end_q;
   reg  [ 7:0] in_num_cb_q;
   reg  [23:0] in_tb_crc_q;
   reg         in_rd_err_q;
@@ -155,6 +157,7 @@ module mz_rmt (
 
   // TRANSPOSER BUFFER PARAMETERS
   reg            blk_skip_q [0:1];
+  reg            blk_end_q [0:1];
   reg     [ 5:0] blk_job_q [0:1];
   reg            blk_first_q [0:1];
   reg            blk_last_q [0:1];
@@ -192,6 +195,7 @@ module mz_rmt (
       in_out_addr_q   <= 64'd0;
       in_bit_offset_q <= 32'd0;
       in_skip_q       <= 1'b0;
+      in_end_q        <= 1'b0;
       in_num_cb_q     <= 8'd0;
       in_tb_crc_q     <= 24'd0;
       in_rd_err_q     <= 1'b0;
@@ -209,6 +213,7 @@ module mz_rmt (
       walk_tbuf_q     <= 1'b0;
       for (index = 0; index < 2; index = index + 1) begin
         blk_skip_q[index]       <= 1'b0;
+        blk_end_q[index]        <= 1'b0;
         blk_job_q[index]        <= 6'd0;
         blk_first_q[index]      <= 1'b0;
         blk_last_q[index]       <= 1'b0;
@@ -242,6 +247,7 @@ module mz_rmt (
         in_out_addr_q   <= mz_enc_cb_out_addr_i;
         in_bit_offset_q <= mz_enc_cb_bit_offset_i;
         in_skip_q       <= mz_enc_cb_skip_i;
+        in_end_q        <= mz_enc_cb_end_i;
         in_num_cb_q     <= mz_enc_cb_num_cb_i;
         in_tb_crc_q     <= mz_enc_cb_tb_crc_i;
         in_rd_err_q     <= mz_enc_cb_in_rd_err_i;
@@ -294,6 +300,7 @@ module mz_rmt (
         walk_buf_q               <= in_buf_q;
         walk_tbuf_q              <= wbuf_q;
         blk_skip_q[wbuf_q]       <= in_skip_q;
+        blk_end_q[wbuf_q]        <= in_end_q;
         blk_job_q[wbuf_q]        <= in_job_q;
         blk_first_q[wbuf_q]      <= in_first_q;
         blk_last_q[wbuf_q]       <= in_last_q;
@@ -408,6 +415,7 @@ module mz_rmt (
       .mz_rmt_out_blk_release_o   (blk_release),
       .mz_rmt_out_blk_tbuf_i      (rbuf_q),
       .mz_rmt_out_blk_skip_i      (blk_skip_q[rbuf_q]),
+      .mz_rmt_out_blk_end_i       (blk_end_q[rbuf_q]),
       .mz_rmt_out_blk_job_i       (blk_job_q[rbuf_q]),
       .mz_rmt_out_blk_first_i     (blk_first_q[rbuf_q]),
       .mz_rmt_out_blk_last_i      (blk_last_q[rbuf_q]),

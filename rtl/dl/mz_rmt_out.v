@@ -9,6 +9,7 @@ module mz_rmt_out (
     output reg         mz_rmt_out_blk_release_o,     // pulse: transposer buffer read
     input  wire        mz_rmt_out_blk_tbuf_i,
     input  wire        mz_rmt_out_blk_skip_i,
+    input  wire        mz_rmt_out_blk_end_i,   // with skip: a normal end, with the tail beat
     input  wire [ 5:0] mz_rmt_out_blk_job_i,
     input  wire        mz_rmt_out_blk_first_i,
     input  wire        mz_rmt_out_blk_last_i,
@@ -69,6 +70,7 @@ module mz_rmt_out (
   // BLOCK
   reg        tbuf_q;
   reg        skip_q;
+  reg        end_q;
   reg [ 5:0] job_q;
   reg        first_q;
   reg        last_q;
@@ -230,7 +232,7 @@ module mz_rmt_out (
   wire [6:0] tail_bytes = {1'b0, pack_count_q[8:3]} + {6'd0, (pack_count_q[2:0] != 3'd0)};
   wire [MZ_AXI_STRB_W-1:0] tail_strb = tail_bytes[6] ? {MZ_AXI_STRB_W{1'b1}} :
       ((64'd1 << tail_bytes[5:0]) - 64'd1);
-  wire tail_needed = last_q && !skip_q && (pack_count_q != 9'd0);
+  wire tail_needed = last_q && (!skip_q || end_q) && (pack_count_q != 9'd0);
 
   // DONE
   // The DMA grants a burst only once all its beats are staged, so a record of the output packer,
@@ -247,7 +249,9 @@ module mz_rmt_out (
   wire                finish_ok = !mz_rmt_out_wrreq_valid_o && !(job_end && done_pend_q) &&
       (!tail_needed || fifo_room);
   wire finish = (state_q == ST_FINISH) && finish_ok;
-  wire [7:0] status = skip_q ? MZ_ST_ABORTED : in_rd_err_q ? MZ_ST_IN_RD_ERR : MZ_ST_OK;
+  wire aborted = skip_q && !end_q;
+  wire [7:0] status = aborted ? MZ_ST_ABORTED : in_rd_err_q ? MZ_ST_IN_RD_ERR : MZ_ST_OK;
+  wire [7:0] passed_after = passed_q + {7'd0, !skip_q};  // blocks written, this one included
 
   // OUTPUT FIFO
   wire push_valid = beat_full || (finish && tail_needed);
@@ -282,6 +286,7 @@ module mz_rmt_out (
       state_q                  <= ST_IDLE;
       tbuf_q                   <= 1'b0;
       skip_q                   <= 1'b0;
+      end_q                    <= 1'b0;
       job_q                    <= 6'd0;
       first_q                  <= 1'b0;
       last_q                   <= 1'b0;
@@ -337,6 +342,7 @@ module mz_rmt_out (
           if (mz_rmt_out_blk_valid_i) begin
             tbuf_q       <= mz_rmt_out_blk_tbuf_i;
             skip_q       <= mz_rmt_out_blk_skip_i;
+            end_q        <= mz_rmt_out_blk_end_i;
             job_q        <= mz_rmt_out_blk_job_i;
             first_q      <= mz_rmt_out_blk_first_i;
             last_q       <= mz_rmt_out_blk_last_i;
@@ -366,7 +372,7 @@ module mz_rmt_out (
               passed_q               <= slot_passed_q[hit_slot];
               slot_valid_q[hit_slot] <= 1'b0;
             end
-            if (!skip_q && (req_beats != 16'd0)) begin
+            if (!aborted && (req_beats != 16'd0)) begin
               mz_rmt_out_wrreq_valid_o <= 1'b1;
               mz_rmt_out_wrreq_addr_o  <= out_addr_q + {35'd0, first_beat, 6'd0};
               mz_rmt_out_wrreq_beats_o <= req_beats;
@@ -400,9 +406,9 @@ module mz_rmt_out (
               mz_rmt_out_done_job_o                 <= job_q;
               mz_rmt_out_done_rec_o                 <= 512'd0;
               mz_rmt_out_done_rec_o[MZ_C_STATUS+:8] <= status;
-              if (!skip_q) begin
+              if (!aborted) begin
                 mz_rmt_out_done_rec_o[MZ_C_NUM_CB+:8]    <= num_cb_q;
-                mz_rmt_out_done_rec_o[MZ_C_CB_PASSED+:8] <= passed_q + 8'd1;
+                mz_rmt_out_done_rec_o[MZ_C_CB_PASSED+:8] <= passed_after;
                 mz_rmt_out_done_rec_o[MZ_C_IN_RD_ERR]    <= in_rd_err_q;
                 mz_rmt_out_done_rec_o[MZ_C_TB_CRC+:24]   <= tb_crc_q;
               end
@@ -410,7 +416,7 @@ module mz_rmt_out (
               slot_valid_q[free_slot]  <= 1'b1;
               slot_job_q[free_slot]    <= job_q;
               slot_data_q[free_slot]   <= pack_q;
-              slot_passed_q[free_slot] <= passed_q + 8'd1;
+              slot_passed_q[free_slot] <= passed_after;
             end
             mz_rmt_out_blk_release_o <= 1'b1;
             state_q                  <= ST_IDLE;

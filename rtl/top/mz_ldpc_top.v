@@ -338,6 +338,7 @@ module mz_ldpc_top #(
   wire [                 63:0] mz_enc_cb_out_addr;
   wire [                 31:0] mz_enc_cb_bit_offset;
   wire                         mz_enc_cb_skip;
+  wire                         mz_enc_cb_end;
   wire [                  7:0] mz_enc_cb_num_cb;
   wire [                 23:0] mz_enc_cb_tb_crc;
   wire                         mz_enc_cb_in_rd_err;
@@ -889,6 +890,7 @@ module mz_ldpc_top #(
       .mz_enc_cb_out_addr_o  (mz_enc_cb_out_addr),
       .mz_enc_cb_bit_offset_o(mz_enc_cb_bit_offset),
       .mz_enc_cb_skip_o      (mz_enc_cb_skip),
+      .mz_enc_cb_end_o       (mz_enc_cb_end),
       .mz_enc_cb_num_cb_o    (mz_enc_cb_num_cb),
       .mz_enc_cb_tb_crc_o    (mz_enc_cb_tb_crc),
       .mz_enc_cb_in_rd_err_o (mz_enc_cb_in_rd_err),
@@ -922,6 +924,7 @@ module mz_ldpc_top #(
       .mz_enc_cb_out_addr_i  (mz_enc_cb_out_addr),
       .mz_enc_cb_bit_offset_i(mz_enc_cb_bit_offset),
       .mz_enc_cb_skip_i      (mz_enc_cb_skip),
+      .mz_enc_cb_end_i       (mz_enc_cb_end),
       .mz_enc_cb_num_cb_i    (mz_enc_cb_num_cb),
       .mz_enc_cb_tb_crc_i    (mz_enc_cb_tb_crc),
       .mz_enc_cb_in_rd_err_i (mz_enc_cb_in_rd_err),
