@@ -151,11 +151,19 @@ Unit testbenches
      - the encoder against py3gpp code words: every lifting size of both base
        graphs at 96, 192 and 384 lanes, Zc = 2 with filler, C = 1 with CRC16,
        C > 1 with CRC24A, a CRC that starts in an earlier block, preemption,
-       aborts, an input read error, a slow rate matcher, random start state
+       aborts, an input read error, a slow rate matcher, random start state,
+       and code-block groups (``enc_cbg``): the blocks that CBGTI carries,
+       found by the script from TS 38.214 section 5.1.7.1, with E from j, an
+       end without a code word at a last block left out (review row DR21),
+       groups of two sizes, ``CBG_MAX`` above C, and a queue-0 CBG job that
+       preempts a CBG job whose later blocks are left out
    * - ``dv/rmt`` (``rmt_*``)
      - the rate matcher against py3gpp's rate matching: every Qm, rv 0 to 3,
        limited-buffer Ncb with rv 3 wrapping, Zc = 2 with filler, E above Ncb,
-       a preempted job's carry, every tail strobe
+       a preempted job's carry, every tail strobe, and jobs that write only
+       some of their blocks (``rmt_cbg``), packed with no gap, one of them
+       ended by a header without a code word that writes its tail beat, and
+       ``CB_PASSED`` the blocks written
    * - ``dv/dma`` (``dma_outstanding``)
      - the DMA alone against a memory with random latency and ID reordering:
        32 reads and 16 writes outstanding and never more, every beat checked,
@@ -273,6 +281,10 @@ drop at the ports by a block whose input was read before the abort. On a copy
 with the encoder of commit d683bd0, which let issued blocks run to their end,
 ``top_enc_abort`` fails on the bytes of that block and the checker fails
 ``a_abort_no_begin`` there and 9 times in the encoder bench's ``enc_abort``.
+The scheduler keeps the job of every block the loader has not begun, so an
+abort kills only its own queue's blocks, and the checker's
+``a_preempt_one_block`` counts every block of queues 1 to 7 begun after a
+queue-0 job event, whichever job it belongs to.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +347,13 @@ with the encoder of commit d683bd0, which let issued blocks run to their end,
        writes had begun, and the record has status 3 and follows the
        responses of the output writes. A queue-0 job then runs, and the
        queue restarts
+   * - ``enc_back_to_back``
+     - three one-block encode jobs on queue 3, then three on queue 0, posted
+       together. Each job's input read comes before the header of the job
+       before it, and the encoder checker's ``overlap`` (cover points
+       ``c_overlap_low`` and ``c_overlap_zero``) must see blocks of two jobs
+       of one slot in the loader at once. The monitor checks every output
+       byte
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry
