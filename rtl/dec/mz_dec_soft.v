@@ -10,32 +10,32 @@ module mz_dec_soft #(
     input wire rst_n,
 
     // readout setup, configuration stable during the readout
-    input wire        start_i,
-    input wire [ 8:0] zc_i,
-    input wire [ 1:0] log2p_i,
-    input wire [15:0] ncb_i,
-    input wire [ 6:0] cols_i,   // columns loaded from the input buffer
+    input wire        mz_dec_soft_start_i,
+    input wire [ 8:0] mz_dec_soft_zc_i,
+    input wire [ 1:0] mz_dec_soft_log2p_i,
+    input wire [15:0] mz_dec_soft_ncb_i,
+    input wire [ 6:0] mz_dec_soft_cols_i,   // columns loaded from the input buffer
 
     // read issue
-    input  wire issue_i,
-    input  wire issue_first_i,  // first word of a column
-    input  wire issue_last_i,   // last word of a column
-    output wire credit_o,       // the first word of a column may issue
+    input  wire mz_dec_soft_issue_i,
+    input  wire mz_dec_soft_issue_first_i,  // first word of a column
+    input  wire mz_dec_soft_issue_last_i,   // last word of a column
+    output wire mz_dec_soft_credit_o,       // the first word of a column may issue
 
     // words at s3, APP values through the shifter and the input-buffer word of the same column
-    input wire                    word_valid_i,
-    input wire [             1:0] word_i,
-    input wire [ LANES*APP_W-1:0] app_i,
-    input wire [LANES*HARQ_W-1:0] input_i,
+    input wire                    mz_dec_soft_word_valid_i,
+    input wire [             1:0] mz_dec_soft_word_i,
+    input wire [ LANES*APP_W-1:0] mz_dec_soft_app_i,
+    input wire [LANES*HARQ_W-1:0] mz_dec_soft_input_i,
 
     // chunks
-    output wire         so_valid_o,
-    input  wire         so_ready_i,
-    output wire [511:0] so_data_o,
-    output wire [ 15:0] so_k_o,
-    output wire [  6:0] so_count_o,
-    output wire         so_last_o,
-    output wire         so_done_o    // last chunk taken
+    output wire         mz_dec_soft_so_valid_o,
+    input  wire         mz_dec_soft_so_ready_i,
+    output wire [511:0] mz_dec_soft_so_data_o,
+    output wire [ 15:0] mz_dec_soft_so_k_o,
+    output wire [  6:0] mz_dec_soft_so_count_o,
+    output wire         mz_dec_soft_so_last_o,
+    output wire         mz_dec_soft_so_done_o    // last chunk taken
 );
 
   // The shared definitions are included whole and only some are used here.
@@ -92,9 +92,9 @@ module mz_dec_soft #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire signed [DIFF_W-1:0] app = {app_i[lane*APP_W+APP_W-1], app_i[lane*APP_W+:APP_W]};
+      wire signed [DIFF_W-1:0] app = {mz_dec_soft_app_i[lane*APP_W+APP_W-1], mz_dec_soft_app_i[lane*APP_W+:APP_W]};
       wire signed [DIFF_W-1:0] llr = {
-        {(DIFF_W - HARQ_W) {input_i[lane*HARQ_W+HARQ_W-1]}}, input_i[lane*HARQ_W+:HARQ_W]
+        {(DIFF_W - HARQ_W) {mz_dec_soft_input_i[lane*HARQ_W+HARQ_W-1]}}, mz_dec_soft_input_i[lane*HARQ_W+:HARQ_W]
       };
       wire signed [DIFF_W-1:0] diff = app - llr;
       // The saturated value fits LLR_W bits, so its upper sign bits are dropped.
@@ -108,20 +108,20 @@ module mz_dec_soft #(
 
   // GATHER
   // Position b of a column is lane b / P of word b mod P.
-  wire [      1:0] last_word = (log2p_i == 2'd0) ? 2'd0 : (log2p_i == 2'd1) ? 2'd1 : 2'd3;
-  wire             column_done = word_valid_i && (word_i == last_word);
-  reg  [LLR_W-1:0] gather_q                                                               [0:COL_W-1];
+  wire [1:0] last_word = (mz_dec_soft_log2p_i == 2'd0) ? 2'd0 : (mz_dec_soft_log2p_i == 2'd1) ? 2'd1 : 2'd3;
+  wire column_done = mz_dec_soft_word_valid_i && (mz_dec_soft_word_i == last_word);
+  reg [LLR_W-1:0] gather_q[0:COL_W-1];
 
   generate
     for (position = 0; position < COL_W; position = position + 1) begin : g_gather
       wire [LLR_W-1:0] one_pass;
       wire [LLR_W-1:0] two_pass;
       wire [LLR_W-1:0] four_pass;
-      wire             one_take = (position < LANES) && (word_i == 2'd0);
+      wire             one_take = (position < LANES) && (mz_dec_soft_word_i == 2'd0);
       localparam integer TWO_WORD = position % 2;
       localparam integer FOUR_WORD = position % 4;
-      wire two_take = (word_i == TWO_WORD[1:0]);
-      wire four_take = (word_i == FOUR_WORD[1:0]);
+      wire two_take = (mz_dec_soft_word_i == TWO_WORD[1:0]);
+      wire four_take = (mz_dec_soft_word_i == FOUR_WORD[1:0]);
 
       if (position < LANES) begin : g_p1
         assign one_pass = lane_soft[position*LLR_W+:LLR_W];
@@ -140,12 +140,12 @@ module mz_dec_soft #(
       end
 
       always @(posedge clk) begin
-        if (word_valid_i) begin
-          if (log2p_i == 2'd0 && one_take) begin
+        if (mz_dec_soft_word_valid_i) begin
+          if (mz_dec_soft_log2p_i == 2'd0 && one_take) begin
             gather_q[position] <= one_pass;
-          end else if (log2p_i == 2'd1 && two_take) begin
+          end else if (mz_dec_soft_log2p_i == 2'd1 && two_take) begin
             gather_q[position] <= two_pass;
-          end else if (log2p_i == 2'd2 && four_take) begin
+          end else if (mz_dec_soft_log2p_i == 2'd2 && four_take) begin
             gather_q[position] <= four_pass;
           end
         end
@@ -168,7 +168,7 @@ module mz_dec_soft #(
   wire push = (gather_left_q != 3'd0) && (occupancy != QUEUE_FULL);
   wire [6:0] push_count = (col_left_q > 9'd64) ? 7'd64 : col_left_q[6:0];
   wire push_last = col_last_q && (col_left_q <= 9'd64);
-  wire [8:0] land_length = column_length(land_remain_q, zc_i);
+  wire [8:0] land_length = column_length(land_remain_q, mz_dec_soft_zc_i);
   wire [2:0] gather_left_next = column_done ? chunk_count(land_length) : push ? gather_left_q - 3'd1 : gather_left_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -181,9 +181,9 @@ module mz_dec_soft #(
       col_zero_q    <= 1'b0;
       col_last_q    <= 1'b0;
       push_k_q      <= 16'd0;
-    end else if (start_i) begin
+    end else if (mz_dec_soft_start_i) begin
       land_col_q    <= 7'd2;
-      land_remain_q <= ncb_i;
+      land_remain_q <= mz_dec_soft_ncb_i;
       gather_left_q <= 3'd0;
       col_left_q    <= 9'd0;
       piece_q       <= 3'd0;
@@ -200,8 +200,8 @@ module mz_dec_soft #(
         gather_left_q <= gather_left_next;
         col_left_q    <= land_length;
         piece_q       <= 3'd0;
-        col_zero_q    <= (land_col_q >= cols_i);
-        col_last_q    <= (land_remain_q <= {7'd0, zc_i});
+        col_zero_q    <= (land_col_q >= mz_dec_soft_cols_i);
+        col_last_q    <= (land_remain_q <= {7'd0, mz_dec_soft_zc_i});
       end else if (push) begin
         gather_left_q <= gather_left_next;
         col_left_q    <= col_left_q - {2'd0, push_count};
@@ -239,7 +239,7 @@ module mz_dec_soft #(
   reg [QUEUE-1:0] queue_last_q;
   reg [OCC_W-1:0] occupancy_q;
 
-  wire pop = (occupancy_q != {OCC_W{1'b0}}) && so_ready_i;
+  wire pop = (occupancy_q != {OCC_W{1'b0}}) && mz_dec_soft_so_ready_i;
   wire [OCC_W-1:0] push_slot = occupancy_q - {{(OCC_W - 1) {1'b0}}, pop};
   wire [OCC_W-1:0] occupancy_next = occupancy_q + {{(OCC_W - 1) {1'b0}}, push} - {{(OCC_W - 1) {1'b0}}, pop};
 
@@ -287,17 +287,17 @@ module mz_dec_soft #(
       end
     end
     for (position = 0; position < CHUNK; position = position + 1) begin : g_extend
-      assign so_data_o[position*8+:8] = {
+      assign mz_dec_soft_so_data_o[position*8+:8] = {
         {(8 - LLR_W) {queue_data_q[0][position*LLR_W+LLR_W-1]}}, queue_data_q[0][position*LLR_W+:LLR_W]
       };
     end
   endgenerate
 
-  assign so_valid_o = (occupancy_q != {OCC_W{1'b0}});
-  assign so_k_o     = queue_k_q[0];
-  assign so_count_o = queue_count_q[0];
-  assign so_last_o  = queue_last_q[0];
-  assign so_done_o  = pop && queue_last_q[0];
+  assign mz_dec_soft_so_valid_o = (occupancy_q != {OCC_W{1'b0}});
+  assign mz_dec_soft_so_k_o     = queue_k_q[0];
+  assign mz_dec_soft_so_count_o = queue_count_q[0];
+  assign mz_dec_soft_so_last_o  = queue_last_q[0];
+  assign mz_dec_soft_so_done_o  = pop && queue_last_q[0];
 
   // ISSUE CREDIT
   // A column lands three cycles after its first word issues, and the pieces of the column before it
@@ -312,11 +312,11 @@ module mz_dec_soft #(
   reg [2:0] issue_chunks_q;
   reg credit_q;
 
-  wire [8:0] issue_length = column_length(issue_remain_q, zc_i);
+  wire [8:0] issue_length = column_length(issue_remain_q, mz_dec_soft_zc_i);
   wire [2:0] issue_chunks = chunk_count(issue_length);
-  wire [2:0] column_chunks = issue_first_i ? issue_chunks : issue_chunks_q;
-  wire issue_first = issue_i && issue_first_i;
-  wire issue_last = issue_i && issue_last_i;
+  wire [2:0] column_chunks = mz_dec_soft_issue_first_i ? issue_chunks : issue_chunks_q;
+  wire issue_first = mz_dec_soft_issue_i && mz_dec_soft_issue_first_i;
+  wire issue_last = mz_dec_soft_issue_i && mz_dec_soft_issue_last_i;
   wire [2:0] wait_next = issue_last ? column_chunks - 3'd1 : (wait_q != 3'd0) ? wait_q - 3'd1 : 3'd0;
   wire [DEBT_W-1:0] debt_next = debt_q + (issue_first ? {{(DEBT_W - 3) {1'b0}}, issue_chunks} : {DEBT_W{1'b0}}) -
       {{(DEBT_W - 1) {1'b0}}, push};
@@ -329,8 +329,8 @@ module mz_dec_soft #(
       wait_q         <= 3'd0;
       issue_chunks_q <= 3'd0;
       credit_q       <= 1'b0;
-    end else if (start_i) begin
-      issue_remain_q <= ncb_i;
+    end else if (mz_dec_soft_start_i) begin
+      issue_remain_q <= mz_dec_soft_ncb_i;
       debt_q         <= {DEBT_W{1'b0}};
       wait_q         <= 3'd0;
       issue_chunks_q <= 3'd0;
@@ -346,6 +346,6 @@ module mz_dec_soft #(
     end
   end
 
-  assign credit_o = credit_q;
+  assign mz_dec_soft_credit_o = credit_q;
 
 endmodule
