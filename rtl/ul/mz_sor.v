@@ -156,46 +156,54 @@ module mz_sor #(
     end
   end
 
-  // Fields and chunk of the walked engine
-  localparam SEL_W = 16 * 5 + 9 + 4 + 6 + 64 + 1 + 512 + 16 + 7 + 1;
-  reg [SEL_W-1:0] walk_fields;
+  // FIELDS OF THE WALKED ENGINE
+  reg [ 15:0] prm_e;
+  reg [ 15:0] prm_k0;
+  reg [ 15:0] prm_ncb;
+  reg [ 15:0] prm_kp;
+  reg [ 15:0] prm_k;
+  reg [  8:0] prm_zc;
+  reg [  3:0] prm_qm;
+  reg [  5:0] prm_job;
+  reg [ 63:0] prm_soft_addr;
+  reg         so_valid;
+  reg [511:0] so_data;
+  reg [ 15:0] so_k;
+  reg [  6:0] so_count;
+  reg         so_last;
 
   always @* begin
-    walk_fields = {SEL_W{1'b0}};
+    prm_e         = 16'd0;
+    prm_k0        = 16'd0;
+    prm_ncb       = 16'd0;
+    prm_kp        = 16'd0;
+    prm_k         = 16'd0;
+    prm_zc        = 9'd0;
+    prm_qm        = 4'd0;
+    prm_job       = 6'd0;
+    prm_soft_addr = 64'd0;
+    so_valid      = 1'b0;
+    so_data       = 512'd0;
+    so_k          = 16'd0;
+    so_count      = 7'd0;
+    so_last       = 1'b0;
     for (index = 0; index < NUM_ENGINES; index = index + 1) begin
-      walk_fields = walk_fields | ({SEL_W{walk_sel_q[index]}} & {
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_E+:16],
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_K0+:16],
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_NCB+:16],
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_KP+:16],
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_K+:16],
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_ZC+:9],
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_QM+:4],
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_JOB+:6],
-          mz_sor_eng_prm_i[index*CBP_W+MZ_P_SOFT_ADDR+:64],
-          mz_sor_so_valid_i[index],
-          mz_sor_so_data_i[index*512+:512],
-          mz_sor_so_k_i[index*16+:16],
-          mz_sor_so_count_i[index*7+:7],
-          mz_sor_so_last_i[index]
-      });
+      prm_e         = prm_e | ({16{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_E+:16]);
+      prm_k0        = prm_k0 | ({16{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_K0+:16]);
+      prm_ncb       = prm_ncb | ({16{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_NCB+:16]);
+      prm_kp        = prm_kp | ({16{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_KP+:16]);
+      prm_k         = prm_k | ({16{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_K+:16]);
+      prm_zc        = prm_zc | ({9{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_ZC+:9]);
+      prm_qm        = prm_qm | ({4{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_QM+:4]);
+      prm_job       = prm_job | ({6{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_JOB+:6]);
+      prm_soft_addr = prm_soft_addr | ({64{walk_sel_q[index]}} & mz_sor_eng_prm_i[index*CBP_W+MZ_P_SOFT_ADDR+:64]);
+      so_valid      = so_valid | (walk_sel_q[index] & mz_sor_so_valid_i[index]);
+      so_data       = so_data | ({512{walk_sel_q[index]}} & mz_sor_so_data_i[index*512+:512]);
+      so_k          = so_k | ({16{walk_sel_q[index]}} & mz_sor_so_k_i[index*16+:16]);
+      so_count      = so_count | ({7{walk_sel_q[index]}} & mz_sor_so_count_i[index*7+:7]);
+      so_last       = so_last | (walk_sel_q[index] & mz_sor_so_last_i[index]);
     end
   end
-
-  wire [ 15:0] prm_e = walk_fields[SEL_W-1-:16];
-  wire [ 15:0] prm_k0 = walk_fields[SEL_W-17-:16];
-  wire [ 15:0] prm_ncb = walk_fields[SEL_W-33-:16];
-  wire [ 15:0] prm_kp = walk_fields[SEL_W-49-:16];
-  wire [ 15:0] prm_k = walk_fields[SEL_W-65-:16];
-  wire [  8:0] prm_zc = walk_fields[SEL_W-81-:9];
-  wire [  3:0] prm_qm = walk_fields[SEL_W-90-:4];
-  wire [  5:0] prm_job = walk_fields[SEL_W-94-:6];
-  wire [ 63:0] prm_soft_addr = walk_fields[SEL_W-100-:64];
-  wire         so_valid = walk_fields[SEL_W-164];
-  wire [511:0] so_data = walk_fields[SEL_W-165-:512];
-  wire [ 15:0] so_k = walk_fields[SEL_W-677-:16];
-  wire [  6:0] so_count = walk_fields[SEL_W-693-:7];
-  wire         so_last = walk_fields[SEL_W-700];
 
   // BLOCK CONTEXT PER BUFFER
   reg  [15:0] ctx_e_q     [0:1];
