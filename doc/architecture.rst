@@ -375,7 +375,8 @@ the block's E, k0, ``NCB``, Zc, K', K, Qm, job and soft-output address from
 the engine's code-block parameters. The unit is split into ``mz_sor`` (engine
 choice, buffer states, write request and ``done``), ``mz_sor_walk``,
 ``mz_lane_buf`` in ``rtl/common`` (one transmit buffer, the same module as the receive buffer of RRC), ``mz_sor_tps`` (drain and transposer)
-and ``mz_sor_pack``.
+and ``mz_sor_pack``. The walk and RRC's transposer put their runs onto the
+RAM lanes through the same rotator, ``mz_run_rot`` in ``rtl/common``.
 
 * The choice takes a cycle and the walk's setup two more, so the first chunk
   of a block is taken four cycles after the choice. An arrival matrix keeps
@@ -397,9 +398,9 @@ and ``mz_sor_pack``.
   length of the circular buffer. The four offsets from k to e are formed in
   the setup, so a run needs one add. Each further lap adds L_nf while the
   run starts below E, and a run is cut at E. A run costs one cycle per lap,
-  so a block walks in about E/64 + 3 laps + ``NCB``/64 cycles (see below). A
-  two-stage
-  rotator puts the run onto the RAM lanes.
+  so a block walks in about E/64 + 3 laps + ``NCB``/64 cycles (see below).
+  ``mz_run_rot`` then rotates the run and its lane mask onto the RAM lanes in
+  two pipelined stages of three shift levels each, three cycles in all.
 * Two transmit buffers, each 64 byte-wide single-port RAMs with their own
   addresses (bank b holds e-indices b mod 64), take a run at any alignment in
   one cycle. A buffer is free, walked, full or drained. One buffer is walked

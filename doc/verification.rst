@@ -1285,7 +1285,9 @@ bench passed. SOR holds about 9 % of the units' lines, which gives it under
 three rows of thirty, and it takes the four that a unit needs at least. Its
 walk and its top (``mz_sor_walk``, ``mz_sor``) are drawn as control and its
 transposer, packer and buffer wrapper as data, two rows each, and its rows
-run the SOR bench's short set (``mut-sor``). M33 left the table when the
+run the SOR bench's short set (``mut-sor``). M41 followed its line into the
+rotator ``mz_run_rot`` that the walk now shares with RRC's transposer, so the
+planted fault also reaches RRC in a full build. M33 left the table when the
 retiming of the rate matcher's walk rewrote its line, and new rows are
 numbered after the highest in the table. They are deliberate test bugs,
 planted only in copies of the committed tree by ``make mutants``. A row names

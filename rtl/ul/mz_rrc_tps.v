@@ -198,139 +198,27 @@ module mz_rrc_tps #(
     end
   endgenerate
 
-  reg         s1_valid_q;
-  reg         s1_done_q;
-  reg  [14:0] s1_start_q;
-  reg  [63:0] s1_mask_q;
-  reg [511:0] s1_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_done_q  <= 1'b0;
-    end else begin
-      s1_valid_q <= drain_fire;
-      s1_done_q  <= drain_fire && drain_row_last && half_last_q[drain_half_q];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (drain_fire) begin
-      s1_start_q <= run_start;
-      s1_mask_q  <= run_mask;
-      s1_data_q  <= drain_rows[drain_row_q*512+:512];
-    end
-  end
-
   // ROTATION ONTO RAM LANES
-  wire [511:0] s1_data_rot;
-  wire [ 63:0] s1_mask_rot;
+  wire rot_done;
+  wire rot_busy;
 
-  mz_rrc_rot #(
-      .LANE_W  (8),
-      .LANES   (64),
-      .LEVEL_LO(0),
-      .LEVEL_HI(2),
-      .LEFT    (1)
-  ) u_rot_data_lo (
-      .mz_rrc_rot_data_i  (s1_data_q),
-      .mz_rrc_rot_amount_i(s1_start_q[5:0]),
-      .mz_rrc_rot_data_o  (s1_data_rot)
+  mz_run_rot u_rot (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mz_run_rot_valid_i(drain_fire),
+      .mz_run_rot_done_i (drain_fire && drain_row_last && half_last_q[drain_half_q]),
+      .mz_run_rot_start_i(run_start),
+      .mz_run_rot_mask_i (run_mask),
+      .mz_run_rot_data_i (drain_rows[drain_row_q*512+:512]),
+      .mz_run_rot_valid_o(mz_rrc_tps_wr_valid_o),
+      .mz_run_rot_done_o (rot_done),
+      .mz_run_rot_start_o(mz_rrc_tps_wr_start_o),
+      .mz_run_rot_mask_o (mz_rrc_tps_wr_mask_o),
+      .mz_run_rot_data_o (mz_rrc_tps_wr_data_o),
+      .mz_run_rot_busy_o (rot_busy)
   );
 
-  mz_rrc_rot #(
-      .LANE_W  (1),
-      .LANES   (64),
-      .LEVEL_LO(0),
-      .LEVEL_HI(2),
-      .LEFT    (1)
-  ) u_rot_mask_lo (
-      .mz_rrc_rot_data_i  (s1_mask_q),
-      .mz_rrc_rot_amount_i(s1_start_q[5:0]),
-      .mz_rrc_rot_data_o  (s1_mask_rot)
-  );
-
-  reg         s2_valid_q;
-  reg         s2_done_q;
-  reg  [14:0] s2_start_q;
-  reg  [63:0] s2_mask_q;
-  reg [511:0] s2_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      s2_done_q  <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-      s2_done_q  <= s1_done_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s1_valid_q) begin
-      s2_start_q <= s1_start_q;
-      s2_mask_q  <= s1_mask_rot;
-      s2_data_q  <= s1_data_rot;
-    end
-  end
-
-  wire [511:0] s2_data_rot;
-  wire [ 63:0] s2_mask_rot;
-
-  mz_rrc_rot #(
-      .LANE_W  (8),
-      .LANES   (64),
-      .LEVEL_LO(3),
-      .LEVEL_HI(5),
-      .LEFT    (1)
-  ) u_rot_data_hi (
-      .mz_rrc_rot_data_i  (s2_data_q),
-      .mz_rrc_rot_amount_i(s2_start_q[5:0]),
-      .mz_rrc_rot_data_o  (s2_data_rot)
-  );
-
-  mz_rrc_rot #(
-      .LANE_W  (1),
-      .LANES   (64),
-      .LEVEL_LO(3),
-      .LEVEL_HI(5),
-      .LEFT    (1)
-  ) u_rot_mask_hi (
-      .mz_rrc_rot_data_i  (s2_mask_q),
-      .mz_rrc_rot_amount_i(s2_start_q[5:0]),
-      .mz_rrc_rot_data_o  (s2_mask_rot)
-  );
-
-  reg         s3_valid_q;
-  reg         s3_done_q;
-  reg  [14:0] s3_start_q;
-  reg  [63:0] s3_mask_q;
-  reg [511:0] s3_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-      s3_done_q  <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-      s3_done_q  <= s2_done_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_start_q <= s2_start_q;
-      s3_mask_q  <= s2_mask_rot;
-      s3_data_q  <= s2_data_rot;
-    end
-  end
-
-  assign mz_rrc_tps_wr_valid_o = s3_valid_q;
-  assign mz_rrc_tps_wr_start_o = s3_start_q;
-  assign mz_rrc_tps_wr_mask_o = s3_mask_q;
-  assign mz_rrc_tps_wr_data_o = s3_data_q;
-  assign mz_rrc_tps_done_o = s3_valid_q && s3_done_q;
-  assign mz_rrc_tps_idle_o = (full_q == 2'b00) && (fill_count_q == 3'd0) && !s1_valid_q &&
-      !s2_valid_q && !s3_valid_q;
+  assign mz_rrc_tps_done_o = mz_rrc_tps_wr_valid_o && rot_done;
+  assign mz_rrc_tps_idle_o = (full_q == 2'b00) && (fill_count_q == 3'd0) && !rot_busy;
 
 endmodule

@@ -382,140 +382,27 @@ module mz_sor_walk (
 
   // ROTATION ONTO RAM LANES
   // Lane j of a run goes to RAM lane (t + j) mod 64.
-  reg         r1_write_q;
-  reg         r1_done_q;
-  reg [ 14:0] r1_start_q;
-  reg [ 63:0] r1_mask_q;
-  reg [511:0] r1_data_q;
+  wire rot_busy;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r1_write_q <= 1'b0;
-      r1_done_q  <= 1'b0;
-    end else begin
-      r1_write_q <= c1_write;
-      r1_done_q  <= c1_take && c1_last_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (c1_write) begin
-      r1_start_q <= c1_t_q[14:0];
-      r1_mask_q  <= run_mask;
-      r1_data_q  <= c1_data_q;
-    end
-  end
-
-  wire [511:0] r1_data_rot;
-  wire [ 63:0] r1_mask_rot;
-
-  mz_rrc_rot #(
-      .LANE_W  (8),
-      .LANES   (64),
-      .LEVEL_LO(0),
-      .LEVEL_HI(2),
-      .LEFT    (1)
-  ) u_rot_data_lo (
-      .mz_rrc_rot_data_i  (r1_data_q),
-      .mz_rrc_rot_amount_i(r1_start_q[5:0]),
-      .mz_rrc_rot_data_o  (r1_data_rot)
+  mz_run_rot u_rot (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mz_run_rot_valid_i(c1_write),
+      .mz_run_rot_done_i (c1_take && c1_last_q),
+      .mz_run_rot_start_i(c1_t_q[14:0]),
+      .mz_run_rot_mask_i (run_mask),
+      .mz_run_rot_data_i (c1_data_q),
+      .mz_run_rot_valid_o(mz_sor_walk_wr_en_o),
+      .mz_run_rot_done_o (walk_done),
+      .mz_run_rot_start_o(mz_sor_walk_wr_start_o),
+      .mz_run_rot_mask_o (mz_sor_walk_wr_mask_o),
+      .mz_run_rot_data_o (mz_sor_walk_wr_data_o),
+      .mz_run_rot_busy_o (rot_busy)
   );
 
-  mz_rrc_rot #(
-      .LANE_W  (1),
-      .LANES   (64),
-      .LEVEL_LO(0),
-      .LEVEL_HI(2),
-      .LEFT    (1)
-  ) u_rot_mask_lo (
-      .mz_rrc_rot_data_i  (r1_mask_q),
-      .mz_rrc_rot_amount_i(r1_start_q[5:0]),
-      .mz_rrc_rot_data_o  (r1_mask_rot)
-  );
-
-  reg         r2_write_q;
-  reg         r2_done_q;
-  reg [ 14:0] r2_start_q;
-  reg [ 63:0] r2_mask_q;
-  reg [511:0] r2_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r2_write_q <= 1'b0;
-      r2_done_q  <= 1'b0;
-    end else begin
-      r2_write_q <= r1_write_q;
-      r2_done_q  <= r1_done_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r1_write_q) begin
-      r2_start_q <= r1_start_q;
-      r2_mask_q  <= r1_mask_rot;
-      r2_data_q  <= r1_data_rot;
-    end
-  end
-
-  wire [511:0] r2_data_rot;
-  wire [ 63:0] r2_mask_rot;
-
-  mz_rrc_rot #(
-      .LANE_W  (8),
-      .LANES   (64),
-      .LEVEL_LO(3),
-      .LEVEL_HI(5),
-      .LEFT    (1)
-  ) u_rot_data_hi (
-      .mz_rrc_rot_data_i  (r2_data_q),
-      .mz_rrc_rot_amount_i(r2_start_q[5:0]),
-      .mz_rrc_rot_data_o  (r2_data_rot)
-  );
-
-  mz_rrc_rot #(
-      .LANE_W  (1),
-      .LANES   (64),
-      .LEVEL_LO(3),
-      .LEVEL_HI(5),
-      .LEFT    (1)
-  ) u_rot_mask_hi (
-      .mz_rrc_rot_data_i  (r2_mask_q),
-      .mz_rrc_rot_amount_i(r2_start_q[5:0]),
-      .mz_rrc_rot_data_o  (r2_mask_rot)
-  );
-
-  reg         r3_write_q;
-  reg         r3_done_q;
-  reg [ 14:0] r3_start_q;
-  reg [ 63:0] r3_mask_q;
-  reg [511:0] r3_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r3_write_q <= 1'b0;
-      r3_done_q  <= 1'b0;
-    end else begin
-      r3_write_q <= r2_write_q;
-      r3_done_q  <= r2_done_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r2_write_q) begin
-      r3_start_q <= r2_start_q;
-      r3_mask_q  <= r2_mask_rot;
-      r3_data_q  <= r2_data_rot;
-    end
-  end
-
-  assign walk_done = r3_done_q;
-  assign mz_sor_walk_done_o = r3_done_q;
-  assign mz_sor_walk_wr_en_o = r3_write_q;
-  assign mz_sor_walk_wr_start_o = r3_start_q;
-  assign mz_sor_walk_wr_mask_o = r3_mask_q;
-  assign mz_sor_walk_wr_data_o = r3_data_q;
+  assign mz_sor_walk_done_o = walk_done;
   assign mz_sor_walk_idle_o = (state_q == ST_IDLE);
 
-  wire unused = |left_in_e[16:7];
+  wire unused = |{left_in_e[16:7], rot_busy};
 
 endmodule
