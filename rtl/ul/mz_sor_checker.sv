@@ -6,35 +6,35 @@ module mz_sor_checker #(
     input logic                         clk,
     input logic                         rst_n,
     // PORTS
-    input logic [      NUM_ENGINES-1:0] so_valid,
-    input logic [      NUM_ENGINES-1:0] so_ready,
-    input logic [  NUM_ENGINES*512-1:0] so_data,
-    input logic [   NUM_ENGINES*16-1:0] so_k,
-    input logic [    NUM_ENGINES*7-1:0] so_count,
-    input logic [      NUM_ENGINES-1:0] so_last,
-    input logic [NUM_ENGINES*CBP_W-1:0] eng_prm,
-    input logic [      NUM_ENGINES-1:0] done,
-    input logic                         urgent,
-    input logic                         wrreq_valid,
-    input logic                         wrreq_ready,
-    input logic [                 63:0] wrreq_addr,
-    input logic [                 15:0] wrreq_beats,
-    input logic [                  3:0] wrreq_id,
-    input logic [                 15:0] wrreq_tag,
-    input logic                         wr_valid,
-    input logic                         wr_ready,
-    input logic [                511:0] wr_data,
-    input logic [                 63:0] wr_strb,
-    input logic                         wrreq_issued,
-    input logic                         idle,
+    input logic [      NUM_ENGINES-1:0] mz_sor_so_valid_i,
+    input logic [      NUM_ENGINES-1:0] mz_sor_so_ready_o,
+    input logic [  NUM_ENGINES*512-1:0] mz_sor_so_data_i,
+    input logic [   NUM_ENGINES*16-1:0] mz_sor_so_k_i,
+    input logic [    NUM_ENGINES*7-1:0] mz_sor_so_count_i,
+    input logic [      NUM_ENGINES-1:0] mz_sor_so_last_i,
+    input logic [NUM_ENGINES*CBP_W-1:0] mz_sor_eng_prm_i,
+    input logic [      NUM_ENGINES-1:0] mz_sor_done_o,
+    input logic                         mz_sor_urgent_o,
+    input logic                         mz_sor_wrreq_valid_o,
+    input logic                         mz_sor_wrreq_ready_i,
+    input logic [                 63:0] mz_sor_wrreq_addr_o,
+    input logic [                 15:0] mz_sor_wrreq_beats_o,
+    input logic [                  3:0] mz_sor_wrreq_id_o,
+    input logic [                 15:0] mz_sor_wrreq_tag_o,
+    input logic                         mz_sor_wr_valid_o,
+    input logic                         mz_sor_wr_ready_i,
+    input logic [                511:0] mz_sor_wr_data_o,
+    input logic [                 63:0] mz_sor_wr_strb_o,
+    input logic                         mz_sor_wrreq_issued_i,
+    input logic                         mz_sor_idle_o,
     // INTERNALS
     input logic [                  1:0] buf_state0,
     input logic [                  1:0] buf_state1,
     input logic                         repeat_lap,
     input logic                         wrap_chunk,
     input logic                         flush,
-    input logic                         gather_check,    // a chunk reaches the gather stage
-    input logic                         gather_fill_ok,  // at the fill level predicted for it
+    input logic                         gather_check,           // a chunk reaches the gather stage
+    input logic                         gather_fill_ok,         // at the fill level predicted for it
     input logic                         gather_flush,
     input logic                         done_push,
     input logic                         done_push_ready
@@ -95,9 +95,9 @@ module mz_sor_checker #(
     else if (which > 0) expected_strb = window(walked[which-1].addr, walked[which-1].e, beat_index);
     request_matches = 1'b0;
     if (walked.size() != 0) begin
-      request_matches = (wrreq_addr == {walked[0].addr[63:6], 6'd0}) &&
-          (wrreq_beats == 16'((walked[0].addr % 64 + walked[0].e + 63) / 64)) &&
-          (wrreq_id == {1'b0, 3'(walked[0].job >> 3)}) && (wrreq_tag == {10'd0, 6'(walked[0].job)});
+      request_matches = (mz_sor_wrreq_addr_o == {walked[0].addr[63:6], 6'd0}) &&
+          (mz_sor_wrreq_beats_o == 16'((walked[0].addr % 64 + walked[0].e + 63) / 64)) &&
+          (mz_sor_wrreq_id_o == {1'b0, 3'(walked[0].job >> 3)}) && (mz_sor_wrreq_tag_o == {10'd0, 6'(walked[0].job)});
     end
   end
 
@@ -117,26 +117,26 @@ module mz_sor_checker #(
       done_engine   <= 0;
     end else begin
       for (int eng = 0; eng < NUM_ENGINES; eng++) begin
-        if (so_valid[eng] && so_ready[eng]) begin
+        if (mz_sor_so_valid_i[eng] && mz_sor_so_ready_o[eng]) begin
           if (!in_walk[eng]) begin
             block_t block;
             block.engine = eng;
-            block.e      = eng_prm[eng*CBP_W+MZ_P_E+:16];
-            block.qm     = eng_prm[eng*CBP_W+MZ_P_QM+:4];
-            block.addr   = eng_prm[eng*CBP_W+MZ_P_SOFT_ADDR+:64];
-            block.job    = eng_prm[eng*CBP_W+MZ_P_JOB+:6];
+            block.e      = mz_sor_eng_prm_i[eng*CBP_W+MZ_P_E+:16];
+            block.qm     = mz_sor_eng_prm_i[eng*CBP_W+MZ_P_QM+:4];
+            block.addr   = mz_sor_eng_prm_i[eng*CBP_W+MZ_P_SOFT_ADDR+:64];
+            block.job    = mz_sor_eng_prm_i[eng*CBP_W+MZ_P_JOB+:6];
             block.beats_done = 1'b0;
             walked.push_back(block);
             holds[eng] <= 1'b1;
             owner      <= eng;
           end
-          in_walk[eng] <= !so_last[eng];
-          next_k[eng]  <= so_last[eng] ? 0 : next_k[eng] + so_count[eng*7+:7];
-          if (so_last[eng]) owner <= -1;
+          in_walk[eng] <= !mz_sor_so_last_i[eng];
+          next_k[eng]  <= mz_sor_so_last_i[eng] ? 0 : next_k[eng] + mz_sor_so_count_i[eng*7+:7];
+          if (mz_sor_so_last_i[eng]) owner <= -1;
         end
-        if (done[eng]) holds[eng] <= 1'b0;
+        if (mz_sor_done_o[eng]) holds[eng] <= 1'b0;
       end
-      if (wr_valid && wr_ready && beat_in_block) begin
+      if (mz_sor_wr_valid_o && mz_sor_wr_ready_i && beat_in_block) begin
         int     which;
         block_t head;
         which = beat_head();
@@ -149,13 +149,13 @@ module mz_sor_checker #(
           beat_index <= beat_index + 1;
         end
       end
-      if (wrreq_valid && wrreq_ready && walked.size() != 0) begin
+      if (mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0) begin
         if (!walked[0].beats_done) writing.push_back(walked[0]);
         issuing.push_back(walked[0].engine);
         void'(walked.pop_front());
       end
-      done_expected <= wrreq_issued && issuing.size() != 0;
-      if (wrreq_issued && issuing.size() != 0) begin
+      done_expected <= mz_sor_wrreq_issued_i && issuing.size() != 0;
+      if (mz_sor_wrreq_issued_i && issuing.size() != 0) begin
         done_engine <= issuing[0];
         void'(issuing.pop_front());
       end
@@ -164,81 +164,86 @@ module mz_sor_checker #(
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> so_ready == '0 && !wrreq_valid && !wr_valid && done == '0)
+  assert property (@(posedge clk)
+      !rst_n |-> mz_sor_so_ready_o == '0 && !mz_sor_wrreq_valid_o && !mz_sor_wr_valid_o && mz_sor_done_o == '0)
   else mz_check_pkg::fail("sor: a_quiet_in_reset");
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({so_ready, wrreq_valid, wr_valid, done, urgent, idle}))
+      !$isunknown({mz_sor_so_ready_o, mz_sor_wrreq_valid_o, mz_sor_wr_valid_o, mz_sor_done_o, mz_sor_urgent_o,
+                   mz_sor_idle_o}))
   else mz_check_pkg::fail("sor: a_known_controls");
 
   // HANDSHAKES
   a_wrreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_id, wrreq_tag}))
+      mz_sor_wrreq_valid_o && !mz_sor_wrreq_ready_i |=> mz_sor_wrreq_valid_o &&
+      $stable({mz_sor_wrreq_addr_o, mz_sor_wrreq_beats_o, mz_sor_wrreq_id_o, mz_sor_wrreq_tag_o}))
   else mz_check_pkg::fail("sor: a_wrreq_held");
 
   a_wr_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable({wr_data, wr_strb}))
+      mz_sor_wr_valid_o && !mz_sor_wr_ready_i |=> mz_sor_wr_valid_o && $stable({mz_sor_wr_data_o, mz_sor_wr_strb_o}))
   else mz_check_pkg::fail("sor: a_wr_held");
 
   // The engines' own rules, which the walk relies on.
   for (genvar eng = 0; eng < NUM_ENGINES; eng++) begin : g_engine
     a_so_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        so_valid[eng] && !so_ready[eng] |=> so_valid[eng] &&
-        $stable({so_data[eng*512+:512], so_k[eng*16+:16], so_count[eng*7+:7], so_last[eng]}))
+        mz_sor_so_valid_i[eng] && !mz_sor_so_ready_o[eng] |=> mz_sor_so_valid_i[eng] &&
+        $stable({mz_sor_so_data_i[eng*512+:512], mz_sor_so_k_i[eng*16+:16], mz_sor_so_count_i[eng*7+:7],
+                 mz_sor_so_last_i[eng]}))
     else mz_check_pkg::fail("sor: a_so_held");
 
     a_so_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        so_valid[eng] |-> so_k[eng*16+:16] == 16'(next_k[eng]) && so_count[eng*7+:7] != 7'd0 &&
-        so_count[eng*7+:7] <= 7'd64)
+        mz_sor_so_valid_i[eng] |-> mz_sor_so_k_i[eng*16+:16] == 16'(next_k[eng]) &&
+        mz_sor_so_count_i[eng*7+:7] != 7'd0 && mz_sor_so_count_i[eng*7+:7] <= 7'd64)
     else mz_check_pkg::fail("sor: a_so_in_order");
 
     a_done_once :
-    assert property (@(posedge clk) disable iff (!rst_n) done[eng] |-> holds[eng] && !in_walk[eng])
+    assert property (@(posedge clk) disable iff (!rst_n) mz_sor_done_o[eng] |-> holds[eng] && !in_walk[eng])
     else mz_check_pkg::fail("sor: a_done_once");
 
     a_done_for_issued :
     assert property (@(posedge clk) disable iff (!rst_n)
-        done[eng] |-> done_expected && done_engine == eng)
+        mz_sor_done_o[eng] |-> done_expected && done_engine == eng)
     else mz_check_pkg::fail("sor: a_done_for_issued");
   end
 
   // OWNERSHIP
   a_one_engine_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(so_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mz_sor_so_ready_o))
   else mz_check_pkg::fail("sor: a_one_engine_ready");
 
   a_chunk_from_walked_engine :
   assert property (@(posedge clk) disable iff (!rst_n)
-      owner >= 0 |-> (so_valid & so_ready & ~(NUM_ENGINES'(1) << owner)) == '0)
+      owner >= 0 |-> (mz_sor_so_valid_i & mz_sor_so_ready_o & ~(NUM_ENGINES'(1) << owner)) == '0)
   else mz_check_pkg::fail("sor: a_chunk_from_walked_engine");
 
   a_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) done_expected |-> done != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) done_expected |-> mz_sor_done_o != '0)
   else mz_check_pkg::fail("sor: a_done_expected");
 
   // BYTE ACCOUNTING
   // Each write beat strobes exactly the bytes of its block that fall in it, so every byte of the
   // block is written once and none outside [address, address + E).
   a_request_of_block :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid |-> request_matches)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_sor_wrreq_valid_o |-> request_matches)
   else mz_check_pkg::fail("sor: a_request_of_block");
 
   a_beat_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> beat_in_block)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_sor_wr_valid_o |-> beat_in_block)
   else mz_check_pkg::fail("sor: a_beat_in_block");
 
   a_strb_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_strb == expected_strb)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_sor_wr_valid_o |-> mz_sor_wr_strb_o == expected_strb)
   else mz_check_pkg::fail("sor: a_strb_exact");
 
   a_strb_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid |-> wr_strb != '0 && ((wr_strb + (wr_strb & -wr_strb)) & wr_strb) == '0)
+      mz_sor_wr_valid_o |-> mz_sor_wr_strb_o != '0 &&
+      ((mz_sor_wr_strb_o + (mz_sor_wr_strb_o & -mz_sor_wr_strb_o)) & mz_sor_wr_strb_o) == '0)
   else mz_check_pkg::fail("sor: a_strb_contiguous");
 
   a_done_room :
@@ -252,31 +257,31 @@ module mz_sor_checker #(
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> walked.size() == 0 && writing.size() == 0 && !wr_valid && !wrreq_valid)
+      mz_sor_idle_o |-> walked.size() == 0 && writing.size() == 0 && !mz_sor_wr_valid_o && !mz_sor_wrreq_valid_o)
   else mz_check_pkg::fail("sor: a_idle_empty");
 
   // COVER
   c_qm_1 : cover property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_ready && walked.size() != 0 && walked[0].qm == 1);
+      mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && walked[0].qm == 1);
   c_qm_2 : cover property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_ready && walked.size() != 0 && walked[0].qm == 2);
+      mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && walked[0].qm == 2);
   c_qm_4 : cover property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_ready && walked.size() != 0 && walked[0].qm == 4);
+      mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && walked[0].qm == 4);
   c_qm_6 : cover property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_ready && walked.size() != 0 && walked[0].qm == 6);
+      mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && walked[0].qm == 6);
   c_qm_8 : cover property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_ready && walked.size() != 0 && walked[0].qm == 8);
+      mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && walked[0].qm == 8);
   c_repetition_lap : cover property (@(posedge clk) disable iff (!rst_n) repeat_lap);
   c_wrap_ncb : cover property (@(posedge clk) disable iff (!rst_n) wrap_chunk);
   c_unaligned_start : cover property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_ready && walked.size() != 0 && walked[0].addr % 64 != 0);
+      mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && walked[0].addr % 64 != 0);
   c_unaligned_end : cover property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_ready && walked.size() != 0 && (walked[0].addr + walked[0].e) % 64 != 0);
-  c_readout_stall : cover property (@(posedge clk) disable iff (!rst_n) (so_valid & ~so_ready) != '0);
+      mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && (walked[0].addr + walked[0].e) % 64 != 0);
+  c_readout_stall : cover property (@(posedge clk) disable iff (!rst_n) (mz_sor_so_valid_i & ~mz_sor_so_ready_o) != '0);
   c_both_buffers_busy : cover property (@(posedge clk) disable iff (!rst_n)
       buf_state0 != 2'd0 && buf_state1 != 2'd0);
-  c_urgent : cover property (@(posedge clk) disable iff (!rst_n) urgent);
-  c_flush_beat : cover property (@(posedge clk) disable iff (!rst_n) flush && wr_valid);
+  c_urgent : cover property (@(posedge clk) disable iff (!rst_n) mz_sor_urgent_o);
+  c_flush_beat : cover property (@(posedge clk) disable iff (!rst_n) flush && mz_sor_wr_valid_o);
   c_gather_flush : cover property (@(posedge clk) disable iff (!rst_n) gather_flush);
 
 endmodule
@@ -285,37 +290,37 @@ bind mz_sor mz_sor_checker #(
     .NUM_ENGINES(NUM_ENGINES),
     .CBP_W      (CBP_W)
 ) u_sor_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .so_valid       (mz_sor_so_valid_i),
-    .so_ready       (mz_sor_so_ready_o),
-    .so_data        (mz_sor_so_data_i),
-    .so_k           (mz_sor_so_k_i),
-    .so_count       (mz_sor_so_count_i),
-    .so_last        (mz_sor_so_last_i),
-    .eng_prm        (mz_sor_eng_prm_i),
-    .done           (mz_sor_done_o),
-    .urgent         (mz_sor_urgent_o),
-    .wrreq_valid    (mz_sor_wrreq_valid_o),
-    .wrreq_ready    (mz_sor_wrreq_ready_i),
-    .wrreq_addr     (mz_sor_wrreq_addr_o),
-    .wrreq_beats    (mz_sor_wrreq_beats_o),
-    .wrreq_id       (mz_sor_wrreq_id_o),
-    .wrreq_tag      (mz_sor_wrreq_tag_o),
-    .wr_valid       (mz_sor_wr_valid_o),
-    .wr_ready       (mz_sor_wr_ready_i),
-    .wr_data        (mz_sor_wr_data_o),
-    .wr_strb        (mz_sor_wr_strb_o),
-    .wrreq_issued   (mz_sor_wrreq_issued_i),
-    .idle           (mz_sor_idle_o),
-    .buf_state0     (buf_state_q[0]),
-    .buf_state1     (buf_state_q[1]),
-    .repeat_lap     (u_walk.c1_valid_q && u_walk.c1_more),
-    .wrap_chunk     (u_walk.c0_move && (u_walk.c0_k_q < u_walk.k0_q) && (u_walk.c0_len != 7'd0)),
-    .flush          (u_pack.flush_q),
-    .gather_check   (u_walk.b2_valid_q && !u_walk.gather_alone),
-    .gather_fill_ok (u_walk.b2_fill_q == u_walk.run_len_q),
-    .gather_flush   (u_walk.flush_q),
-    .done_push      (req_fire),
-    .done_push_ready(done_push_ready)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mz_sor_so_valid_i    (mz_sor_so_valid_i),
+    .mz_sor_so_ready_o    (mz_sor_so_ready_o),
+    .mz_sor_so_data_i     (mz_sor_so_data_i),
+    .mz_sor_so_k_i        (mz_sor_so_k_i),
+    .mz_sor_so_count_i    (mz_sor_so_count_i),
+    .mz_sor_so_last_i     (mz_sor_so_last_i),
+    .mz_sor_eng_prm_i     (mz_sor_eng_prm_i),
+    .mz_sor_done_o        (mz_sor_done_o),
+    .mz_sor_urgent_o      (mz_sor_urgent_o),
+    .mz_sor_wrreq_valid_o (mz_sor_wrreq_valid_o),
+    .mz_sor_wrreq_ready_i (mz_sor_wrreq_ready_i),
+    .mz_sor_wrreq_addr_o  (mz_sor_wrreq_addr_o),
+    .mz_sor_wrreq_beats_o (mz_sor_wrreq_beats_o),
+    .mz_sor_wrreq_id_o    (mz_sor_wrreq_id_o),
+    .mz_sor_wrreq_tag_o   (mz_sor_wrreq_tag_o),
+    .mz_sor_wr_valid_o    (mz_sor_wr_valid_o),
+    .mz_sor_wr_ready_i    (mz_sor_wr_ready_i),
+    .mz_sor_wr_data_o     (mz_sor_wr_data_o),
+    .mz_sor_wr_strb_o     (mz_sor_wr_strb_o),
+    .mz_sor_wrreq_issued_i(mz_sor_wrreq_issued_i),
+    .mz_sor_idle_o        (mz_sor_idle_o),
+    .buf_state0           (buf_state_q[0]),
+    .buf_state1           (buf_state_q[1]),
+    .repeat_lap           (u_walk.c1_valid_q && u_walk.c1_more),
+    .wrap_chunk           (u_walk.c0_move && (u_walk.c0_k_q < u_walk.k0_q) && (u_walk.c0_len != 7'd0)),
+    .flush                (u_pack.flush_q),
+    .gather_check         (u_walk.b2_valid_q && !u_walk.gather_alone),
+    .gather_fill_ok       (u_walk.b2_fill_q == u_walk.run_len_q),
+    .gather_flush         (u_walk.flush_q),
+    .done_push            (req_fire),
+    .done_push_ready      (done_push_ready)
 );
