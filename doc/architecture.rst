@@ -54,7 +54,7 @@ Units and files
      - Top module
      - Files
    * - Shared
-     - ``mz_ram_sp``, ``mz_ram_1r1w``, ``mz_fifo``, ``mz_crc``
+     - ``mz_ram_sp``, ``mz_ram_1r1w``, ``mz_fifo``, ``mz_crc``, ``mz_lane_buf``, ``mz_run_rot``
      - ``rtl/common``
    * - Decoder engine
      - ``mz_dec_engine`` (``mz_dct`` + ``mz_ddp``)
