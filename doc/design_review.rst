@@ -610,3 +610,96 @@ Notes from the same reading, each now stated in the specification:
 * A soft-output area that overlaps another area of the same job has
   undefined contents, like overlapping areas of two jobs.
 * The HARQ area of an aborted ``HARQ_KEEP`` block keeps what it held.
+
+Code-block groups
+-----------------
+
+Code-block-group retransmission was reviewed from the requirements and the
+plan before its RTL, by a reviewer who followed CBG jobs through every unit
+they touch. The plan's review gave G1 to G6, which match its rows in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 20 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - G1
+     - C = 2, N = 2. The first transmission carries both groups, block 0
+       passes and block 1 fails, and one hard-bit burst of block 0 gets
+       SLVERR (status 4). The context, issued before that response, says
+       group 0 passed. A retransmission of group 1 passes, the two terms XOR
+       to zero, and the job reports OK over bytes of block 0 that never
+       landed.
+     - high
+     - A data write error of any kind in a CBG job rewrites the context with
+       the carried groups emptied, ahead of the rewritten record, whose
+       ``CBG_ACK`` clears them.
+     - ``top_cbg_ctx_errors`` (hard-bit SLVERR, then a retransmission of the
+       other group), ``opk_ctx`` (unit bench of the rewrite order)
+     - STATUS_G1
+   * - G2
+     - Encode, queue 1, C = 4, N = 4, ``CBGTI`` = 0b1001. Block 1 must pass
+       the loader for the TB CRC but writes no column, and the loader begins
+       a block of queues 1 to 7 only after the block before has written its
+       first column, so block 2 is never begun and the job hangs. With
+       ``CBGTI`` = 0b0001 the job can end only through the skip, which ends
+       a job as aborted.
+     - high
+     - A block that is not scheduled passes the loader for the CRCs alone,
+       counts as begun and as a code-block boundary once its payload has
+       entered them, the first-column gate applies to scheduled blocks only,
+       and a job whose last blocks are not scheduled ends normally.
+     - ``top_enc_cbg`` (a middle group, the last group and all but the first
+       left out), ``top_enc_cbg_preempt_abort``, ``enc_cbg`` and
+       ``rmt_cbg`` (unit benches against py3gpp)
+     - STATUS_G2
+   * - G3
+     - C = 2, N = 2. A CBG first transmission fails both groups. A
+       retransmission of the whole block without ``CBG_EN`` passes block 0
+       but writes no context. A CBG retransmission of group 1 then reads the
+       first context, whose header matches, counts group 0 as failed with
+       its old term, and reports a failed decode although memory holds the
+       right transport block.
+     - medium
+     - Software sets ``CBG_EN`` on every transmission of a transport block
+       that may later be retransmitted by group, with every group set for a
+       whole-block retransmission. The interface specification states the
+       rule.
+     - ``top_cbg_dr22``
+     - STATUS_G3
+   * - G4
+     - C = 2, N = 2, ``SOFT_EN``, the same ``IN_ADDR`` on both
+       transmissions. The first writes blocks 0 and 1 at bytes 0 to 15,999.
+       The retransmission carries block 1 alone as j = 0 and writes bytes 0
+       to 15,999 again, over block 0's soft output, which the plan claimed
+       was kept.
+     - medium
+     - A CBG job's soft-output buffer holds the G bytes of its scheduled
+       blocks in j order and nothing of a block that is not scheduled, and
+       software gives each transmission a buffer of its own.
+     - ``top_cbg_soft_keep``
+     - STATUS_G4
+   * - G5
+     - C = 10, ``CBG_MAX`` = 4, ``CBGTI`` = 0, ``EA_COUNT`` = 5. If the CBG
+       checks came after check 12, the job would fail check 6 with C' = 0
+       instead of the empty mask, and leave no drain entry, so the
+       demapper's packets for its tag would be held.
+     - medium
+     - Codes 13 to 16 are checked right after code 5, check 6 compares with
+       C' only for a valid mask, and a failing job leaves the drain table as
+       codes 2 to 5 do.
+     - ``top_cbg_desc_checks``, ``jfe_check`` (unit bench of the codes)
+     - STATUS_G5
+   * - G6
+     - The plan cited the downlink clause of TS 38.214 for the uplink
+       grouping.
+     - low
+     - Uplink grouping cited from section 6.1.5.1 and downlink from section
+       5.1.7.1, which give the same rule.
+     - none needed
+     - fixed in the specification

@@ -139,7 +139,7 @@ slave, and the block accepts any interleaving. Read IDs and write IDs are:
    * - 0 to 7
      - 0 descriptor fetch, 1 HARQ prefetch, 2 encoder input
      - queue ``q`` uses ID ``q`` for its decoded data, soft output, CB
-       status, encoder output and completion records
+       status, CBG context, encoder output and completion records
    * - 8
      - 
      - HARQ write-back
@@ -156,7 +156,7 @@ can rely on these caps, whatever the parameters:
      - Read bursts outstanding
      - Held by
    * - 0
-     - descriptor fetch
+     - descriptor fetch and CBG context reads
      - at most 4
      - four fetches of one beat in flight
    * - 1
@@ -1038,15 +1038,21 @@ CBG context record.
      - code blocks of group m that passed
 
 Other bits, and the groups at M and above, are zero. The XOR of the terms of
-all C blocks is the remainder of the transport block CRC.
+all C blocks is the remainder of the transport block CRC. The block writes
+its job's own C, M and ``TBS`` in the header. It ignores a read context's
+groups at M and above, and a group whose ``PASSED`` differs from its size
+counts as failed.
 
 A decode job with ``CBG_EN`` that passes its checks and whose ``CBGTI``
-leaves out a group below M reads the context when it starts. A context that
-got a read error, or whose C, M or ``TBS`` differ from the job's, is not used.
-Every group that the job does not carry then counts with zero term and zero
-passed blocks, and the record has ``CBG_CTX_ERR``. At the end of the job the
-carried groups take the terms and passed counts of this job's blocks, and the
-other groups those read. Group m has passed when its count equals its size,
+leaves out a group below M reads the context with one beat on read ID 0, issued
+right after its checks whatever aborts follow. A context that got a read
+error, or whose C, M or ``TBS`` differ from the job's, is not used. Every
+group that the job does not carry then counts with zero term and zero passed
+blocks, is written back that way, and the record has ``CBG_CTX_ERR``. A
+context read error is counted in ``CNT_AXI_ERR``, sets no ``ERR`` bit and
+never halts the queue. At the end of the job the carried groups take the
+terms and passed counts of this job's blocks, and the other groups those
+read. Group m has passed when its count equals its size,
 and the combined remainder is the XOR of the eight terms. The job writes the
 new context on its queue's write ID ahead of its completion record, so the
 context's response returns before the record's and before the interrupt. A
@@ -1058,9 +1064,16 @@ A context write error is a data write error (status 4, record rewritten). A
 data write error of any kind in a CBG job also rewrites the context, ahead of
 the rewritten record, with the carried groups emptied (zero term and count).
 The rewritten record has the carried groups cleared in ``CBG_ACK``, so that
-no later retransmission can report OK over bytes that did not land. An aborted
-CBG job waits for its context read if one is out, then writes its context with
-the carried groups emptied and the other groups as read.
+no later retransmission can report OK over bytes that did not land. Its other
+fields keep the values of the first record, apart from ``STATUS`` and
+``DATA_WR_ERR``. The context and the record are rewritten once, and an error
+on the rewritten context is not acted on again, because the record already
+reports status 4. An aborted CBG job waits for its context read, then writes
+its context with the carried groups emptied and the other groups as read (or
+zero when the context was not used). A job that failed its descriptor checks
+reads and writes no context, also when its queue is aborted. A job whose
+blocks had all completed when ``ABORT`` was set gets a record with status 3
+and writes the context of a completed job.
 
 Software must follow three rules:
 
@@ -1076,6 +1089,10 @@ Software must follow three rules:
 * Give each transmission with ``SOFT_EN`` a soft-output buffer of its own,
   because a retransmission writes its scheduled blocks from the start of the
   buffer.
+* Reserve 16 C bytes rounded up to 64, plus 64, at ``CBS_ADDR`` for a decode
+  job with ``CBG_EN``. After a record with status 4 or ``CBG_CTX_ERR``, or a
+  reset of the block, retransmit the affected transport block with every
+  group, because its stored groups may no longer be trusted.
 
 An encode job with ``CBG_EN`` reads the whole transport block and forms every
 CRC, but encodes and writes the scheduled blocks alone, and has no context. A
