@@ -11,6 +11,7 @@ rtl/ul/mz_tbm_k0.v
 rtl/ul/mz_tbm_gfmul.v
 rtl/ul/mz_tbm_tbcrc.v
 rtl/ul/mz_opk.v
+rtl/ul/mz_opk_ctx.v
 rtl/ul/mz_opk_pack.v
 rtl/ul/mz_opk_wbt.v
 rtl/ul/mz_dsp.v

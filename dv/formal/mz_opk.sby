@@ -7,7 +7,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_verilog -formal -I. mz_crc.v mz_fifo.v mz_opk_wbt.v mz_opk_pack.v mz_opk.v
+read_verilog -formal -I. mz_crc.v mz_fifo.v mz_opk_wbt.v mz_opk_pack.v mz_opk_ctx.v mz_opk.v
 read_verilog -sv -formal mz_opk_formal.sv
 hierarchy -top mz_opk_formal
 proc
@@ -26,5 +26,6 @@ rtl/common/mz_crc.v
 rtl/common/mz_fifo.v
 rtl/ul/mz_opk_wbt.v
 rtl/ul/mz_opk_pack.v
+rtl/ul/mz_opk_ctx.v
 rtl/ul/mz_opk.v
 dv/formal/mz_opk_formal.sv

@@ -823,6 +823,7 @@ module mz_ldpc_top #(
       .mz_opk_cpl_queue_i      (mz_jfe_cpl_queue),
       .mz_opk_cpl_job_i        (mz_jfe_cpl_job),
       .mz_opk_cpl_rec_i        (mz_jfe_cpl_rec),
+      .mz_opk_cpl_ctx_i        ({MZ_XW_W{1'b0}}),  // mz_jfe_cpl_ctx once the job front end drives it
       .mz_opk_cpl_done_valid_o (mz_opk_cpl_done_valid),
       .mz_opk_cpl_done_queue_o (mz_opk_cpl_done_queue),
       .mz_opk_cpl_done_err_o   (mz_opk_cpl_done_err),

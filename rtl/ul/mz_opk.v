@@ -1,7 +1,8 @@
 // Output packer: hard bits and CB status records of decoded blocks, and completion records.
 module mz_opk #(
     parameter NUM_ENGINES = 2,
-    parameter CBP_W = 464  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464,  // MZ_CBP_W, never overridden
+    parameter XW_W = 393    // MZ_XW_W, never overridden
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -68,6 +69,7 @@ module mz_opk #(
     input  wire [                      2:0] mz_opk_cpl_queue_i,
     input  wire [                      5:0] mz_opk_cpl_job_i,
     input  wire [                    511:0] mz_opk_cpl_rec_i,
+    input  wire [                 XW_W-1:0] mz_opk_cpl_ctx_i,   // CBG context written ahead of the record
     output reg                              mz_opk_cpl_done_valid_o,
     output reg  [                      2:0] mz_opk_cpl_done_queue_o,
     output reg                              mz_opk_cpl_done_err_o,
@@ -97,13 +99,15 @@ module mz_opk #(
 `include "mz_defs.vh"
 
   localparam ENG_W = (NUM_ENGINES > 2) ? 2 : 1;
+  localparam ENG_SPAN = 1 << ENG_W;
   localparam WB_ENTRIES = 2 * NUM_ENGINES + 4;
   localparam REC_USED = 160;
 
-  // Write tags: kind in bits 15:14, then the job (data, status) or the queue (record).
+  // Write tags: kind in bits 15:14, then the job (data, status, context) or the queue (record).
   localparam [1:0] KIND_DATA = 2'd0;
   localparam [1:0] KIND_STATUS = 2'd1;
   localparam [1:0] KIND_RECORD = 2'd2;
+  localparam [1:0] KIND_CONTEXT = 2'd3;
 
   localparam [2:0] BP_IDLE = 3'd0;
   localparam [2:0] BP_SETUP = 3'd1;
@@ -124,6 +128,83 @@ module mz_opk #(
   reg  [NUM_ENGINES-1:0] soft_seen_q;  // sticky SOR done of the engine's block
   reg  [           23:0] soft_crc_q   [0:NUM_ENGINES-1];
   wire [NUM_ENGINES-1:0] soft_return = soft_pending_q & soft_seen_q & mz_opk_res_valid_i;
+
+  // ENGINE INPUTS PADDED
+  // Reads by engine number go through copies padded with zeros to every number that ENG_W can
+  // form, so that no read passes the end in a build of one or three engines.
+  wire [   ENG_SPAN-1:0] hb_valid_all;
+  wire [ENG_SPAN*128-1:0] hb_data_all;
+  wire [ ENG_SPAN*8-1:0] hb_nbits_all;
+  wire [   ENG_SPAN-1:0] hb_last_all;
+  wire [   ENG_SPAN-1:0] res_valid_all;
+  wire [   ENG_SPAN-1:0] res_pass_all;
+  wire [   ENG_SPAN-1:0] res_crc_ok_all;
+  wire [   ENG_SPAN-1:0] res_syn_zero_all;
+  wire [   ENG_SPAN-1:0] res_fallback_all;
+  wire [   ENG_SPAN-1:0] res_aborted_all;
+  wire [ ENG_SPAN*8-1:0] res_iter_all;
+  wire [ ENG_SPAN*8-1:0] res_ed_iter_all;
+  wire [ENG_SPAN*24-1:0] res_crc_all;
+  wire [ENG_SPAN*32-1:0] res_app_writes_all;
+  wire [ENG_SPAN*32-1:0] res_decided_sum_all;
+  wire [ ENG_SPAN*6-1:0] eng_job_all;
+  wire [ ENG_SPAN*8-1:0] eng_cb_all;
+  wire [ENG_SPAN*CBP_W-1:0] eng_prm_all;
+  wire [   ENG_SPAN-1:0] soft_return_all;
+  wire [   ENG_SPAN-1:0] soft_seen_all;
+  wire [ENG_SPAN*24-1:0] soft_crc_all;
+
+  genvar span;
+
+  generate
+    for (span = 0; span < ENG_SPAN; span = span + 1) begin : g_span
+      if (span < NUM_ENGINES) begin : g_present
+        assign hb_valid_all[span]                 = mz_opk_hb_valid_i[span];
+        assign hb_data_all[span*128+:128]         = mz_opk_hb_data_i[span*128+:128];
+        assign hb_nbits_all[span*8+:8]            = mz_opk_hb_nbits_i[span*8+:8];
+        assign hb_last_all[span]                  = mz_opk_hb_last_i[span];
+        assign res_valid_all[span]                = mz_opk_res_valid_i[span];
+        assign res_pass_all[span]                 = mz_opk_res_pass_i[span];
+        assign res_crc_ok_all[span]               = mz_opk_res_crc_ok_i[span];
+        assign res_syn_zero_all[span]             = mz_opk_res_syn_zero_i[span];
+        assign res_fallback_all[span]             = mz_opk_res_fallback_i[span];
+        assign res_aborted_all[span]              = mz_opk_res_aborted_i[span];
+        assign res_iter_all[span*8+:8]            = mz_opk_res_iter_i[span*8+:8];
+        assign res_ed_iter_all[span*8+:8]         = mz_opk_res_ed_iter_i[span*8+:8];
+        assign res_crc_all[span*24+:24]           = mz_opk_res_crc_i[span*24+:24];
+        assign res_app_writes_all[span*32+:32]    = mz_opk_res_app_writes_i[span*32+:32];
+        assign res_decided_sum_all[span*32+:32]   = mz_opk_res_decided_sum_i[span*32+:32];
+        assign eng_job_all[span*6+:6]             = mz_opk_eng_job_i[span*6+:6];
+        assign eng_cb_all[span*8+:8]              = mz_opk_eng_cb_i[span*8+:8];
+        assign eng_prm_all[span*CBP_W+:CBP_W]     = mz_opk_eng_prm_i[span*CBP_W+:CBP_W];
+        assign soft_return_all[span]              = soft_return[span];
+        assign soft_seen_all[span]                = soft_seen_q[span];
+        assign soft_crc_all[span*24+:24]          = soft_crc_q[span];
+      end else begin : g_none
+        assign hb_valid_all[span]                 = 1'b0;
+        assign hb_data_all[span*128+:128]         = 128'd0;
+        assign hb_nbits_all[span*8+:8]            = 8'd0;
+        assign hb_last_all[span]                  = 1'b0;
+        assign res_valid_all[span]                = 1'b0;
+        assign res_pass_all[span]                 = 1'b0;
+        assign res_crc_ok_all[span]               = 1'b0;
+        assign res_syn_zero_all[span]             = 1'b0;
+        assign res_fallback_all[span]             = 1'b0;
+        assign res_aborted_all[span]              = 1'b0;
+        assign res_iter_all[span*8+:8]            = 8'd0;
+        assign res_ed_iter_all[span*8+:8]         = 8'd0;
+        assign res_crc_all[span*24+:24]           = 24'd0;
+        assign res_app_writes_all[span*32+:32]    = 32'd0;
+        assign res_decided_sum_all[span*32+:32]   = 32'd0;
+        assign eng_job_all[span*6+:6]             = 6'd0;
+        assign eng_cb_all[span*8+:8]              = 8'd0;
+        assign eng_prm_all[span*CBP_W+:CBP_W]     = {CBP_W{1'b0}};
+        assign soft_return_all[span]              = 1'b0;
+        assign soft_seen_all[span]                = 1'b0;
+        assign soft_crc_all[span*24+:24]          = 24'd0;
+      end
+    end
+  endgenerate
 
   // ENGINE CHOICE
   // A block is taken from the engine whose block has the lowest queue, then the lowest engine.
@@ -173,7 +254,7 @@ module mz_opk #(
 
   // OPK takes only the addresses and sizes from the block's parameters
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      CBP_W-1:0] chosen_prm = mz_opk_eng_prm_i[chosen*CBP_W+:CBP_W];
+  wire [      CBP_W-1:0] chosen_prm = eng_prm_all[chosen*CBP_W+:CBP_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [            2:0] block_queue = block_job_q[5:3];
     /* verilator lint_off UNUSEDSIGNAL */
@@ -182,17 +263,17 @@ module mz_opk #(
   wire [            7:0] block_beats = block_end[13:6];
 
   // engine signals of the locked block
-  wire                   res_valid = mz_opk_res_valid_i[block_engine_q];
-  wire                   res_pass = mz_opk_res_pass_i[block_engine_q];
-  wire                   res_crc_ok = mz_opk_res_crc_ok_i[block_engine_q];
-  wire                   res_syn_zero = mz_opk_res_syn_zero_i[block_engine_q];
-  wire                   res_fallback = mz_opk_res_fallback_i[block_engine_q];
-  wire                   res_aborted = mz_opk_res_aborted_i[block_engine_q];
-  wire [            7:0] res_iter = mz_opk_res_iter_i[block_engine_q*8+:8];
-  wire [            7:0] res_ed_iter = mz_opk_res_ed_iter_i[block_engine_q*8+:8];
-  wire [           23:0] res_crc = mz_opk_res_crc_i[block_engine_q*24+:24];
-  wire [           31:0] res_app_writes = mz_opk_res_app_writes_i[block_engine_q*32+:32];
-  wire [           31:0] res_decided_sum = mz_opk_res_decided_sum_i[block_engine_q*32+:32];
+  wire                   res_valid = res_valid_all[block_engine_q];
+  wire                   res_pass = res_pass_all[block_engine_q];
+  wire                   res_crc_ok = res_crc_ok_all[block_engine_q];
+  wire                   res_syn_zero = res_syn_zero_all[block_engine_q];
+  wire                   res_fallback = res_fallback_all[block_engine_q];
+  wire                   res_aborted = res_aborted_all[block_engine_q];
+  wire [            7:0] res_iter = res_iter_all[block_engine_q*8+:8];
+  wire [            7:0] res_ed_iter = res_ed_iter_all[block_engine_q*8+:8];
+  wire [           23:0] res_crc = res_crc_all[block_engine_q*24+:24];
+  wire [           31:0] res_app_writes = res_app_writes_all[block_engine_q*32+:32];
+  wire [           31:0] res_decided_sum = res_decided_sum_all[block_engine_q*32+:32];
 
   // PACKER
   wire                   pack_in_ready;
@@ -214,11 +295,11 @@ module mz_opk #(
       .mz_opk_pack_bytes_i    (block_bytes_q),
       .mz_opk_pack_seg_i      (block_segment_q),
       .mz_opk_pack_sel_i      (block_tb_sel_q),
-      .mz_opk_pack_in_valid_i (streaming && mz_opk_hb_valid_i[block_engine_q]),
+      .mz_opk_pack_in_valid_i (streaming && hb_valid_all[block_engine_q]),
       .mz_opk_pack_in_ready_o (pack_in_ready),
-      .mz_opk_pack_in_data_i  (mz_opk_hb_data_i[block_engine_q*128+:128]),
-      .mz_opk_pack_in_nbits_i (mz_opk_hb_nbits_i[block_engine_q*8+:8]),
-      .mz_opk_pack_in_last_i  (mz_opk_hb_last_i[block_engine_q]),
+      .mz_opk_pack_in_data_i  (hb_data_all[block_engine_q*128+:128]),
+      .mz_opk_pack_in_nbits_i (hb_nbits_all[block_engine_q*8+:8]),
+      .mz_opk_pack_in_last_i  (hb_last_all[block_engine_q]),
       .mz_opk_pack_out_valid_o(pack_out_valid),
       .mz_opk_pack_out_ready_i(pack_out_ready),
       .mz_opk_pack_out_data_o (pack_out_data),
@@ -290,7 +371,7 @@ module mz_opk #(
   // Results are final once the data beats are handed over and the CRC has taken the last bits.
   wire result_ready = (block_state_q == BP_RESULT) && data_done_q && pack_done && res_valid;
   wire skip_status = result_ready && res_aborted;
-  wire soft_done = soft_seen_q[block_engine_q];
+  wire soft_done = soft_seen_all[block_engine_q];
   wire soft_ready = !block_soft_q || soft_done;
   wire status_ready = result_ready && !res_aborted && wb_found && soft_ready;
   wire soft_leave = (block_state_q == BP_RESULT) && data_done_q && pack_done && block_soft_q &&
@@ -325,9 +406,40 @@ module mz_opk #(
     end
   end
 
+  // CBG CONTEXTS
+  // A record offered with a context writes the context first, on the queue's ID, and the record
+  // follows it at once. The context is kept with the carried groups emptied for a rewrite.
+  wire                   context_en = mz_opk_cpl_ctx_i[MZ_XW_EN];
+  wire [          63:6] context_addr = mz_opk_cpl_ctx_i[MZ_XW_ADDR+6+:58];
+  wire [  MZ_X_USED-1:0] context_record = mz_opk_cpl_ctx_i[MZ_XW_REC+:MZ_X_USED];
+  reg                    follow_q;          // the record follows the context beat in flight
+  reg                    follow_rewrite_q;
+  reg  [            2:0] follow_queue_q;
+  wire [            2:0] record_select = follow_q ? follow_queue_q : rewrite_queue;
+  wire                   kept_valid;
+  wire [           63:0] kept_addr;
+  wire [  MZ_X_USED-1:0] kept_data;
+  wire [            7:0] kept_carried;
+
   wire                   write_idle = (write_state_q == WS_IDLE);
   wire                   pick_rewrite = write_idle && (|record_rewrite_q);
   wire                   pick_record = write_idle && !pick_rewrite && mz_opk_cpl_valid_i;
+
+  mz_opk_ctx #(
+      .XW_W(XW_W)
+  ) u_ctx (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mz_opk_ctx_take_i      (pick_record),
+      .mz_opk_ctx_take_queue_i(mz_opk_cpl_queue_i),
+      .mz_opk_ctx_take_ctx_i  (mz_opk_cpl_ctx_i),
+      .mz_opk_ctx_queue_i     (record_select),
+      .mz_opk_ctx_valid_o     (kept_valid),
+      .mz_opk_ctx_addr_o      (kept_addr),
+      .mz_opk_ctx_data_o      (kept_data),
+      .mz_opk_ctx_carried_o   (kept_carried)
+  );
+
   wire                   pick_status = write_idle && !pick_rewrite && !mz_opk_cpl_valid_i &&
       status_ready;
   wire                   pick_data = write_idle && !pick_rewrite && !mz_opk_cpl_valid_i &&
@@ -338,14 +450,18 @@ module mz_opk #(
   assign status_beat_fire = beat_fire && (write_state_q == WS_BEAT) &&
       (write_kind_q == KIND_STATUS);
 
-  // rewritten record: status 4 and the data write error flag
-  reg [REC_USED-1:0] rewrite_record;
+  // rewritten record: status 4, the data write error flag and the carried groups unacknowledged
+  wire [REC_USED-1:0] selected_record = record_data_q[record_select];
+  reg  [REC_USED-1:0] rewrite_record;
 
   always @(*) begin
-    rewrite_record                       = record_data_q[rewrite_queue];
+    rewrite_record                       = selected_record;
     rewrite_record[MZ_C_STATUS+:8]       = MZ_ST_WRITE_ERR;
     rewrite_record[MZ_C_DATA_WR_ERR]     = 1'b1;
+    rewrite_record[MZ_C_CBG_ACK+:8]      = selected_record[MZ_C_CBG_ACK+:8] & ~kept_carried;
   end
+
+  wire [REC_USED-1:0] follow_record = follow_rewrite_q ? rewrite_record : selected_record;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,10 +475,27 @@ module mz_opk #(
       mz_opk_wrreq_beats_o <= 16'd0;
       mz_opk_wrreq_id_o    <= 4'd0;
       mz_opk_wrreq_tag_o   <= 16'd0;
+      follow_q             <= 1'b0;
+      follow_rewrite_q     <= 1'b0;
+      follow_queue_q       <= 3'd0;
     end else begin
       case (write_state_q)
         WS_IDLE: begin
-          if (pick_rewrite) begin
+          if (pick_rewrite && kept_valid) begin
+            mz_opk_wrreq_valid_o <= 1'b1;
+            mz_opk_wrreq_addr_o  <= kept_addr;
+            mz_opk_wrreq_beats_o <= 16'd1;
+            mz_opk_wrreq_id_o    <= {1'b0, rewrite_queue};
+            mz_opk_wrreq_tag_o   <= {KIND_CONTEXT, 8'd0, record_job_q[rewrite_queue]};
+            beat_data_q          <= {{(512 - MZ_X_USED) {1'b0}}, kept_data};
+            beat_strb_q          <= {64{1'b1}};
+            write_kind_q         <= KIND_CONTEXT;
+            write_next_q         <= WS_BEAT;
+            write_state_q        <= WS_REQUEST;
+            follow_q             <= 1'b1;
+            follow_rewrite_q     <= 1'b1;
+            follow_queue_q       <= rewrite_queue;
+          end else if (pick_rewrite) begin
             mz_opk_wrreq_valid_o <= 1'b1;
             mz_opk_wrreq_addr_o  <= record_addr_q[rewrite_queue];
             mz_opk_wrreq_beats_o <= 16'd1;
@@ -373,6 +506,20 @@ module mz_opk #(
             write_kind_q         <= KIND_RECORD;
             write_next_q         <= WS_BEAT;
             write_state_q        <= WS_REQUEST;
+          end else if (pick_record && context_en) begin
+            mz_opk_wrreq_valid_o <= 1'b1;
+            mz_opk_wrreq_addr_o  <= {context_addr, 6'd0};
+            mz_opk_wrreq_beats_o <= 16'd1;
+            mz_opk_wrreq_id_o    <= {1'b0, mz_opk_cpl_queue_i};
+            mz_opk_wrreq_tag_o   <= {KIND_CONTEXT, 8'd0, mz_opk_cpl_job_i};
+            beat_data_q          <= {{(512 - MZ_X_USED) {1'b0}}, context_record};
+            beat_strb_q          <= {64{1'b1}};
+            write_kind_q         <= KIND_CONTEXT;
+            write_next_q         <= WS_BEAT;
+            write_state_q        <= WS_REQUEST;
+            follow_q             <= 1'b1;
+            follow_rewrite_q     <= 1'b0;
+            follow_queue_q       <= mz_opk_cpl_queue_i;
           end else if (pick_record) begin
             mz_opk_wrreq_valid_o <= 1'b1;
             mz_opk_wrreq_addr_o  <= {mz_opk_cpl_addr_i[63:6], 6'd0};
@@ -413,7 +560,19 @@ module mz_opk #(
           end
         end
         default: begin
-          if (beat_fire && mz_opk_wr_last_o) begin
+          if (beat_fire && mz_opk_wr_last_o && follow_q) begin
+            mz_opk_wrreq_valid_o <= 1'b1;
+            mz_opk_wrreq_addr_o  <= record_addr_q[follow_queue_q];
+            mz_opk_wrreq_beats_o <= 16'd1;
+            mz_opk_wrreq_id_o    <= {1'b0, follow_queue_q};
+            mz_opk_wrreq_tag_o   <= {KIND_RECORD, 11'd0, follow_queue_q};
+            beat_data_q          <= {{(512 - REC_USED) {1'b0}}, follow_record};
+            beat_strb_q          <= {64{1'b1}};
+            write_kind_q         <= KIND_RECORD;
+            write_next_q         <= WS_BEAT;
+            write_state_q        <= WS_REQUEST;
+            follow_q             <= 1'b0;
+          end else if (beat_fire && mz_opk_wr_last_o) begin
             write_state_q <= WS_IDLE;
           end
         end
@@ -460,9 +619,9 @@ module mz_opk #(
         BP_IDLE: begin
           if (chosen_valid) begin
             block_engine_q   <= chosen;
-            block_stream_q   <= mz_opk_hb_valid_i[chosen] && !soft_return[chosen];
-            block_job_q      <= mz_opk_eng_job_i[chosen*6+:6];
-            block_cb_q       <= mz_opk_eng_cb_i[chosen*8+:8];
+            block_stream_q   <= hb_valid_all[chosen] && !soft_return_all[chosen];
+            block_job_q      <= eng_job_all[chosen*6+:6];
+            block_cb_q       <= eng_cb_all[chosen*8+:8];
             block_out_addr_q <= chosen_prm[MZ_P_OUT_ADDR+:64];
             block_cbs_addr_q <= chosen_prm[MZ_P_CBS_ADDR+4+:60];
             block_bytes_q    <= chosen_prm[MZ_P_PAYLOAD_BITS+3+:13];
@@ -470,7 +629,7 @@ module mz_opk #(
             block_c_q        <= chosen_prm[MZ_P_C+:8];
             block_tb_sel_q   <= chosen_prm[MZ_P_TB_CRC_SEL+:2];
             block_soft_q     <= chosen_prm[MZ_P_SOFT_EN];
-            block_return_q   <= soft_return[chosen];
+            block_return_q   <= soft_return_all[chosen];
             block_state_q    <= BP_SETUP;
           end
         end
@@ -506,7 +665,7 @@ module mz_opk #(
             cbw_fallback_q <= res_fallback;
             cbw_aborted_q  <= 1'b0;
             cbw_tbcrc_q    <= (block_c_q == 8'd1) ? res_crc :
-                block_return_q ? soft_crc_q[block_engine_q] : pack_crc;
+                block_return_q ? soft_crc_all[block_engine_q*24+:24] : pack_crc;
             block_state_q  <= BP_WRITTEN;
           end
         end
@@ -543,7 +702,7 @@ module mz_opk #(
         soft_pending_q[block_engine_q] <= 1'b1;
         soft_crc_q[block_engine_q]     <= pack_crc;
       end
-      if ((block_state_q == BP_IDLE) && chosen_valid && soft_return[chosen]) begin
+      if ((block_state_q == BP_IDLE) && chosen_valid && soft_return_all[chosen]) begin
         soft_pending_q[chosen] <= 1'b0;
       end
       for (slot = 0; slot < NUM_ENGINES; slot = slot + 1) begin
@@ -574,7 +733,7 @@ module mz_opk #(
   assign mz_opk_cbw_tbcrc_o    = cbw_tbcrc_q;
 
   // WRITE RESPONSES
-  // Data, status, encoder output and soft output errors mark the job. A record's response follows every
+  // Data, status, context, encoder output and soft output errors mark the job. A record's response follows every
   // response of its job on the same ID, so the mark is complete when the record's response arrives.
   reg  [63:0] job_error_q;
   wire [ 1:0] rsp_kind = mz_opk_wrrsp_tag_i[15:14];
