@@ -30,6 +30,11 @@ module mz_opk_checker #(
     input logic [          511:0] wr_data,
     input logic [           63:0] wr_strb,
     input logic                   wr_last,
+    input logic                   wrrsp_valid,
+    input logic [           15:0] wrrsp_tag,
+    input logic                   wrrsp_err,
+    input logic [            7:0] context_kept,      // per queue
+    input logic [            7:0] record_rewritten,  // per queue
     input logic                   pack_push,
     input logic [            3:0] pack_count,
     input logic [NUM_ENGINES-1:0] sor_done,
@@ -137,6 +142,51 @@ module mz_opk_checker #(
       record_valid[wrreq_tag[2:0]] && wrreq_tag[13:3] == 11'd0)
   else mz_check_pkg::fail("opk: a_record_write_of_open_queue");
 
+  // CBG CONTEXTS
+  // A context request is followed by its queue's record request before any other request, and a
+  // record request of a queue that keeps a context, first write or rewrite, follows its context.
+  logic       last_context_q;
+  logic [2:0] last_queue_q;
+
+  wire        context_request = wrreq_fire && wrreq_tag[15:14] == 2'd3;
+  wire        record_request = wrreq_fire && wrreq_tag[15:14] == 2'd2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_context_q <= 1'b0;
+      last_queue_q   <= 3'd0;
+    end else if (wrreq_fire) begin
+      last_context_q <= context_request;
+      last_queue_q   <= wrreq_id[2:0];
+    end
+  end
+
+  a_record_follows_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrreq_fire && last_context_q |-> record_request && wrreq_id[2:0] == last_queue_q &&
+      wrreq_tag[2:0] == last_queue_q)
+  else mz_check_pkg::fail("opk: a_record_follows_context");
+
+  a_context_before_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_request && context_kept[wrreq_tag[2:0]] |-> last_context_q && last_queue_q == wrreq_tag[2:0])
+  else mz_check_pkg::fail("opk: a_context_before_record");
+
+  a_context_of_open_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrreq_valid && wrreq_tag[15:14] == 2'd3 |->
+      record_valid[wrreq_id[2:0]] && wrreq_tag[5:3] == wrreq_id[2:0] && wrreq_tag[13:6] == 8'd0)
+  else mz_check_pkg::fail("opk: a_context_of_open_queue");
+
+  c_context_write :
+  cover property (@(posedge clk) disable iff (!rst_n) context_request);
+
+  c_context_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) context_request && record_rewritten[wrreq_id[2:0]]);
+
+  c_context_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) wrrsp_valid && wrrsp_err && wrrsp_tag[15:14] == 2'd3);
+
   // SOFT OUTPUT
   // The status record of a block with SOFT_EN is requested only after SOR has issued the block's
   // last soft-output request. SOR reports that only for an engine whose hard bits OPK has taken,
@@ -212,6 +262,11 @@ bind mz_opk mz_opk_checker #(
     .wr_data       (mz_opk_wr_data_o),
     .wr_strb       (mz_opk_wr_strb_o),
     .wr_last       (mz_opk_wr_last_o),
+    .wrrsp_valid   (mz_opk_wrrsp_valid_i),
+    .wrrsp_tag     (mz_opk_wrrsp_tag_i),
+    .wrrsp_err     (mz_opk_wrrsp_err_i),
+    .context_kept  (u_ctx.valid_q),
+    .record_rewritten(record_rewritten_q),
     .pack_push     (u_pack.beat_push),
     .pack_count    ({1'b0, u_pack.fifo_count})
 );
