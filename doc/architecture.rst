@@ -611,6 +611,12 @@ Completion (TBM, JFE, OPK)
    * - ``mz_jfe_cpl_addr``, ``_queue``, ``_job``, ``_rec``
      - 64, 3, 6, 512
      - where and what
+   * - ``mz_jfe_cpl_ctx``
+     - ``MZ_XW_W`` (393)
+     - the CBG context that TBM handed with the record: ``MZ_XW_EN`` (write
+       it ahead of the record), ``MZ_XW_CARRIED`` (the job's ``CBGTI``),
+       ``MZ_XW_ADDR`` and ``MZ_XW_REC`` (the 320 used bits of the context
+       record)
    * - ``mz_opk_cpl_done_valid``, ``_queue``, ``_err``
      - 1, 3, 1
      - pulse: the record got its response (after a rewrite with status 4
@@ -619,6 +625,36 @@ Completion (TBM, JFE, OPK)
 JFE keeps at most one record in flight per queue. With a rewrite, the
 response of a following record could otherwise return first and move
 ``CQ_TAIL`` past a record that is not final.
+
+Until JFE drives ``mz_jfe_cpl_ctx``, the top ties OPK's
+``mz_opk_cpl_ctx_i`` to zero at the OPK instance, so no context is written.
+
+OPK writes the completion records and the CBG contexts on the queue's ID.
+When ``MZ_XW_EN`` is set, OPK first requests one beat at ``MZ_XW_ADDR`` with
+``MZ_XW_REC`` in bits 319:0 and zeros above, and requests the record in the
+cycle after the context's beat. Nothing else is requested in between, so the
+context's response returns before the record's and before ``CQ_TAIL`` moves.
+This costs such a record one request and one beat, a few cycles. A record
+without a context is written in the same cycles as before. The context's tag
+is {2'b11, 8'd0, job}, so an error on it marks the job and pulses
+``mz_opk_werr_valid`` as a data write does.
+
+Beside each record in flight OPK keeps the context's address, the context
+with the carried groups emptied (``TERM`` and ``PASSED`` zero) and the
+carried mask, in ``mz_opk_ctx``. The context is issued before the job's data
+responses are back, so after a data write error of any kind it may claim a
+group whose bytes did not land, and a later retransmission of the other
+groups could then report OK. When the record's response finds the job
+marked, OPK therefore writes the emptied context and then the record with
+status 4, ``DATA_WR_ERR`` and ``CBG_ACK`` & ~``MZ_XW_CARRIED``, again back to
+back. An error on the rewritten context marks the job again but does not
+start another rewrite. The done pulse follows the response of the last
+record written, as before.
+
+An engine is picked by a number of ``ENG_W`` bits, which can name more
+engines than a one- or three-engine build has. OPK reads the engine inputs
+through copies padded with zeros to 2^``ENG_W`` engines, so no read passes
+the end of a vector.
 
 Engines (DSP, OPK)
 ~~~~~~~~~~~~~~~~~~
@@ -1018,4 +1054,8 @@ Memories
    * - row FIFO
      - SOR
      - 4 x (512 + 19)
+     - flops
+   * - CBG contexts
+     - OPK
+     - 8 x (320 + 58 + 8 + 1)
      - flops

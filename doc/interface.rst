@@ -990,6 +990,9 @@ Ordering where requests meet
      - one ID, so responses return in issue order; the record is issued after
        the job's last data and status burst and the ``CQ_TAIL`` moves on its
        OKAY response
+   * - CBG context and completion record of one job
+     - one ID; the context is issued immediately ahead of the record, and
+       again ahead of a rewritten record, so its response returns first
    * - output, soft output or CB status areas of two live jobs, or of one
        job, that overlap
      - order free, the content is undefined
@@ -1035,7 +1038,7 @@ Errors
        record, ``ERR[8]``
    * - HARQ write error
      - ``HARQ_WR_ERR`` in the CB status and the record, ``ERR[9]``
-   * - data, soft output or CB status write error
+   * - data, soft output, CB status or CBG context write error
      - status 4 and ``DATA_WR_ERR`` in the record, which is rewritten before
        ``CQ_TAIL`` moves, ``ERR[10]``. The bytes of a failed soft output burst
        are undefined
@@ -1050,7 +1053,7 @@ Errors
        fetch
    * - completion write error
      - ``CQ_TAIL`` not advanced, queue halted with code 2, its later records
-       held
+       held, no rewrite
    * - full completion ring
      - records held, fetch stops when the queue's slots are full
    * - ``ABORT``
@@ -1058,6 +1061,18 @@ Errors
        record is not yet issued completes with status 3, descriptor-error
        jobs included, in order, after its in-flight work stops.
        ``ABORT_DONE`` is set when no job of the queue remains
+
+A decode job with ``CBG_EN`` writes its CBG context record with one beat,
+ahead of its completion record and on the same ID. The context is issued
+before the responses of the job's other writes have returned. After a data
+write error of any kind (hard bits, CB status, soft output or the context
+itself) the block therefore writes the context again before the rewritten
+record, with ``TERM`` and ``PASSED`` zero in every group that the job
+carried (``CBGTI``) and the header and the other groups unchanged. The
+rewritten record has status 4, ``DATA_WR_ERR`` and ``CBG_ACK`` with the
+carried groups cleared, so that no later retransmission of the other groups
+can report OK over bytes that did not land. When the second context write
+also fails, its bytes are undefined and the record still has status 4.
 
 An encode job of an aborted queue that has not started completes with
 status 3 and writes nothing. A running one stops at its next code-block
