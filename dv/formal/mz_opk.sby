@@ -17,6 +17,8 @@ connect -set probe_record_rewrite u_dut.record_rewrite_q
 connect -set probe_record_rewritten u_dut.record_rewritten_q
 connect -set probe_write_state u_dut.write_state_q
 connect -set probe_write_next u_dut.write_next_q
+connect -set probe_follow u_dut.follow_q
+connect -set probe_follow_queue u_dut.follow_queue_q
 prep -top mz_opk_formal
 setundef -anyseq
 

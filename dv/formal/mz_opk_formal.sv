@@ -230,6 +230,8 @@ module mz_opk_formal #(
   (* keep *) wire [QUEUES-1:0] probe_record_rewritten;
   (* keep *) wire [       2:0] probe_write_state;
   (* keep *) wire [       2:0] probe_write_next;
+  (* keep *) wire              probe_follow;        // a record follows the context in flight
+  (* keep *) wire [       2:0] probe_follow_queue;
 
   // PROPERTIES
   // A done names a queue with a record taken and not yet done, so every record gets one done and a
@@ -246,6 +248,9 @@ module mz_opk_formal #(
       // helpers
       assert(probe_write_state <= 3'd3 && probe_write_next <= 3'd3);
       assert(!wrreq_valid || probe_write_state == 3'd1);
+      assert(!probe_follow || probe_write_state == 3'd1 || probe_write_state == 3'd2);
+      assert(!probe_follow || probe_write_next == 3'd2);
+      assert(!(probe_follow && wrreq_valid) || wrreq_tag[15:14] == 2'd3);
     end
   end
 
@@ -260,6 +265,8 @@ module mz_opk_formal #(
           assert(rec_open_q[queue] <= 2'd1);
           assert(rec_open_q[queue] == 2'd0 || probe_record_valid[queue]);
           assert(!probe_record_rewrite[queue] || probe_record_rewritten[queue]);
+          assert(!(probe_follow && probe_follow_queue == queue) ||
+                 (probe_record_valid[queue] && rec_open_q[queue] == 2'd0 && !probe_record_rewrite[queue]));
           assert(!probe_record_rewrite[queue] ||
                  (probe_record_valid[queue] && rec_open_q[queue] == 2'd0));
           assert(!(wrreq_valid && wrreq_tag[15:14] == KIND_RECORD && wrreq_tag[2:0] == queue) ||
