@@ -653,8 +653,8 @@ record written, as before.
 
 An engine is picked by a number of ``ENG_W`` bits, which can name more
 engines than a one- or three-engine build has. OPK reads the engine inputs
-through copies padded with zeros to 2^``ENG_W`` engines, so no read passes
-the end of a vector.
+through copies padded with zeros to every number that ``ENG_W`` bits can
+form, so no read passes the end of a vector.
 
 Engines (DSP, OPK)
 ~~~~~~~~~~~~~~~~~~
