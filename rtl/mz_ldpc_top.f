@@ -10,6 +10,9 @@ rtl/ul/mz_tbm_cbp.v
 rtl/ul/mz_tbm_k0.v
 rtl/ul/mz_tbm_gfmul.v
 rtl/ul/mz_tbm_tbcrc.v
+rtl/ul/mz_tbm_cbg.v
+rtl/ul/mz_tbm_cbg_merge.v
+rtl/ul/mz_tbm_groups.v
 rtl/ul/mz_opk.v
 rtl/ul/mz_opk_pack.v
 rtl/ul/mz_opk_wbt.v

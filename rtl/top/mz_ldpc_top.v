@@ -156,6 +156,9 @@ module mz_ldpc_top #(
   wire                         mz_tbm_done_valid;
   wire [                  5:0] mz_tbm_done_job;
   wire [                511:0] mz_tbm_done_rec;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         MZ_XW_W-1:0] mz_tbm_done_ctx;  // for JFE once it keeps the context
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                         mz_tbm_idle;
 
   // RATE RECOVERY OUTPUTS
@@ -532,6 +535,15 @@ module mz_ldpc_top #(
       .mz_dsp_eng_prm_o           (mz_dsp_eng_prm)
   );
 
+  // CBG STAND-INS FOR JFE
+  // Until JFE drives these, every job is taken as one without CBG_EN: all C blocks are scheduled
+  // and no context is read. The five wires are replaced by JFE's outputs of the same names.
+  wire [                  7:0] mz_jfe_job_sched = mz_jfe_job_desc[MZ_D_C+:8];
+  wire                         mz_jfe_ctx_valid = 1'b0;
+  wire [                  5:0] mz_jfe_ctx_job = 6'd0;
+  wire                         mz_jfe_ctx_err = 1'b0;
+  wire [       MZ_X_USED-1:0] mz_jfe_ctx_rec = {MZ_X_USED{1'b0}};
+
   // TRANSPORT-BLOCK MANAGER
   mz_tbm #(
       .NUM_ENGINES   (NUM_ENGINES),
@@ -544,8 +556,13 @@ module mz_ldpc_top #(
       .mz_tbm_job_id_i      (mz_jfe_job_id),
       .mz_tbm_job_err_i     (mz_jfe_job_err),
       .mz_tbm_job_desc_i    (mz_jfe_job_desc),
+      .mz_tbm_job_sched_i   (mz_jfe_job_sched),
       .mz_tbm_abort_i       (mz_jfe_abort),
       .mz_tbm_closed_i      (mz_dsp_closed),
+      .mz_tbm_ctx_valid_i   (mz_jfe_ctx_valid),
+      .mz_tbm_ctx_job_i     (mz_jfe_ctx_job),
+      .mz_tbm_ctx_err_i     (mz_jfe_ctx_err),
+      .mz_tbm_ctx_rec_i     (mz_jfe_ctx_rec),
       .mz_tbm_cbq_valid_i   (mz_dsp_cbq_valid),
       .mz_tbm_cbq_ready_o   (mz_tbm_cbq_ready),
       .mz_tbm_cbq_job_i     (mz_dsp_cbq_job),
@@ -576,6 +593,7 @@ module mz_ldpc_top #(
       .mz_tbm_done_ready_i  (mz_jfe_done_ready),
       .mz_tbm_done_job_o    (mz_tbm_done_job),
       .mz_tbm_done_rec_o    (mz_tbm_done_rec),
+      .mz_tbm_done_ctx_o    (mz_tbm_done_ctx),
       .mz_tbm_idle_o        (mz_tbm_idle)
   );
 

@@ -2,7 +2,9 @@
 module mz_tbm #(
     parameter NUM_ENGINES = 2,
     parameter JOBS_PER_QUEUE = 4,
-    parameter CBP_W = 464  // MZ_CBP_W, never overridden
+    parameter CBP_W = 464,  // MZ_CBP_W, never overridden
+    parameter X_USED = 320,  // MZ_X_USED, never overridden
+    parameter XW_W = 393  // MZ_XW_W, never overridden
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -12,14 +14,21 @@ module mz_tbm #(
     input  wire [      5:0] mz_tbm_job_id_i,
     input  wire [      7:0] mz_tbm_job_err_i,
     input  wire [    511:0] mz_tbm_job_desc_i,
+    input  wire [      7:0] mz_tbm_job_sched_i,  // C', blocks scheduled
     input  wire [      7:0] mz_tbm_abort_i,
     input  wire             mz_tbm_closed_i,
+
+    // CBG CONTEXT
+    input  wire             mz_tbm_ctx_valid_i,
+    input  wire [      5:0] mz_tbm_ctx_job_i,
+    input  wire             mz_tbm_ctx_err_i,
+    input  wire [ X_USED-1:0] mz_tbm_ctx_rec_i,
 
     // CODE-BLOCK PARAMETERS
     input  wire             mz_tbm_cbq_valid_i,
     output wire             mz_tbm_cbq_ready_o,
     input  wire [      5:0] mz_tbm_cbq_job_i,
-    input  wire [      7:0] mz_tbm_cbq_cb_i,
+    input  wire [      7:0] mz_tbm_cbq_cb_i,  // j, the scheduled block
     output wire             mz_tbm_cbp_valid_o,
     input  wire             mz_tbm_cbp_ready_i,
     output wire [CBP_W-1:0] mz_tbm_cbp_prm_o,
@@ -54,6 +63,7 @@ module mz_tbm #(
     input  wire             mz_tbm_done_ready_i,
     output reg  [      5:0] mz_tbm_done_job_o,
     output wire [    511:0] mz_tbm_done_rec_o,
+    output reg  [   XW_W-1:0] mz_tbm_done_ctx_o,
     output wire             mz_tbm_idle_o
 );
 
@@ -87,6 +97,8 @@ module mz_tbm #(
   wire [23:0] new_tbs = mz_tbm_job_desc_i[MZ_D_TBS+:24];
   wire [15:0] new_segment = (new_c > 8'd1) ? (new_kp - 16'd24) : new_kp;
   wire [ 1:0] new_tb_sel = (new_tbs > 24'd3824) ? MZ_CRC_24A : MZ_CRC_16;
+  wire        new_cbg = mz_tbm_job_desc_i[MZ_D_CBG_EN];
+  wire [ 7:0] new_target = new_cbg ? mz_tbm_job_sched_i : new_c;
 
   // ABORT AND CLOSE SETTLING
   // A block whose first beat was taken just before an abort or close asks for its parameters a
@@ -181,12 +193,22 @@ module mz_tbm #(
   wire [  NUM_SLOTS*2-1:0] slot_tb_sel;
   wire [NUM_SLOTS*RECORD_W-1:0] slot_record;
   wire [     NUM_SLOTS-1:0] select_onehot;
+  wire [     NUM_SLOTS-1:0] slot_finish;
+  wire [     NUM_SLOTS-1:0] slot_ended;
+  wire [     NUM_SLOTS-1:0] slot_cbg;
+  wire [     NUM_SLOTS-1:0] slot_merged;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     NUM_SLOTS-1:0] slot_ctx_wait;  // read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     NUM_SLOTS-1:0] slot_groups_valid;
 
   wire                      cbq_fire = mz_tbm_cbq_valid_i && mz_tbm_cbq_ready_o;
   wire                      cbw_fire = mz_tbm_cbw_valid_i && mz_tbm_cbw_ready_o;
   wire                      term_valid;
   wire [               5:0] term_job;
   wire [              23:0] term_value;
+  wire [               7:0] term_cb;
+  wire                      term_pass;
 
   genvar index;
 
@@ -199,6 +221,7 @@ module mz_tbm #(
       if (SLOT < JOBS_PER_QUEUE) begin : g_used
         reg         valid_q;
         reg  [ 7:0] c_q;
+        reg  [ 7:0] target_q;  // blocks to count
         reg  [15:0] segment_q;
         reg  [ 1:0] tb_sel_q;
         reg         k0_valid_q;
@@ -229,12 +252,14 @@ module mz_tbm #(
         wire [ 8:0] finished = {1'b0, written_q} + {1'b0, dropped_q};
         wire        drained = (wb_q == started_q) && (finished == {1'b0, started_q}) &&
             (terms_q == written_q) && !asking && k0_valid_q;
-        wire        ended = abort_settled[QUEUE] || (closed_settled && (started_q != c_q));
+        wire        ended = abort_settled[QUEUE] || (closed_settled && (started_q != target_q));
+        wire        finish = valid_q && drained && ((started_q == target_q) || ended);
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             valid_q    <= 1'b0;
             c_q        <= 8'd0;
+            target_q   <= 8'd0;
             segment_q  <= 16'd0;
             tb_sel_q   <= 2'd0;
             k0_valid_q <= 1'b0;
@@ -255,6 +280,7 @@ module mz_tbm #(
           end else if (init) begin
             valid_q    <= 1'b1;
             c_q        <= new_c;
+            target_q   <= new_target;
             segment_q  <= new_segment;
             tb_sel_q   <= new_tb_sel;
             k0_valid_q <= 1'b0;
@@ -309,7 +335,9 @@ module mz_tbm #(
         end
 
         assign slot_valid[index] = valid_q;
-        assign slot_complete[index] = valid_q && drained && ((started_q == c_q) || ended);
+        assign slot_finish[index] = finish;
+        assign slot_ended[index] = ended;
+        assign slot_complete[index] = finish && (!slot_cbg[index] || slot_merged[index]);
         assign slot_k0_valid[index] = k0_valid_q;
         assign slot_k0[index*16+:16] = k0_q;
         assign slot_c[index*8+:8] = c_q;
@@ -329,6 +357,8 @@ module mz_tbm #(
         };
       end else begin : g_unused
         assign slot_valid[index] = 1'b0;
+        assign slot_finish[index] = 1'b0;
+        assign slot_ended[index] = 1'b0;
         assign slot_complete[index] = 1'b0;
         assign slot_k0_valid[index] = 1'b0;
         assign slot_k0[index*16+:16] = 16'd0;
@@ -341,7 +371,11 @@ module mz_tbm #(
   endgenerate
 
   // PARAMETER SERVER
-  wire cbp_idle;
+  wire        cbp_idle;
+  wire        groups_wr_en;
+  wire [ 5:0] groups_wr_job;
+  wire [63:0] groups_sched_ends;
+  wire [63:0] groups_offsets;
 
   mz_tbm_cbp #(
       .SLOT_W   (SLOT_W),
@@ -355,6 +389,11 @@ module mz_tbm #(
       .mz_tbm_cbp_wr_desc_i  (mz_tbm_job_desc_i),
       .mz_tbm_cbp_k0_valid_i (slot_k0_valid),
       .mz_tbm_cbp_k0_i       (slot_k0),
+      .mz_tbm_cbp_groups_wr_en_i(groups_wr_en),
+      .mz_tbm_cbp_groups_wr_job_i(groups_wr_job),
+      .mz_tbm_cbp_groups_sched_ends_i(groups_sched_ends),
+      .mz_tbm_cbp_groups_offsets_i(groups_offsets),
+      .mz_tbm_cbp_groups_valid_i(slot_groups_valid),
       .mz_tbm_cbp_req_valid_i(mz_tbm_cbq_valid_i),
       .mz_tbm_cbp_req_ready_o(mz_tbm_cbq_ready_o),
       .mz_tbm_cbp_req_job_i  (mz_tbm_cbq_job_i),
@@ -382,10 +421,66 @@ module mz_tbm #(
       .mz_tbm_tbcrc_in_seg_i   (slot_segment[cbw_index*16+:16]),
       .mz_tbm_tbcrc_in_sel_i   (slot_tb_sel[cbw_index*2+:2]),
       .mz_tbm_tbcrc_in_crc_i   (mz_tbm_cbw_tbcrc_i),
+      .mz_tbm_tbcrc_in_pass_i  (mz_tbm_cbw_pass_i && !mz_tbm_cbw_aborted_i),
       .mz_tbm_tbcrc_out_valid_o(term_valid),
       .mz_tbm_tbcrc_out_job_o  (term_job),
       .mz_tbm_tbcrc_out_term_o (term_value),
+      .mz_tbm_tbcrc_out_cb_o   (term_cb),
+      .mz_tbm_tbcrc_out_pass_o (term_pass),
       .mz_tbm_tbcrc_idle_o     (tbcrc_idle)
+  );
+
+  // CODE-BLOCK GROUPS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             cbg_ctx_room;  // read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      7:0] cbg_ack;
+  wire [      7:0] cbg_passed;
+  wire [     23:0] cbg_remainder;
+  wire             cbg_all;
+  wire             cbg_ctx_err;
+  wire [ XW_W-1:0] cbg_ctx;
+  wire             cbg_idle;
+
+  mz_tbm_cbg #(
+      .SLOT_W   (SLOT_W),
+      .NUM_SLOTS(NUM_SLOTS),
+      .X_USED   (X_USED),
+      .XW_W     (XW_W)
+  ) u_cbg (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .mz_tbm_cbg_start_valid_i      (job_new),
+      .mz_tbm_cbg_start_job_i        (mz_tbm_job_id_i),
+      .mz_tbm_cbg_start_desc_i       (mz_tbm_job_desc_i),
+      .mz_tbm_cbg_groups_wr_en_o     (groups_wr_en),
+      .mz_tbm_cbg_groups_wr_job_o    (groups_wr_job),
+      .mz_tbm_cbg_groups_sched_ends_o(groups_sched_ends),
+      .mz_tbm_cbg_groups_offsets_o   (groups_offsets),
+      .mz_tbm_cbg_groups_valid_o     (slot_groups_valid),
+      .mz_tbm_cbg_slot_cbg_o         (slot_cbg),
+      .mz_tbm_cbg_term_valid_i       (term_valid),
+      .mz_tbm_cbg_term_job_i         (term_job),
+      .mz_tbm_cbg_term_cb_i          (term_cb),
+      .mz_tbm_cbg_term_pass_i        (term_pass),
+      .mz_tbm_cbg_term_value_i       (term_value),
+      .mz_tbm_cbg_ctx_valid_i        (mz_tbm_ctx_valid_i),
+      .mz_tbm_cbg_ctx_job_i          (mz_tbm_ctx_job_i),
+      .mz_tbm_cbg_ctx_err_i          (mz_tbm_ctx_err_i),
+      .mz_tbm_cbg_ctx_rec_i          (mz_tbm_ctx_rec_i),
+      .mz_tbm_cbg_ctx_room_o         (cbg_ctx_room),
+      .mz_tbm_cbg_finish_i           (slot_finish),
+      .mz_tbm_cbg_aborted_i          (slot_ended),
+      .mz_tbm_cbg_take_i             (select_onehot),
+      .mz_tbm_cbg_merged_o           (slot_merged),
+      .mz_tbm_cbg_ctx_wait_o         (slot_ctx_wait),
+      .mz_tbm_cbg_result_ack_o       (cbg_ack),
+      .mz_tbm_cbg_result_passed_o    (cbg_passed),
+      .mz_tbm_cbg_result_remainder_o (cbg_remainder),
+      .mz_tbm_cbg_result_all_o       (cbg_all),
+      .mz_tbm_cbg_result_ctx_err_o   (cbg_ctx_err),
+      .mz_tbm_cbg_result_ctx_o       (cbg_ctx),
+      .mz_tbm_cbg_idle_o             (cbg_idle)
   );
 
   // COMPLETION SELECT
@@ -395,6 +490,13 @@ module mz_tbm #(
   reg  [          5:0] selected_job;
   reg                  done_aborted_q;
   reg  [ RECORD_W-2:0] done_fields_q;
+  reg                  done_cbg_q;
+  reg  [          7:0] done_ack_q;
+  reg  [          7:0] done_cbg_passed_q;
+  reg  [         23:0] done_remainder_q;
+  reg                  done_all_q;
+  reg                  done_ctx_err_q;
+  wire                 selected_cbg = |(select_onehot & slot_cbg);
 
   // lowest complete slot first
   wire [NUM_SLOTS-1:0] lowest_complete = slot_complete & (~slot_complete + 1'b1);
@@ -420,25 +522,42 @@ module mz_tbm #(
       mz_tbm_done_job_o   <= 6'd0;
       done_aborted_q      <= 1'b0;
       done_fields_q       <= {(RECORD_W - 1) {1'b0}};
+      done_cbg_q          <= 1'b0;
+      done_ack_q          <= 8'd0;
+      done_cbg_passed_q   <= 8'd0;
+      done_remainder_q    <= 24'd0;
+      done_all_q          <= 1'b0;
+      done_ctx_err_q      <= 1'b0;
+      mz_tbm_done_ctx_o   <= {XW_W{1'b0}};
     end else if (select_open) begin
       mz_tbm_done_valid_o <= |slot_complete;
       mz_tbm_done_job_o   <= selected_job;
       done_aborted_q      <= selected_record[RECORD_W-1];
       done_fields_q       <= selected_record[RECORD_W-2:0];
+      done_cbg_q          <= selected_cbg;
+      done_ack_q          <= cbg_ack;
+      done_cbg_passed_q   <= cbg_passed;
+      done_remainder_q    <= cbg_remainder;
+      done_all_q          <= cbg_all;
+      done_ctx_err_q      <= cbg_ctx_err;
+      mz_tbm_done_ctx_o   <= selected_cbg ? cbg_ctx : {XW_W{1'b0}};
     end
   end
 
   // RECORD
   wire [ 7:0] rec_c = done_fields_q[7:0];
-  wire [ 7:0] rec_passed = done_fields_q[15:8];
+  wire [ 7:0] rec_blocks_passed = done_fields_q[15:8];
   wire [ 7:0] rec_max_iter = done_fields_q[23:16];
   wire        rec_rd_err = done_fields_q[24];
   wire        rec_wr_err = done_fields_q[25];
   wire        rec_fallback = done_fields_q[26];
   wire        rec_data_err = done_fields_q[27];
-  wire [23:0] rec_crc = done_fields_q[51:28];
+  wire [23:0] rec_crc_sum = done_fields_q[51:28];
   wire [15:0] rec_iter_sum = done_fields_q[67:52];
+  wire [ 7:0] rec_passed = done_cbg_q ? done_cbg_passed_q : rec_blocks_passed;
+  wire [23:0] rec_crc = done_cbg_q ? done_remainder_q : rec_crc_sum;
   wire        rec_crc_ok = (rec_crc == 24'd0);
+  wire        rec_all_passed = done_cbg_q ? done_all_q : (rec_passed == rec_c);
   reg  [REC_USED-1:0] record;
 
   always @(*) begin
@@ -448,7 +567,7 @@ module mz_tbm #(
     end else begin
       if (rec_data_err) begin
         record[MZ_C_STATUS+:8] = MZ_ST_WRITE_ERR;
-      end else if (rec_passed == rec_c && rec_crc_ok) begin
+      end else if (rec_all_passed && rec_crc_ok) begin
         record[MZ_C_STATUS+:8] = MZ_ST_OK;
       end else begin
         record[MZ_C_STATUS+:8] = MZ_ST_DECODE_FAIL;
@@ -463,12 +582,14 @@ module mz_tbm #(
       record[MZ_C_DATA_WR_ERR]   = rec_data_err;
       record[MZ_C_TB_CRC+:24]    = rec_crc;
       record[MZ_C_ITER_SUM+:32]  = {16'd0, rec_iter_sum};
+      record[MZ_C_CBG_CTX_ERR]   = done_cbg_q && done_ctx_err_q;
+      record[MZ_C_CBG_ACK+:8]    = done_cbg_q ? done_ack_q : 8'd0;
     end
   end
 
   assign mz_tbm_done_rec_o = {{(512 - REC_USED) {1'b0}}, record};
 
-  assign mz_tbm_idle_o = !(|slot_valid) && k0_idle && !k0_queue_valid && cbp_idle && tbcrc_idle &&
+  assign mz_tbm_idle_o = !(|slot_valid) && k0_idle && !k0_queue_valid && cbp_idle && tbcrc_idle && cbg_idle &&
       !mz_tbm_done_valid_o;
 
 endmodule

@@ -16,11 +16,18 @@ module mz_tbm_cbp #(
     input  wire [   NUM_SLOTS-1:0] mz_tbm_cbp_k0_valid_i,
     input  wire [NUM_SLOTS*16-1:0] mz_tbm_cbp_k0_i,
 
+    // GROUPS OF EVERY SLOT
+    input  wire                    mz_tbm_cbp_groups_wr_en_i,
+    input  wire [             5:0] mz_tbm_cbp_groups_wr_job_i,
+    input  wire [            63:0] mz_tbm_cbp_groups_sched_ends_i,
+    input  wire [            63:0] mz_tbm_cbp_groups_offsets_i,
+    input  wire [   NUM_SLOTS-1:0] mz_tbm_cbp_groups_valid_i,
+
     // REQUEST
     input  wire                    mz_tbm_cbp_req_valid_i,
     output wire                    mz_tbm_cbp_req_ready_o,
     input  wire [             5:0] mz_tbm_cbp_req_job_i,
-    input  wire [             7:0] mz_tbm_cbp_req_cb_i,
+    input  wire [             7:0] mz_tbm_cbp_req_cb_i,  // j, the scheduled block
 
     // ANSWER
     output wire                    mz_tbm_cbp_valid_o,
@@ -58,7 +65,8 @@ module mz_tbm_cbp #(
       {{(COUNT_W - 1) {1'b0}}, b_valid_q} + {{(COUNT_W - 1) {1'b0}}, c_valid_q} +
       {{(COUNT_W - 1) {1'b0}}, d_valid_q};
   wire [  INDEX_W-1:0] req_index = slot_index(mz_tbm_cbp_req_job_i);
-  wire                 k0_ready = mz_tbm_cbp_k0_valid_i[req_index];
+  wire                 k0_ready = mz_tbm_cbp_k0_valid_i[req_index] &&
+      mz_tbm_cbp_groups_valid_i[req_index];
   wire                 req_fire;
 
   assign mz_tbm_cbp_req_ready_o = (pending < OUT_DEPTH[COUNT_W-1:0]) && k0_ready;
@@ -79,6 +87,23 @@ module mz_tbm_cbp #(
       .we   (mz_tbm_cbp_wr_en_i),
       .waddr(slot_index(mz_tbm_cbp_wr_job_i)),
       .wdata(mz_tbm_cbp_wr_desc_i)
+  );
+
+  // GROUP RAM
+  wire [        127:0] groups;
+
+  mz_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(128),
+      .LANES(1)
+  ) u_group_ram (
+      .clk  (clk),
+      .re   (req_fire),
+      .raddr(req_index),
+      .rdata(groups),
+      .we   (mz_tbm_cbp_groups_wr_en_i),
+      .waddr(slot_index(mz_tbm_cbp_groups_wr_job_i)),
+      .wdata({mz_tbm_cbp_groups_offsets_i, mz_tbm_cbp_groups_sched_ends_i})
   );
 
   // STAGE A: RAM READ
@@ -111,7 +136,23 @@ module mz_tbm_cbp #(
   wire [15:0] segment = multi ? (d_kp - 16'd24) : d_kp;
   wire [ 1:0] tb_sel = (d_tbs > 24'd3824) ? MZ_CRC_24A : MZ_CRC_16;
   wire [15:0] tb_crc_bits = (d_tbs > 24'd3824) ? 16'd24 : 16'd16;
-  wire        last = (a_cb_q == d_c - 8'd1);
+
+  // BLOCK OF THE SCHEDULED INDEX
+  // The first group whose scheduled blocks end after j is carried and holds the block.
+  reg  [ 7:0] group_offset;
+
+  integer group;
+
+  always @(*) begin
+    group_offset = 8'd0;
+    for (group = 7; group >= 0; group = group - 1) begin
+      if (a_cb_q < groups[group*8+:8]) begin
+        group_offset = groups[64+group*8+:8];
+      end
+    end
+  end
+
+  wire [ 7:0] block = desc[MZ_D_CBG_EN] ? (a_cb_q + group_offset) : a_cb_q;
   wire [16:0] stride = ({1'b0, d_ncb} + 17'd63) & ~17'd63;
   wire [ 7:0] d_ea_count = desc[MZ_D_EA_COUNT+:8];
   wire [ 7:0] ea_blocks = (a_cb_q < d_ea_count) ? a_cb_q : d_ea_count;  // blocks of EA before this one
@@ -141,12 +182,11 @@ module mz_tbm_cbp #(
   reg  [ 7:0] b_cb_q;
   reg  [ 7:0] b_c_q;
   reg  [ 1:0] b_tb_sel_q;
-  reg  [15:0] b_payload_q;
+  reg  [15:0] b_tb_bits_q;
   reg  [15:0] b_segment_q;
   reg  [63:0] b_out_base_q;
   reg  [12:0] b_segment_bytes_q;
   reg  [63:0] b_cbs_base_q;
-  reg         b_last_q;
   reg         b_soft_en_q;
   reg         b_harq_keep_q;
   reg  [63:0] b_soft_base_q;
@@ -183,12 +223,11 @@ module mz_tbm_cbp #(
       b_cb_q          <= 8'd0;
       b_c_q           <= 8'd0;
       b_tb_sel_q      <= 2'd0;
-      b_payload_q     <= 16'd0;
+      b_tb_bits_q     <= 16'd0;
       b_segment_q     <= 16'd0;
       b_out_base_q    <= 64'd0;
       b_segment_bytes_q <= 13'd0;
       b_cbs_base_q    <= 64'd0;
-      b_last_q        <= 1'b0;
       b_soft_en_q     <= 1'b0;
       b_harq_keep_q   <= 1'b0;
       b_soft_base_q   <= 64'd0;
@@ -221,15 +260,14 @@ module mz_tbm_cbp #(
         b_cover_q       <= desc[MZ_D_COVER_COLS+:7];
         b_crc_sel_q     <= multi ? MZ_CRC_24B : tb_sel;
         b_job_q         <= a_job_q;
-        b_cb_q          <= a_cb_q;
+        b_cb_q          <= block;
         b_c_q           <= d_c;
         b_tb_sel_q      <= tb_sel;
-        b_payload_q     <= last ? (segment - tb_crc_bits) : segment;
+        b_tb_bits_q     <= tb_crc_bits;
         b_segment_q     <= segment;
         b_out_base_q    <= desc[MZ_D_OUT_ADDR+:64];
         b_segment_bytes_q <= segment[15:3];
         b_cbs_base_q    <= desc[MZ_D_CBS_ADDR+:64];
-        b_last_q        <= last;
         b_soft_en_q     <= desc[MZ_D_SOFT_EN];
         b_harq_keep_q   <= desc[MZ_D_HARQ_KEEP];
         b_soft_base_q   <= desc[MZ_D_IN_ADDR+:64];
@@ -244,6 +282,7 @@ module mz_tbm_cbp #(
   // STAGE C: OFFSETS AND PACKING
   // The RAM output is registered in stage B so that the offset products start from flops. The address
   // fields carry their bases here and get the offsets added in stage D.
+  wire                last = (b_cb_q == b_c_q - 8'd1);
   wire [        24:0] harq_offset = b_cb_q * b_stride_q;
   wire [        20:0] out_offset = b_cb_q * b_segment_bytes_q;
   wire [        23:0] soft_offset = b_ea_blocks_q * b_ea_q + b_eb_blocks_q * b_eb_q;
@@ -275,11 +314,11 @@ module mz_tbm_cbp #(
     prm[MZ_P_CB+:8]                    = b_cb_q;
     prm[MZ_P_C+:8]                     = b_c_q;
     prm[MZ_P_TB_CRC_SEL+:2]            = b_tb_sel_q;
-    prm[MZ_P_PAYLOAD_BITS+:16]         = b_payload_q;
+    prm[MZ_P_PAYLOAD_BITS+:16]         = last ? (b_segment_q - b_tb_bits_q) : b_segment_q;
     prm[MZ_P_SEG_BITS+:16]             = b_segment_q;
     prm[MZ_P_OUT_ADDR+:64]             = b_out_base_q;
     prm[MZ_P_CBS_ADDR+:64]             = b_cbs_base_q;
-    prm[MZ_P_LAST_CB]                  = b_last_q;
+    prm[MZ_P_LAST_CB]                  = last;
     prm[MZ_P_SOFT_EN]                  = b_soft_en_q;
     prm[MZ_P_HARQ_KEEP]                = b_harq_keep_q;
     prm[MZ_P_SOFT_ADDR+:64]            = b_soft_base_q;

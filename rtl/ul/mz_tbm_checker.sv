@@ -1,7 +1,9 @@
 // Handshake, bookkeeping and completion assertions for mz_tbm.
 module mz_tbm_checker #(
     parameter int NUM_SLOTS = 32,
-    parameter int CBP_W = 464
+    parameter int CBP_W = 464,
+    parameter int X_USED = 320,
+    parameter int XW_W = 393
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -9,6 +11,12 @@ module mz_tbm_checker #(
     input logic [          5:0] job_id,
     input logic [          7:0] job_err,
     input logic [        511:0] job_desc,
+    input logic [          7:0] job_sched,
+    input logic                 ctx_valid,
+    input logic [          5:0] ctx_job,
+    input logic                 ctx_err,
+    input logic [   X_USED-1:0] ctx_rec,
+    input logic                 ctx_room,
     input logic                 cbq_valid,
     input logic                 cbq_ready,
     input logic [          5:0] cbq_job,
@@ -24,13 +32,20 @@ module mz_tbm_checker #(
     input logic                 cbw_ready,
     input logic [          5:0] cbw_job,
     input logic [          7:0] cbw_cb,
+    input logic                 cbw_pass,
+    input logic                 cbw_aborted,
     input logic [         23:0] cbw_tbcrc,
     input logic                 done_valid,
     input logic                 done_ready,
     input logic [          5:0] done_job,
     input logic [        511:0] done_rec,
+    input logic [     XW_W-1:0] done_ctx,
     input logic [NUM_SLOTS-1:0] slot_valid,
     input logic [NUM_SLOTS-1:0] select_onehot,
+    input logic [NUM_SLOTS-1:0] slot_cbg,
+    input logic [NUM_SLOTS-1:0] slot_ended,
+    input logic [NUM_SLOTS-1:0] slot_ctx_wait,
+    input logic                 term_valid,
     input logic                 k0_done,
     input logic [         15:0] k0_value,
     input logic [          5:0] k0_job,
@@ -137,13 +152,244 @@ module mz_tbm_checker #(
   logic [511:0] cbp_desc;
   assign cbp_desc = desc_of_slot[index_of(cbp_prm[MZ_P_JOB+:6])];
 
+  // Answers come in request order, so the oldest request names the scheduled index j.
+  logic [13:0] asked[$];
+  logic [ 7:0] asked_j;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      asked.delete();
+    end else begin
+      if (cbp_valid && cbp_ready && asked.size() != 0) begin
+        void'(asked.pop_front());
+      end
+      if (cbq_valid && cbq_ready) begin
+        asked.push_back({cbq_job, cbq_cb});
+      end
+    end
+  end
+
+  assign asked_j = (asked.size() != 0) ? asked[0][7:0] : 8'd0;
+
+  a_cbp_asked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbp_valid |-> asked.size() != 0 && asked[0][13:8] == cbp_prm[MZ_P_JOB+:6])
+  else mz_check_pkg::fail("tbm: a_cbp_asked");
+
   a_cbp_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
       cbp_valid |-> cbp_prm[MZ_P_SOFT_EN] == cbp_desc[MZ_D_SOFT_EN] &&
       cbp_prm[MZ_P_HARQ_KEEP] == cbp_desc[MZ_D_HARQ_KEEP] &&
-      cbp_prm[MZ_P_SOFT_ADDR+:64] == soft_address(cbp_desc, cbp_prm[MZ_P_CB+:8]))
-  else mz_check_pkg::fail($sformatf("tbm: a_cbp_soft, block %0d address %h",
-                                    cbp_prm[MZ_P_CB+:8], cbp_prm[MZ_P_SOFT_ADDR+:64]));
+      cbp_prm[MZ_P_SOFT_ADDR+:64] == soft_address(cbp_desc, asked_j))
+  else mz_check_pkg::fail($sformatf("tbm: a_cbp_soft, index %0d address %h",
+                                    asked_j, cbp_prm[MZ_P_SOFT_ADDR+:64]));
+
+  // CODE-BLOCK GROUPS
+  // The grouping is worked out here with divisions, as written in the specification.
+  function automatic int unsigned groups_of(logic [511:0] desc);
+    int unsigned c = desc[MZ_D_C+:8];
+    int unsigned n = desc[MZ_D_CBG_MAX+:4];
+    return (c < n) ? c : n;
+  endfunction
+
+  function automatic int unsigned group_start(logic [511:0] desc, int unsigned group);
+    int unsigned c = desc[MZ_D_C+:8];
+    int unsigned m = groups_of(desc);
+    int unsigned k1 = (c + m - 1) / m;
+    int unsigned k2 = c / m;
+    int unsigned m1 = c % m;
+    if (group >= m) return c;
+    return (group < m1) ? group * k1 : m1 * k1 + (group - m1) * k2;
+  endfunction
+
+  function automatic int unsigned group_size(logic [511:0] desc, int unsigned group);
+    return group_start(desc, group + 1) - group_start(desc, group);
+  endfunction
+
+  function automatic int unsigned group_of_block(logic [511:0] desc, int unsigned block);
+    for (int unsigned group = 0; group < 8; group++) begin
+      if (block < group_start(desc, group + 1)) return group;
+    end
+    return 8;
+  endfunction
+
+  // Block r of the j-th scheduled block; j itself without CBG_EN.
+  function automatic int unsigned block_of(logic [511:0] desc, int unsigned index);
+    int unsigned seen = 0;
+    if (!desc[MZ_D_CBG_EN]) return index;
+    for (int unsigned block = 0; block < desc[MZ_D_C+:8]; block++) begin
+      if (desc[MZ_D_CBGTI + group_of_block(desc, block)]) begin
+        if (seen == index) return block;
+        seen++;
+      end
+    end
+    return 255;
+  endfunction
+
+  function automatic int unsigned scheduled(logic [511:0] desc);
+    int unsigned count = 0;
+    for (int unsigned block = 0; block < desc[MZ_D_C+:8]; block++) begin
+      count += desc[MZ_D_CBGTI + group_of_block(desc, block)];
+    end
+    return desc[MZ_D_CBG_EN] ? count : desc[MZ_D_C+:8];
+  endfunction
+
+  function automatic logic [7:0] below_mask(logic [511:0] desc);
+    logic [7:0] mask = '0;
+    for (int unsigned group = 0; group < groups_of(desc); group++) mask[group] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic logic reads_context(logic [511:0] desc);
+    return desc[MZ_D_CBG_EN] && ((desc[MZ_D_CBGTI+:8] & below_mask(desc)) != below_mask(desc));
+  endfunction
+
+  a_cbp_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbp_valid |-> cbp_prm[MZ_P_CB+:8] == block_of(cbp_desc, asked_j) &&
+      cbp_prm[MZ_P_E+:16] == ((asked_j < cbp_desc[MZ_D_EA_COUNT+:8]) ?
+      cbp_desc[MZ_D_EA+:16] : cbp_desc[MZ_D_EB+:16]))
+  else mz_check_pkg::fail($sformatf("tbm: a_cbp_block, index %0d block %0d",
+                                    asked_j, cbp_prm[MZ_P_CB+:8]));
+
+  logic job_decode;
+  assign job_decode = job_valid && job_err == 8'd0 && job_desc[MZ_D_OP+:2] == MZ_OP_DECODE;
+
+  a_job_sched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_decode && job_desc[MZ_D_CBG_EN] |-> job_sched == scheduled(job_desc))
+  else mz_check_pkg::fail($sformatf("tbm: a_job_sched, C' %0d", job_sched));
+
+  // CONTEXT PULSES
+  a_ctx_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_valid |-> ctx_room)
+  else mz_check_pkg::fail("tbm: a_ctx_room");
+
+  a_ctx_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid |-> slot_valid[index_of(ctx_job)] && slot_ctx_wait[index_of(ctx_job)])
+  else mz_check_pkg::fail("tbm: a_ctx_expected");
+
+  a_ctx_wait_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_decode |=> slot_ctx_wait[index_of($past(job_id))] == reads_context($past(job_desc)))
+  else mz_check_pkg::fail("tbm: a_ctx_wait_set");
+
+  a_done_after_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) (select_onehot & slot_ctx_wait) == '0)
+  else mz_check_pkg::fail("tbm: a_done_after_ctx");
+
+  // A group update reads and writes the table in two cycles.
+  a_term_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) term_valid |=> !term_valid [* 3])
+  else mz_check_pkg::fail("tbm: a_term_spacing");
+
+  // GROUP MODEL
+  // Passed blocks per group are counted here from the written events, and the groups not
+  // carried are taken from the context pulse when its header matches.
+  logic [         7:0] model_count [NUM_SLOTS][8];
+  logic [MZ_X_USED-1:0] model_ctx  [NUM_SLOTS];
+  logic                model_ctx_ok[NUM_SLOTS];
+  logic                model_ctx_err[NUM_SLOTS];
+
+  function automatic logic header_matches(logic [511:0] desc, logic [X_USED-1:0] rec);
+    return rec[MZ_X_C+:8] == desc[MZ_D_C+:8] && rec[MZ_X_M+:4] == groups_of(desc) &&
+        rec[MZ_X_TBS+:24] == desc[MZ_D_TBS+:24];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (job_decode) begin
+      for (int group = 0; group < 8; group++) model_count[index_of(job_id)][group] <= 8'd0;
+      model_ctx_ok[index_of(job_id)]  <= 1'b0;
+      model_ctx_err[index_of(job_id)] <= 1'b0;
+    end
+    if (cbw_valid && cbw_ready && cbw_pass && !cbw_aborted) begin
+      model_count[index_of(cbw_job)][group_of_block(desc_of_slot[index_of(cbw_job)], cbw_cb)] <=
+          model_count[index_of(cbw_job)][group_of_block(desc_of_slot[index_of(cbw_job)], cbw_cb)] +
+          8'd1;
+    end
+    if (ctx_valid) begin
+      model_ctx[index_of(ctx_job)] <= ctx_rec;
+      model_ctx_ok[index_of(ctx_job)] <= !ctx_err && header_matches(desc_of_slot[index_of(ctx_job)],
+                                                                    ctx_rec);
+      model_ctx_err[index_of(ctx_job)] <= ctx_err || !header_matches(desc_of_slot[index_of(ctx_job)],
+                                                                     ctx_rec);
+    end
+  end
+
+  logic [511:0] done_desc;
+  logic         done_cbg;
+  logic         done_aborted;
+  logic [  7:0] done_ack_rule;
+  logic [  7:0] done_passed_rule;
+  logic [ 23:0] done_crc_rule;
+  logic [  7:0] done_model_mismatch;
+
+  assign done_desc = desc_of_slot[index_of(done_job)];
+  assign done_cbg = done_desc[MZ_D_CBG_EN];
+  assign done_aborted = done_rec[MZ_C_STATUS+:8] == MZ_ST_ABORTED;
+
+  always_comb begin
+    int unsigned  slot = index_of(done_job);
+    logic [31:0] lane;
+    logic [31:0] stored;
+    done_ack_rule       = '0;
+    done_passed_rule    = '0;
+    done_crc_rule       = '0;
+    done_model_mismatch = '0;
+    for (int unsigned group = 0; group < 8; group++) begin
+      lane = done_ctx[MZ_XW_REC+MZ_X_GROUP+group*32+:32];
+      stored = model_ctx_ok[slot] ? model_ctx[slot][MZ_X_GROUP+group*32+:32] : 32'd0;
+      done_passed_rule += lane[MZ_X_PASSED+:8];
+      done_crc_rule ^= lane[MZ_X_TERM+:24];
+      done_ack_rule[group] = group < groups_of(done_desc) &&
+          lane[MZ_X_PASSED+:8] == group_size(done_desc, group);
+      if (group >= groups_of(done_desc)) begin
+        done_model_mismatch[group] = lane != 32'd0;
+      end else if (done_desc[MZ_D_CBGTI+group]) begin
+        done_model_mismatch[group] = done_aborted ? lane != 32'd0 :
+            lane[MZ_X_PASSED+:8] != model_count[slot][group];
+      end else begin
+        done_model_mismatch[group] = lane != stored;
+      end
+    end
+  end
+
+  a_done_ctx_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && !done_cbg |-> done_ctx == '0 && done_rec[MZ_C_CBG_ACK+:8] == 8'd0 &&
+      !done_rec[MZ_C_CBG_CTX_ERR])
+  else mz_check_pkg::fail("tbm: a_done_ctx_plain");
+
+  a_done_ctx_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_cbg |-> done_ctx[MZ_XW_EN] &&
+      done_ctx[MZ_XW_CARRIED+:8] == done_desc[MZ_D_CBGTI+:8] &&
+      done_ctx[MZ_XW_ADDR+:64] == done_desc[MZ_D_CBS_ADDR+:64] +
+      64'(((done_desc[MZ_D_C+:8] + 3) / 4) * 64) &&
+      done_ctx[MZ_XW_REC+MZ_X_C+:8] == done_desc[MZ_D_C+:8] &&
+      done_ctx[MZ_XW_REC+MZ_X_M+:4] == groups_of(done_desc) &&
+      done_ctx[MZ_XW_REC+MZ_X_TBS+:24] == done_desc[MZ_D_TBS+:24] &&
+      done_ctx[MZ_XW_REC+12+:20] == '0 && done_ctx[MZ_XW_REC+56+:8] == '0)
+  else mz_check_pkg::fail("tbm: a_done_ctx_fields");
+
+  a_done_groups_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_cbg |-> done_model_mismatch == '0)
+  else mz_check_pkg::fail($sformatf("tbm: a_done_groups_model, groups %b", done_model_mismatch));
+
+  a_done_cbg_rules :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_cbg && !done_aborted |->
+      done_rec[MZ_C_NUM_CB+:8] == done_desc[MZ_D_C+:8] &&
+      done_rec[MZ_C_CB_PASSED+:8] == done_passed_rule &&
+      done_rec[MZ_C_CBG_ACK+:8] == done_ack_rule &&
+      done_rec[MZ_C_TB_CRC+:24] == done_crc_rule &&
+      done_rec[MZ_C_TB_CRC_OK] == (done_crc_rule == 24'd0) &&
+      done_rec[MZ_C_CBG_CTX_ERR] == model_ctx_err[index_of(done_job)] &&
+      (done_rec[MZ_C_STATUS+:8] == MZ_ST_OK) == (!done_rec[MZ_C_DATA_WR_ERR] &&
+      done_ack_rule == below_mask(done_desc) && done_crc_rule == 24'd0))
+  else mz_check_pkg::fail("tbm: a_done_cbg_rules");
 
   a_cbw_known :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,11 +434,63 @@ module mz_tbm_checker #(
   c_cbw_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) cbw_valid && !cbw_ready);
 
+  logic job_cbg;
+  int unsigned job_c;
+  int unsigned job_n;
+  assign job_cbg = job_decode && job_desc[MZ_D_CBG_EN];
+  assign job_c = job_desc[MZ_D_C+:8];
+  assign job_n = job_desc[MZ_D_CBG_MAX+:4];
+
+  c_cbg_c_below_n :
+  cover property (@(posedge clk) disable iff (!rst_n) job_cbg && job_c < job_n);
+
+  c_cbg_one_block :
+  cover property (@(posedge clk) disable iff (!rst_n) job_cbg && job_c == 1);
+
+  c_cbg_even :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_cbg && job_c >= job_n && job_c % job_n == 0);
+
+  c_cbg_uneven :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_cbg && job_c > job_n && job_c % job_n != 0);
+
+  c_cbg_n2 :
+  cover property (@(posedge clk) disable iff (!rst_n) job_cbg && job_n == 2);
+
+  c_cbg_n4 :
+  cover property (@(posedge clk) disable iff (!rst_n) job_cbg && job_n == 4);
+
+  c_cbg_n6 :
+  cover property (@(posedge clk) disable iff (!rst_n) job_cbg && job_n == 6);
+
+  c_cbg_n8 :
+  cover property (@(posedge clk) disable iff (!rst_n) job_cbg && job_n == 8);
+
+  c_cbg_ctx_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_valid && ctx_err);
+
+  c_cbg_ctx_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && !ctx_err && !header_matches(desc_of_slot[index_of(ctx_job)], ctx_rec));
+
+  c_cbg_ctx_stored :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid && !ctx_err && header_matches(desc_of_slot[index_of(ctx_job)], ctx_rec));
+
+  c_cbg_aborted_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) |(slot_cbg & slot_ended & slot_ctx_wait));
+
+  c_cbg_aborted_done :
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_cbg && done_aborted);
+
 endmodule
 
 bind mz_tbm mz_tbm_checker #(
     .NUM_SLOTS(NUM_SLOTS),
-    .CBP_W    (CBP_W)
+    .CBP_W    (CBP_W),
+    .X_USED   (X_USED),
+    .XW_W     (XW_W)
 ) u_tbm_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -200,6 +498,12 @@ bind mz_tbm mz_tbm_checker #(
     .job_id       (mz_tbm_job_id_i),
     .job_err      (mz_tbm_job_err_i),
     .job_desc     (mz_tbm_job_desc_i),
+    .job_sched    (mz_tbm_job_sched_i),
+    .ctx_valid    (mz_tbm_ctx_valid_i),
+    .ctx_job      (mz_tbm_ctx_job_i),
+    .ctx_err      (mz_tbm_ctx_err_i),
+    .ctx_rec      (mz_tbm_ctx_rec_i),
+    .ctx_room     (cbg_ctx_room),
     .cbq_valid    (mz_tbm_cbq_valid_i),
     .cbq_ready    (mz_tbm_cbq_ready_o),
     .cbq_job      (mz_tbm_cbq_job_i),
@@ -215,13 +519,20 @@ bind mz_tbm mz_tbm_checker #(
     .cbw_ready    (mz_tbm_cbw_ready_o),
     .cbw_job      (mz_tbm_cbw_job_i),
     .cbw_cb       (mz_tbm_cbw_cb_i),
+    .cbw_pass     (mz_tbm_cbw_pass_i),
+    .cbw_aborted  (mz_tbm_cbw_aborted_i),
     .cbw_tbcrc    (mz_tbm_cbw_tbcrc_i),
     .done_valid   (mz_tbm_done_valid_o),
     .done_ready   (mz_tbm_done_ready_i),
     .done_job     (mz_tbm_done_job_o),
     .done_rec     (mz_tbm_done_rec_o),
+    .done_ctx     (mz_tbm_done_ctx_o),
     .slot_valid   (slot_valid),
     .select_onehot(select_onehot),
+    .slot_cbg     (slot_cbg),
+    .slot_ended   (slot_ended),
+    .slot_ctx_wait(slot_ctx_wait),
+    .term_valid   (term_valid),
     .k0_done      (k0_done),
     .k0_value     (k0_done_value),
     .k0_job       (k0_done_job),

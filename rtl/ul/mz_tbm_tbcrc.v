@@ -14,17 +14,20 @@ module mz_tbm_tbcrc #(
     input  wire [15:0] mz_tbm_tbcrc_in_seg_i,
     input  wire [ 1:0] mz_tbm_tbcrc_in_sel_i,
     input  wire [23:0] mz_tbm_tbcrc_in_crc_i,
+    input  wire        mz_tbm_tbcrc_in_pass_i,
 
     // TERMS
     output reg         mz_tbm_tbcrc_out_valid_o,  // pulse
     output reg  [ 5:0] mz_tbm_tbcrc_out_job_o,
     output reg  [23:0] mz_tbm_tbcrc_out_term_o,
+    output reg  [ 7:0] mz_tbm_tbcrc_out_cb_o,
+    output reg         mz_tbm_tbcrc_out_pass_o,
     output wire        mz_tbm_tbcrc_idle_o
 );
 
 `include "mz_defs.vh"
 
-  localparam ENTRY_W = 6 + 8 + 8 + 16 + 2 + 24;
+  localparam ENTRY_W = 6 + 8 + 8 + 16 + 2 + 24 + 1;
   localparam EXP_W = 24;
   localparam STEP_W = 5;
   localparam COUNT_W = $clog2(DEPTH + 1);
@@ -54,7 +57,8 @@ module mz_tbm_tbcrc #(
         mz_tbm_tbcrc_in_c_i,
         mz_tbm_tbcrc_in_seg_i,
         mz_tbm_tbcrc_in_sel_i,
-        mz_tbm_tbcrc_in_crc_i
+        mz_tbm_tbcrc_in_crc_i,
+        mz_tbm_tbcrc_in_pass_i
       }),
       .pop_valid (queue_valid),
       .pop_ready (queue_pop),
@@ -67,7 +71,8 @@ module mz_tbm_tbcrc #(
   wire [ 7:0] head_c = queue_data[ENTRY_W-15-:8];
   wire [15:0] head_seg = queue_data[ENTRY_W-23-:16];
   wire [ 1:0] head_sel = queue_data[ENTRY_W-39-:2];
-  wire [23:0] head_crc = queue_data[23:0];
+  wire [23:0] head_crc = queue_data[24:1];
+  wire        head_pass = queue_data[0];
 
   // Blocks after r in the transport block; an index past C - 1 is taken as the last block.
   wire [ 7:0] blocks_after = (head_cb < head_c) ? (head_c - 8'd1 - head_cb) : 8'd0;
@@ -75,6 +80,8 @@ module mz_tbm_tbcrc #(
   // SQUARE AND MULTIPLY
   reg  [           1:0] state_q;
   reg  [           5:0] job_q;
+  reg  [           7:0] cb_q;
+  reg                   pass_q;
   reg  [           1:0] sel_q;
   reg  [          23:0] crc_q;
   reg  [          15:0] seg_q;
@@ -108,6 +115,8 @@ module mz_tbm_tbcrc #(
     if (!rst_n) begin
       state_q                  <= ST_IDLE;
       job_q                    <= 6'd0;
+      cb_q                     <= 8'd0;
+      pass_q                   <= 1'b0;
       sel_q                    <= 2'd0;
       crc_q                    <= 24'd0;
       seg_q                    <= 16'd0;
@@ -118,12 +127,16 @@ module mz_tbm_tbcrc #(
       mz_tbm_tbcrc_out_valid_o <= 1'b0;
       mz_tbm_tbcrc_out_job_o   <= 6'd0;
       mz_tbm_tbcrc_out_term_o  <= 24'd0;
+      mz_tbm_tbcrc_out_cb_o    <= 8'd0;
+      mz_tbm_tbcrc_out_pass_o  <= 1'b0;
     end else begin
       mz_tbm_tbcrc_out_valid_o <= 1'b0;
       case (state_q)
         ST_IDLE: begin
           if (queue_valid) begin
             job_q   <= head_job;
+            cb_q    <= head_cb;
+            pass_q  <= head_pass;
             sel_q   <= head_sel;
             crc_q   <= head_crc;
             seg_q   <= head_seg;
@@ -150,6 +163,8 @@ module mz_tbm_tbcrc #(
           mz_tbm_tbcrc_out_valid_o <= 1'b1;
           mz_tbm_tbcrc_out_job_o   <= job_q;
           mz_tbm_tbcrc_out_term_o  <= mul_p;
+          mz_tbm_tbcrc_out_cb_o    <= cb_q;
+          mz_tbm_tbcrc_out_pass_o  <= pass_q;
           state_q                  <= ST_IDLE;
         end
       endcase
