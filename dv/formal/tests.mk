@@ -14,7 +14,8 @@ FORMAL_PROOFS := \
   hcb_wb:dv/formal/mz_hcb_wb.sby: \
   harq_order:dv/formal/mz_harq_order.sby: \
   jfe:dv/formal/mz_jfe.sby: \
-  sor_pack:dv/formal/mz_sor_pack.sby:
+  sor_pack:dv/formal/mz_sor_pack.sby: \
+  tbm_cbg_merge:dv/formal/mz_tbm_cbg_merge.sby:
 
 formal_word = $(word $(2),$(subst :, ,$(1)) -)
 formal_name = $(call formal_word,$(1),1)
