@@ -171,6 +171,24 @@ Unit testbenches
        queue-1 walk, reset in mid-drain with a readout offered in the first
        cycle after it, random blocks, and the walk and drain cycle counts
        with every ready high
+   * - ``dv/tbm`` (``tbm_cbg``)
+     - the transport-block manager alone with code-block groups, against a
+       reference in the bench (grouping by division, each block's term by
+       one power of x at a time, the merge): a job without ``CBG_EN``, a
+       first transmission, C below N, C = 1, M1 = 0 and M1 > 0, every N, a
+       stored context, a context read error, a header mismatch, and an
+       aborted job whose context arrives 300 cycles after the abort
+
+The TBM bench runs one job at a time. It asks for every scheduled index and
+checks the block of each answer, sends the blocks' events in reverse order
+with random pass flags and partial remainders, and checks ``NUM_CB``,
+``CB_PASSED``, ``CBG_ACK``, the TB CRC, the status, ``CBG_CTX_ERR`` and the
+whole context to write. It does not overlap jobs or contexts, and it sends no
+drop, stop or write error. The checker ``mz_tbm_checker`` counts the passed
+blocks of every group from the written events and keeps the stored context,
+and at completion compares each group of the context to write with that model.
+Its cover points ``c_cbg_*`` count the grouping cases, the three kinds of
+context and an aborted job waiting for its context.
 
 The SOR bench drives each engine's readout with random gaps and chunk
 lengths that never cross a column, and keeps the parameters until some cycles
@@ -931,6 +949,16 @@ simulations.
        record's response
      - unbounded (k-induction, 2)
 
+   * - ``formal_tbm_cbg_merge``
+     - ``mz_tbm_cbg_merge``, M from 1 to 8, any table row, group ends,
+       carried and written groups
+     - every group below M has exactly one source (the table when carried,
+       the stored context otherwise), groups at M and above are zero, an
+       aborted job's carried groups are left out of the context, and
+       ``CB_PASSED``, ``CBG_ACK``, the remainder and the all-passed flag
+       follow from the merged groups
+     - unbounded (k-induction, 1, the merge holds no state)
+
 In ``formal_sor_pack`` the harness keeps a shadow of each packer stage (the
 block's slot, offset and length and the beat's index), moved by the stage's
 own handshake, and helper assertions give each stage's strobes, the carry and
@@ -1116,11 +1144,17 @@ uncaught and fails the check. The steps found are:
    * - ``formal_jfe``
      - bounded to 17
      - 15
+   * - ``formal_tbm_cbg_merge``
+     - k-induction as it is, two faults
+     - 0
 
 The two limit proofs catch theirs through the counter invariant, because
 breaking the bound itself takes 33 or 17 bursts. ``formal_dma_rd_requests``
 catches its fault through the request count helper, and PDR finds the fault of
 ``formal_hcb_wb`` as a count above 64 after 79 cycles.
+The two faults of ``formal_tbm_cbg_merge`` give a group at M or above a
+source, and acknowledge such a group. The merge holds no state, so both fail
+in the base case at step 0.
 
 Gate-level simulation
 ---------------------

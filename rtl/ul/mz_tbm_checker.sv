@@ -169,7 +169,9 @@ module mz_tbm_checker #(
     end
   end
 
-  assign asked_j = (asked.size() != 0) ? asked[0][7:0] : 8'd0;
+  always_comb begin
+    asked_j = (asked.size() != 0) ? asked[0][7:0] : 8'd0;
+  end
 
   a_cbp_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -330,13 +332,14 @@ module mz_tbm_checker #(
   assign done_aborted = done_rec[MZ_C_STATUS+:8] == MZ_ST_ABORTED;
 
   always_comb begin
-    int unsigned  slot = index_of(done_job);
+    int unsigned slot;
     logic [31:0] lane;
     logic [31:0] stored;
     done_ack_rule       = '0;
     done_passed_rule    = '0;
     done_crc_rule       = '0;
     done_model_mismatch = '0;
+    slot                = index_of(done_job);
     for (int unsigned group = 0; group < 8; group++) begin
       lane = done_ctx[MZ_XW_REC+MZ_X_GROUP+group*32+:32];
       stored = model_ctx_ok[slot] ? model_ctx[slot][MZ_X_GROUP+group*32+:32] : 32'd0;
