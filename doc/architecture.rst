@@ -504,6 +504,10 @@ Job events (JFE to DSP and TBM)
    * - ``mz_jfe_job_desc``
      - 512
      - the descriptor
+   * - ``mz_jfe_job_sched``
+     - 8
+     - C', the blocks scheduled: those of the carried groups with
+       ``CBG_EN``, else C
    * - ``mz_jfe_abort``
      - 8
      - level: ``ABORT`` of each queue
@@ -540,7 +544,7 @@ the engine.
      - request
    * - ``mz_dsp_cbq_job``, ``mz_dsp_cbq_cb``
      - 6, 8
-     - job id and code block index r
+     - job id and scheduled index j (j = r without ``CBG_EN``)
    * - ``mz_tbm_cbp_valid`` / ``mz_dsp_cbp_ready``
      - 1
      - answer, in request order
@@ -580,8 +584,9 @@ Code-block events (to TBM)
      - 1, 6
      - pulse: a data or status write of the job had an error
 
-TBM completes a job when every one of its C blocks has a write-back event
-and either a written or a dropped event, and sends the completion to JFE.
+TBM completes a job when every one of its C' scheduled blocks has a
+write-back event and either a written or a dropped event, and sends the
+completion to JFE. The events name a block by r.
 OPK also takes the write-back and drop events, because a block's status
 record carries its HARQ error flags and is written only after its write-back
 event. Blocks finish in any order, and the number that overtake one slow
@@ -605,6 +610,10 @@ Completion (TBM, JFE, OPK)
    * - ``mz_tbm_done_job``, ``mz_tbm_done_rec``
      - 6, 512
      - job id and record (JFE fills in tag, cookie, ring index and queue)
+   * - ``mz_tbm_done_ctx``
+     - ``MZ_XW_W``
+     - the CBG context to write ahead of the record (``mz_defs.vh``, XW
+       fields), zero for a job without ``CBG_EN``
    * - ``mz_jfe_cpl_valid`` / ``mz_opk_cpl_ready``
      - 1
      - write a completion record, oldest job of the queue first
@@ -619,6 +628,93 @@ Completion (TBM, JFE, OPK)
 JFE keeps at most one record in flight per queue. With a rewrite, the
 response of a following record could otherwise return first and move
 ``CQ_TAIL`` past a record that is not final.
+
+Code-block groups (JFE, DSP, TBM)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job with ``CBG_EN`` carries only the groups set in ``CBGTI``. DSP numbers
+its packets j = 0 to C' - 1 and asks TBM for (job, j). TBM answers with the
+block r that is the j-th scheduled block in r order, and everything after the
+request names the block by r. E and the soft-output address follow j, while
+the HARQ area, the output position, the status record, ``LAST_CB``, the
+payload and the CRC fields follow r. Without ``CBG_EN``, j = r.
+
+JFE reads the job's CBG context record with one beat on the descriptor client
+when a decode job passes every check, has ``CBG_EN``, and leaves out a group
+below M. The read is handed to TBM as a pulse, after the job event and
+exactly once for every read, also when the queue is aborted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_jfe_ctx_valid``
+     - 1
+     - pulse: a context read has its data or its error
+   * - ``mz_jfe_ctx_job``
+     - 6
+     - job id
+   * - ``mz_jfe_ctx_err``
+     - 1
+     - the read had an error
+   * - ``mz_jfe_ctx_rec``
+     - ``MZ_X_USED``
+     - the low bits of the record (header and eight groups)
+
+TBM works out the groups of a job after its job event. M = min(N, C), and
+K2 = floor(C/M) and M1 = C mod M come from an 8-step shift-subtract division
+in ``mz_tbm_groups``, which then walks the eight groups in eight cycles. It
+writes the end of every group, the scheduled blocks up to the end of every
+group, and the offset r - j inside every carried group. A CBG job's requests
+wait for this result, about 18 cycles after the job leaves the queue in front
+of the unit. Jobs without ``CBG_EN`` bypass it, so their timing is unchanged.
+The parameter server finds the first group whose scheduled blocks end after
+j, adds that group's offset to j in stage B, and forms ``LAST_CB`` and the
+payload from r in stage C.
+
+The group table (``mz_tbm_cbg``) holds, per job slot and group, the XOR of
+the transport-block CRC terms of the group's blocks (low 24 bits) and the
+count of its blocks that passed (high 8 bits), in the layout of a group of the
+context record. It is a 1R1W RAM of 32 slots by eight 32-bit lanes in the
+default build, with a RAM of group ends and one of ``TBS`` and ``CBS_ADDR``
+beside it. One operation a cycle reads all three for a slot, and the table is
+written in the next cycle. A term update goes first, then a context, then a
+merge.
+
+* A term from the CRC unit finds the block's group from the group ends,
+  adds the term and the pass flag into that lane and writes it back. The CRC
+  unit gives at most one term in 27 cycles, so two updates of one slot never
+  overlap. A lane counts as zero until this job first writes it, so carried
+  groups start at zero without a write at job start.
+* A context pulse waits in a two-entry queue. When the read had no error and
+  its C, M and ``TBS`` match the job, the lanes of the groups not carried are
+  written from the record. Otherwise nothing is written and the job's
+  ``CBG_CTX_ERR`` is set, so those groups count as empty.
+* A merge reads a finished job once no context is out for it, and keeps the
+  result in one holder until JFE takes the completion. The holder drops the
+  result if the job stops being finished or its abort changes, and the merge
+  is then repeated.
+
+The merge (``mz_tbm_cbg_merge``) takes each group below M from exactly one
+source: the table when the group is carried, the stored context otherwise.
+Groups at M and above are zero. The remainder is the XOR of the eight
+terms, ``CB_PASSED`` the sum of the counts, and group m has passed when its
+count equals its size. ``CBG_ACK`` bit m is set when group m has passed. The
+status is OK when every group below M has passed and the remainder is zero,
+and 1 otherwise. A data write error still gives status 4. ``NUM_CB`` is C,
+while ``MAX_ITER``, ``ITER_SUM``, ``FALLBACK`` and the error flags cover the
+job's own blocks. ``make check-formal_tbm_cbg_merge`` proves these rules of
+the merge for every input.
+
+``mz_tbm_done_ctx`` is set for every CBG job that reaches TBM, aborted ones
+included. It has ``MZ_XW_EN``, ``CBGTI`` as the carried groups, the address
+``CBS_ADDR`` + 64 ceil(C/4), the header and the eight merged groups. An
+aborted job returns its carried groups empty and the others as stored or
+empty. The record of an aborted job is unchanged (status 3 and no other
+field). A CBG job does not complete while its context read is out, whether
+or not it was aborted.
 
 Engines (DSP, OPK)
 ~~~~~~~~~~~~~~~~~~
@@ -684,10 +780,10 @@ The engine's command gains ``mz_eng_cmd_soft_en_i`` and
 
 The code-block parameters gain ``MZ_P_SOFT_EN``, ``MZ_P_HARQ_KEEP`` and
 ``MZ_P_SOFT_ADDR``, the byte address of the block's soft output, which TBM
-forms as ``IN_ADDR`` plus the E of the blocks before it.
+forms as ``IN_ADDR`` plus the E of the scheduled blocks before it.
 
-We form that sum without a running total per job. With m = min(r,
-``EA_COUNT``), the offset is m ``EA`` + (r - m) ``EB``, and the two 8 x 16
+We form that sum without a running total per job. With m = min(j,
+``EA_COUNT``), the offset is m ``EA`` + (j - m) ``EB``, and the two 8 x 16
 products sit in the same pipeline stage as the HARQ and output offsets. The
 address then takes the same carry-select add as the other addresses, so the
 answer does not depend on the order in which blocks are requested.
