@@ -688,7 +688,7 @@ merge.
   unit gives at most one term in 27 cycles, so two updates of one slot never
   overlap. A lane counts as zero until this job first writes it, so carried
   groups start at zero without a write at job start.
-* A context pulse waits in a two-entry queue. When the read had no error and
+* A context pulse waits in a four-entry queue. When the read had no error and
   its C, M and ``TBS`` match the job, the lanes of the groups not carried are
   written from the record. Otherwise nothing is written and the job's
   ``CBG_CTX_ERR`` is set, so those groups count as empty.

@@ -142,14 +142,15 @@ module mz_tbm_cbg #(
   assign mz_tbm_cbg_groups_wr_job_o = groups_job;
 
   // CONTEXT QUEUE
-  // Term updates go first, and they come at most once in 27 cycles, so two entries never fill.
+  // A term update holds the queue for a cycle at most once in 27 cycles, and a burst of pulses is
+  // at most one per job slot long, so at most three entries are ever held.
   wire             ctx_valid;
   wire             ctx_pop;
   wire [CTX_W-1:0] ctx_data;
-  wire [      1:0] ctx_count_unused;
+  wire [      2:0] ctx_count_unused;
 
   mz_fifo #(
-      .DEPTH(2),
+      .DEPTH(4),
       .WIDTH(CTX_W)
   ) u_ctx_queue (
       .clk       (clk),
