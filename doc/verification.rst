@@ -176,15 +176,18 @@ Unit testbenches
        reference in the bench (grouping by division, each block's term by
        one power of x at a time, the merge): a job without ``CBG_EN``, a
        first transmission, C below N, C = 1, M1 = 0 and M1 > 0, every N, a
-       stored context, a context read error, a header mismatch, and an
-       aborted job whose context arrives 300 cycles after the abort
+       stored context, a context read error, a header mismatch, an aborted
+       job whose context arrives 300 cycles after the abort, and two jobs
+       at once
 
-The TBM bench runs one job at a time. It asks for every scheduled index and
-checks the block of each answer, sends the blocks' events in reverse order
-with random pass flags and partial remainders, and checks ``NUM_CB``,
-``CB_PASSED``, ``CBG_ACK``, the TB CRC, the status, ``CBG_CTX_ERR`` and the
-whole context to write. It does not overlap jobs or contexts, and it sends no
-drop, stop or write error. The checker ``mz_tbm_checker`` counts the passed
+The TBM bench asks for every scheduled index and checks the block of each
+answer, sends the blocks' events with random pass flags and partial
+remainders, and checks ``NUM_CB``, ``CB_PASSED``, ``CBG_ACK``, the TB CRC,
+the status, ``CBG_CTX_ERR`` and the whole context to write. The single jobs
+send their events in reverse order. In the last case two jobs get their
+contexts in consecutive cycles while terms are being worked, their blocks
+alternate, and their completions are taken with random ready. The bench sends
+no drop, stop or write error. The checker ``mz_tbm_checker`` counts the passed
 blocks of every group from the written events and keeps the stored context,
 and at completion compares each group of the context to write with that model.
 Its cover points ``c_cbg_*`` count the grouping cases, the three kinds of
