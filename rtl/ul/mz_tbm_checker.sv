@@ -71,7 +71,7 @@ module mz_tbm_checker #(
 
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_ready |=> done_valid && $stable({done_job, done_rec}))
+      done_valid && !done_ready |=> done_valid && $stable({done_job, done_rec, done_ctx}))
   else mz_check_pkg::fail("tbm: a_done_held");
 
   a_known :
