@@ -616,7 +616,11 @@ Code-block groups
 
 Code-block-group retransmission was reviewed from the requirements and the
 plan before its RTL, by a reviewer who followed CBG jobs through every unit
-they touch. The plan's review gave G1 to G6, which match its rows in order.
+they touch. That review gave G1 to G6. The specification written from it
+(``doc/interface.rst`` and the unit interfaces of ``doc/architecture.rst``)
+was then read by a reviewer who had no part in it, working from the
+requirements and the plan, who gave G7 to G16. The specification was fixed
+before the units were merged.
 
 .. list-table::
    :header-rows: 1
@@ -703,3 +707,102 @@ they touch. The plan's review gave G1 to G6, which match its rows in order.
        5.1.7.1, which give the same rule.
      - none needed
      - fixed in the specification
+   * - G7
+     - C = 4, N = 4, ``CBGTI`` = 0b0010, ``SOFT_EN``. The unit interfaces
+       still completed a job after C blocks, named r on the parameter
+       request, placed the soft output by r and had no path for the
+       context, so one packet would never complete the job, and block 3
+       alone would write at ``IN_ADDR`` + 3E.
+     - high
+     - The unit interfaces give C' to DSP and TBM, j on the request with r
+       in the answer, E and the soft-output address from j, the context pulse
+       from JFE to TBM and the context beside the completion record.
+     - ``top_cbg_groupings``, ``top_cbg_soft_keep``, ``tbm_cbg``
+     - STATUS_G7
+   * - G8
+     - C = 4, N = 4. The second transmission carries groups 2 and 3, its
+       context read gets SLVERR and the queue is then aborted. Writing the
+       other groups "as read" would store undefined bytes under a valid
+       header, and a later job would trust them.
+     - medium
+     - A context that was not used (read error or header mismatch) counts
+       and is written back with the groups not carried empty. The reviewer's
+       alternative, a partial ``WSTRB`` that leaves those groups in memory,
+       was not taken, so a read error costs the stored groups and software
+       retransmits them.
+     - ``top_cbg_ctx_errors``, ``tbm_cbg``
+     - STATUS_G8
+   * - G9
+     - The context lies past the C status records. Software that reserved
+       16 C bytes gets DECERR on the context write, and "a data write error
+       rewrites the context" would repeat without end.
+     - medium
+     - The context and the record are rewritten once, and an error on the
+       rewritten context is not acted on again. The area to reserve is
+       stated.
+     - ``opk_ctx`` (random errors on first and rewritten contexts)
+     - STATUS_G9
+   * - G10
+     - A CBG job that failed check 8 (unaligned ``CBS_ADDR``) is completed
+       as aborted. The abort rule would write its context at an unaligned
+       address.
+     - medium
+     - A job that failed its checks never reads or writes a context, also
+       when aborted.
+     - ``top_cbg_desc_checks``
+     - STATUS_G10
+   * - G11
+     - A CBG job is aborted before its context read is issued. The rule
+       waited only for a read that is out, then wrote the other groups "as
+       read".
+     - medium
+     - The context read is issued right after the job's checks whatever
+       aborts follow, so an aborted job always waits for it.
+     - ``top_cbg_abort``
+     - STATUS_G11
+   * - G12
+     - C = 2, N = 2, both groups pass, then SLVERR on a hard-bit burst. Only
+       ``CBG_ACK`` was stated for the rewritten record.
+     - medium
+     - The rewritten record keeps the other fields of the first record,
+       apart from ``STATUS`` and ``DATA_WR_ERR``.
+     - ``top_cbg_ctx_errors``, ``opk_ctx``
+     - STATUS_G12
+   * - G13
+     - Encode, C = 2, N = 2, ``CBGTI`` = 0b01, Qm = 2, ``EB`` = 4,096, so G
+       fills exactly eight beats and the last block is not scheduled. The
+       job's end with no partial beat could write a tail beat past
+       ceil(G/8).
+     - low
+     - The rate matcher writes a tail beat only when it holds a partial
+       beat.
+     - STATUS_G13_TEST
+     - STATUS_G13
+   * - G14
+     - A CBG decode job with valid group fields and ``EA_COUNT`` > C' leaves
+       a drain entry of 0xFFFF, which never frees by itself.
+     - low
+     - None. The plan and its review row (G5) keep codes 13 to 16 with codes
+       2 to 5, and software frees such an entry with ``DRAIN_CLEAR``.
+     - ``top_cbg_desc_checks``
+     - not changed, by the plan's rule
+   * - G15
+     - The specification gave no read ID, cap or ``ERR`` bit for the
+       context read.
+     - low
+     - Read ID 0 under the descriptor client's cap of 4, counted in
+       ``CNT_AXI_ERR``, no ``ERR`` bit, never a queue halt.
+     - top checker (read caps in every top test), ``top_cbg_ctx_errors``
+     - STATUS_G15
+   * - G16
+     - The rules for a read context's groups at M and above, a ``PASSED``
+       above the group size, the header written, a reset between
+       transmissions and an abort in the cycle of a job's completion were
+       open.
+     - low
+     - Stated: groups at M and above are ignored, a count other than the
+       size fails, the job's own header is written, software retransmits
+       every group after a reset, and a completed job aborted before its
+       record writes a completed job's context.
+     - ``cbg_model`` known answers, ``formal_tbm_cbg_merge``
+     - STATUS_G16
