@@ -237,135 +237,6 @@ soft output. An abort is not seen once the hard-bit stream has started, so a
 soft readout is never withdrawn.
 
 Soft-output rate matcher
-     - ``mz_sor``
-     - ``rtl/ul/mz_sor*.v``
-   * - Top level
-     - ``mz_ldpc_top``
-     - ``rtl/top``
-
-Decoder engine
---------------
-
-The engine decodes one code block at a time from its input buffer, with
-exact layered semantics, so results do not depend on stalls. Its ports are in
-the table at the end of this document.
-
-The control unit ``mz_dct`` holds the command, the edge generator, the
-scoreboard, the read and write issue and the state machine. Its submodule
-``mz_dct_ed`` decides each iteration: it tracks the parity evaluations and
-changed hard bits, counts iterations, runs the early-decision pass with its
-threshold, limit and fallback, computes the CRC of every readout and keeps
-the result counters. The datapath ``mz_ddp`` holds the memories, the shifter,
-the check processors and the hard-bit packer.
-
-Schedule
-~~~~~~~~
-
-The engine follows a cycle model that the table generator
-(``dv/py/mz_schedule.py``), the reference model and the engine testbench all
-share. The testbench checks every iteration's cycle count against it.
-
-* One word is read per cycle in phase 1 and one written per cycle in phase 2.
-  A decode is a sequence of sub-layers u: for each iteration, each decoded
-  layer in order, and sub-layers p = 0 to P - 1. Sub-layer u has n_u reads
-  (the row degree) in the layer's read order and n_u writes in its write
-  order.
-* Reads issue in order. Read k of sub-layer u issues at
-  R_u[k] = max(R_u[k-1] + 1, ready(word)), and the first read at
-  max(R_(u-1)[last] + 1, ready(word), qfree_u). A word is pending from the
-  issue of its read to the issue of its write, and ready(word) is the cycle
-  after that write issue.
-* W_u[0] = max(R_u[last] + DEPTH, W_(u-1)[last] + 1) and W_u[k] = W_u[0] + k,
-  with DEPTH = 6.
-* The Q store has three banks and sub-layer u uses bank u mod 3, so
-  qfree_u = W_(u-3)[last] + 1.
-* With termination or early decision on, the first read of an iteration
-  issues no earlier than the previous iteration's last write plus
-  DRAIN_GAP = 2, because the pass decision must be known first.
-* S_i is the first read issue of iteration i. An iteration's cycle count is
-  S_(i+1) - S_i, and for the last one its last write issue + 1 - S_i.
-
-The constants are ``MZ_DEC_DEPTH``, ``MZ_DEC_DRAIN_GAP`` and
-``MZ_DEC_Q_BANKS`` in ``mz_defs.vh``.
-
-The engine, the reference model and the testbench use the read and write
-orders of the base-graph table (``MZ_BGn_RD_ORDER`` and ``MZ_BGn_WR_ORDER``,
-made by the table generator), which read the columns shared with the previous
-layer late and write those shared with the next layer early. When a
-sub-layer's first write is the edge it read last and its writes start at the
-read-to-write depth, the Q entry is taken from a bypass register, because the
-Q store is written and read at that slot in the same cycle.
-
-We depart from the plan here. With two Q banks the generator found 447 cycles
-per BG1 iteration at Zc = 384 with the best read and write orders, against the
-380-cycle budget, because a sub-layer waits for the last write of the
-sub-layer two back. A third bank brings the table's orders to 353 cycles
-(natural order 461), which the engine measures (``make sim-eng_sizes``). The Q
-store therefore holds three banks of 19 edge slots (64 entries), 295 kbit at
-384 lanes instead of 221 kbit.
-
-Datapath notes
-~~~~~~~~~~~~~~
-
-* Hard decisions are the sign bits of the APP memory, read back through the
-  same shifter. There is no separate hard-decision shadow. The readout
-  therefore runs at Zc bits per cycle for Zc below 128, and at 96 bits per
-  cycle with P = 4.
-* The check-message magnitude has ``HARQ_W`` - 1 bits, so the compressed row
-  word is 2 (``HARQ_W`` - 1) + 5 + 19 bits per lane.
-* Shifts V mod Zc are formed by conditional subtraction over three pipeline
-  stages of the edge generator, with no divider.
-* Abort stops issue at the next layer boundary during the load, the
-  iterations or the sweep. Once the hard-bit stream has started, the decode
-  completes normally and the result is not marked aborted.
-* Each APP lane holds a decided flag beside its value, so an APP word is
-  ``LANES`` x (``HARQ_W`` + 3) bits. Phase 1 carries the flag and the old hard
-  bit in the Q entry, and phase 2 decides, keeps or re-enables the bit at the
-  write, so each phase makes one read and one write per cycle.
-* A word is stored in the rotation of the row that wrote it last, so a decided
-  lane is rewritten with its forced value when its word moves to another
-  rotation. Its lane enable is dropped only when the rotation stays. The
-  logical APP value never changes and ``APP_WRITES`` does not count the lane.
-* A passing iteration of the early-decision pass is followed by a readout into
-  the CRC alone. A matching CRC starts the real readout. The early-decision
-  schedule is the gated one, 363 cycles per BG1 iteration at Zc = 384 and 384
-  lanes.
-* A fallback at ``ED_LIMIT`` keeps the APP and check memories. The next
-  iteration issues as any gated iteration does, with early decision off, and
-  phase 2 treats a decided lane that it writes while early decision is off as
-  a re-enable. The check processors fold this into the flag that selects a
-  re-enable, so the wide stage of phase 2 is unchanged. A fallback after a CRC
-  mismatch clears the scoreboard, the check messages and the decided count,
-  and reloads the APP memory from the input buffer.
-* An abort seen in the cycle that decides the last iteration of the pass ends
-  the decode there, without a fallback. An abort seen after that cycle stops
-  the fallback at its next layer boundary.
-* The abort input is registered before the issue logic, so an abort stops one
-  cycle later than the port shows it.
-
-Soft readout
-~~~~~~~~~~~~
-
-With ``soft_en`` in the command, the final readout does not end with the
-last hard bits. The engine goes on over columns 2 onward, code bits k = 0 to
-``NCB`` - 1, and reads each APP word through the shifter together with the
-input-buffer word of the same column. Each lane gives sat(APP - L) at
-``LLR_W`` bits, sign-extended to a byte, and the P words of a column are
-gathered back into bit order. The column is emitted in chunks of at most 64
-consecutive positions that never cross a column boundary, so k0 and the end
-of the filler range, which both lie on column boundaries, always start a
-chunk. The last chunk ends at ``NCB``. A column of Zc = 384 takes six chunks,
-so the readout of BG1 at full ``NCB`` takes 396 cycles when SOR keeps up.
-
-The result handshake follows the last chunk, so the engine holds its input
-buffer and its result until SOR has taken the whole readout. The readout into
-the CRC alone of the early-decision pass emits nothing, and with ``soft_en``
-clear the engine's schedule and cycle counts are those of a decode without
-soft output. An
-abort is not seen once the hard-bit stream has started, so a soft readout
-is never withdrawn.
-
-Soft-output rate matcher
 ------------------------
 
 SOR mirrors rate recovery. It serves one engine's readout at a time, queue 0
