@@ -215,7 +215,7 @@ boundaries, so they always start a chunk. The last chunk ends at ``NCB``.
   datapath cannot stall, so the first word of a column is issued only when
   the gather register will be free when the word lands three cycles later,
   and when the queue has room for every chunk issued and not yet queued.
-  Pushes therefore never wait on ``so_ready``.
+  Pushes therefore never wait on ``mz_dec_soft_so_ready_i``.
 * At P = 1 the readout sends one chunk per cycle while SOR keeps up, for any
   Zc. BG1 at Zc = 384 and full ``NCB`` takes 396 cycles at 384 lanes. At
   P = 2 and P = 4 the gather register is not double-buffered, so a column
