@@ -116,14 +116,14 @@ def draw(args):
                     pool.append(entry)
                     owner[entry] = (unit, test)
         for entry in shuf(pool, count):
-            path, number = entry.rsplit(":", 1)
+            path, line = entry.rsplit(":", 1)
             with open(os.path.join(ROOT, path)) as handle:
-                old = handle.read().splitlines()[int(number) - 1]
+                old = handle.read().splitlines()[int(line) - 1]
             unit, test = owner[entry]
             # Numbers continue after the highest in the table, because a row that left it keeps its number
             number = max((int(row["id"][1:]) for row in rows), default=0) + 1
             rows.append({"id": f"M{number:02d}", "unit": unit, "kind": kind, "file": path,
-                         "line": number, "old": old.strip(), "new": mutate(old).strip(), "test": test})
+                         "line": line, "old": old.strip(), "new": mutate(old).strip(), "test": test})
     write_table(rows)
     print(f"{len(rows) - len(existing)} rows drawn, {len(rows)} in the table")
     return 0
