@@ -26,7 +26,8 @@ REGRESS_TESTS :=
 
 # Shipped builds as FILE_LIST:TOP. Each is linted and elaborated with that top.
 LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc \
-  rtl/mz_dec_engine.f:mz_dec_engine rtl/mz_ldpc_top.f:mz_ldpc_top rtl/mz_ldpc_top.f:mz_ldpc_top:NUM_ENGINES=1
+  rtl/mz_dec_engine.f:mz_dec_engine rtl/mz_ldpc_top.f:mz_ldpc_top rtl/mz_ldpc_top.f:mz_ldpc_top:NUM_ENGINES=1 \
+  rtl/mz_ldpc_top.f:mz_ldpc_top:NUM_ENGINES=3
 
 # The longest builds of the goals given: the top's coverage build, which vl_top_single_cb also runs, the
 # engine's Verilator build, and the lint and elaboration of the top. make starts jobs goal by goal, in the

@@ -29,15 +29,31 @@ module mz_dsp_pool #(
   localparam BUF_W = $clog2(BUFFERS);
   localparam ENG_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
 
-  wire [WORD_W-1:0] buf_rdata[0:BUFFERS-1];
+  localparam ENG_SLOTS = 1 << ENG_W;
+  localparam BUF_SLOTS = 1 << BUF_W;
+
+  // Engine and buffer numbers index power-of-two views, zero past the last engine or buffer.
+  wire [  ENG_SLOTS-1:0] rd_en_wide;
+  wire [ENG_SLOTS*9-1:0] rd_addr_wide;
+  wire [     WORD_W-1:0] buf_rdata    [0:BUF_SLOTS-1];
+
+  assign rd_en_wide[ENGINES-1:0]     = mz_dsp_pool_rd_en_i;
+  assign rd_addr_wide[ENGINES*9-1:0] = mz_dsp_pool_rd_addr_i;
+
+  generate
+    if (ENG_SLOTS > ENGINES) begin : g_pad
+      assign rd_en_wide[ENG_SLOTS-1:ENGINES]       = {(ENG_SLOTS - ENGINES) {1'b0}};
+      assign rd_addr_wide[ENG_SLOTS*9-1:ENGINES*9] = {((ENG_SLOTS - ENGINES) * 9) {1'b0}};
+    end
+  endgenerate
 
   genvar buffer;
   generate
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_buf
       wire [ENG_W-1:0] owner = mz_dsp_pool_buf_eng_i[buffer*2+:ENG_W];
       wire       write = mz_dsp_pool_wr_en_i && (mz_dsp_pool_wr_buf_i == buffer);
-      wire       read = mz_dsp_pool_buf_run_i[buffer] && mz_dsp_pool_rd_en_i[owner];
-      wire [8:0] read_addr = mz_dsp_pool_rd_addr_i[owner*9+:9];
+      wire       read = mz_dsp_pool_buf_run_i[buffer] && rd_en_wide[owner];
+      wire [8:0] read_addr = rd_addr_wide[owner*9+:9];
       wire [8:0] addr = write ? mz_dsp_pool_wr_addr_i : read_addr;
 
       mz_ram_sp #(
@@ -56,6 +72,12 @@ module mz_dsp_pool #(
       if (ADDR_W < 9) begin : g_unused
         wire unused_addr = |addr[8:ADDR_W];
       end
+    end
+  endgenerate
+
+  generate
+    for (buffer = BUFFERS; buffer < BUF_SLOTS; buffer = buffer + 1) begin : g_none
+      assign buf_rdata[buffer] = {WORD_W{1'b0}};
     end
   endgenerate
 

@@ -158,15 +158,42 @@ module mz_dsp_sch #(
   wire [3:0] start_pick = lowest({{(8 - BUFFERS) {1'b0}}, oldest});
   wire [2:0] start_buf = start_pick[2:0];
 
+  // SELECTED BUFFERS
+  // Buffers are picked by compare, because a build of three engines leaves buffer numbers 6 and 7.
+  reg  [      2:0] start_queue;
+  reg  [CBP_W-1:0] start_prm;
+  reg  [      5:0] drop_job;
+  reg  [      7:0] drop_cb;
+  wire [      3:0] drop_pick;
+  integer          select;
+
+  always @* begin
+    start_queue = 3'd0;
+    start_prm   = {CBP_W{1'b0}};
+    drop_job    = 6'd0;
+    drop_cb     = 8'd0;
+    for (select = 0; select < BUFFERS; select = select + 1) begin
+      if (start_buf == select[2:0]) begin
+        start_queue = buf_queue_q[select];
+        start_prm   = buf_prm_q[select];
+      end
+      if (drop_pick[2:0] == select[2:0]) begin
+        drop_job = buf_prm_q[select][MZ_P_JOB+:6];
+        drop_cb  = buf_prm_q[select][MZ_P_CB+:8];
+      end
+    end
+  end
+
   // Checker views: ready blocks older than the one started, and waiting queue-0 blocks.
   wire [BUFFERS-1:0] start_older;
   wire [BUFFERS-1:0] q0_ready;
 
   generate
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin : g_order
-      assign start_older[buffer] = start_want[buffer] &&
-          (buf_queue_q[buffer] == buf_queue_q[start_buf[BUF_W-1:0]]) &&
-          older_q[buffer][start_buf[BUF_W-1:0]];
+      wire [7:0] older_wide = {{(8 - BUFFERS) {1'b0}}, older_q[buffer]};
+
+      assign start_older[buffer] = start_want[buffer] && (buf_queue_q[buffer] == start_queue) &&
+          older_wide[start_buf];
       assign q0_ready[buffer] = start_want[buffer] && (buf_queue_q[buffer] == 3'd0);
     end
   endgenerate
@@ -192,7 +219,7 @@ module mz_dsp_sch #(
   wire [ENG_W-1:0] start_eng = eng_pick[ENG_W-1:0];
 
   // DROP
-  wire [3:0] drop_pick = lowest({{(8 - BUFFERS) {1'b0}}, drop_want});
+  assign drop_pick = lowest({{(8 - BUFFERS) {1'b0}}, drop_want});
   wire       drop = drop_pick[3];
 
   // BUFFER UPDATE
@@ -206,9 +233,7 @@ module mz_dsp_sch #(
       {BUFFERS{1'b0}};
   wire [ENGINES-1:0] start_eng_hot = start ? ({{(ENGINES - 1) {1'b0}}, 1'b1} << start_eng) :
       {ENGINES{1'b0}};
-  wire [BUF_W-1:0] start_index = start_buf[BUF_W-1:0];
   wire [BUF_W-1:0] claim_index = mz_dsp_sch_claim_buf_i[BUF_W-1:0];
-  wire [BUF_W-1:0] drop_index = drop_pick[BUF_W-1:0];
   reg  [BUFFERS-1:0] release_hot;
   integer index;
   integer column;
@@ -285,7 +310,7 @@ module mz_dsp_sch #(
         if (start_eng_hot[index]) begin
           eng_state_q[index] <= ENG_CMD;
           eng_buf_q[index]   <= start_buf;
-          eng_queue_q[index] <= buf_queue_q[start_index];
+          eng_queue_q[index] <= start_queue;
         end else if ((eng_state_q[index] == ENG_CMD) && mz_dsp_sch_cmd_ready_i[index]) begin
           eng_state_q[index] <= ENG_BUSY;
         end else if (mz_dsp_sch_res_fire_i[index]) begin
@@ -298,7 +323,7 @@ module mz_dsp_sch #(
   always @(posedge clk) begin
     for (index = 0; index < ENGINES; index = index + 1) begin
       if (start_eng_hot[index]) begin
-        eng_prm_q[index] <= buf_prm_q[start_index];
+        eng_prm_q[index] <= start_prm;
       end
     end
   end
@@ -322,8 +347,8 @@ module mz_dsp_sch #(
     end else begin
       mz_dsp_sch_drop_valid_o <= drop;
       if (drop) begin
-        mz_dsp_sch_drop_job_o <= buf_prm_q[drop_index][MZ_P_JOB+:6];
-        mz_dsp_sch_drop_cb_o  <= buf_prm_q[drop_index][MZ_P_CB+:8];
+        mz_dsp_sch_drop_job_o <= drop_job;
+        mz_dsp_sch_drop_cb_o  <= drop_cb;
       end
     end
   end
