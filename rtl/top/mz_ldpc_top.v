@@ -94,6 +94,11 @@ module mz_ldpc_top #(
   wire [                  5:0] mz_jfe_job_id;
   wire [                  7:0] mz_jfe_job_err;
   wire [                511:0] mz_jfe_job_desc;
+  wire [                  7:0] mz_jfe_job_sched;
+  wire                         mz_jfe_ctx_valid;
+  wire [                  5:0] mz_jfe_ctx_job;
+  wire                         mz_jfe_ctx_err;
+  wire [        MZ_X_USED-1:0] mz_jfe_ctx_rec;
   wire [                  7:0] mz_jfe_abort;
   wire                         mz_jfe_stop;
   wire                         mz_jfe_discard;
@@ -105,6 +110,7 @@ module mz_ldpc_top #(
   wire [                  2:0] mz_jfe_cpl_queue;
   wire [                  5:0] mz_jfe_cpl_job;
   wire [                511:0] mz_jfe_cpl_rec;
+  wire [          MZ_XW_W-1:0] mz_jfe_cpl_ctx;
 
   // DISPATCHER OUTPUTS
   wire                         mz_dsp_held;
@@ -156,6 +162,7 @@ module mz_ldpc_top #(
   wire                         mz_tbm_done_valid;
   wire [                  5:0] mz_tbm_done_job;
   wire [                511:0] mz_tbm_done_rec;
+  wire [          MZ_XW_W-1:0] mz_tbm_done_ctx;
   wire                         mz_tbm_idle;
 
   // RATE RECOVERY OUTPUTS
@@ -360,6 +367,14 @@ module mz_ldpc_top #(
   wire                         mz_rmt_idle;
   wire                         mz_jfe_enc_done_ready;
 
+  // CBG CONTEXT
+  // TBM does not drive a context yet, so every completion carries none, and the context reads and
+  // the context to write have no receiver.
+  assign mz_tbm_done_ctx = {MZ_XW_W{1'b0}};
+
+  wire unused_cbg_context = (^mz_jfe_job_sched) ^ mz_jfe_ctx_valid ^ (^mz_jfe_ctx_job) ^ mz_jfe_ctx_err ^ (^mz_jfe_ctx_rec) ^
+      (^mz_jfe_cpl_ctx);
+
   // JOB FRONT END
   mz_jfe #(
       .NUM_ENGINES   (NUM_ENGINES),
@@ -404,6 +419,7 @@ module mz_ldpc_top #(
       .mz_jfe_job_id_o        (mz_jfe_job_id),
       .mz_jfe_job_err_o       (mz_jfe_job_err),
       .mz_jfe_job_desc_o      (mz_jfe_job_desc),
+      .mz_jfe_job_sched_o     (mz_jfe_job_sched),
       .mz_jfe_abort_o         (mz_jfe_abort),
       .mz_jfe_stop_o          (mz_jfe_stop),
       .mz_jfe_discard_o       (mz_jfe_discard),
@@ -413,6 +429,11 @@ module mz_ldpc_top #(
       .mz_jfe_done_ready_o    (mz_jfe_done_ready),
       .mz_jfe_done_job_i      (mz_tbm_done_job),
       .mz_jfe_done_rec_i      (mz_tbm_done_rec),
+      .mz_jfe_done_ctx_i      (mz_tbm_done_ctx),
+      .mz_jfe_ctx_valid_o     (mz_jfe_ctx_valid),
+      .mz_jfe_ctx_job_o       (mz_jfe_ctx_job),
+      .mz_jfe_ctx_err_o       (mz_jfe_ctx_err),
+      .mz_jfe_ctx_rec_o       (mz_jfe_ctx_rec),
       .mz_jfe_enc_done_valid_i(mz_rmt_done_valid),
       .mz_jfe_enc_done_ready_o(mz_jfe_enc_done_ready),
       .mz_jfe_enc_done_job_i  (mz_rmt_done_job),
@@ -423,6 +444,7 @@ module mz_ldpc_top #(
       .mz_jfe_cpl_queue_o     (mz_jfe_cpl_queue),
       .mz_jfe_cpl_job_o       (mz_jfe_cpl_job),
       .mz_jfe_cpl_rec_o       (mz_jfe_cpl_rec),
+      .mz_jfe_cpl_ctx_o       (mz_jfe_cpl_ctx),
       .mz_jfe_cpl_done_valid_i(mz_opk_cpl_done_valid),
       .mz_jfe_cpl_done_queue_i(mz_opk_cpl_done_queue),
       .mz_jfe_cpl_done_err_i  (mz_opk_cpl_done_err),

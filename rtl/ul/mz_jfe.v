@@ -4,7 +4,9 @@ module mz_jfe #(
     parameter LANES = 384,
     parameter LLR_W = 8,
     parameter HARQ_W = 8,
-    parameter JOBS_PER_QUEUE = 4
+    parameter JOBS_PER_QUEUE = 4,
+    parameter CTX_W = 320,  // MZ_X_USED, never overridden
+    parameter XW_W = 393    // MZ_XW_W, never overridden
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -50,11 +52,18 @@ module mz_jfe #(
     output reg  [  5:0] mz_jfe_job_id_o,
     output reg  [  7:0] mz_jfe_job_err_o,
     output reg  [511:0] mz_jfe_job_desc_o,
+    output reg  [  7:0] mz_jfe_job_sched_o,
     output wire [  7:0] mz_jfe_abort_o,
     output wire         mz_jfe_stop_o,
     output wire         mz_jfe_discard_o,
     output wire         mz_jfe_drain_clear_o,
     output wire [  2:0] mz_jfe_drain_index_o,
+
+    // CBG CONTEXT READ (TBM)
+    output reg              mz_jfe_ctx_valid_o,
+    output reg  [      5:0] mz_jfe_ctx_job_o,
+    output reg              mz_jfe_ctx_err_o,
+    output reg  [CTX_W-1:0] mz_jfe_ctx_rec_o,
 
     // JOB DONE (TBM)
     input  wire         mz_jfe_done_valid_i,
@@ -65,6 +74,7 @@ module mz_jfe #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [511:0] mz_jfe_done_rec_i,  // bits above ITER_SUM are reserved
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ XW_W-1:0] mz_jfe_done_ctx_i,
 
     // ENCODE JOB DONE (RMT)
     input  wire         mz_jfe_enc_done_valid_i,
@@ -81,6 +91,7 @@ module mz_jfe #(
     output reg  [  2:0] mz_jfe_cpl_queue_o,
     output reg  [  5:0] mz_jfe_cpl_job_o,
     output wire [511:0] mz_jfe_cpl_rec_o,
+    output reg  [ XW_W-1:0] mz_jfe_cpl_ctx_o,
     input  wire         mz_jfe_cpl_done_valid_i,
     input  wire [  2:0] mz_jfe_cpl_done_queue_i,
     input  wire         mz_jfe_cpl_done_err_i,
@@ -125,9 +136,12 @@ module mz_jfe #(
   localparam [COUNT_W-1:0] SLOTS_PER_QUEUE = JOBS_PER_QUEUE[COUNT_W-1:0];
   localparam [SLOT_W-1:0] LAST_SLOT = JOBS_PER_QUEUE[SLOT_W-1:0] - 1'b1;
   localparam FETCH_DEPTH = 4;
-  localparam FETCH_W = 3 + SLOT_W + 16;
+  localparam FETCH_W = 1 + 3 + SLOT_W + 16;  // {context read, queue, slot, ring index}
   localparam FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
-  localparam RAM_W = 8 + 96;  // status and record bits 159:64
+  localparam CTX_DEPTH = 8;  // covers the FETCH_DEPTH + 1 jobs that can pass while reads wait
+  localparam CTX_REQ_W = 3 + SLOT_W + 64;
+  localparam REC_W = 8 + 96;  // status and record bits 159:64
+  localparam RAM_W = REC_W + XW_W;  // the context to write sits above the record
 
   function [SLOT_W-1:0] next_slot;
     input [SLOT_W-1:0] slot;
@@ -283,15 +297,56 @@ module mz_jfe #(
     end
   end
 
-  // Fetches in flight, in request order: queue, slot and ring index of each.
+  // Reads in flight, in request order. A context read names its job by queue and slot and has no
+  // ring index.
   wire                     pending_push_ready;
   wire                     pending_valid;
   wire [      FETCH_W-1:0] pending_data;
   wire [FETCH_COUNT_W-1:0] pending_count;
   wire                     rd_fire = mz_jfe_rd_valid_i && mz_jfe_rd_ready_o;
+  wire                     pending_ctx = pending_data[FETCH_W-1];
+  wire [              2:0] pending_queue = pending_data[FETCH_W-2-:3];
+  wire [       SLOT_W-1:0] pending_slot = pending_data[16+:SLOT_W];
+  wire                     desc_fire = rd_fire && !pending_ctx;
+  wire                     ctx_fire = rd_fire && pending_ctx;
+  wire                     rdreq_free = !mz_jfe_rdreq_valid_o || mz_jfe_rdreq_ready_i;
 
-  assign fetch_load = (|fetch_ready) && pending_push_ready &&
-      (!mz_jfe_rdreq_valid_o || mz_jfe_rdreq_ready_i);
+  // CONTEXT READ REQUESTS
+  // A waiting context read goes ahead of the next fetch, so it holds fetching for one read at most.
+  // While reads wait no fetch starts, so only the jobs already fetched can add to them, and the
+  // queue never fills. A checked job is therefore never held, and a descriptor beat never waits
+  // on a read request that may itself wait for the R channel.
+  wire                 ctx_need;
+  wire [CTX_REQ_W-1:0] ctx_push_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 ctx_push_ready;  // never low at a push, which the checker asserts
+  wire [          3:0] ctx_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 ctx_req;
+  wire [CTX_REQ_W-1:0] ctx_req_data;
+  wire [          2:0] ctx_queue = ctx_req_data[CTX_REQ_W-1-:3];
+  wire [   SLOT_W-1:0] ctx_slot = ctx_req_data[64+:SLOT_W];
+  wire [         63:0] ctx_addr = ctx_req_data[63:0];
+  wire                 ctx_load = ctx_req && pending_push_ready && rdreq_free;
+  wire [  FETCH_W-1:0] push_data = ctx_req ? {1'b1, ctx_queue, ctx_slot, 16'd0} :
+      {1'b0, fetch_queue, alloc_slot_q[fetch_queue], sq_head[fetch_queue*16+:16]};
+
+  mz_fifo #(
+      .DEPTH(CTX_DEPTH),
+      .WIDTH(CTX_REQ_W)
+  ) u_ctx_requests (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ctx_need),
+      .push_ready(ctx_push_ready),
+      .push_data (ctx_push_data),
+      .pop_valid (ctx_req),
+      .pop_ready (ctx_load),
+      .pop_data  (ctx_req_data),
+      .count     (ctx_count)
+  );
+
+  assign fetch_load = (|fetch_ready) && pending_push_ready && rdreq_free && !ctx_req;
 
   mz_fifo #(
       .DEPTH(FETCH_DEPTH),
@@ -299,9 +354,9 @@ module mz_jfe #(
   ) u_pending (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(fetch_load),
+      .push_valid(fetch_load || ctx_load),
       .push_ready(pending_push_ready),
-      .push_data ({fetch_queue, alloc_slot_q[fetch_queue], sq_head[fetch_queue*16+:16]}),
+      .push_data (push_data),
       .pop_valid (pending_valid),
       .pop_ready (rd_fire),
       .pop_data  (pending_data),
@@ -312,6 +367,9 @@ module mz_jfe #(
     if (!rst_n) begin
       mz_jfe_rdreq_valid_o <= 1'b0;
       mz_jfe_rdreq_addr_o  <= 64'd0;
+    end else if (ctx_load) begin
+      mz_jfe_rdreq_valid_o <= 1'b1;
+      mz_jfe_rdreq_addr_o  <= ctx_addr;
     end else if (fetch_load) begin
       mz_jfe_rdreq_valid_o <= 1'b1;
       mz_jfe_rdreq_addr_o  <= sq_addr[fetch_queue*64+:64];
@@ -340,19 +398,23 @@ module mz_jfe #(
   reg          check_start_q;
   wire         check_done;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 12:1] check_fail;  // bit 9 is the tag check made here
+  wire [ 16:1] check_fail;  // bit 9 is the tag check made here
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [  7:0] check_sched;
+  wire         check_partial;
   reg          commit_q;      // the fetch error path commits without checks
 
-  assign mz_jfe_rd_ready_o = !desc_busy_q && pending_valid;
+  assign mz_jfe_rd_ready_o = pending_valid && (pending_ctx || !desc_busy_q);
 
   mz_jfe_check u_check (
       .clk                 (clk),
       .rst_n               (rst_n),
       .mz_jfe_check_start_i(check_start_q),
       .mz_jfe_check_desc_i (desc_q),
-      .mz_jfe_check_done_o (check_done),
-      .mz_jfe_check_fail_o (check_fail)
+      .mz_jfe_check_done_o   (check_done),
+      .mz_jfe_check_fail_o   (check_fail),
+      .mz_jfe_check_sched_o  (check_sched),
+      .mz_jfe_check_partial_o(check_partial)
   );
 
   // TAG IN USE (check 9)
@@ -383,15 +445,26 @@ module mz_jfe #(
     end
   end
 
-  // first failing check
-  wire [12:1] fail = {check_fail[12:10], desc_decode && tag_in_use, check_fail[8:1]};
+  // FIRST FAILING CHECK
+  // Codes 13 to 16 rank between 5 and 6.
+  wire [16:1] fail = {check_fail[16:10], desc_decode && tag_in_use, check_fail[8:1]};
   reg  [ 7:0] fail_code;
 
   integer code;
 
   always @(*) begin
     fail_code = MZ_DE_NONE;
-    for (code = 12; code >= 1; code = code - 1) begin
+    for (code = 12; code >= 6; code = code - 1) begin
+      if (fail[code]) begin
+        fail_code = code[7:0];
+      end
+    end
+    for (code = 16; code >= 13; code = code - 1) begin
+      if (fail[code]) begin
+        fail_code = code[7:0];
+      end
+    end
+    for (code = 5; code >= 1; code = code - 1) begin
       if (fail[code]) begin
         fail_code = code[7:0];
       end
@@ -399,6 +472,11 @@ module mz_jfe #(
   end
 
   wire          commit = commit_q || check_done;
+  wire [   6:0] ctx_rows = {1'b0, desc_q[MZ_D_C+2+:6]} + {6'd0, |desc_q[MZ_D_C+:2]};
+
+  assign ctx_need = check_done && (fail_code == MZ_DE_NONE) && desc_decode && check_partial;
+  assign ctx_push_data = {desc_queue_q, desc_slot_q,
+                          desc_q[MZ_D_CBS_ADDR+:64] + {51'd0, ctx_rows, 6'd0}};
   wire [   7:0] commit_err = desc_fetch_err_q ? MZ_JOB_ERR_FETCH : fail_code;
   wire [INDEX_W-1:0] commit_index = {desc_queue_q, desc_slot_q};
 
@@ -416,16 +494,17 @@ module mz_jfe #(
       mz_jfe_job_id_o    <= 6'd0;
       mz_jfe_job_err_o   <= 8'd0;
       mz_jfe_job_desc_o  <= 512'd0;
+      mz_jfe_job_sched_o <= 8'd0;
     end else begin
       check_start_q      <= 1'b0;
       commit_q           <= 1'b0;
       mz_jfe_job_valid_o <= 1'b0;
-      if (rd_fire) begin
+      if (desc_fire) begin
         desc_busy_q      <= 1'b1;
         desc_fetch_err_q <= mz_jfe_rd_err_i;
         desc_q           <= mz_jfe_rd_err_i ? 512'd0 : mz_jfe_rd_data_i;
-        desc_queue_q     <= pending_data[FETCH_W-1-:3];
-        desc_slot_q      <= pending_data[16+:SLOT_W];
+        desc_queue_q     <= pending_queue;
+        desc_slot_q      <= pending_slot;
         desc_index_q     <= pending_data[15:0];
         check_start_q    <= !mz_jfe_rd_err_i;
         commit_q         <= mz_jfe_rd_err_i;
@@ -436,6 +515,24 @@ module mz_jfe #(
         mz_jfe_job_id_o    <= job_id(desc_queue_q, desc_slot_q);
         mz_jfe_job_err_o   <= commit_err;
         mz_jfe_job_desc_o  <= desc_q;
+        mz_jfe_job_sched_o <= desc_fetch_err_q ? 8'd0 : check_sched;
+      end
+    end
+  end
+
+  // CONTEXT BEAT TO TBM
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mz_jfe_ctx_valid_o <= 1'b0;
+      mz_jfe_ctx_job_o   <= 6'd0;
+      mz_jfe_ctx_err_o   <= 1'b0;
+      mz_jfe_ctx_rec_o   <= {CTX_W{1'b0}};
+    end else begin
+      mz_jfe_ctx_valid_o <= ctx_fire;
+      if (ctx_fire) begin
+        mz_jfe_ctx_job_o <= job_id(pending_queue, pending_slot);
+        mz_jfe_ctx_err_o <= mz_jfe_rd_err_i;
+        mz_jfe_ctx_rec_o <= mz_jfe_rd_err_i ? {CTX_W{1'b0}} : mz_jfe_rd_data_i[CTX_W-1:0];
       end
     end
   end
@@ -445,8 +542,8 @@ module mz_jfe #(
   wire [INDEX_W-1:0] tbm_index = {mz_jfe_done_job_i[5:3], mz_jfe_done_job_i[SLOT_W-1:0]};
   wire [INDEX_W-1:0] rmt_index = {mz_jfe_enc_done_job_i[5:3], mz_jfe_enc_done_job_i[SLOT_W-1:0]};
   wire [  RAM_W-1:0] done_data = mz_jfe_done_valid_i ?
-      {mz_jfe_done_rec_i[159:64], mz_jfe_done_rec_i[7:0]} :
-      {mz_jfe_enc_done_rec_i[159:64], mz_jfe_enc_done_rec_i[7:0]};
+      {mz_jfe_done_ctx_i, mz_jfe_done_rec_i[159:64], mz_jfe_done_rec_i[7:0]} :
+      {{XW_W{1'b0}}, mz_jfe_enc_done_rec_i[159:64], mz_jfe_enc_done_rec_i[7:0]};
 
   assign mz_jfe_enc_done_ready_o = !mz_jfe_done_valid_i;
   assign enc_done_fire = mz_jfe_enc_done_valid_i && mz_jfe_enc_done_ready_o;
@@ -533,7 +630,7 @@ module mz_jfe #(
     record[MZ_C_SQ_INDEX+:16] = slot_index[held_index*16+:16];
     record[MZ_C_QUEUE+:3]     = select_queue_q;
     if (!held_abort && (held_err == MZ_DE_NONE) && (ram_record[7:0] != MZ_ST_ABORTED)) begin
-      record[159:64] = ram_record[RAM_W-1:8];
+      record[159:64] = ram_record[REC_W-1:8];
     end
   end
 
@@ -547,6 +644,7 @@ module mz_jfe #(
       mz_jfe_cpl_addr_o  <= 64'd0;
       mz_jfe_cpl_queue_o <= 3'd0;
       mz_jfe_cpl_job_o   <= 6'd0;
+      mz_jfe_cpl_ctx_o   <= {XW_W{1'b0}};
       cpl_record_q       <= 160'd0;
     end else begin
       if (select_load) begin
@@ -559,6 +657,7 @@ module mz_jfe #(
         mz_jfe_cpl_queue_o <= select_queue_q;
         mz_jfe_cpl_job_o   <= job_id(select_queue_q, retire_slot_q[select_queue_q]);
         cpl_record_q       <= record;
+        mz_jfe_cpl_ctx_o   <= (held_err == MZ_DE_NONE) ? ram_record[REC_W+:XW_W] : {XW_W{1'b0}};
       end else if (mz_jfe_cpl_ready_i) begin
         mz_jfe_cpl_valid_o <= 1'b0;
       end
@@ -702,7 +801,7 @@ module mz_jfe #(
 
   // IDLE
   assign idle = !(|slot_occ) && !mz_jfe_rdreq_valid_o && (pending_count == {FETCH_COUNT_W{1'b0}}) &&
-      !desc_busy_q && !mz_jfe_job_valid_o && !select_valid_q && !mz_jfe_cpl_valid_o &&
+      !desc_busy_q && !ctx_req && !mz_jfe_ctx_valid_o && !mz_jfe_job_valid_o && !select_valid_q && !mz_jfe_cpl_valid_o &&
       mz_jfe_dma_idle_i && mz_jfe_dsp_idle_i && mz_jfe_rrc_idle_i && mz_jfe_hcb_idle_i &&
       mz_jfe_tbm_idle_i && mz_jfe_opk_idle_i && mz_jfe_eng_idle_i && mz_jfe_enc_idle_i &&
       mz_jfe_rmt_idle_i;

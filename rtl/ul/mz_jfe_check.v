@@ -4,8 +4,10 @@ module mz_jfe_check (
     input  wire         rst_n,
     input  wire         mz_jfe_check_start_i,  // pulse
     input  wire [511:0] mz_jfe_check_desc_i,
-    output reg          mz_jfe_check_done_o,   // pulse
-    output wire [ 12:1] mz_jfe_check_fail_o    // bit i: check i failed, bit 9 never set here
+    output reg          mz_jfe_check_done_o,     // pulse
+    output wire [ 16:1] mz_jfe_check_fail_o,     // bit i: check i failed, bit 9 never set here
+    output wire [  7:0] mz_jfe_check_sched_o,    // C', blocks of the carried groups
+    output wire         mz_jfe_check_partial_o   // a group below M is not carried
 );
 
 `include "mz_defs.vh"
@@ -59,6 +61,16 @@ module mz_jfe_check (
   reg  [   3:0] eb_rem_q;
   reg  [  16:0] segment_q;
   reg  [  24:0] product_q;
+  reg           cbg_en_q;
+  reg  [   3:0] cbg_max_q;
+  reg  [   7:0] cbgti_q;
+  reg  [   3:0] groups_q;      // M = min(N, C)
+  reg  [   7:0] c_shift_q;     // dividend bits of C not yet taken
+  reg  [   3:0] group_rem_q;   // C mod M once the division ends
+  reg  [   7:0] group_size_q;  // floor(C / M) once the division ends
+  reg  [   7:0] carried_q;     // CBGTI bits of groups not yet summed
+  reg  [   3:0] group_q;       // first group of the pair summed in this step
+  reg  [   7:0] sched_q;
 
   wire [ 511:0] d = mz_jfe_check_desc_i;
 
@@ -79,6 +91,44 @@ module mz_jfe_check (
   wire [ 3:0] eb_half = reduce({eb_rem_q, eb_bits[1]}, qm_q);
   wire [ 3:0] ea_next = reduce({ea_half, ea_bits[0]}, qm_q);
   wire [ 3:0] eb_next = reduce({eb_half, eb_bits[0]}, qm_q);
+
+  // GROUP SIZES
+  // Steps 0 to 3 divide C by M two quotient bits a step, steps 4 to 7 sum two groups a step.
+  function [4:0] subtract_step;  // {quotient bit, remainder}
+    input [4:0] value;
+    input [3:0] divisor;
+    begin
+      if (value >= {1'b0, divisor}) begin
+        subtract_step = {1'b1, value[3:0] - divisor};
+      end else begin
+        subtract_step = {1'b0, value[3:0]};
+      end
+    end
+  endfunction
+
+  wire [1:0] c_bits = c_shift_q[7:6];
+  wire [4:0] div_half = subtract_step({group_rem_q, c_bits[1]}, groups_q);
+  wire [4:0] div_full = subtract_step({div_half[3:0], c_bits[0]}, groups_q);
+  wire       summing = step_q[2];
+
+  function [7:0] group_blocks;
+    input carried;
+    input [3:0] group;
+    input [3:0] groups;
+    input [3:0] longer;  // groups below this one hold one block more
+    input [7:0] size;
+    begin
+      if (carried && (group < groups)) begin
+        group_blocks = size + {7'd0, group < longer};
+      end else begin
+        group_blocks = 8'd0;
+      end
+    end
+  endfunction
+
+  wire [7:0] pair_even = group_blocks(carried_q[0], group_q, groups_q, group_rem_q, group_size_q);
+  wire [7:0] pair_odd = group_blocks(carried_q[1], group_q + 4'd1, groups_q, group_rem_q,
+                                     group_size_q);
 
   // C (K' - L), with K' - L taken as signed
   // The segment is registered in every busy step before the product, because C also sets its offset.
@@ -112,6 +162,16 @@ module mz_jfe_check (
       eb_rem_q            <= 4'd0;
       segment_q           <= 17'd0;
       product_q           <= 25'd0;
+      cbg_en_q            <= 1'b0;
+      cbg_max_q           <= 4'd0;
+      cbgti_q             <= 8'd0;
+      groups_q            <= 4'd0;
+      c_shift_q           <= 8'd0;
+      group_rem_q         <= 4'd0;
+      group_size_q        <= 8'd0;
+      carried_q           <= 8'd0;
+      group_q             <= 4'd0;
+      sched_q             <= 8'd0;
       mz_jfe_check_done_o <= 1'b0;
     end else begin
       mz_jfe_check_done_o <= 1'b0;
@@ -140,7 +200,27 @@ module mz_jfe_check (
         ea_shift_q  <= d[MZ_D_EA+:16];
         eb_shift_q  <= d[MZ_D_EB+:16];
         eb_rem_q    <= 4'd0;
+        cbg_en_q    <= d[MZ_D_CBG_EN];
+        cbg_max_q   <= d[MZ_D_CBG_MAX+:4];
+        cbgti_q     <= d[MZ_D_CBGTI+:8];
+        groups_q    <= ({4'd0, d[MZ_D_CBG_MAX+:4]} < d[MZ_D_C+:8]) ? d[MZ_D_CBG_MAX+:4] :
+            d[MZ_D_C+:4];
+        c_shift_q   <= d[MZ_D_C+:8];
+        group_rem_q <= 4'd0;
+        group_size_q <= 8'd0;
+        carried_q   <= d[MZ_D_CBGTI+:8];
+        group_q     <= 4'd0;
+        sched_q     <= 8'd0;
       end else if (busy_q) begin
+        if (summing) begin
+          sched_q   <= sched_q + pair_even + pair_odd;
+          carried_q <= carried_q >> 2;
+          group_q   <= group_q + 4'd2;
+        end else begin
+          c_shift_q    <= c_shift_q << 2;
+          group_rem_q  <= div_full[3:0];
+          group_size_q <= {group_size_q[5:0], div_half[4], div_full[4]};
+        end
         ea_rem_q   <= ea_next;
         ea_shift_q <= ea_shift_q << 2;
         eb_shift_q <= eb_shift_q << 2;
@@ -187,13 +267,26 @@ module mz_jfe_check (
   assign mz_jfe_check_fail_o[4] = (kp_q > k_q) || (f_q != k_q - kp_q);
   assign mz_jfe_check_fail_o[5] = (c_q == 8'd0) || (tbs_q == 24'd0) || (tbs_q[2:0] != 3'd0) ||
       segment[16] || (segment[2:0] != 3'd0) || (product_q != tbs_total);
+  // CBG checks
+  wire [7:0] below_groups = (groups_q >= 4'd8) ? 8'hFF : ((8'd1 << groups_q) - 8'd1);
+  wire       cbg_max_bad = !((cbg_max_q == 4'd2) || (cbg_max_q == 4'd4) || (cbg_max_q == 4'd6) ||
+                             (cbg_max_q == 4'd8));
+  wire [7:0] sched = cbg_en_q ? sched_q : c_q;
+
+  assign mz_jfe_check_sched_o = sched;
+  assign mz_jfe_check_partial_o = cbg_en_q && ((cbgti_q | ~below_groups) != 8'hFF);
+
   assign mz_jfe_check_fail_o[6] = e_bad(ea_q, ea_rem_q, qm_q) || e_bad(eb_q, eb_rem_q, qm_q) ||
-      (ea_count_q > c_q);
+      (ea_count_q > sched);
   assign mz_jfe_check_fail_o[7] = qm_bad;
   assign mz_jfe_check_fail_o[8] = align_bad_q;
   assign mz_jfe_check_fail_o[9] = 1'b0;
   assign mz_jfe_check_fail_o[10] = ({1'b0, ncb_q} < ncb_min) || ({1'b0, ncb_q} > n_value);
   assign mz_jfe_check_fail_o[11] = iter_bad_q && (op_q == MZ_OP_DECODE);
   assign mz_jfe_check_fail_o[12] = keep_bad_q && (op_q == MZ_OP_DECODE);
+  assign mz_jfe_check_fail_o[13] = cbg_en_q && cbg_max_bad;
+  assign mz_jfe_check_fail_o[14] = cbg_en_q && (cbgti_q == 8'd0);
+  assign mz_jfe_check_fail_o[15] = cbg_en_q && ((cbgti_q & ~below_groups) != 8'd0);
+  assign mz_jfe_check_fail_o[16] = cbg_en_q && (ea_count_q > sched_q);
 
 endmodule

@@ -5,7 +5,9 @@ module mz_jfe_check_checker (
     input logic         start,
     input logic [511:0] desc,
     input logic         done,
-    input logic [ 12:1] fail
+    input logic [ 16:1] fail,
+    input logic [  7:0] sched,
+    input logic         partial
 );
 
 `include "mz_defs.vh"
@@ -24,6 +26,9 @@ module mz_jfe_check_checker (
   bit          decode;
   bit          harq_en;
   bit          harq_keep;
+  bit          cbg_en;
+  int unsigned cbg_max;
+  bit [7:0]    cbgti;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -40,6 +45,9 @@ module mz_jfe_check_checker (
       decode    <= desc[MZ_D_OP+:2] == MZ_OP_DECODE;
       harq_en   <= desc[MZ_D_HARQ_EN];
       harq_keep <= desc[MZ_D_HARQ_KEEP];
+      cbg_en    <= desc[MZ_D_CBG_EN];
+      cbg_max   <= desc[MZ_D_CBG_MAX+:4];
+      cbgti     <= desc[MZ_D_CBGTI+:8];
     end
   end
 
@@ -52,7 +60,27 @@ module mz_jfe_check_checker (
   wire          k_right = k == (bg ? 10 : 22) * zc;  // BG set is BG2
   wire          ncb_wrong = ncb + 2 * zc < k || ncb > (bg ? 50 : 66) * zc ||
       (kp <= 2 * zc && ncb + 2 * zc == k);
-  wire          e_fields_wrong = e_wrong(ea, qm) || e_wrong(eb, qm) || ea_count > c;
+  // Groups as in TS 38.214, with division: M groups, the first C mod M of them one block longer
+  wire          cbg_max_valid = cbg_max inside {2, 4, 6, 8};
+  wire [31:0]   groups = (cbg_max < c) ? cbg_max : c;
+  wire          groups_known = cbg_en && cbg_max_valid && c >= 1;
+  wire          mask_valid = groups_known && cbgti != 8'd0 && (cbgti >> groups) == 8'd0;
+
+  function automatic int unsigned scheduled(int unsigned blocks, int unsigned count,
+                                            logic [7:0] carried);
+    int unsigned total = 0;
+    for (int group = 0; group < count; group++) begin
+      if (carried[group]) begin
+        total += blocks / count + ((group < blocks % count) ? 1 : 0);
+      end
+    end
+    return total;
+  endfunction
+
+  wire [31:0]   sched_expected = !cbg_en ? c : scheduled(c, groups, cbgti);
+  wire [15:0]   below_groups = (16'd1 << groups) - 16'd1;
+  wire          partial_expected = mask_valid && ((cbgti & below_groups[7:0]) != below_groups[7:0]);
+  wire          e_fields_wrong = e_wrong(ea, qm) || e_wrong(eb, qm) || ea_count > sched_expected;
 
   // RESULTS
   // Code 10 is checked where K is right and code 6 where QM is valid, because the rules of the
@@ -63,7 +91,8 @@ module mz_jfe_check_checker (
                                     fail[3], k, zc, bg));
 
   a_e_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) done && qm_valid |-> fail[6] == e_fields_wrong)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && qm_valid && (!cbg_en || mask_valid) |-> fail[6] == e_fields_wrong)
   else mz_check_pkg::fail($sformatf("jfe_check: code 6 is %0b for EA %0d, EB %0d, QM %0d, EA_COUNT %0d, C %0d",
                                     fail[6], ea, eb, qm, ea_count, c));
 
@@ -78,6 +107,62 @@ module mz_jfe_check_checker (
   else mz_check_pkg::fail($sformatf("jfe_check: code 12 is %0b for decode %0b, HARQ_EN %0b, HARQ_KEEP %0b",
                                     fail[12], decode, harq_en, harq_keep));
 
+  // CBG CHECKS
+  // Codes 15 and 16 and C' are checked where the rules give M and the mask, as above.
+  a_cbg_max_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> fail[13] == (cbg_en && !cbg_max_valid))
+  else mz_check_pkg::fail($sformatf("jfe_check: code 13 is %0b for CBG_EN %0b, CBG_MAX %0d",
+                                    fail[13], cbg_en, cbg_max));
+
+  a_cbgti_empty_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> fail[14] == (cbg_en && cbgti == 8'd0))
+  else mz_check_pkg::fail($sformatf("jfe_check: code 14 is %0b for CBG_EN %0b, CBGTI %02h",
+                                    fail[14], cbg_en, cbgti));
+
+  a_cbgti_range_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && groups_known |-> fail[15] == ((cbgti >> groups) != 8'd0))
+  else mz_check_pkg::fail($sformatf("jfe_check: code 15 is %0b for C %0d, CBG_MAX %0d, CBGTI %02h",
+                                    fail[15], c, cbg_max, cbgti));
+
+  a_ea_count_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && mask_valid |-> fail[16] == (ea_count > sched_expected))
+  else mz_check_pkg::fail($sformatf("jfe_check: code 16 is %0b for EA_COUNT %0d, C' %0d",
+                                    fail[16], ea_count, sched_expected));
+
+  a_no_cbg_codes :
+  assert property (@(posedge clk) disable iff (!rst_n) done && !cbg_en |-> fail[16:13] == 4'd0)
+  else mz_check_pkg::fail("jfe_check: a CBG code without CBG_EN");
+
+  a_sched_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && (!cbg_en || mask_valid) |-> sched == sched_expected[7:0])
+  else mz_check_pkg::fail($sformatf("jfe_check: C' is %0d for C %0d, CBG_MAX %0d, CBGTI %02h, expected %0d",
+                                    sched, c, cbg_max, cbgti, sched_expected));
+
+  a_partial_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && (!cbg_en || mask_valid) |-> partial == partial_expected)
+  else mz_check_pkg::fail($sformatf("jfe_check: partial mask is %0b for C %0d, CBG_MAX %0d, CBGTI %02h",
+                                    partial, c, cbg_max, cbgti));
+
+  // One cover point for each CBG code as the first failing check
+  wire earlier_pass = fail[5:1] == 5'd0;
+
+  c_code_13 : cover property (@(posedge clk) disable iff (!rst_n) done && earlier_pass && fail[13]);
+
+  c_code_14 :
+  cover property (@(posedge clk) disable iff (!rst_n) done && earlier_pass && !fail[13] && fail[14]);
+
+  c_code_15 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done && earlier_pass && fail[15:13] == 3'b100);
+
+  c_code_16 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done && earlier_pass && fail[16:13] == 4'b1000);
+
   c_keep_without_harq :
   cover property (@(posedge clk) disable iff (!rst_n) done && decode && harq_keep && !harq_en);
 
@@ -87,10 +172,12 @@ module mz_jfe_check_checker (
 endmodule
 
 bind mz_jfe_check mz_jfe_check_checker u_check_checker (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .start(mz_jfe_check_start_i),
-    .desc (mz_jfe_check_desc_i),
-    .done (mz_jfe_check_done_o),
-    .fail (mz_jfe_check_fail_o)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (mz_jfe_check_start_i),
+    .desc   (mz_jfe_check_desc_i),
+    .done   (mz_jfe_check_done_o),
+    .fail   (mz_jfe_check_fail_o),
+    .sched  (mz_jfe_check_sched_o),
+    .partial(mz_jfe_check_partial_o)
 );

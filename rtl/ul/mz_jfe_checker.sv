@@ -31,17 +31,29 @@ module mz_jfe_checker #(
     input logic         fetch_pending,
     input logic         fetch_load,
     input logic [  2:0] fetch_queue,
+    input logic         ctx_need,
+    input logic         ctx_room,
+    input logic         ctx_load,
+    input logic [  5:0] ctx_load_job,
+    input logic         ctx_valid,
+    input logic [  5:0] ctx_job,
+    input logic         ctx_err,
+    input logic         rd_err,
+    input logic         rd_ctx,
 
     // JOB EVENTS AND COMPLETION
     input logic         job_valid,
     input logic [  5:0] job_id,
     input logic [511:0] job_desc,
+    input logic [  7:0] job_err,
+    input logic [  7:0] job_sched,
     input logic         cpl_valid,
     input logic         cpl_ready,
     input logic [ 63:0] cpl_addr,
     input logic [  2:0] cpl_queue,
     input logic [  5:0] cpl_job,
     input logic [511:0] cpl_rec,
+    input logic [392:0] cpl_ctx,
     input logic         cpl_done_valid,
     input logic [  2:0] cpl_done_queue,
     input logic [  7:0] busy,
@@ -55,6 +67,8 @@ module mz_jfe_checker #(
     input logic [  7:0] enable,
     input logic [  7:0] halted
 );
+
+`include "mz_defs.vh"
 
   localparam int NQ = 8;
   localparam int D_TAG = 264;
@@ -257,6 +271,8 @@ module mz_jfe_checker #(
   logic         rdreq_wait;
   logic         cpl_wait;
   logic [  2:0] rdreq_queue;
+  logic         rdreq_ctx;  // the request offered is a context read
+  logic [  5:0] rdreq_job;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,6 +292,8 @@ module mz_jfe_checker #(
       rdreq_wait   <= 1'b0;
       cpl_wait     <= 1'b0;
       rdreq_queue  <= 3'd0;
+      rdreq_ctx    <= 1'b0;
+      rdreq_job    <= 6'd0;
     end else begin
       if (awvalid && awready) begin
         write_addr <= awaddr;
@@ -298,6 +316,11 @@ module mz_jfe_checker #(
       end
       if (fetch_load) begin
         rdreq_queue <= fetch_queue;
+        rdreq_ctx   <= 1'b0;
+      end
+      if (ctx_load) begin
+        rdreq_ctx <= 1'b1;
+        rdreq_job <= ctx_load_job;
       end
     end
   end
@@ -455,9 +478,120 @@ module mz_jfe_checker #(
 
   a_fetch_at_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && !rdreq_wait |->
+      rdreq_valid && !rdreq_wait && !rdreq_ctx |->
       rdreq_addr == fetch_base + {42'd0, sq_head_q[rdreq_queue*16+:16], 6'd0})
   else mz_check_pkg::fail("jfe: a_fetch_at_head");
+
+  // CBG CONTEXT READS
+  // Worked out from the job event: a decode job that passed its checks, with CBG_EN and a group
+  // below M = min(N, C) missing from CBGTI, reads one beat at CBS_ADDR + 64 ceil(C/4).
+  wire [ 7:0] event_c = job_desc[MZ_D_C+:8];
+  wire [ 3:0] event_max = job_desc[MZ_D_CBG_MAX+:4];
+  wire [ 7:0] event_groups = ({4'd0, event_max} < event_c) ? {4'd0, event_max} : event_c;
+  wire [15:0] event_below = (16'd1 << event_groups) - 16'd1;
+  wire [ 7:0] event_cbgti = job_desc[MZ_D_CBGTI+:8];
+  wire        event_decode = job_desc[MZ_D_OP+:2] == MZ_OP_DECODE;
+  wire        event_ctx = job_valid && job_err == MZ_DE_NONE && event_decode &&
+      job_desc[MZ_D_CBG_EN] && ((event_cbgti & event_below[7:0]) != event_below[7:0]);
+  wire [63:0] event_ctx_addr = job_desc[MZ_D_CBS_ADDR+:64] + 64'(((event_c + 3) / 4) * 64);
+
+  logic        ctx_expected [64];
+  logic [63:0] ctx_addr     [64];
+  int unsigned ctx_issued   [64];
+  int unsigned ctx_answered [64];
+  logic        ctx_none     [64];  // encode job, descriptor or fetch error: no context to write
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int job = 0; job < 64; job++) begin
+        ctx_expected[job] <= 1'b0;
+        ctx_addr[job]     <= '0;
+        ctx_issued[job]   <= 0;
+        ctx_answered[job] <= 0;
+        ctx_none[job]     <= 1'b1;
+      end
+    end else begin
+      if (ctx_load) begin
+        ctx_issued[ctx_load_job] <= ctx_issued[ctx_load_job] + 1;
+      end
+      if (ctx_valid) begin
+        ctx_answered[ctx_job] <= ctx_answered[ctx_job] + 1;
+      end
+      if (job_valid) begin
+        ctx_expected[job_id] <= event_ctx;
+        ctx_addr[job_id]     <= event_ctx_addr;
+        ctx_issued[job_id]   <= (ctx_load && ctx_load_job == job_id) ? 1 : 0;
+        ctx_answered[job_id] <= 0;
+        ctx_none[job_id]     <= job_err != MZ_DE_NONE || !event_decode;
+      end
+    end
+  end
+
+  // The read is asked for in the cycle of the job event, before the event is recorded here
+  wire ctx_load_expected = (job_valid && job_id == ctx_load_job) ? event_ctx :
+      ctx_expected[ctx_load_job];
+  wire ctx_load_issued = (job_valid && job_id == ctx_load_job) ? 1'b0 :
+      ctx_issued[ctx_load_job] != 0;
+
+  a_ctx_read_of_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_load |-> ctx_load_expected && !ctx_load_issued)
+  else mz_check_pkg::fail("jfe: a_ctx_read_of_rule");
+
+  a_ctx_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_need |-> ctx_room)
+  else mz_check_pkg::fail("jfe: a_ctx_queue_room");
+
+  a_ctx_read_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdreq_valid && !rdreq_wait && rdreq_ctx |-> rdreq_addr == ctx_addr[rdreq_job])
+  else mz_check_pkg::fail("jfe: a_ctx_read_addr");
+
+  a_ctx_pulse_per_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_valid |-> ctx_answered[ctx_job] < ctx_issued[ctx_job])
+  else mz_check_pkg::fail("jfe: a_ctx_pulse_per_read");
+
+  a_ctx_pulse_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ctx_load, ctx_valid}))
+  else mz_check_pkg::fail("jfe: a_ctx_pulse_known");
+
+  // A context read is issued and answered before the job's record, exactly once when the rule asks
+  a_ctx_before_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid |-> ctx_issued[cpl_job] == (ctx_expected[cpl_job] ? 1 : 0) &&
+      ctx_answered[cpl_job] == ctx_issued[cpl_job])
+  else mz_check_pkg::fail("jfe: a_ctx_before_record");
+
+  a_cpl_ctx_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && (ctx_none[cpl_job] || cpl_rec[MZ_C_STATUS+:8] == MZ_ST_FETCH_ERR) |->
+      cpl_ctx == '0)
+  else mz_check_pkg::fail("jfe: a_cpl_ctx_none");
+
+  a_cpl_ctx_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> $stable(cpl_ctx))
+  else mz_check_pkg::fail("jfe: a_cpl_ctx_held");
+
+  // The pulse carries the beat taken in the cycle before, with its response error
+  a_ctx_pulse_of_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fire && rd_ctx |=> ctx_valid && ctx_err == $past(rd_err))
+  else mz_check_pkg::fail("jfe: a_ctx_pulse_of_beat");
+
+  a_ctx_beat_of_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_valid |-> $past(rd_fire && rd_ctx))
+  else mz_check_pkg::fail("jfe: a_ctx_beat_of_pulse");
+
+  a_sched_without_cbg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_err == MZ_DE_NONE && !job_desc[MZ_D_CBG_EN] |-> job_sched == event_c)
+  else mz_check_pkg::fail("jfe: a_sched_without_cbg");
+
+  c_ctx_read : cover property (@(posedge clk) disable iff (!rst_n) ctx_load);
+
+  c_ctx_read_err : cover property (@(posedge clk) disable iff (!rst_n) ctx_valid && ctx_err);
 
   // COVER
   c_two_queues_busy :
@@ -503,15 +637,27 @@ bind mz_jfe mz_jfe_checker #(
     .fetch_pending (pending_valid),
     .fetch_load    (fetch_load),
     .fetch_queue   (fetch_queue),
+    .ctx_need      (ctx_need),
+    .ctx_room      (ctx_push_ready),
+    .ctx_load      (ctx_load),
+    .ctx_load_job  (job_id(ctx_queue, ctx_slot)),
+    .ctx_valid     (mz_jfe_ctx_valid_o),
+    .ctx_job       (mz_jfe_ctx_job_o),
+    .ctx_err       (mz_jfe_ctx_err_o),
+    .rd_err        (mz_jfe_rd_err_i),
+    .rd_ctx        (pending_ctx),
     .job_valid     (mz_jfe_job_valid_o),
     .job_id        (mz_jfe_job_id_o),
     .job_desc      (mz_jfe_job_desc_o),
+    .job_err       (mz_jfe_job_err_o),
+    .job_sched     (mz_jfe_job_sched_o),
     .cpl_valid     (mz_jfe_cpl_valid_o),
     .cpl_ready     (mz_jfe_cpl_ready_i),
     .cpl_addr      (mz_jfe_cpl_addr_o),
     .cpl_queue     (mz_jfe_cpl_queue_o),
     .cpl_job       (mz_jfe_cpl_job_o),
     .cpl_rec       (mz_jfe_cpl_rec_o),
+    .cpl_ctx       (mz_jfe_cpl_ctx_o),
     .cpl_done_valid(mz_jfe_cpl_done_valid_i),
     .cpl_done_queue(mz_jfe_cpl_done_queue_i),
     .busy          (busy),
