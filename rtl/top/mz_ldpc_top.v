@@ -372,7 +372,7 @@ module mz_ldpc_top #(
   // the context to write have no receiver.
   assign mz_tbm_done_ctx = {MZ_XW_W{1'b0}};
 
-  wire unused_cbg_context = (^mz_jfe_job_sched) ^ mz_jfe_ctx_valid ^ (^mz_jfe_ctx_job) ^ mz_jfe_ctx_err ^ (^mz_jfe_ctx_rec) ^
+  wire unused_cbg_context = mz_jfe_ctx_valid ^ (^mz_jfe_ctx_job) ^ mz_jfe_ctx_err ^ (^mz_jfe_ctx_rec) ^
       (^mz_jfe_cpl_ctx);
 
   // JOB FRONT END
@@ -492,6 +492,7 @@ module mz_ldpc_top #(
       .mz_dsp_job_id_i            (mz_jfe_job_id),
       .mz_dsp_job_err_i           (mz_jfe_job_err),
       .mz_dsp_job_desc_i          (mz_jfe_job_desc),
+      .mz_dsp_job_sched_i         (mz_jfe_job_sched),
       .mz_dsp_abort_i             (mz_jfe_abort),
       .mz_dsp_stop_i              (mz_jfe_stop),
       .mz_dsp_discard_i           (mz_jfe_discard),

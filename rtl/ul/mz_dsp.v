@@ -19,6 +19,7 @@ module mz_dsp #(
     input  wire [                         5:0] mz_dsp_job_id_i,
     input  wire [                         7:0] mz_dsp_job_err_i,
     input  wire [                       511:0] mz_dsp_job_desc_i,
+    input  wire [                         7:0] mz_dsp_job_sched_i,
     input  wire [                         7:0] mz_dsp_abort_i,
     input  wire                                mz_dsp_stop_i,
     input  wire                                mz_dsp_discard_i,
@@ -114,7 +115,7 @@ module mz_dsp #(
       .mz_dsp_ing_job_err_i    (mz_dsp_job_err_i),
       .mz_dsp_ing_job_op_i     (mz_dsp_job_desc_i[MZ_D_OP+:2]),
       .mz_dsp_ing_job_tag_i    (mz_dsp_job_desc_i[MZ_D_TAG+:8]),
-      .mz_dsp_ing_job_c_i      (mz_dsp_job_desc_i[MZ_D_C+:8]),
+      .mz_dsp_ing_job_sched_i  (mz_dsp_job_sched_i),
       .mz_dsp_ing_abort_i      (mz_dsp_abort_i),
       .mz_dsp_ing_stop_i       (mz_dsp_stop_i),
       .mz_dsp_ing_discard_i    (mz_dsp_discard_i),
@@ -236,9 +237,10 @@ module mz_dsp #(
 
   assign mz_dsp_eng_prm_o = eng_prm;
 
-  // The dispatcher takes OP, TAG and C from the descriptor, the parameters come from TBM.
-  wire unused = (|mz_dsp_job_desc_i[511:320]) | (|mz_dsp_job_desc_i[311:272]) |
-      (|mz_dsp_job_desc_i[263:258]) | (|mz_dsp_job_desc_i[255:0]);
+  // The dispatcher takes OP and TAG from the descriptor and C' from the job event, the parameters
+  // come from TBM.
+  wire unused = (|mz_dsp_job_desc_i[511:272]) | (|mz_dsp_job_desc_i[263:258]) |
+      (|mz_dsp_job_desc_i[255:0]);
   assign mz_dsp_idle_o = ing_idle && sch_idle;
 
 endmodule

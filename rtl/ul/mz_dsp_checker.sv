@@ -6,6 +6,11 @@ module mz_dsp_checker #(
     input logic                         clk,
     input logic                         rst_n,
     // PORTS
+    input logic                         job_valid,
+    input logic [                  5:0] job_id,
+    input logic [                  7:0] job_err,
+    input logic [                  1:0] job_op,
+    input logic [                  7:0] job_sched,
     input logic                         tvalid,
     input logic                         tready,
     input logic                         tlast,
@@ -20,6 +25,7 @@ module mz_dsp_checker #(
     input logic [                  7:0] cbq_cb,
     input logic                         cbp_valid,
     input logic                         cbp_ready,
+    input logic [            CBP_W-1:0] cbp_prm,
     input logic                         rx_valid,
     input logic                         rx_ready,
     input logic                         cb_done_valid,
@@ -56,6 +62,8 @@ module mz_dsp_checker #(
     input logic [  2*NUM_ENGINES*2-1:0] buf_eng,
     input logic [                  2:0] start_buf
 );
+
+`include "mz_defs.vh"
 
   localparam int BUFFERS = 2 * NUM_ENGINES;
   localparam logic [2:0] ST_STREAM = 3'd4;
@@ -110,6 +118,50 @@ module mz_dsp_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(cbq_valid) |-> !abort_d2[cbq_job[5:3]])
   else mz_check_pkg::fail("dsp: a_cbq_of_open_queue");
+
+  // SCHEDULED BLOCKS
+  // A job's requests name j = 0 to C' - 1 in order, and each answer names the job asked for and a
+  // block r at or above j, because the scheduled blocks are taken in r order.
+  int unsigned job_blocks[64];
+  int unsigned next_j[64];
+  logic [5:0]  asked_job;
+  logic [7:0]  asked_j;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int job = 0; job < 64; job++) begin
+        job_blocks[job] <= 0;
+        next_j[job]     <= 0;
+      end
+      asked_job <= 6'd0;
+      asked_j   <= 8'd0;
+    end else begin
+      if (cbq_valid && cbq_ready) begin
+        next_j[cbq_job] <= next_j[cbq_job] + 1;
+        asked_job       <= cbq_job;
+        asked_j         <= cbq_cb;
+      end
+      if (job_valid) begin
+        job_blocks[job_id] <= job_sched;
+        next_j[job_id]     <= 0;
+      end
+    end
+  end
+
+  a_cbq_j_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbq_valid && cbq_ready |-> cbq_cb == next_j[cbq_job] && cbq_cb < job_blocks[cbq_job])
+  else mz_check_pkg::fail($sformatf("dsp: a_cbq_j_in_order, job %0d j %0d, expected j %0d of %0d",
+                                    cbq_job, cbq_cb, next_j[cbq_job], job_blocks[cbq_job]));
+
+  a_cbp_of_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbp_valid && cbp_ready |-> cbp_prm[MZ_P_JOB+:6] == asked_job && cbp_prm[MZ_P_CB+:8] >= asked_j)
+  else mz_check_pkg::fail("dsp: a_cbp_of_request");
+
+  c_cbg_code_drains :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_op == MZ_OP_DECODE && job_err inside {[MZ_DE_CBG_MAX:MZ_DE_CBG_EA_COUNT]});
 
   // DRAIN TABLE
   for (genvar entry = 0; entry < 8; entry++) begin : g_drain
@@ -235,6 +287,11 @@ bind mz_dsp mz_dsp_checker #(
 ) u_dsp_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .job_valid    (mz_dsp_job_valid_i),
+    .job_id       (mz_dsp_job_id_i),
+    .job_err      (mz_dsp_job_err_i),
+    .job_op       (mz_dsp_job_desc_i[MZ_D_OP+:2]),
+    .job_sched    (mz_dsp_job_sched_i),
     .tvalid       (s_axis_llr_tvalid),
     .tready       (s_axis_llr_tready),
     .tlast        (s_axis_llr_tlast),
@@ -249,6 +306,7 @@ bind mz_dsp mz_dsp_checker #(
     .cbq_cb       (mz_dsp_cbq_cb_o),
     .cbp_valid    (mz_dsp_cbp_valid_i),
     .cbp_ready    (mz_dsp_cbp_ready_o),
+    .cbp_prm      (mz_dsp_cbp_prm_i),
     .rx_valid     (mz_dsp_rx_valid_o),
     .rx_ready     (mz_dsp_rx_ready_i),
     .cb_done_valid(mz_dsp_cb_done_valid_i),

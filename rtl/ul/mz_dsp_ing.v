@@ -17,7 +17,7 @@ module mz_dsp_ing #(
     input  wire [            7:0] mz_dsp_ing_job_err_i,
     input  wire [            1:0] mz_dsp_ing_job_op_i,
     input  wire [            7:0] mz_dsp_ing_job_tag_i,
-    input  wire [            7:0] mz_dsp_ing_job_c_i,
+    input  wire [            7:0] mz_dsp_ing_job_sched_i,  // C', packets due
     input  wire [            7:0] mz_dsp_ing_abort_i,
     input  wire                   mz_dsp_ing_stop_i,
     input  wire                   mz_dsp_ing_discard_i,
@@ -95,7 +95,7 @@ module mz_dsp_ing #(
   reg  [7:0] job_err_q;
   reg  [1:0] job_op_q;
   reg  [7:0] job_tag_q;
-  reg  [7:0] job_c_q;
+  reg  [7:0] job_sched_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,7 +105,7 @@ module mz_dsp_ing #(
       job_err_q   <= 8'd0;
       job_op_q    <= 2'd0;
       job_tag_q   <= 8'd0;
-      job_c_q     <= 8'd0;
+      job_sched_q <= 8'd0;
     end else begin
       abort_q     <= mz_dsp_ing_abort_i;
       job_valid_q <= mz_dsp_ing_job_valid_i;
@@ -113,7 +113,7 @@ module mz_dsp_ing #(
       job_err_q   <= mz_dsp_ing_job_err_i;
       job_op_q    <= mz_dsp_ing_job_op_i;
       job_tag_q   <= mz_dsp_ing_job_tag_i;
-      job_c_q     <= mz_dsp_ing_job_c_i;
+      job_sched_q <= mz_dsp_ing_job_sched_i;
     end
   end
 
@@ -124,7 +124,8 @@ module mz_dsp_ing #(
   wire closed = (state_q == ST_CLOSED);
 
   // JOB LISTS
-  // Each queue keeps its uplink jobs that still expect packets, oldest at the head.
+  // Each queue keeps its uplink jobs that still expect packets, oldest at the head. A job expects
+  // C' packets, numbered j = 0 to C' - 1.
   reg  [2:0] slot_q     [0:ENTRIES-1];
   reg  [7:0] jtag_q     [0:ENTRIES-1];
   reg  [7:0] jc_q       [0:ENTRIES-1];
@@ -266,9 +267,12 @@ module mz_dsp_ing #(
   wire [3:0] free_pick = lowest(~drain_valid_q);
   wire       alloc = job_drain || cancel_alloc;
   wire [7:0] alloc_tag = job_drain ? job_tag_q : cancelled_tag_q;
-  // C is checked by check 5, so a job refused by that check or an earlier one drains until cleared
+  // C' is known only once checks 5 and 13 to 16 pass, so a job refused by one of them drains
+  // until cleared.
+  wire        sched_unknown = (job_err_q <= MZ_DE_TBS) ||
+      ((job_err_q >= MZ_DE_CBG_MAX) && (job_err_q <= MZ_DE_CBG_EA_COUNT));
   wire [15:0] alloc_count = job_drain ?
-      ((job_bad && (job_err_q <= MZ_DE_TBS)) ? COUNT_FOREVER : {8'd0, job_c_q}) :
+      ((job_bad && sched_unknown) ? COUNT_FOREVER : {8'd0, job_sched_q}) :
       cancelled_count_q;
 
   // STATE
@@ -384,7 +388,7 @@ module mz_dsp_ing #(
       if (job_push) begin
         slot_q[push_index] <= job_id_q[2:0];
         jtag_q[push_index] <= job_tag_q;
-        jc_q[push_index]   <= job_c_q;
+        jc_q[push_index]   <= job_sched_q;
       end
     end
   end
