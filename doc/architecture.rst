@@ -504,6 +504,10 @@ Job events (JFE to DSP and TBM)
    * - ``mz_jfe_job_desc``
      - 512
      - the descriptor
+   * - ``mz_jfe_job_sched``
+     - 8
+     - C', the code blocks of the carried groups (``C`` without
+       ``CBG_EN``). Not defined for error codes 1 to 5 and 13 to 16
    * - ``mz_jfe_abort``
      - 8
      - level: ``ABORT`` of each queue
@@ -517,10 +521,54 @@ Job events (JFE to DSP and TBM)
      - 1, 3
      - pulse: ``CMD.DRAIN_CLEAR`` with its entry
 
-DSP keeps, per queue, the uplink jobs in descriptor order with tag and C, and
+DSP keeps, per queue, the uplink jobs in descriptor order with tag and C', and
 builds drain entries. TBM keeps the descriptor of every valid job in its own
 job RAM. JFE keeps only what the completion record needs (tag, cookie, ring
 index) and the per-queue order.
+
+The descriptor check runs in eight steps. For a CBG job it divides ``C`` by M
+two quotient bits a step in the first four and adds the sizes of two carried
+groups a step in the last four, so C' is ready with the other results and no
+divider is needed.
+
+CBG context read (JFE to TBM)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decode job that passes its checks, has ``CBG_EN`` and leaves a group below M
+out of ``CBGTI`` reads its context record, one beat at ``CBS_ADDR`` + 64
+ceil(``C``/4), on the descriptor read client. The request is queued in the
+cycle of the job event and goes ahead of the next descriptor fetch, so each
+context read holds fetching for one read at most. No fetch starts while a
+request waits, so only the five descriptors already fetched or in the check
+can add to the queue, and its eight entries never fill. A checked job is
+therefore never held. Holding it would be unsafe, because its descriptor beat
+could then stall the shared R channel while the context request waits for
+an outstanding-read slot.
+
+The pending-read FIFO marks the entry as a context read, so the beat bypasses
+the descriptor check and is taken even while a descriptor is being checked.
+Abort, stop, halt and a full job table do not hold a context read. A response
+error is passed on and does not halt the queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_jfe_ctx_valid``
+     - 1
+     - pulse: the context beat of a job has arrived, once for every read
+       issued and always after the job's event
+   * - ``mz_jfe_ctx_job``
+     - 6
+     - job id
+   * - ``mz_jfe_ctx_err``
+     - 1
+     - the read had an error response
+   * - ``mz_jfe_ctx_rec``
+     - 320
+     - bits 319:0 of the beat (``MZ_X_USED``), zero with an error
 
 Code-block parameters (DSP and TBM)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -540,7 +588,8 @@ the engine.
      - request
    * - ``mz_dsp_cbq_job``, ``mz_dsp_cbq_cb``
      - 6, 8
-     - job id and code block index r
+     - job id and j, the packet's number among the job's C' scheduled
+       blocks (j = r without ``CBG_EN``)
    * - ``mz_tbm_cbp_valid`` / ``mz_dsp_cbp_ready``
      - 1
      - answer, in request order
@@ -605,12 +654,20 @@ Completion (TBM, JFE, OPK)
    * - ``mz_tbm_done_job``, ``mz_tbm_done_rec``
      - 6, 512
      - job id and record (JFE fills in tag, cookie, ring index and queue)
+   * - ``mz_tbm_done_ctx``
+     - ``MZ_XW_W``
+     - context to write ahead of the record (``MZ_XW_*`` fields), zero when
+       ``MZ_XW_EN`` is clear
    * - ``mz_jfe_cpl_valid`` / ``mz_opk_cpl_ready``
      - 1
      - write a completion record, oldest job of the queue first
    * - ``mz_jfe_cpl_addr``, ``_queue``, ``_job``, ``_rec``
      - 64, 3, 6, 512
      - where and what
+   * - ``mz_jfe_cpl_ctx``
+     - ``MZ_XW_W``
+     - the job's ``mz_tbm_done_ctx``, kept in the record RAM beside the
+       record. Zero for encode jobs, descriptor errors and fetch errors
    * - ``mz_opk_cpl_done_valid``, ``_queue``, ``_err``
      - 1, 3, 1
      - pulse: the record got its response (after a rewrite with status 4
@@ -836,8 +893,8 @@ request, and each entry leaves the mask when it closes. Requests of one client
 are issued in order, so the later requests of the block wait behind the first
 for the same entries.
 
-Read clients are 0 descriptor fetch (JFE, ID 0), 1 HARQ prefetch (HCB, ID 1)
-and 2 encoder input (ENC, ID 2). Write clients are 0 HARQ write-back (HCB,
+Read clients are 0 descriptor fetch and CBG context reads (JFE, ID 0), 1 HARQ
+prefetch (HCB, ID 1) and 2 encoder input (ENC, ID 2). Write clients are 0 HARQ write-back (HCB,
 ID 8), 1 OPK (IDs 0 to 7), 2 encoder output (RMT, IDs 0 to 7) and 3 soft
 output (SOR, IDs 0 to 7), served in turn, except that client 3 goes first
 while ``mz_sor_urgent_o`` is high.

@@ -486,10 +486,14 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
 Bits not listed are reserved and must be zero. The block does not check them.
 
 The block checks a descriptor before it touches any data. The first failing
-check in the list gives the error code, and the job completes with status
-``DESC_ERR``. Let N = 66 ``ZC`` for BG1 and 50 ``ZC`` for BG2, L = 24 when
-``C`` > 1 and 0 otherwise, and L_TB = 24 when ``TBS`` > 3824 and 16
-otherwise.
+check in the order of the table gives the error code, and the job completes
+with status ``DESC_ERR``. Codes 13 to 16 apply only with ``CBG_EN`` set and
+are placed between codes 5 and 6, so that check 6 sees a valid group mask.
+Let N = 66 ``ZC`` for BG1 and 50 ``ZC`` for BG2, L = 24 when ``C`` > 1 and 0
+otherwise, and L_TB = 24 when ``TBS`` > 3824 and 16 otherwise. With
+``CBG_EN``, M = min(``CBG_MAX``, ``C``) is the number of code-block groups and
+C' the number of code blocks in the groups that ``CBGTI`` carries. Without
+``CBG_EN``, C' = ``C``.
 
 .. list-table::
    :header-rows: 1
@@ -507,9 +511,17 @@ otherwise.
    * - 5
      - ``C`` >= 1, ``TBS`` > 0 and a multiple of 8, ``KP`` - L a multiple
        of 8, and ``C`` (``KP`` - L) = ``TBS`` + L_TB
+   * - 13
+     - ``CBG_MAX`` is 2, 4, 6 or 8
+   * - 14
+     - ``CBGTI`` is not zero
+   * - 15
+     - ``CBGTI`` has no bit set at M or above
+   * - 16
+     - ``EA_COUNT`` <= C'
    * - 6
      - ``EA`` and ``EB`` are at least ``QM``, at most 32,768 and multiples
-       of ``QM``, and ``EA_COUNT`` <= ``C``
+       of ``QM``, and ``EA_COUNT`` <= C'
    * - 7
      - ``QM`` is 1, 2, 4, 6 or 8
    * - 8
@@ -735,8 +747,8 @@ Drain table
 
 An uplink job that completes before all its packets have arrived (descriptor
 error, abort, stop) leaves a drain entry with its tag and the
-count of packets still due. A job whose ``C`` was not checked or failed its
-check (descriptor error codes 2 to 5) leaves the count
+count of packets still due, out of C'. A job whose C' was not checked or
+failed its check (descriptor error codes 2 to 5 and 13 to 16) leaves the count
 0xFFFF, which never decrements. A descriptor refused with code 1 is not a
 decode job and leaves no entry, so packets sent with its tag are held until
 software discards them. A packet whose tag
