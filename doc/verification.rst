@@ -171,6 +171,12 @@ Unit testbenches
        queue-1 walk, reset in mid-drain with a readout offered in the first
        cycle after it, random blocks, and the walk and drain cycle counts
        with every ready high
+   * - ``dv/jfe`` (``jfe_check_cbg``)
+     - the descriptor check's codes 13 to 16, C' and the partial-mask flag
+       against group sizes formed by division in the bench: every ``C`` from
+       0 to 255 with every ``CBG_MAX`` value, every ``CBGTI`` for ``C`` up to
+       8 and every 17th above, ``EA_COUNT`` at C' and one above, and C' = ``C``
+       with the CBG fields ignored when ``CBG_EN`` is clear
 
 The SOR bench drives each engine's readout with random gaps and chunk
 lengths that never cross a column, and keeps the parameters until some cycles
