@@ -185,12 +185,19 @@ module mz_jfe_regs #(
     end
   endfunction
 
+  // The write data and strobes are arguments, so that a continuous assignment that calls this
+  // follows them in simulation as the netlist does.
   function [15:0] merge16;
     input [15:0] old_value;
+    input [15:0] new_value;
+    input [15:0] mask;
     begin
-      merge16 = (old_value & ~strb_mask[15:0]) | (w_data_q[15:0] & strb_mask[15:0]);
+      merge16 = (old_value & ~mask) | (new_value & mask);
     end
   endfunction
+
+  wire [15:0] low_data = w_data_q[15:0];
+  wire [15:0] low_mask = strb_mask[15:0];
 
   // READ CHANNEL
   // A read waits while a write is in progress, so a write and read of one cycle take the write first.
@@ -351,19 +358,19 @@ module mz_jfe_regs #(
               MZ_RQ_SQ_BASE_HI[5:0]:
               if (base_open) sq_base_q[63:32] <= merge(sq_base_q[63:32], w_data_q, strb_mask);
               MZ_RQ_SQ_SIZE[5:0]:
-              if (ring_open) sq_size_q <= merge16(sq_size_q);
+              if (ring_open) sq_size_q <= merge16(sq_size_q, low_data, low_mask);
               MZ_RQ_SQ_HEAD[5:0]:
-              if (ring_open) sq_head_q <= merge16(sq_head_q);
-              MZ_RQ_SQ_TAIL[5:0]: sq_tail_q <= merge16(sq_tail_q);
+              if (ring_open) sq_head_q <= merge16(sq_head_q, low_data, low_mask);
+              MZ_RQ_SQ_TAIL[5:0]: sq_tail_q <= merge16(sq_tail_q, low_data, low_mask);
               MZ_RQ_CQ_BASE_LO[5:0]:
               if (base_open) cq_base_q[31:0] <= merge(cq_base_q[31:0], w_data_q, strb_mask);
               MZ_RQ_CQ_BASE_HI[5:0]:
               if (base_open) cq_base_q[63:32] <= merge(cq_base_q[63:32], w_data_q, strb_mask);
               MZ_RQ_CQ_SIZE[5:0]:
-              if (cq_open) cq_size_q <= merge16(cq_size_q);
-              MZ_RQ_CQ_HEAD[5:0]: cq_head_q <= merge16(cq_head_q);
+              if (cq_open) cq_size_q <= merge16(cq_size_q, low_data, low_mask);
+              MZ_RQ_CQ_HEAD[5:0]: cq_head_q <= merge16(cq_head_q, low_data, low_mask);
               MZ_RQ_CQ_TAIL[5:0]:
-              if (cq_open) cq_tail_q <= merge16(cq_tail_q);
+              if (cq_open) cq_tail_q <= merge16(cq_tail_q, low_data, low_mask);
               MZ_RQ_CTRL[5:0]: begin
                 enable_q <= ctrl_value[MZ_QCTRL_ENABLE];
                 abort_q  <= ctrl_value[MZ_QCTRL_ABORT];
@@ -401,9 +408,9 @@ module mz_jfe_regs #(
       // NEXT HEAD
       // The step and wrap flag of SQ_HEAD are loaded from its next value, with the advance applied last.
       wire [15:0] sq_size_d = (hit && ring_open && write_offset == MZ_RQ_SQ_SIZE[5:0]) ?
-          merge16(sq_size_q) : sq_size_q;
+          merge16(sq_size_q, low_data, low_mask) : sq_size_q;
       wire [15:0] sq_head_held = (hit && ring_open && write_offset == MZ_RQ_SQ_HEAD[5:0]) ?
-          merge16(sq_head_q) : sq_head_q;
+          merge16(sq_head_q, low_data, low_mask) : sq_head_q;
       wire [15:0] sq_head_held_step = sq_head_held + 16'd1;
       wire [15:0] sq_head_next_step = sq_head_wrap_q ? 16'd1 : sq_head_step_q + 16'd1;
 
@@ -449,11 +456,12 @@ module mz_jfe_regs #(
       // flag and the tail's step and wrap registers are worked out for an advance and for a held tail
       // in parallel, and the advance selects between them last, because it arrives late.
       wire        cq_write = hit && cq_open;
-      wire [15:0] cq_size_d = (cq_write && write_offset == MZ_RQ_CQ_SIZE[5:0]) ? merge16(cq_size_q) :
-          cq_size_q;
-      wire [15:0] cq_head_d = (hit && write_offset == MZ_RQ_CQ_HEAD[5:0]) ? merge16(cq_head_q) : cq_head_q;
-      wire [15:0] cq_tail_held = (cq_write && write_offset == MZ_RQ_CQ_TAIL[5:0]) ? merge16(cq_tail_q) :
-          cq_tail_q;
+      wire [15:0] cq_size_d = (cq_write && write_offset == MZ_RQ_CQ_SIZE[5:0]) ?
+          merge16(cq_size_q, low_data, low_mask) : cq_size_q;
+      wire [15:0] cq_head_d = (hit && write_offset == MZ_RQ_CQ_HEAD[5:0]) ?
+          merge16(cq_head_q, low_data, low_mask) : cq_head_q;
+      wire [15:0] cq_tail_held = (cq_write && write_offset == MZ_RQ_CQ_TAIL[5:0]) ?
+          merge16(cq_tail_q, low_data, low_mask) : cq_tail_q;
       wire [15:0] cq_tail_held_step = cq_tail_held + 16'd1;
       wire [15:0] cq_tail_next_step = cq_tail_wrap_q ? 16'd1 : cq_tail_step_q + 16'd1;
       wire        cq_room_held = (((cq_tail_held_step == cq_size_d) ? 16'd0 : cq_tail_held_step) !=
