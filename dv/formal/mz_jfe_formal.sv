@@ -18,6 +18,7 @@ module mz_jfe_formal (
     input wire         done_valid,
     input wire [  5:0] done_job,
     input wire [511:0] done_rec,
+    input wire [392:0] done_ctx,
     input wire         enc_done_valid,
     input wire [  5:0] enc_done_job,
     input wire [511:0] enc_done_rec,
@@ -66,6 +67,12 @@ module mz_jfe_formal (
   wire [  2:0] cpl_queue;
   wire [  5:0] cpl_job;
   wire [511:0] cpl_rec;
+  wire [  7:0] job_sched;
+  wire         ctx_valid;
+  wire [  5:0] ctx_job;
+  wire         ctx_err;
+  wire [319:0] ctx_rec;
+  wire [392:0] cpl_ctx;
 
   mz_jfe #(
       .JOBS_PER_QUEUE(JOBS)
@@ -106,6 +113,11 @@ module mz_jfe_formal (
       .mz_jfe_job_id_o        (job_id),
       .mz_jfe_job_err_o       (job_err),
       .mz_jfe_job_desc_o      (job_desc),
+      .mz_jfe_job_sched_o     (job_sched),
+      .mz_jfe_ctx_valid_o     (ctx_valid),
+      .mz_jfe_ctx_job_o       (ctx_job),
+      .mz_jfe_ctx_err_o       (ctx_err),
+      .mz_jfe_ctx_rec_o       (ctx_rec),
       .mz_jfe_abort_o         (abort),
       .mz_jfe_stop_o          (stop),
       .mz_jfe_discard_o       (discard),
@@ -115,6 +127,7 @@ module mz_jfe_formal (
       .mz_jfe_done_ready_o    (done_ready),
       .mz_jfe_done_job_i      (done_job),
       .mz_jfe_done_rec_i      (done_rec),
+      .mz_jfe_done_ctx_i      (done_ctx),
       .mz_jfe_enc_done_valid_i(enc_done_valid),
       .mz_jfe_enc_done_ready_o(enc_done_ready),
       .mz_jfe_enc_done_job_i  (enc_done_job),
@@ -125,6 +138,7 @@ module mz_jfe_formal (
       .mz_jfe_cpl_queue_o     (cpl_queue),
       .mz_jfe_cpl_job_o       (cpl_job),
       .mz_jfe_cpl_rec_o       (cpl_rec),
+      .mz_jfe_cpl_ctx_o       (cpl_ctx),
       .mz_jfe_cpl_done_valid_i(cpl_done_valid),
       .mz_jfe_cpl_done_queue_i(cpl_done_queue),
       .mz_jfe_cpl_done_err_i  (cpl_done_err),
@@ -274,7 +288,7 @@ module mz_jfe_formal (
   wire [  7:0] probe_alloc;
   wire [  7:0] probe_retire;
   wire [ 15:0] probe_fetched;
-  wire [ 79:0] probe_fifo_mem;  // 20 bits per entry: queue, slot and ring index
+  wire [ 83:0] probe_fifo_mem;  // 21 bits per entry: context read, queue, slot and ring index
   (* keep *) wire [  7:0] probe_cpl_busy;
   (* keep *) wire [  7:0] probe_enable;
   (* keep *) wire [ 15:0] probe_occ;
@@ -318,9 +332,9 @@ module mz_jfe_formal (
       assign probe_fetched[probe] = fetched;
     end
     for (probe = 0; probe < 4; probe = probe + 1) begin : g_probe_entry
-      (* keep *) wire [19:0] entry;
+      (* keep *) wire [20:0] entry;
 
-      assign probe_fifo_mem[probe*20+:20] = entry;
+      assign probe_fifo_mem[probe*21+:21] = entry;
     end
   endgenerate
 
@@ -408,8 +422,8 @@ module mz_jfe_formal (
 
       for (k = 0; k < 4; k = k + 1) begin : g_entry
         wire [ 1:0] position = probe_fifo_read + k;
-        wire [19:0] entry = probe_fifo_mem[position*20+:20];
-        wire        here = (k < probe_fifo_count) && entry[19:17] == QUEUE;
+        wire [20:0] entry = probe_fifo_mem[position*21+:21];
+        wire        here = (k < probe_fifo_count) && !entry[20] && entry[19:17] == QUEUE;
 
         assign fifo_entries[k] = here;
         if (k == 0) begin : g_first
