@@ -372,8 +372,8 @@ module mz_ldpc_top #(
   // the context to write have no receiver.
   assign mz_tbm_done_ctx = {MZ_XW_W{1'b0}};
 
-  wire unused_cbg_context = mz_jfe_ctx_valid ^ (^mz_jfe_ctx_job) ^ mz_jfe_ctx_err ^ (^mz_jfe_ctx_rec) ^
-      (^mz_jfe_cpl_ctx);
+  wire unused_cbg_context = mz_jfe_ctx_valid ^ (^mz_jfe_ctx_job) ^ mz_jfe_ctx_err ^
+      (^mz_jfe_ctx_rec) ^ (^mz_jfe_cpl_ctx);
 
   // JOB FRONT END
   mz_jfe #(
