@@ -1293,7 +1293,9 @@ walk and its top (``mz_sor_walk``, ``mz_sor``) are drawn as control and its
 transposer, packer and buffer wrapper as data, two rows each, and its rows
 run the SOR bench's short set (``mut-sor``). M33 left the table when the
 retiming of the rate matcher's walk rewrote its line, and new rows are
-numbered after the highest in the table. They are deliberate test bugs,
+numbered after the highest in the table. M45 was written by hand rather than
+drawn. It makes the group at index C mod M one block longer in the descriptor
+check's C', and ``jfe_check_cbg`` must fail on it. All rows are deliberate test bugs,
 planted only in copies of the committed tree by ``make mutants``. A row names
 the make target that must fail on it, the cheapest test of ``make test`` found
 to kill it where one is known, otherwise a short set that stops at its first
