@@ -480,6 +480,37 @@ static void test_soft(void)
     mz_job_free(&plain);
 }
 
+/* CODE-BLOCK GROUPS */
+
+static void test_cbg(void)
+{
+    static const int expect_8_4[8] = {0, 0, 1, 1, 2, 2, 3, 3};
+    static const int expect_10_4[4][2] = {{0, 3}, {3, 3}, {6, 2}, {8, 2}};
+    int first[8], size[8];
+    uint8_t bits[3000];
+
+    /* groupings worked by hand */
+    CHECK(mz_cbg_groups(8, 4, first, size) == 4, "C 8 N 4: M");
+    for (int r = 0; r < 8; r++)
+        CHECK(r >= first[expect_8_4[r]] && r < first[expect_8_4[r]] + size[expect_8_4[r]],
+              "C 8 N 4: block %d", r);
+    CHECK(mz_cbg_groups(10, 4, first, size) == 4, "C 10 N 4: M");
+    for (int m = 0; m < 4; m++)
+        CHECK(first[m] == expect_10_4[m][0] && size[m] == expect_10_4[m][1], "C 10 N 4: group %d", m);
+    CHECK(mz_cbg_groups(3, 8, first, size) == 3 && size[0] == 1 && size[2] == 1 && first[2] == 2, "C 3 N 8");
+    CHECK(mz_cbg_groups(1, 2, first, size) == 1 && size[0] == 1, "C 1 N 2");
+
+    /* the shifted remainder against a CRC over the block followed by zeros */
+    for (int trial = 0; trial < 12; trial++) {
+        int sel = trial % 3, n = 8 + (int)(next_random() % 200), zeros = (int)(next_random() % 2500);
+        memset(bits, 0, sizeof bits);
+        for (int i = 0; i < n; i++)
+            bits[i] = next_random() & 1;
+        CHECK(mz_crc_shift(sel, mz_crc(sel, bits, n), zeros) == mz_crc(sel, bits, n + zeros),
+              "CRC %d over %d bits and %d zeros", sel, n, zeros);
+    }
+}
+
 int main(int argc, char **argv)
 {
     int status = mz_bg_load(argc > 1 ? argv[1] : NULL);
@@ -494,6 +525,7 @@ int main(int argc, char **argv)
     test_schedule();
     test_job();
     test_soft();
+    test_cbg();
     printf("%d checks, %d failed\n", checks, failures);
     printf("model_selftest %s\n", failures ? "FAIL" : "PASS");
     return failures ? 1 : 0;

@@ -302,3 +302,71 @@ int mz_dpi_job_soft_byte(int i)
         return MZ_ERR_STATE;
     return (i < 0 || i >= job.soft_len) ? MZ_ERR_ARG : job.soft[i];
 }
+
+/* CODE-BLOCK GROUPS */
+
+int mz_dpi_job_set_ctx(int i, int word)
+{
+    mz_job *j = current_job();
+    if (i < 0 || i >= 16)
+        return MZ_ERR_ARG;
+    for (int b = 0; b < 4; b++)
+        j->ctx_in[4 * i + b] = (uint8_t)((uint32_t)word >> (8 * b));
+    return 0;
+}
+
+int mz_dpi_job_set_ctx_rd_err(void)
+{
+    current_job()->ctx_rd_err = 1;
+    return 0;
+}
+
+int mz_dpi_job_set_abort(void)
+{
+    current_job()->aborted = 1;
+    return 0;
+}
+
+int mz_dpi_job_scheduled(int r)
+{
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    return (r < 0 || r > 255) ? MZ_ERR_ARG : job.scheduled[r];
+}
+
+int mz_dpi_job_cprime(void) { return job_ran ? job.cprime : MZ_ERR_STATE; }
+
+int mz_dpi_job_out_written(int i)
+{
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    return (i < 0 || i >= job.tb_len) ? MZ_ERR_ARG : job.tb_written[i];
+}
+
+int mz_dpi_job_ctx_read(void) { return job_ran ? job.ctx_read : MZ_ERR_STATE; }
+
+int mz_dpi_job_ctx_written(void) { return job_ran ? job.ctx_written : MZ_ERR_STATE; }
+
+int mz_dpi_job_ctx_word(int w)
+{
+    const uint8_t *b;
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    if (w < 0 || w > 15)
+        return MZ_ERR_ARG;
+    b = job.ctx_out + 4 * w;
+    return (int)((uint32_t)b[0] | (uint32_t)b[1] << 8 | (uint32_t)b[2] << 16 | (uint32_t)b[3] << 24);
+}
+
+int mz_dpi_cbg_group_of(int c, int n, int r)
+{
+    int first[8], size[8], count = mz_cbg_groups(c, n, first, size);
+    if (count < 0 || n > 8 || r < 0 || r >= c)
+        return MZ_ERR_ARG;
+    for (int m = 0; m < count; m++)
+        if (r < first[m] + size[m])
+            return m;
+    return MZ_ERR_ARG;
+}
+
+int mz_dpi_cbg_groups(int c, int n) { return (n < 1 || n > 8) ? MZ_ERR_ARG : mz_cbg_groups(c, n, NULL, NULL); }

@@ -779,6 +779,93 @@ void mz_desc_parse(const uint8_t bytes[64], mz_desc *d)
     d->t0 = (int)field(bytes, 464, 10);
     d->td = (int)field(bytes, 480, 8);
     d->cookie = (int)field(bytes, 496, 16);
+    d->cbg_en = (int)field(bytes, 298, 1);
+    d->cbg_max = (int)field(bytes, 300, 4);
+    d->cbgti = (int)field(bytes, 488, 8);
+}
+
+/* CODE-BLOCK GROUPS */
+
+int mz_cbg_groups(int c, int n, int *first, int *size)
+{
+    int m_count, k1, k2, m1;
+
+    if (c < 1 || n < 1)
+        return MZ_ERR_ARG;
+    m_count = imin(n, c);
+    k1 = (c + m_count - 1) / m_count;
+    k2 = c / m_count;
+    m1 = c % m_count;
+    for (int m = 0; m < m_count; m++) {
+        if (first)
+            first[m] = m < m1 ? m * k1 : m1 * k1 + (m - m1) * k2;
+        if (size)
+            size[m] = m < m1 ? k1 : k2;
+    }
+    return m_count;
+}
+
+int mz_cbg_schedule(const mz_desc *d, uint8_t *sched, int *j_of)
+{
+    int first[16], size[16], m_count, count = 0;
+
+    if (d->c < 1)
+        return 0;
+    for (int r = 0; r < d->c; r++) {
+        if (sched)
+            sched[r] = !d->cbg_en;
+        if (j_of)
+            j_of[r] = d->cbg_en ? -1 : r;
+    }
+    if (!d->cbg_en)
+        return d->c;
+    m_count = mz_cbg_groups(d->c, imin(d->cbg_max, 16), first, size);
+    if (m_count < 0)
+        return 0;
+    for (int m = 0; m < m_count; m++)
+        if ((d->cbgti >> m) & 1)
+            for (int r = first[m]; r < first[m] + size[m]; r++) {
+                if (sched)
+                    sched[r] = 1;
+                if (j_of)
+                    j_of[r] = count;
+                count++;
+            }
+    /* groups are consecutive and in order, so j follows r */
+    return count;
+}
+
+static uint32_t crc_times_x(int sel, uint32_t value)
+{
+    int width = crc_bits[sel];
+    uint32_t carry = (value >> (width - 1)) & 1;
+    value = (value << 1) & ((1u << width) - 1);
+    return carry ? value ^ crc_poly[sel] : value;
+}
+
+static uint32_t crc_mulmod(int sel, uint32_t a, uint32_t b)
+{
+    uint32_t product = 0;
+    for (int i = crc_bits[sel] - 1; i >= 0; i--) {
+        product = crc_times_x(sel, product);
+        if ((b >> i) & 1)
+            product ^= a;
+    }
+    return product;
+}
+
+uint32_t mz_crc_shift(int sel, uint32_t p, long long zeros)
+{
+    uint32_t power = 1, square = crc_times_x(sel, 1);
+
+    /* x^zeros mod g by squaring */
+    while (zeros > 0) {
+        if (zeros & 1)
+            power = crc_mulmod(sel, power, square);
+        square = crc_mulmod(sel, square, square);
+        zeros >>= 1;
+    }
+    return crc_mulmod(sel, p, power);
 }
 
 static int multiple_of(int value, int qm) { return qm ? value % qm == 0 : value == 0; }
@@ -803,7 +890,17 @@ int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use)
     if (d->c < 1 || d->tbs <= 0 || d->tbs % 8 || (d->kp - crc_cb) % 8 ||
         (long long)d->c * (d->kp - crc_cb) != (long long)d->tbs + crc_tb)
         return 5;
-    if (!e_ok(d->ea, d->qm) || !e_ok(d->eb, d->qm) || d->ea_count > d->c)
+    if (d->cbg_en) {
+        if (d->cbg_max != 2 && d->cbg_max != 4 && d->cbg_max != 6 && d->cbg_max != 8)
+            return 13;
+        if (!d->cbgti)
+            return 14;
+        if (d->cbgti >> imin(d->cbg_max, d->c))
+            return 15;
+        if (d->ea_count > mz_cbg_schedule(d, NULL, NULL))
+            return 16;
+    }
+    if (!e_ok(d->ea, d->qm) || !e_ok(d->eb, d->qm) || d->ea_count > mz_cbg_schedule(d, NULL, NULL))
         return 6;
     if (d->qm != 1 && d->qm != 2 && d->qm != 4 && d->qm != 6 && d->qm != 8)
         return 7;
@@ -839,12 +936,18 @@ static void job_free_outputs(mz_job *job)
     free(job->cbs);
     free(job->harq_image);
     free(job->soft);
+    free(job->tb_written);
+    job->tb_written = NULL;
     job->tb = NULL;
     job->cbs = NULL;
     job->harq_image = NULL;
     job->soft = NULL;
     job->tb_len = job->harq_len = job->soft_len = job->c = 0;
+    job->cprime = job->groups = job->ctx_read = job->ctx_err = job->ctx_written = 0;
+    job->ctx_addr = 0;
+    memset(job->scheduled, 0, sizeof job->scheduled);
     memset(job->cpl, 0, sizeof job->cpl);
+    memset(job->ctx_out, 0, sizeof job->ctx_out);
 }
 
 void mz_job_free(mz_job *job)
@@ -907,18 +1010,56 @@ static void completion_head(mz_job *job, int status)
     mz_completion_head(job->cpl, &job->desc, job->sq_index, job->queue, job->desc_err, status);
 }
 
+/* Context of a CBG job: the header, then the groups carried from this job and the others from the
+ * read, zero after a failed or mismatched read. */
+static void context_record(uint8_t ctx[64], const mz_desc *d, int groups, const uint32_t *term,
+                           const int *count)
+{
+    memset(ctx, 0, 64);
+    mz_put_field(ctx, 0, 8, (uint64_t)d->c);
+    mz_put_field(ctx, 8, 4, (uint64_t)groups);
+    mz_put_field(ctx, 32, 24, (uint64_t)d->tbs);
+    for (int m = 0; m < groups; m++) {
+        mz_put_field(ctx, 64 + 32 * m, 24, term[m]);
+        mz_put_field(ctx, 64 + 32 * m + 24, 8, (uint64_t)count[m]);
+    }
+}
+
+/* Groups left out of the job, from the context read */
+static void context_merge(mz_job *job, int groups, uint32_t *term, int *count)
+{
+    const mz_desc *d = &job->desc;
+    int full = (1 << groups) - 1;
+
+    job->ctx_read = (d->cbgti & full) != full;
+    job->ctx_err = job->ctx_read &&
+                   (job->ctx_rd_err || field(job->ctx_in, 0, 8) != (uint64_t)d->c ||
+                    field(job->ctx_in, 8, 4) != (uint64_t)groups ||
+                    field(job->ctx_in, 32, 24) != (uint64_t)d->tbs);
+    for (int m = 0; m < groups; m++) {
+        if ((d->cbgti >> m) & 1)
+            continue;
+        term[m] = job->ctx_err ? 0 : (uint32_t)field(job->ctx_in, 64 + 32 * m, 24);
+        count[m] = job->ctx_err ? 0 : (int)field(job->ctx_in, 64 + 32 * m + 24, 8);
+    }
+}
+
 int mz_job_run(mz_job *job)
 {
     static int16_t dec_in[MZ_MAX_BITS];
     static mz_dec_result result;
     const mz_desc *d = &job->desc;
     const mz_params *p = &job->params;
-    int crc_cb, crc_tb, payload, status;
+    int crc_cb, crc_tb, payload, status, tb_sel;
     int passed = 0, max_iter = 0, fallback = 0, rd_any = 0, wr_any = 0;
     uint32_t iter_sum = 0, tb_rem;
     uint8_t *tb_bits;
     int *position = NULL;
     int write_back, soft_offset = 0;
+    int j_of[256], first[8], size[8];
+    int group_count[8] = {0}, group_of[256];
+    uint32_t group_term[8] = {0};
+    int ack = 0, carried = 0;
 
     job_free_outputs(job);
     if (p->llr_w < 6 || p->llr_w > 8 || p->harq_w < 6 || p->harq_w > 8 || p->lanes < 1)
@@ -937,17 +1078,20 @@ int mz_job_run(mz_job *job)
         return MZ_ERR_UNSUPPORTED;
     if (mz_dec_passes(d->zc, p->lanes) < 0)
         return MZ_ERR_ARG;
+    job->cprime = mz_cbg_schedule(d, job->scheduled, j_of);
     for (int r = 0; r < d->c; r++)
-        if (job->packet_len[r] < (r < d->ea_count ? d->ea : d->eb))
+        if (job->scheduled[r] && job->packet_len[r] < (j_of[r] < d->ea_count ? d->ea : d->eb))
             return MZ_ERR_NODATA;
 
     crc_cb = d->c > 1 ? 24 : 0;
     crc_tb = d->tbs > 3824 ? 24 : 16;
+    tb_sel = crc_tb == 24 ? MZ_CRC24A : MZ_CRC16;
     payload = d->kp - crc_cb;
     job->c = d->c;
     job->stride = mz_harq_stride(d->ncb);
     job->tb_len = d->tbs / 8;
     job->tb = calloc(job->tb_len, 1);
+    job->tb_written = calloc(job->tb_len, 1);
     job->cbs = calloc((size_t)d->c * 16, 1);
     tb_bits = calloc((size_t)d->c * payload, 1);
     write_back = d->harq_en && !d->harq_keep;
@@ -956,15 +1100,39 @@ int mz_job_run(mz_job *job)
         job->harq_image = calloc(job->harq_len, 1);
     }
     if (d->soft_en) {
-        job->soft_len = d->ea_count * d->ea + (d->c - d->ea_count) * d->eb;
+        job->soft_len = d->ea_count * d->ea + (job->cprime - d->ea_count) * d->eb;
         job->soft = calloc(job->soft_len, 1);
         position = malloc(sizeof(int) * (size_t)imax(d->ea, d->eb));
     }
-    if (!job->tb || !job->cbs || !tb_bits || (write_back && !job->harq_image) ||
+    if (!job->tb || !job->tb_written || !job->cbs || !tb_bits || (write_back && !job->harq_image) ||
         (d->soft_en && (!job->soft || !position))) {
         free(tb_bits);
         free(position);
         return MZ_ERR_MEMORY;
+    }
+
+    /* groups and context */
+    if (d->cbg_en) {
+        job->groups = mz_cbg_groups(d->c, d->cbg_max, first, size);
+        for (int m = 0; m < job->groups; m++)
+            for (int r = first[m]; r < first[m] + size[m]; r++)
+                group_of[r] = m;
+        carried = d->cbgti & ((1 << job->groups) - 1);
+        context_merge(job, job->groups, group_term, group_count);
+        job->ctx_addr = d->cbs_addr + 64 * (uint64_t)((d->c + 3) / 4);
+        job->ctx_written = 1;
+    }
+    if (job->aborted) {
+        free(tb_bits);
+        free(position);
+        for (int m = 0; m < job->groups; m++)
+            if ((carried >> m) & 1)
+                group_term[m] = 0, group_count[m] = 0;
+        if (d->cbg_en)
+            context_record(job->ctx_out, d, job->groups, group_term, group_count);
+        job->tb_len = job->harq_len = job->soft_len = job->c = 0;
+        completion_head(job, 3);
+        return 3;
     }
 
     for (int r = 0; r < d->c; r++) {
@@ -976,13 +1144,16 @@ int mz_job_run(mz_job *job)
         int wr_err = write_back && job->harq_wr_err[r];
         uint8_t *rec = job->cbs + 16 * r;
 
+        if (!job->scheduled[r])
+            continue;
+
         /* rate recovery and combining */
         rr.bg = d->bg;
         rr.zc = d->zc;
         rr.kp = d->kp;
         rr.k = d->k;
         rr.ncb = d->ncb;
-        rr.e = r < d->ea_count ? d->ea : d->eb;
+        rr.e = j_of[r] < d->ea_count ? d->ea : d->eb;
         rr.qm = d->qm;
         rr.rv = d->rv;
         rr.llr_w = p->llr_w;
@@ -1035,8 +1206,18 @@ int mz_job_run(mz_job *job)
             return status;
         }
         memcpy(tb_bits + (size_t)r * payload, result.hard, payload);
+        for (long bit = (long)r * payload; bit < (long)(r + 1) * payload && bit < d->tbs; bit += 8)
+            job->tb_written[bit / 8] = 1;
 
-        /* soft output */
+        /* TB CRC term of the block and its group */
+        if (d->cbg_en) {
+            int m = group_of[r];
+            uint32_t p_r = mz_crc(tb_sel, tb_bits + (size_t)r * payload, payload);
+            group_term[m] ^= mz_crc_shift(tb_sel, p_r, (long long)payload * (d->c - 1 - r));
+            group_count[m] += result.pass;
+        }
+
+        /* soft output, in j order */
         if (d->soft_en) {
             int n;
             mz_select_positions(d->bg, d->zc, d->kp, d->k, d->ncb, d->rv, rr.e, d->qm, position);
@@ -1072,14 +1253,36 @@ int mz_job_run(mz_job *job)
     /* transport block */
     for (int j = 0; j < d->tbs; j++)
         job->tb[j / 8] |= (uint8_t)(tb_bits[j] << (j % 8));
-    tb_rem = mz_crc(crc_tb == 24 ? MZ_CRC24A : MZ_CRC16, tb_bits, d->tbs + crc_tb);
+    tb_rem = mz_crc(tb_sel, tb_bits, d->tbs + crc_tb);
     free(tb_bits);
     free(position);
 
+    /* merge of the groups */
+    if (d->cbg_en) {
+        tb_rem = 0;
+        passed = 0;
+        for (int m = 0; m < job->groups; m++) {
+            tb_rem ^= group_term[m];
+            passed += group_count[m];
+            if (group_count[m] == size[m])
+                ack |= 1 << m;
+        }
+    }
+
     /* completion record */
-    status = (passed == d->c && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
-    if (job->data_wr_err)
+    if (d->cbg_en)
+        status = (ack == (1 << job->groups) - 1 && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
+    else
+        status = (passed == d->c && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
+    if (job->data_wr_err) {
         status = MZ_ST_WRITE_ERR;
+        ack &= ~carried;
+        for (int m = 0; m < job->groups; m++)
+            if ((carried >> m) & 1)
+                group_term[m] = 0, group_count[m] = 0;
+    }
+    if (d->cbg_en)
+        context_record(job->ctx_out, d, job->groups, group_term, group_count);
     completion_head(job, status);
     mz_put_field(job->cpl, 64, 8, d->c);
     mz_put_field(job->cpl, 72, 8, passed);
@@ -1089,7 +1292,9 @@ int mz_job_run(mz_job *job)
     mz_put_field(job->cpl, 90, 1, wr_any);
     mz_put_field(job->cpl, 91, 1, fallback);
     mz_put_field(job->cpl, 92, 1, job->data_wr_err != 0);
+    mz_put_field(job->cpl, 94, 1, job->ctx_err);
     mz_put_field(job->cpl, 96, 24, tb_rem);
+    mz_put_field(job->cpl, 120, 8, (uint64_t)ack);
     mz_put_field(job->cpl, 128, 32, iter_sum);
     return status;
 }

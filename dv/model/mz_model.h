@@ -174,7 +174,18 @@ typedef struct {
     int op, bg, new_data, harq_en, harq_keep, soft_en, term_en, ed_en;
     int tag, max_iter, ed_limit, zc, cover_cols, c;
     int kp, k, f, ncb, tbs, ea_count, ea, eb, qm, rv, offset, t0, td, cookie;
+    int cbg_en, cbg_max, cbgti;
 } mz_desc;
+
+/* CODE-BLOCK GROUPS
+ * Groups of C blocks under CBG_MAX = n (TS 38.214 section 6.1.5.1): M = min(n, C) groups, group m
+ * holding size[m] blocks from first[m]. Returns M, or MZ_ERR_ARG. */
+int mz_cbg_groups(int c, int n, int *first, int *size);
+/* Scheduled blocks of a descriptor (every block without CBG_EN): sched[r] is 1 for a scheduled
+ * block, j_of[r] its index j among them (-1 otherwise). Returns C'. Either array may be NULL. */
+int mz_cbg_schedule(const mz_desc *d, uint8_t *sched, int *j_of);
+/* TB CRC term of a block: its remainder p (over its K' - L bits) times x^(zeros) mod g */
+uint32_t mz_crc_shift(int sel, uint32_t p, long long zeros);
 
 typedef struct {
     int llr_w;            /* 6 to 8 */
@@ -198,6 +209,9 @@ typedef struct {
     int packet_cap[256];
     int8_t *stored;         /* HARQ area bytes, stored_len of them, zero beyond */
     int stored_len;
+    uint8_t ctx_in[64];     /* bytes at the context address when the job reads them */
+    int ctx_rd_err;         /* the context read is answered with an error */
+    int aborted;            /* the job is aborted after its context read (status 3) */
 
     /* outputs */
     mz_desc desc;
@@ -212,10 +226,20 @@ typedef struct {
     uint8_t *soft;          /* G bytes at IN_ADDR when SOFT_EN, else none */
     int soft_len;
     uint8_t cpl[64];
+    /* code-block groups; without CBG_EN every block is scheduled and no context is touched */
+    int cprime;             /* scheduled blocks */
+    uint8_t scheduled[256]; /* per r: packet, HARQ area, hard bits, CB status record written */
+    uint8_t *tb_written;    /* per TB byte: written by the job */
+    int groups;             /* M */
+    int ctx_read;           /* the job reads its context */
+    int ctx_err;            /* the read failed or its header did not match */
+    int ctx_written;        /* the job writes its context (last write, after any rewrite) */
+    uint64_t ctx_addr;      /* CBS_ADDR + 64 ceil(C/4) */
+    uint8_t ctx_out[64];
 } mz_job;
 
 void mz_desc_parse(const uint8_t bytes[64], mz_desc *d);
-int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use); /* 0 or code 1..12 */
+int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use); /* 0 or code 1..16 */
 void mz_put_field(uint8_t *bytes, int lsb, int width, uint64_t value); /* bit lsb of byte lsb/8 up */
 /* STATUS, TAG, COOKIE, SQ_INDEX, QUEUE and DESC_ERR of a record, every other bit zero */
 void mz_completion_head(uint8_t cpl[64], const mz_desc *d, int sq_index, int queue, int desc_err, int status);
@@ -224,6 +248,10 @@ void mz_job_free(mz_job *job);
 int mz_job_push_llr(mz_job *job, int r, int value);
 int mz_job_set_stored(mz_job *job, int offset, int value);
 int mz_job_run(mz_job *job);  /* completion STATUS, or a negative error */
+/* The packet of code block r is pushed as packet r, also in a CBG job. A CBG job that reads its
+ * context takes ctx_in (or a read error), and ctx_out is the context left in memory. A data write
+ * error empties the carried groups of that context and clears them in CBG_ACK. An aborted job
+ * gives the status-3 record and the context with its carried groups emptied. */
 
 /* DPI-C, ENGINE LEVEL (scalar arguments, int results; errors are negative)
  *  mz_dpi_dec_reset()                      clear the engine-level state
@@ -288,6 +316,18 @@ int mz_dpi_dec_soft(int k, int llr_w);
  *  mz_dpi_job_soft_len()                   bytes written at IN_ADDR (G with SOFT_EN, else 0, and 0
  *                                          on a descriptor error)
  *  mz_dpi_job_soft_byte(i)                 soft output byte at IN_ADDR + i (0 to 255)
+ *  mz_dpi_job_set_ctx(i, word)             context bytes 4i to 4i+3 as read from memory, i < 16
+ *  mz_dpi_job_set_ctx_rd_err()             the context read fails
+ *  mz_dpi_job_set_abort()                  the job is aborted after its context read
+ *  mz_dpi_job_scheduled(r)                 1 when code block r is scheduled (packet, HARQ area,
+ *                                          hard bits and CB status record)
+ *  mz_dpi_job_cprime()                     scheduled blocks C'
+ *  mz_dpi_job_out_written(i)               1 when the job writes transport block byte i
+ *  mz_dpi_job_ctx_read()                   1 when the job reads its context
+ *  mz_dpi_job_ctx_written()                1 when the job writes its context
+ *  mz_dpi_job_ctx_word(w)                  word w (< 16) of the context left in memory
+ *  mz_dpi_cbg_group_of(c, n, r)            group of code block r under CBG_MAX n, C = c
+ *  mz_dpi_cbg_groups(c, n)                 M
  */
 int mz_dpi_job_reset(void);
 int mz_dpi_job_params(int llr_w, int harq_w, int lanes, int encoder_present);
@@ -310,6 +350,17 @@ int mz_dpi_job_harq_byte(int i);
 int mz_dpi_job_cpl_word(int w);
 int mz_dpi_job_soft_len(void);
 int mz_dpi_job_soft_byte(int i);
+int mz_dpi_job_set_ctx(int i, int word);
+int mz_dpi_job_set_ctx_rd_err(void);
+int mz_dpi_job_set_abort(void);
+int mz_dpi_job_scheduled(int r);
+int mz_dpi_job_cprime(void);
+int mz_dpi_job_out_written(int i);
+int mz_dpi_job_ctx_read(void);
+int mz_dpi_job_ctx_written(void);
+int mz_dpi_job_ctx_word(int w);
+int mz_dpi_cbg_group_of(int c, int n, int r);
+int mz_dpi_cbg_groups(int c, int n);
 
 #ifdef __cplusplus
 }

@@ -94,7 +94,7 @@ class Model:
         return result
 
     def job(self, descriptor, packets, stored=None, params=(8, 8, 384, 0), rd_err=(), wr_err=(),
-            data_err=False, tag_in_use=False):
+            data_err=False, tag_in_use=False, blocks=None, ctx=None, ctx_rd_err=False, abort=False):
         """Job-level run through the DPI-C functions."""
         lib = self.lib
         lib.mz_dpi_job_reset()
@@ -104,9 +104,16 @@ class Model:
             expect(lib.mz_dpi_job_set_desc(i, word) == 0, "mz_dpi_job_set_desc")
         lib.mz_dpi_job_set_ring(3, 17)
         lib.mz_dpi_job_set_tag_in_use(int(tag_in_use))
-        for r, packet in enumerate(packets):
+        for i, packet in enumerate(packets):
             for value in packet:
-                lib.mz_dpi_job_push_llr(r, int(value))
+                lib.mz_dpi_job_push_llr(blocks[i] if blocks is not None else i, int(value))
+        if ctx is not None:
+            for i in range(16):
+                lib.mz_dpi_job_set_ctx(i, int.from_bytes(ctx[4 * i:4 * i + 4], "little", signed=True))
+        if ctx_rd_err:
+            lib.mz_dpi_job_set_ctx_rd_err()
+        if abort:
+            lib.mz_dpi_job_set_abort()
         if stored is not None:
             for offset, value in enumerate(stored):
                 if value:
@@ -124,8 +131,14 @@ class Model:
                for r in range(lib.mz_dpi_job_num_cbs())]
         image = np.array([lib.mz_dpi_job_harq_byte(i) for i in range(lib.mz_dpi_job_harq_len())], dtype=int)
         cpl = [lib.mz_dpi_job_cpl_word(w) & 0xFFFFFFFF for w in range(16)]
+        ctx_words = [lib.mz_dpi_job_ctx_word(w) & 0xFFFFFFFF for w in range(16)]
         return {"status": status, "desc_err": lib.mz_dpi_job_desc_err(), "out": out, "cbs": cbs,
-                "harq": np.where(image > 127, image - 256, image), "cpl": cpl}
+                "harq": np.where(image > 127, image - 256, image), "cpl": cpl,
+                "soft": [lib.mz_dpi_job_soft_byte(i) for i in range(lib.mz_dpi_job_soft_len())],
+                "scheduled": [r for r in range(len(cbs)) if lib.mz_dpi_job_scheduled(r)],
+                "out_written": [lib.mz_dpi_job_out_written(i) for i in range(len(out))],
+                "ctx_read": lib.mz_dpi_job_ctx_read(), "ctx_written": lib.mz_dpi_job_ctx_written(),
+                "ctx": b"".join(w.to_bytes(4, "little") for w in ctx_words), "ctx_words": ctx_words}
 
 
 def vec_stride(ncb):
@@ -593,6 +606,243 @@ def check_harq_errors(model, report):
     report.append("HARQ errors: read error combines with zeros and is flagged, write error is flagged")
 
 
+# CODE-BLOCK GROUPS
+
+
+def cbg_run(model, job, t, stored=None, **extra):
+    tx = job["tx"][t]
+    return model.job(tx["descriptor"], tx["packets"], stored, blocks=tx["scheduled"], **extra)
+
+
+def ctx_group(result, m):
+    return record_field(result["ctx_words"], 64 + 32 * m, 24), record_field(result["ctx_words"], 88 + 32 * m, 8)
+
+
+def check_cbg_grouping(model, report):
+    """Known answers worked by hand, then the formula of the grouping against the model."""
+    known = {(8, 4): [0, 0, 1, 1, 2, 2, 3, 3], (10, 4): [0, 0, 0, 1, 1, 1, 2, 2, 3, 3], (3, 8): [0, 1, 2],
+             (1, 2): [0], (7, 6): [0, 0, 1, 2, 3, 4, 5], (2, 2): [0, 1], (13, 6): [0, 0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5]}
+    for (c, n), groups in known.items():
+        seen = [model.lib.mz_dpi_cbg_group_of(c, n, r) for r in range(c)]
+        expect(seen == groups, f"groups of C {c} N {n}: {seen}, expected {groups}")
+        expect(model.lib.mz_dpi_cbg_groups(c, n) == max(groups) + 1, f"M of C {c} N {n}")
+        expect([m for m, blocks in enumerate(vec.cbg_groups(c, n)) for _ in blocks] == groups,
+               f"vector grouping of C {c} N {n}")
+    for c in range(1, 41):
+        for n in (2, 4, 6, 8):
+            expected = [m for m, blocks in enumerate(vec.cbg_groups(c, n)) for _ in blocks]
+            expect([model.lib.mz_dpi_cbg_group_of(c, n, r) for r in range(c)] == expected,
+                   f"groups of C {c} N {n}")
+    report.append(f"CBG grouping: {len(known)} hand-worked cases and C 1 to 40 with N 2, 4, 6, 8")
+
+
+def check_cbg_desc(model, report):
+    """Codes 13 to 16 after code 5 and ahead of code 6, for decode and encode jobs."""
+    spec = {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF}]}
+    job = vec.cbg_transmissions(spec, 5)
+    good = dict(job["tx"][0]["fields"])
+    packets = job["tx"][0]["packets"]
+    cases = [
+        (14, {"CBGTI": 0, "EA_COUNT": 5}), (13, {"CBG_MAX": 3}), (13, {"CBG_MAX": 0}),
+        (13, {"CBG_MAX": 10, "CBGTI": 0}), (14, {"CBGTI": 0}), (15, {"CBGTI": 0x10}), (15, {"CBGTI": 0x81}),
+        (16, {"CBGTI": 1, "EA_COUNT": 4}), (0, {"CBGTI": 1, "EA_COUNT": 3}), (5, {"CBG_MAX": 3, "TBS": good["TBS"] + 8}),
+        (13, {"CBG_MAX": 5, "EA": 241}), (14, {"CBGTI": 0, "EB": 0}), (15, {"CBGTI": 0x20, "EA": 3}),
+        (16, {"CBGTI": 2, "EA_COUNT": 9, "EB": 7}), (6, {"EA": 241}), (6, {"CBGTI": 2, "EA_COUNT": 3, "EB": 3}),
+        (0, {"CBG_EN": 0, "CBG_MAX": 3, "CBGTI": 0}), (6, {"CBG_EN": 0, "EA_COUNT": 11}),
+        (13, {"OP": 1, "CBG_MAX": 7}), (14, {"OP": 1, "CBGTI": 0}), (16, {"OP": 1, "CBGTI": 4, "EA_COUNT": 3}),
+    ]
+    for code, change in cases:
+        fields = dict(good, **change)
+        result = model.job(vec.pack_descriptor(fields), packets, params=(8, 8, 384, 1),
+                           blocks=list(range(len(packets))))
+        expect(result["desc_err"] == code, f"CBG descriptor with {change} gave code {result['desc_err']}, "
+               f"expected {code}")
+        if code:
+            expect(result["status"] == 2 and not result["ctx_read"] and not result["ctx_written"]
+                   and not any(result["cpl"][2:]), f"CBG descriptor error {code}: record or context")
+    small = vec.cbg_transmissions({"C": 3, "N": 8, "tx": [{"CBGTI": 7}]}, 6)
+    fields = dict(small["tx"][0]["fields"])
+    for cbgti, code in ((8, 15), (4, 0), (0x80, 15)):
+        result = model.job(vec.pack_descriptor(dict(fields, CBGTI=cbgti, EA_COUNT=0)), small["tx"][0]["packets"],
+                           blocks=[0, 1, 2])
+        expect(result["desc_err"] == code, f"C 3 N 8 CBGTI {cbgti:#x}: code {result['desc_err']}, expected {code}")
+    report.append(f"CBG descriptor checks: {len(cases) + 3} descriptors, codes 13 to 16 in their place")
+
+
+def group_terms_spec(model, result, seg, groups):
+    """TB CRC term of each group from the decoded bytes, by a CRC over the block followed by zeros
+    (groups whose blocks lie wholly inside the transport block)."""
+    payload = seg["KP"] - seg["L"]
+    bits = np.unpackbits(np.frombuffer(result["out"], dtype=np.uint8), bitorder="little")
+    terms = {}
+    for m, blocks in enumerate(groups):
+        if (blocks[-1] + 1) * payload > seg["tbs"]:
+            continue
+        term = 0
+        for r in blocks:
+            padded = np.concatenate((bits[r * payload:(r + 1) * payload],
+                                     np.zeros(payload * (seg["C"] - 1 - r), dtype=np.uint8)))
+            term ^= model.crc(2, padded)
+        terms[m] = term
+    return terms
+
+
+def check_cbg_jobs(model, report):
+    spec = {"C": 10, "N": 4, "tx": [
+        {"CBGTI": 0xF, "weak": [1, 7]},
+        {"CBGTI": 0x5, "NEW_DATA": 0},
+        {"CBGTI": 0xF},
+        {"CBGTI": 0x5, "NEW_DATA": 0, "SOFT_EN": 1, "IN_ADDR": 0x400000},
+    ]}
+    job = vec.cbg_transmissions(spec, 11)
+    seg = job["seg"]
+    groups = vec.cbg_groups(10, 4)
+    sent = vec.tb_bytes(job["tb"])
+
+    # first transmission: groups 0 and 2 fail
+    first = cbg_run(model, job, 0)
+    cpl = first["cpl"]
+    expect(first["status"] == 1 and record_field(cpl, 120, 8) == 0b1010 and record_field(cpl, 72, 8) == 8
+           and record_field(cpl, 64, 8) == 10 and not record_field(cpl, 94, 1),
+           f"CBG first transmission: status {first['status']}, CBG_ACK {record_field(cpl, 120, 8):#x}, "
+           f"CB_PASSED {record_field(cpl, 72, 8)}")
+    expect(not first["ctx_read"] and first["ctx_written"], "a first transmission writes and does not read")
+    expect(record_field(first["ctx_words"], 0, 8) == 10 and record_field(first["ctx_words"], 8, 4) == 4
+           and record_field(first["ctx_words"], 32, 24) == seg["tbs"], "context header")
+    expect([ctx_group(first, m)[1] for m in range(8)] == [2, 3, 1, 2, 0, 0, 0, 0], "context counts")
+    expect(record_field(first["ctx_words"], 12, 20) == 0 and record_field(first["ctx_words"], 56, 8) == 0
+           and record_field(first["ctx_words"], 320, 192) == 0 and ctx_group(first, 4) == (0, 0),
+           "context reserved bits")
+
+    # whole-TB remainder against the XOR of the group terms
+    whole = model.job(vec.pack_descriptor(dict(job["tx"][0]["fields"], CBG_EN=0)), job["tx"][0]["packets"])
+    terms = [ctx_group(first, m)[0] for m in range(4)]
+    xor = terms[0] ^ terms[1] ^ terms[2] ^ terms[3]
+    expect(whole["status"] == 1 and record_field(whole["cpl"], 120, 8) == 0 and not whole["ctx_written"],
+           "the same transmission without CBG_EN")
+    expect(xor == record_field(whole["cpl"], 96, 24) == record_field(cpl, 96, 24) and xor != 0,
+           f"XOR of group terms {xor:#x}, whole-TB remainder {record_field(whole['cpl'], 96, 24):#x}")
+    spec_terms = group_terms_spec(model, first, seg, groups)
+    expect(spec_terms and all(spec_terms[m] == terms[m] for m in spec_terms),
+           f"group terms {terms}, by long division {spec_terms}")
+    expect(first["out"] == whole["out"] and first["cbs"] == whole["cbs"], "CBG job bytes against the whole job")
+
+    # retransmission of groups 0 and 2, combined
+    retx = cbg_run(model, job, 1, first["harq"], ctx=first["ctx"])
+    cpl = retx["cpl"]
+    written = [i for i, flag in enumerate(retx["out_written"]) if flag]
+    payload = (seg["KP"] - seg["L"]) // 8
+    expected_written = [i for r in (0, 1, 2, 6, 7) for i in range(r * payload, (r + 1) * payload)]
+    expect(retx["status"] == 0 and record_field(cpl, 120, 8) == 0xF and record_field(cpl, 72, 8) == 10
+           and record_field(cpl, 88, 1) == 1 and record_field(cpl, 96, 24) == 0,
+           f"CBG retransmission: status {retx['status']}, CBG_ACK {record_field(cpl, 120, 8):#x}")
+    expect(retx["ctx_read"] and retx["scheduled"] == [0, 1, 2, 6, 7] and written == expected_written,
+           f"scheduled {retx['scheduled']}, bytes written {len(written)}")
+    expect(all(retx["out"][i] == sent[i] for i in written), "retransmitted blocks decode the sent bytes")
+    expect(all(not any(retx["cbs"][r]) for r in (3, 4, 5, 8, 9)), "records of blocks not scheduled")
+    expect(all(ctx_group(retx, m) == ctx_group(first, m) for m in (1, 3)) and ctx_group(retx, 0)[1] == 3
+           and ctx_group(retx, 2)[1] == 2, "merged context")
+    expect(record_field(cpl, 128, 32) == sum(record_field(retx["cbs"][r], 8, 8) for r in (0, 1, 2, 6, 7)),
+           "ITER_SUM of this job's blocks")
+
+    # soft output in j order, E of j
+    soft = cbg_run(model, job, 3, first["harq"], ctx=first["ctx"])
+    expect(len(soft["soft"]) == 5 * 240 and soft["status"] == 0, f"soft output length {len(soft['soft'])}")
+
+    # failed and mismatched context reads
+    changes = [("read error", None), ("C", (0, 8, 11)), ("M", (8, 4, 3)), ("TBS", (32, 24, seg["tbs"] + 8))]
+    for name, change in changes:
+        ctx = bytearray(first["ctx"])
+        if change:
+            lsb, width, value = change
+            mz_put = int.from_bytes(ctx, "little") & ~(((1 << width) - 1) << lsb) | value << lsb
+            ctx = mz_put.to_bytes(64, "little")
+        bad = cbg_run(model, job, 1, first["harq"], ctx=bytes(ctx), ctx_rd_err=change is None)
+        cpl = bad["cpl"]
+        expect(bad["status"] == 1 and record_field(cpl, 94, 1) == 1 and record_field(cpl, 120, 8) == 0b0101
+               and record_field(cpl, 72, 8) == 5 and ctx_group(bad, 1) == (0, 0) and ctx_group(bad, 3) == (0, 0)
+               and ctx_group(bad, 0)[1] == 3, f"context {name}: status {bad['status']}, "
+               f"CBG_ACK {record_field(cpl, 120, 8):#x}, CB_PASSED {record_field(cpl, 72, 8)}")
+        expect(record_field(cpl, 96, 24) == ctx_group(bad, 0)[0] ^ ctx_group(bad, 2)[0],
+               f"context {name}: TB_CRC from the carried groups alone")
+
+    # data write error and abort of the retransmission
+    failed = cbg_run(model, job, 1, first["harq"], ctx=first["ctx"], data_err=True)
+    expect(failed["status"] == 4 and record_field(failed["cpl"], 120, 8) == 0b1010 and
+           ctx_group(failed, 0) == (0, 0) and ctx_group(failed, 2) == (0, 0) and
+           ctx_group(failed, 1) == ctx_group(first, 1), "data write error empties the carried groups")
+    aborted = cbg_run(model, job, 1, first["harq"], ctx=first["ctx"], abort=True)
+    expect(aborted["status"] == 3 and not any(aborted["cpl"][2:]) and aborted["ctx_written"] and
+           ctx_group(aborted, 0) == (0, 0) and ctx_group(aborted, 3) == ctx_group(first, 3), "aborted CBG job")
+    aborted = cbg_run(model, job, 1, first["harq"], ctx=first["ctx"], abort=True, ctx_rd_err=True)
+    expect(all(ctx_group(aborted, m) == (0, 0) for m in range(4)), "aborted CBG job after a read error")
+
+    # NEW_DATA discards the scheduled blocks' buffers only, and blocks not scheduled see nothing
+    flushed = model.job(vec.pack_descriptor(dict(job["tx"][1]["fields"], NEW_DATA=1)), job["tx"][1]["packets"],
+                        first["harq"], blocks=[0, 1, 2, 6, 7], ctx=first["ctx"], rd_err=[0, 4], wr_err=[3])
+    fresh = model.job(vec.pack_descriptor(dict(job["tx"][1]["fields"], NEW_DATA=1)), job["tx"][1]["packets"],
+                      None, blocks=[0, 1, 2, 6, 7], ctx=first["ctx"])
+    expect(np.array_equal(flushed["harq"], fresh["harq"]) and flushed["cbs"] == fresh["cbs"] and
+           record_field(flushed["cpl"], 89, 2) == 0, "NEW_DATA on a CBG job")
+    errors = model.job(job["tx"][1]["descriptor"], job["tx"][1]["packets"], first["harq"],
+                       blocks=[0, 1, 2, 6, 7], ctx=first["ctx"], rd_err=[4], wr_err=[5, 6])
+    expect(record_field(errors["cpl"], 89, 2) == 2 and record_field(errors["cbs"][6], 5, 1) == 1 and
+           not any(errors["cbs"][4]) and not any(errors["cbs"][5]), "HARQ errors of blocks not scheduled")
+    report.append("CBG jobs: C 10 N 4 first transmission, combined retransmission of groups 0 and 2, context "
+                  "read error and C, M, TBS mismatches, data write error, abort, NEW_DATA, soft output; XOR of "
+                  f"group terms {xor:#08x} equals the whole-TB remainder")
+
+
+def check_cbg_rows(model, report):
+    """Small cases of the review rows and the grouping corners."""
+    # DR20
+    job = vec.cbg_transmissions({"C": 2, "N": 2, "tx": [{"CBGTI": 3, "weak": [1]},
+                                                         {"CBGTI": 2, "NEW_DATA": 0}]}, 21)
+    first = cbg_run(model, job, 0, data_err=True)
+    expect(first["status"] == 4 and record_field(first["cpl"], 120, 8) == 0 and
+           all(ctx_group(first, m) == (0, 0) for m in range(2)), "DR20 first transmission")
+    second = cbg_run(model, job, 1, first["harq"], ctx=first["ctx"])
+    expect(second["status"] == 1 and record_field(second["cpl"], 120, 8) == 2 and
+           record_field(second["cpl"], 72, 8) == 1 and not record_field(second["cpl"], 94, 1),
+           f"DR20 retransmission: status {second['status']}")
+
+    # DR22
+    job = vec.cbg_transmissions({"C": 2, "N": 2, "tx": [{"CBGTI": 3, "weak": [0, 1]},
+                                                         {"CBGTI": 3, "NEW_DATA": 0},
+                                                         {"CBGTI": 1, "NEW_DATA": 0}]}, 22)
+    first = cbg_run(model, job, 0)
+    second = cbg_run(model, job, 1, first["harq"], ctx=bytes(64), ctx_rd_err=True)
+    third = cbg_run(model, job, 2, second["harq"], ctx=second["ctx"])
+    acks = [record_field(r["cpl"], 120, 8) for r in (first, second, third)]
+    expect([first["status"], second["status"], third["status"]] == [1, 0, 0] and acks == [0, 3, 3] and
+           not second["ctx_read"] and not record_field(second["cpl"], 94, 1) and third["ctx_read"],
+           f"DR22: status {[first['status'], second['status'], third['status']]}, CBG_ACK {acks}")
+
+    # DR24
+    job = vec.cbg_transmissions({"C": 10, "N": 4, "tx": [{"CBGTI": 0, "EA_COUNT": 5, "send": list(range(10))}]}, 24)
+    result = cbg_run(model, job, 0)
+    expect(result["desc_err"] == 14, f"DR24 code {result['desc_err']}")
+
+    # grouping corners: the group terms of a first transmission add up to the whole remainder
+    for c, n in ((3, 8), (1, 2), (8, 4), (10, 4), (7, 6), (2, 2)):
+        job = vec.cbg_transmissions({"C": c, "N": n, "tx": [{"CBGTI": (1 << min(c, n)) - 1, "weak": [c - 1]}]},
+                                    30 + c)
+        first = cbg_run(model, job, 0)
+        whole = model.job(vec.pack_descriptor(dict(job["tx"][0]["fields"], CBG_EN=0)), job["tx"][0]["packets"])
+        m_count = min(c, n)
+        terms = 0
+        for m in range(m_count):
+            terms ^= ctx_group(first, m)[0]
+        sizes = [len(g) for g in vec.cbg_groups(c, n)]
+        expect(terms == record_field(whole["cpl"], 96, 24) == record_field(first["cpl"], 96, 24) and
+               [ctx_group(first, m)[1] for m in range(m_count)] == sizes[:-1] + [sizes[-1] - 1] and
+               record_field(first["cpl"], 120, 8) == (1 << (m_count - 1)) - 1 and
+               record_field(first["ctx_words"], 8, 4) == m_count,
+               f"C {c} N {n}: terms {terms:#x}, whole {record_field(whole['cpl'], 96, 24):#x}")
+    report.append("CBG review rows: DR20 does not report OK, DR22 statuses 1, 0, 0, DR24 code 14; "
+                  "group terms of C < N, C = 1, M1 = 0 and M1 > 0 against the whole remainder")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the C reference model against py3gpp and the specification")
     parser.add_argument("--lib", required=True, help="shared library of the model")
@@ -615,6 +865,10 @@ def main():
         check_harq_errors(model, report)
         check_jobs(model, args.seed, report)
         check_harq_width(model, report)
+        check_cbg_grouping(model, report)
+        check_cbg_desc(model, report)
+        check_cbg_jobs(model, report)
+        check_cbg_rows(model, report)
     except (Mismatch, ValueError, OSError, RuntimeError, KeyError) as error:
         print("\n".join(report))
         print(f"model_check FAIL: {type(error).__name__}: {error}")

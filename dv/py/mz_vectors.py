@@ -43,6 +43,9 @@ FIELDS = {
     "COOKIE": (496, 16),
 }
 
+# Code-block-group fields of the descriptor
+FIELDS.update({"CBG_EN": (298, 1), "CBG_MAX": (300, 4), "CBGTI": (488, 8)})
+
 
 # BASE-GRAPH TABLE
 
@@ -419,6 +422,116 @@ def read_cases(path=CASES):
             case.setdefault("snr", None)
             cases[words[0]] = case
     return cases
+
+
+
+# CODE-BLOCK GROUPS
+
+
+def cbg_groups(c, n):
+    """Blocks of each group (TS 38.214 section 6.1.5.1): M = min(N, C) groups, the first C mod M of
+    ceil(C/M) blocks and the others of floor(C/M), consecutive from block 0."""
+    m_count = min(n, c)
+    k1, k2, m1 = -(-c // m_count), c // m_count, c % m_count
+    groups, start = [], 0
+    for m in range(m_count):
+        size = k1 if m < m1 else k2
+        groups.append(list(range(start, start + size)))
+        start += size
+    return groups
+
+
+def cbg_scheduled(c, n, cbgti):
+    return [r for m, blocks in enumerate(cbg_groups(c, n)) if (cbgti >> m) & 1 for r in blocks]
+
+
+def cbg_segment(c, bg=2, zc=16, kp=120):
+    """A transport block of C small code blocks, sized by hand rather than by the segmentation of
+    TS 38.212, so that any C fits a short test."""
+    crc_cb = 24 if c > 1 else 0
+    k = KB[bg] * zc
+    payload = kp - crc_cb
+    tbs = c * payload - 16
+    if tbs <= 0 or tbs % 8 or payload % 8 or kp > k or tbs > 3824:
+        raise ValueError(f"C {c} K' {kp} Zc {zc} gives no valid TBS")
+    return {"bg": bg, "tbs": tbs, "C": c, "KP": kp, "K": k, "ZC": zc, "F": k - kp, "L": crc_cb, "L_TB": 16,
+            "N": (66 if bg == 1 else 50) * zc}
+
+
+def cbg_transmissions(spec, seed):
+    """Transmissions of one transport block with code-block groups. spec: C, N, and tx, a list of
+    dicts with CBGTI, and optionally rv, NEW_DATA, CBG_EN, weak (blocks sent with weak, partly wrong
+    LLRs, so that they fail alone and pass once combined with a good copy), SOFT_EN, HARQ_KEEP and
+    further descriptor fields. Packets are those of the scheduled blocks, in r order."""
+    rng = np.random.default_rng(seed)
+    seg = cbg_segment(spec["C"], spec.get("bg", 2), spec.get("zc", 16), spec.get("kp", 120))
+    qm, e_block = spec.get("qm", 2), spec.get("e", 240)
+    ncb = seg["N"]
+    tb = rng.integers(0, 2, seg["tbs"])
+    blocks = code_blocks(tb, seg)
+    coded = ldpc_encode(blocks, seg["bg"], seg["ZC"])
+    result = []
+    for t, tx in enumerate(spec["tx"]):
+        cbg_en = tx.get("CBG_EN", 1)
+        n = tx.get("CBG_MAX", spec["N"])
+        cbgti = tx.get("CBGTI", 0)
+        if cbg_en and n in (2, 4, 6, 8) and cbgti and not cbgti >> min(n, seg["C"]):
+            sched = cbg_scheduled(seg["C"], n, cbgti)
+        else:
+            sched = list(range(seg["C"])) if not cbg_en else []
+        sent = len(tx.get("send", sched))
+        split = e_split(e_block * max(sent, 1), max(sent, 1), qm)
+        rv = tx.get("rv", 0)
+        packets, positions = [], []
+        for j, r in enumerate(tx.get("send", sched)):
+            bits, where = rate_match(coded[:, r], seg, e_of(split, j), rv, qm, ncb)
+            llr = llrs_for(bits, qm, None, rng, 2.0, 32)
+            if r in tx.get("weak", ()):
+                flip = rng.random(len(llr)) < 0.4
+                llr = np.where(flip, -llr, llr) // 16
+            packets.append(llr)
+            positions.append(where)
+        cover = covered_columns(np.concatenate(positions), seg) if positions else COLS[seg["bg"]]
+        fields = {
+            "HARQ_ADDR": 0x100000, "OUT_ADDR": 0x200000, "CBS_ADDR": 0x300000, "OP": 0,
+            "BG": seg["bg"] - 1, "NEW_DATA": int(t == 0), "HARQ_EN": 1, "TERM_EN": 1, "ED_EN": 0,
+            "TAG": spec.get("tag", 1), "MAX_ITER": spec.get("max_iter", 6), "ED_LIMIT": 0,
+            "ZC": seg["ZC"], "COVER_COLS": COLS[seg["bg"]] if t else cover, "C": seg["C"],
+            "KP": seg["KP"], "K": seg["K"], "F": seg["F"], "NCB": ncb, "TBS": seg["tbs"],
+            "EA_COUNT": split[2], "EA": split[0], "EB": split[1], "QM": qm, "RV": rv, "OFFSET": 1,
+            "T0": 0, "TD": 0, "COOKIE": (seed + t) & 0xFFFF, "CBG_EN": cbg_en, "CBG_MAX": n, "CBGTI": cbgti,
+        }
+        fields.update({key: value for key, value in tx.items() if key in FIELDS})
+        result.append({"fields": fields, "descriptor": pack_descriptor(fields), "packets": packets,
+                       "scheduled": tx.get("send", sched), "positions": positions})
+    return {"seg": seg, "tb": tb, "blocks": blocks, "coded": coded, "tx": result}
+
+
+def write_cbg_job(folder, spec, seed):
+    """The transmissions of a CBG transport block, in the layout of write_job."""
+    job = cbg_transmissions(spec, seed)
+    write_tx(folder, job, seed)
+    return job
+
+
+def write_tx(folder, job, seed):
+    for t, tx in enumerate(job["tx"]):
+        path = os.path.join(folder, f"tx{t}")
+        os.makedirs(path, exist_ok=True)
+        with open(os.path.join(path, "desc.hex"), "w") as handle:
+            handle.write(tx["descriptor"][::-1].hex() + "\n")
+        lines = []
+        for packet in tx["packets"]:
+            lines += beat_lines(packet)
+        with open(os.path.join(path, "llr.hex"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        with open(os.path.join(path, "tb.hex"), "w") as handle:
+            handle.write("\n".join(f"{b:02x}" for b in tb_bytes(job["tb"])) + "\n")
+        with open(os.path.join(path, "job.txt"), "w") as handle:
+            for name, value in tx["fields"].items():
+                handle.write(f"{name} = {value}\n")
+            handle.write(f"BEATS = {' '.join(str(-(-len(p) // 64)) for p in tx['packets'])}\n")
+            handle.write(f"SEED = {seed}\n")
 
 
 # COMMAND LINE
