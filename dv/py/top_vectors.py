@@ -67,6 +67,36 @@ def write_mix(out, seed, count):
         handle.write("\n".join(lines) + "\n")
 
 
+# Transport blocks of the CBG tests: small blocks (BG2, Zc 16, K' 120, E 240), so that any C fits a
+# short test. Blocks in weak fail alone and pass once combined with a good copy.
+CBG_CASES = {
+    "cbg_c10_n4": {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF, "weak": [1, 7]}, {"CBGTI": 0x5, "NEW_DATA": 0}]},
+    "cbg_c8_n4": {"C": 8, "N": 4, "tx": [{"CBGTI": 0xF, "weak": [0, 3]}, {"CBGTI": 0x3, "NEW_DATA": 0}]},
+    "cbg_c3_n8": {"C": 3, "N": 8, "tx": [{"CBGTI": 0x7, "weak": [2]}, {"CBGTI": 0x4, "NEW_DATA": 0}]},
+    "cbg_c1_n2": {"C": 1, "N": 2, "tx": [{"CBGTI": 0x1, "weak": [0]}, {"CBGTI": 0x1, "NEW_DATA": 0}]},
+    "cbg_c4_n2": {"C": 4, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [3]}, {"CBGTI": 0x2, "NEW_DATA": 0}]},
+    "cbg_c7_n6": {"C": 7, "N": 6, "tx": [{"CBGTI": 0x3F, "weak": [0, 6]}, {"CBGTI": 0x21, "NEW_DATA": 0}]},
+    "cbg_c9_n8": {"C": 9, "N": 8, "tx": [{"CBGTI": 0xFF, "weak": [8]}, {"CBGTI": 0x80, "NEW_DATA": 0}]},
+    "cbg_dr20": {"C": 2, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [1]}, {"CBGTI": 0x2, "NEW_DATA": 0}]},
+    "cbg_dr22": {"C": 2, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [0, 1]}, {"CBGTI": 0x3, "NEW_DATA": 0, "weak": [1]},
+                                        {"CBGTI": 0x2, "NEW_DATA": 0}]},
+    "cbg_dr23": {"C": 2, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [1], "SOFT_EN": 1},
+                                        {"CBGTI": 0x2, "NEW_DATA": 0, "SOFT_EN": 1}]},
+    "cbg_keep": {"C": 4, "N": 4, "tx": [{"CBGTI": 0xF, "weak": [1, 2]},
+                                        {"CBGTI": 0x6, "NEW_DATA": 0, "HARQ_KEEP": 1, "SOFT_EN": 1},
+                                        {"CBGTI": 0x6, "NEW_DATA": 1}]},
+    "cbg_ctx": {"C": 4, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [0]}, {"CBGTI": 0x1, "NEW_DATA": 0}]},
+    "cbg_desc": {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF}]},
+}
+
+
+def write_cbg(out):
+    for seed, (name, spec) in enumerate(sorted(CBG_CASES.items()), 1):
+        job = mz_vectors.write_cbg_job(os.path.join(out, name), spec, 100 + seed)
+        print(f"{name}: {len(job['tx'])} transmissions, C = {job['seg']['C']}, N = {spec['N']}, "
+              f"CBGTI {[tx['fields']['CBGTI'] for tx in job['tx']]}")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -85,6 +115,8 @@ def main(argv=None):
         parser.error(f"unknown cases {sorted(unknown)}")
     os.makedirs(args.out, exist_ok=True)
     mz_vectors.write_tables(os.path.join(args.out, "bg_tables.txt"))
+    if not args.names:
+        write_cbg(args.out)
     for name in args.names or sorted(cases):
         case = cases[name]
         if "seed" not in case:

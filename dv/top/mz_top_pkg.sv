@@ -30,6 +30,15 @@ package mz_top_pkg;
   import "DPI-C" function int mz_dpi_job_cpl_word(input int w);
   import "DPI-C" function int mz_dpi_job_soft_len();
   import "DPI-C" function int mz_dpi_job_soft_byte(input int i);
+  import "DPI-C" function int mz_dpi_job_set_ctx(input int i, input int word);
+  import "DPI-C" function int mz_dpi_job_set_ctx_rd_err();
+  import "DPI-C" function int mz_dpi_job_set_abort();
+  import "DPI-C" function int mz_dpi_job_scheduled(input int r);
+  import "DPI-C" function int mz_dpi_job_out_written(input int i);
+  import "DPI-C" function int mz_dpi_job_ctx_read();
+  import "DPI-C" function int mz_dpi_job_ctx_written();
+  import "DPI-C" function int mz_dpi_job_ctx_word(input int w);
+  import "DPI-C" function int mz_dpi_cbg_group_of(input int c, input int n, input int r);
   import "DPI-C" function int mz_dpi_enc_reset();
   import "DPI-C" function int mz_dpi_enc_set_desc(input int i, input int word);
   import "DPI-C" function int mz_dpi_enc_set_ring(input int queue_number, input int sq_index);
@@ -229,6 +238,7 @@ package mz_top_pkg;
     longint unsigned harq_line_cycle[longint unsigned];  // and the cycle of the last one
     region_t write_regions[$];
     region_t read_regions[$];
+    region_t kept_regions[$];  // bytes a live job must not write, whatever the buffers around them
     injection_t injections[$];
 
     int rd_lat_min = 8;
@@ -313,6 +323,19 @@ package mz_top_pkg;
       region.hi = lo + bytes;
       region.name = name;
       read_regions.push_back(region);
+    endfunction
+
+    function void keep(longint unsigned lo, longint unsigned bytes, string name);
+      region_t region;
+      region.lo = lo;
+      region.hi = lo + bytes;
+      region.name = name;
+      if (bytes > 0) kept_regions.push_back(region);
+    endfunction
+
+    function void release_kept(string name);
+      for (int i = kept_regions.size() - 1; i >= 0; i--)
+        if (kept_regions[i].name == name) kept_regions.delete(i);
     endfunction
 
     function void inject(longint unsigned lo, longint unsigned bytes, bit write, int count,
@@ -495,6 +518,16 @@ package mz_top_pkg;
           break;
         end
       end
+      // Each kept range is reported once, at its first written byte
+      for (int b = 0; b < 64; b++) begin
+        for (int k = kept_regions.size() - 1; k >= 0; k--) begin
+          if (strobe[b] && addr + b >= kept_regions[k].lo && addr + b < kept_regions[k].hi) begin
+            fail($sformatf("write id %0d to byte %h, which %s must leave as it is", item.id,
+                           addr + b, kept_regions[k].name));
+            kept_regions.delete(k);
+          end
+        end
+      end
       for (int g = 0; g < 4; g++)
       if (strobe[16*g+:16] != 0 && !granule_written.exists(4 * line + g))
         granule_written[4*line+g] = cycle;
@@ -625,6 +658,7 @@ package mz_top_pkg;
     byte sent_tb[$];  // transport block the vectors were built from
     byte tb_in[$];  // encode: transport block placed at IN_ADDR
     bit in_rd_err;  // encode: an input read is answered with an error
+    bit ctx_rd_err;  // CBG decode: the context read is answered with an error
 
     // injections and outcome
     bit data_wr_err;
@@ -648,6 +682,12 @@ package mz_top_pkg;
     int exp_g;
     int exp_cover_cols;
     logic [511:0] cpl_mask = '1;  // record bits compared
+    byte exp_ctx[$];  // CBG decode: context left in memory
+    byte exp_ctx_abort[$];  // and after an abort
+    bit exp_ctx_read;
+    bit exp_ctx_written;
+    bit exp_tb_written[$];
+    bit ctx_checked;
 
     // seen
     bit done;
@@ -700,12 +740,51 @@ package mz_top_pkg;
       return int'(field(MZ_D_HARQ_KEEP, 1));
     endfunction
     function int e_of(int r);
-      return r < int'(field(MZ_D_EA_COUNT, 8)) ? int'(field(MZ_D_EA, 16)) : int'(field(MZ_D_EB, 16));
+      return j_of(r) < int'(field(MZ_D_EA_COUNT, 8)) ? int'(field(MZ_D_EA, 16)) :
+          int'(field(MZ_D_EB, 16));
     endfunction
     function int soft_offset(int r);
       int sum = 0;
-      for (int i = 0; i < r; i++) sum += e_of(i);
+      for (int i = 0; i < r; i++) if (scheduled(i)) sum += e_of(i);
       return sum;
+    endfunction
+
+    // Code-block groups: without CBG_EN every block is scheduled and j = r
+    function int cbg_en();
+      return int'(field(MZ_D_CBG_EN, 1));
+    endfunction
+    function int cbg_max();
+      return int'(field(MZ_D_CBG_MAX, 4));
+    endfunction
+    function int cbgti();
+      return int'(field(MZ_D_CBGTI, 8));
+    endfunction
+    function int groups();
+      return cbg_max() < cbs() ? cbg_max() : cbs();
+    endfunction
+    function int group_of(int r);
+      return mz_dpi_cbg_group_of(cbs(), cbg_max(), r);
+    endfunction
+    function bit scheduled(int r);
+      int m;
+      if (!cbg_en()) return 1;
+      m = group_of(r);
+      return m >= 0 && cbgti()[m];
+    endfunction
+    function int j_of(int r);
+      int j = 0;
+      for (int i = 0; i < r; i++) if (scheduled(i)) j++;
+      return j;
+    endfunction
+    function int cprime();
+      return j_of(cbs());
+    endfunction
+    function int block_of_packet(int p);
+      for (int r = 0; r < cbs(); r++) if (scheduled(r) && j_of(r) == p) return r;
+      return p;
+    endfunction
+    function longint unsigned ctx_addr();
+      return cbs_addr() + 64 * ((cbs() + 3) / 4);
     endfunction
     function int cookie();
       return int'(field(MZ_D_COOKIE, 16));
@@ -723,7 +802,7 @@ package mz_top_pkg;
       int ea_count = int'(field(MZ_D_EA_COUNT, 8));
       int ea = int'(field(MZ_D_EA, 16));
       int eb = int'(field(MZ_D_EB, 16));
-      return ea_count * ea + (cbs() - ea_count) * eb;
+      return ea_count * ea + (cprime() - ea_count) * eb;
     endfunction
     function longint unsigned cbs_addr();
       return field(MZ_D_CBS_ADDR, 64);
@@ -1094,7 +1173,8 @@ package mz_top_pkg;
       void'(mz_dpi_job_set_tag_in_use(job.tag_in_use));
       foreach (job.packet_len[r])
       for (int i = 0; i < job.packet_len[r]; i++)
-      void'(mz_dpi_job_push_llr(r, job.llr[job.packet_start[r]+i]));
+      void'(mz_dpi_job_push_llr(job.block_of_packet(r), job.llr[job.packet_start[r]+i]));
+      if (job.cbg_en()) cbg_model_inputs(job);
       c = job.cbs();
       stride = job.stride();
       area = job.harq_addr();
@@ -1132,17 +1212,136 @@ package mz_top_pkg;
       for (int i = 0; i < mz_dpi_job_soft_len(); i++)
       job.exp_soft.push_back(8'(mz_dpi_job_soft_byte(i)));
       for (int w = 0; w < 16; w++) job.exp_cpl[32*w+:32] = mz_dpi_job_cpl_word(w);
+      if (job.cbg_en()) cbg_model_outputs(job);
 
       // Shadow of the HARQ memory that later jobs combine onto
       if (job.exp_desc_err == 0 && job.exp_harq.size() != 0) begin
         if (job.outcome == OUTCOME_MODEL) begin
           foreach (job.exp_harq[i])
-          if (!ddr.write_injected(area + i)) shadow[area+i] = job.exp_harq[i];
+          if (!ddr.write_injected(area + i) && job.scheduled(i / stride))
+            shadow[area+i] = job.exp_harq[i];
           if (shadow_undefined.exists(area)) shadow_undefined.delete(area);
         end else begin
           shadow_undefined[area] = 1;
         end
       end
+    endfunction
+
+    // CBG DECODE
+    // The context is taken from memory when the job is posted: software posts a CBG retransmission
+    // only after the completion of the transmission before it.
+    function void cbg_model_inputs(mz_job job);
+      if (job.op() != 0) return;
+      for (int w = 0; w < 16; w++) begin
+        bit [31:0] word;
+        for (int b = 0; b < 4; b++) word[8*b+:8] = ddr.read_byte(job.ctx_addr() + 4 * w + b);
+        void'(mz_dpi_job_set_ctx(w, word));
+      end
+      if (job.ctx_rd_err) void'(mz_dpi_job_set_ctx_rd_err());
+    endfunction
+
+    function void cbg_model_outputs(mz_job job);
+      job.exp_ctx.delete();
+      job.exp_ctx_abort.delete();
+      job.exp_tb_written.delete();
+      job.ctx_checked = 0;
+      if (job.op() != 0) return;
+      job.exp_ctx_read = mz_dpi_job_ctx_read() == 1;
+      job.exp_ctx_written = mz_dpi_job_ctx_written() == 1;
+      for (int w = 0; w < 16; w++) begin
+        bit [31:0] word = mz_dpi_job_ctx_word(w);
+        for (int b = 0; b < 4; b++) job.exp_ctx.push_back(word[8*b+:8]);
+      end
+      for (int i = 0; i < job.exp_tb.size(); i++) job.exp_tb_written.push_back(mz_dpi_job_out_written(i) == 1);
+      if (job.exp_desc_err != 0) return;
+
+      // The context an abort leaves
+      void'(mz_dpi_job_reset());
+      void'(mz_dpi_job_params(llr_w, harq_w, lanes, 1));
+      for (int i = 0; i < 16; i++) void'(mz_dpi_job_set_desc(i, job.desc[32*i+:32]));
+      void'(mz_dpi_job_set_ring(job.queue, job.sq_index));
+      foreach (job.packet_len[r])
+      for (int i = 0; i < job.packet_len[r]; i++)
+      void'(mz_dpi_job_push_llr(job.block_of_packet(r), job.llr[job.packet_start[r]+i]));
+      cbg_model_inputs(job);
+      void'(mz_dpi_job_set_abort());
+      if (mz_dpi_job_run() != MZ_ST_ABORTED) fail($sformatf("model refused the abort of %s", job.describe()));
+      for (int w = 0; w < 16; w++) begin
+        bit [31:0] word = mz_dpi_job_ctx_word(w);
+        for (int b = 0; b < 4; b++) job.exp_ctx_abort.push_back(word[8*b+:8]);
+      end
+    endfunction
+
+    // Bytes a CBG job must leave as they are: everything of a block not scheduled, the bytes
+    // around its soft output and around its context beat, and the context of a job that writes none
+    function void cbg_keep(mz_job job);
+      int c = job.cbs();
+      int payload_bytes;
+      if (!job.cbg_en() || job.op() != 0) return;
+      if (job.exp_desc_err != 0) begin
+        ddr.keep(job.ctx_addr(), 64, {job.name, " (descriptor error) context"});
+        return;
+      end
+      ddr.allow_write(job.ctx_addr(), 64, {job.name, " context"});
+      ddr.allow_read(job.ctx_addr(), 64, {job.name, " context"});
+      ddr.keep(job.cbs_addr() + 16 * c, job.ctx_addr() - job.cbs_addr() - 16 * c, {job.name});
+      ddr.keep(job.ctx_addr() + 64, 64, job.name);
+      payload_bytes = (int'(job.field(MZ_D_KP, 16)) - (c > 1 ? 24 : 0)) / 8;
+      for (int r = 0; r < c; r++) begin
+        int first = r * payload_bytes;
+        int last = (r + 1) * payload_bytes < job.tbs() / 8 ? (r + 1) * payload_bytes : job.tbs() / 8;
+        if (job.scheduled(r)) continue;
+        if (last > first) ddr.keep(job.out_addr() + first, last - first, job.name);
+        ddr.keep(job.cbs_addr() + 16 * r, 16, job.name);
+        if (job.harq_en()) ddr.keep(job.harq_addr() + r * job.stride(), job.stride(), job.name);
+      end
+      if (job.soft_en()) begin
+        ddr.keep(job.in_addr() - 64, 64, job.name);
+        ddr.keep(job.in_addr() + job.g(), 64, job.name);
+      end
+    endfunction
+
+    // Data of a CBG job with the model's record: the scheduled blocks' bytes, the counts of
+    // decoded blocks
+    function void check_cbg_data(mz_job job);
+      byte block_bytes[$];
+      for (int i = 0; i < job.exp_tb.size(); i++) begin
+        if (!job.exp_tb_written[i]) continue;
+        block_bytes.delete();
+        while (i < job.exp_tb.size() && job.exp_tb_written[i]) block_bytes.push_back(job.exp_tb[i++]);
+        compare_bytes($sformatf("%s transport block from byte %0d", job.name, i - block_bytes.size()),
+                      job.out_addr() + i - block_bytes.size(), block_bytes, "transport block");
+      end
+      for (int r = 0; r < job.exp_num_cbs; r++) begin
+        if (!job.scheduled(r)) continue;
+        block_bytes = job.exp_cbs[16*r:16*r+15];
+        compare_bytes($sformatf("%s CB %0d status", job.name, r), job.cbs_addr() + 16 * r, block_bytes,
+                      "CB status");
+        if (job.exp_harq.size() != 0 && harq_writer[job.harq_addr()] == job) begin
+          block_bytes = job.exp_harq[r*job.stride():(r+1)*job.stride()-1];
+          compare_bytes($sformatf("%s CB %0d HARQ write-back", job.name, r),
+                        job.harq_addr() + r * job.stride(), block_bytes, "HARQ");
+        end
+        cbs_decoded++;
+        if (!job.exp_cbs[16*r][MZ_S_PASS]) cbs_failed++;
+      end
+    endfunction
+
+    // The context beat in memory when the record is seen. A refused first write must have been
+    // rewritten, so injections are not skipped here.
+    function void check_context(mz_job job, bit aborted);
+      int mismatches = 0;
+      if (job.op() != 0 || !job.cbg_en() || job.exp_desc_err != 0) return;
+      for (int i = 0; i < 64; i++) begin
+        byte seen = ddr.read_byte(job.ctx_addr() + i);
+        byte expected_byte = aborted ? job.exp_ctx_abort[i] : job.exp_ctx[i];
+        check_count++;
+        bytes_compared["CBG context"]++;
+        if (seen !== expected_byte && mismatches++ < 6)
+          fail($sformatf("%s context byte %0d at %h: %h, expected %h%s", job.name, i, job.ctx_addr() + i,
+                         seen, expected_byte, aborted ? " (aborted)" : ""));
+      end
+      job.ctx_checked = 1;
     endfunction
 
     // Encode jobs from the encode model. The bytes and the TB CRC of a job whose input read failed are
@@ -1207,6 +1406,7 @@ package mz_top_pkg;
         ddr.allow_read(job.harq_addr(), c * job.stride(), {job.name, " HARQ"});
         if (job.soft_en()) enter_soft(job);
       end
+      if (job.op() == 0) cbg_keep(job);
       // An encode job reads whole beats up to the one holding the last TB byte and writes bytes
       // 0 to ceil(G/8) - 1 of its output, nothing else
       if (job.op() == 1) begin
@@ -1244,6 +1444,8 @@ package mz_top_pkg;
       for (int i = 0; i < 16 * job.cbs(); i++) job.cbs_before.push_back(ddr.read_byte(job.cbs_addr() + i));
       ddr.allow_write(area, g, {job.name, " soft output"});
       for (int r = 0; r < job.cbs(); r++)
+        if (!job.scheduled(r)) job.soft_key.push_back(-1);
+        else
         job.soft_key.push_back(mz_soft_map::add(area + job.soft_offset(r),
                                                 area + job.soft_offset(r) + job.e_of(r),
                                                 job.cbs_addr() + 16 * r, job.queue,
@@ -1257,8 +1459,10 @@ package mz_top_pkg;
       for (int r = 0; r < job.cbs() && r < job.soft_key.size(); r++) begin
         int offset = job.soft_offset(r);
         int e = job.e_of(r);
-        bit written = mz_soft_map::record_written(job.soft_key[r]);
+        bit written;
         byte expected_bytes[$];
+        if (job.soft_key[r] < 0) continue;
+        written = mz_soft_map::record_written(job.soft_key[r]);
         if (as_model && !passed(written))
           fail($sformatf("%s CB %0d: no CB status record seen at the port", job.describe(), r));
         if (written && job.exp_soft.size() >= offset + e) begin
@@ -1327,12 +1531,13 @@ package mz_top_pkg;
 
     function string record_text(logic [511:0] record);
       return $sformatf(
-          "status %0d tag %0d cookie %h index %0d queue %0d desc_err %0d cbs %0d passed %0d iter %0d crc_ok %0b flags %b crc %h iter_sum %0d",
+          "status %0d tag %0d cookie %h index %0d queue %0d desc_err %0d cbs %0d passed %0d iter %0d crc_ok %0b flags %b crc %h iter_sum %0d cbg_ctx_err %0b cbg_ack %h",
           record[MZ_C_STATUS+:8], record[MZ_C_TAG+:8], record[MZ_C_COOKIE+:16],
           record[MZ_C_SQ_INDEX+:16], record[MZ_C_QUEUE+:3], record[MZ_C_DESC_ERR+:8],
           record[MZ_C_NUM_CB+:8], record[MZ_C_CB_PASSED+:8], record[MZ_C_MAX_ITER+:8],
           record[MZ_C_TB_CRC_OK], record[MZ_C_DATA_WR_ERR:MZ_C_HARQ_RD_ERR],
-          record[MZ_C_TB_CRC+:24], record[MZ_C_ITER_SUM+:32]);
+          record[MZ_C_TB_CRC+:24], record[MZ_C_ITER_SUM+:32], record[MZ_C_CBG_CTX_ERR],
+          record[MZ_C_CBG_ACK+:8]);
     endfunction
 
     function void check_record(int q, logic [511:0] record);
@@ -1367,6 +1572,8 @@ package mz_top_pkg;
         default: fail($sformatf("%s record seen, but its write should have failed", job.describe()));
       endcase
       if (as_abort) aborted_seen[q] = 1;
+      if (job.op() == 0 && job.cbg_en() && (as_model || as_abort)) check_context(job, as_abort);
+      if (job.op() == 0 && job.cbg_en()) ddr.release_kept(job.name);
       if (job.op() == 0 && job.exp_desc_err == 0 && job.soft_en() && (as_model || as_abort))
         check_soft(job, as_model);
       if (job.op() == 0 && job.exp_desc_err == 0 && job.harq_keep() && (as_model || as_abort))
@@ -1376,6 +1583,10 @@ package mz_top_pkg;
       if (!as_model || job.exp_desc_err != 0 || job.op() != 0) return;
 
       // Data of a job with the model's record
+      if (job.cbg_en()) begin
+        check_cbg_data(job);
+        return;
+      end
       compare_bytes({job.name, " transport block"}, job.out_addr(), job.exp_tb, "transport block");
       compare_bytes({job.name, " CB status"}, job.cbs_addr(), job.exp_cbs, "CB status");
       if (job.exp_harq.size() != 0 && harq_writer[job.harq_addr()] == job)
