@@ -140,6 +140,22 @@ module mz_top_cover (
     P_WRITES_AT_MAX,
     P_IRQ_RAISED,
     P_IRQ_CLEARED,
+    P_CBG_C_BELOW_N,
+    P_CBG_ONE_CB,
+    P_CBG_M1_ZERO,
+    P_CBG_M1_ABOVE_ZERO,
+    P_CBG_N2,
+    P_CBG_N4,
+    P_CBG_N6,
+    P_CBG_N8,
+    P_CBG_CTX_READ_SLVERR,
+    P_CBG_CTX_MISMATCH,
+    P_CBG_CTX_WRITE_SLVERR,
+    P_CBG_DATA_SLVERR,
+    P_CBG_DESC_ERR13,
+    P_CBG_DESC_ERR14,
+    P_CBG_DESC_ERR15,
+    P_CBG_DESC_ERR16,
     P_COUNT
   } point_t;
 
@@ -158,6 +174,7 @@ module mz_top_cover (
     KIND_DATA,
     KIND_STATUS,
     KIND_OUTPUT,
+    KIND_CONTEXT,
     KIND_OTHER
   } write_kind_t;
 
@@ -168,7 +185,8 @@ module mz_top_cover (
     write_kind_t kind;
     int serial;  // HARQ write-backs only
     bit record_seen;
-    logic [63:0] record;
+    logic [127:0] record;
+    bit cbg;  // a write of a CBG decode job
   } write_burst_t;
 
   typedef struct {
@@ -186,6 +204,7 @@ module mz_top_cover (
     int index;
     int packets;
     bit started;
+    bit ctx_read_error;
   } job_t;
 
   typedef struct {
@@ -220,7 +239,7 @@ module mz_top_cover (
 
   job_t live[$];
   write_burst_t aw_bursts[$];  // accepted addresses still waiting for their data
-  logic [63:0] w_words[$];  // first word of every accepted beat not yet matched
+  logic [127:0] w_words[$];  // first words of every accepted beat not yet matched
   bit w_lasts[$];
   int w_beat;
   write_burst_t b_due[16][$];
@@ -248,6 +267,28 @@ module mz_top_cover (
 
   function automatic int blocks_of(job_t job);
     return int'(field(job.desc, MZ_D_C, 8));
+  endfunction
+
+  // Code-block groups: C' packets, and the context beat after the CB status records
+  function automatic bit cbg_of(job_t job);
+    return op_of(job) == 0 && field(job.desc, MZ_D_CBG_EN, 1) != 0;
+  endfunction
+
+  function automatic int packets_of(job_t job);
+    int c = blocks_of(job);
+    int n = int'(field(job.desc, MZ_D_CBG_MAX, 4));
+    int cbgti = int'(field(job.desc, MZ_D_CBGTI, 8));
+    int count = 0;
+    if (!cbg_of(job)) return c;
+    for (int r = 0; r < c; r++) begin
+      int m = mz_dpi_cbg_group_of(c, n, r);
+      if (m >= 0 && cbgti[m]) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic longint unsigned context_of(job_t job);
+    return field(job.desc, MZ_D_CBS_ADDR, 64) + 64 * ((blocks_of(job) + 3) / 4);
   endfunction
 
   function automatic longint unsigned rounded(longint unsigned bytes);
@@ -327,6 +368,7 @@ module mz_top_cover (
     job.index = int'((addr - sq_base[q]) / 64);
     job.packets = 0;
     job.started = 0;
+    job.ctx_read_error = 0;
     if (job.index == 0 && last_sq_index[q] == sq_size[q] - 1) hit(P_SQ_WRAP);
     last_sq_index[q] = job.index;
 
@@ -396,6 +438,35 @@ module mz_top_cover (
     job_group.sample(op, job.queue == 0 ? 0 : 1, qm, rv);
   endfunction
 
+  // CBG POINTS
+  function automatic void count_cbg(job_t job, logic [127:0] record);
+    int c = blocks_of(job);
+    int n = int'(field(job.desc, MZ_D_CBG_MAX, 4));
+    int status = int'(record[MZ_C_STATUS+:8]);
+    int m;
+    case (status == 2 ? int'(record[MZ_C_DESC_ERR+:8]) : 0)
+      13: hit(P_CBG_DESC_ERR13);
+      14: hit(P_CBG_DESC_ERR14);
+      15: hit(P_CBG_DESC_ERR15);
+      16: hit(P_CBG_DESC_ERR16);
+      default: ;
+    endcase
+    if (record[MZ_C_CBG_CTX_ERR] && !job.ctx_read_error) hit(P_CBG_CTX_MISMATCH);
+    if (status != 0 && status != 1) return;
+    m = n < c ? n : c;
+    if (c < n) hit(P_CBG_C_BELOW_N);
+    if (c == 1) hit(P_CBG_ONE_CB);
+    if (c >= n && c % m == 0) hit(P_CBG_M1_ZERO);
+    if (c % m != 0) hit(P_CBG_M1_ABOVE_ZERO);
+    case (n)
+      2: hit(P_CBG_N2);
+      4: hit(P_CBG_N4);
+      6: hit(P_CBG_N6);
+      8: hit(P_CBG_N8);
+      default: ;
+    endcase
+  endfunction
+
   // RECORDS
   function automatic void take_record(write_burst_t burst, bit okay);
     int q = burst.id;
@@ -423,6 +494,7 @@ module mz_top_cover (
       default: ;
     endcase
     if (found && (status == 0 || status == 1)) count_job(job);
+    if (found && cbg_of(job)) count_cbg(job, burst.record);
     if (slot == 0 && last_cq_index[q] == cq_size[q] - 1) hit(P_CQ_WRAP);
     last_cq_index[q] = slot;
     if (cq_size[q] > 1) begin
@@ -438,6 +510,7 @@ module mz_top_cover (
     if (in_cq_ring(id, addr)) return KIND_RECORD;
     foreach (live[i]) begin
       if (live[i].queue == id) begin
+        if (cbg_of(live[i]) && addr == context_of(live[i])) return KIND_CONTEXT;
         if (op_of(live[i]) == 0) begin
           if (inside_area(addr, field(live[i].desc, MZ_D_CBS_ADDR, 64), 16 * blocks_of(live[i])))
             return KIND_STATUS;
@@ -456,6 +529,8 @@ module mz_top_cover (
     burst.addr = m_axi_awaddr;
     burst.beats = m_axi_awlen + 1;
     burst.kind = kind_of(burst.id, burst.addr);
+    burst.cbg = 0;
+    foreach (live[i]) if (live[i].queue == burst.id && cbg_of(live[i])) burst.cbg = 1;
     burst.serial = -1;
     burst.record_seen = 0;
     burst.record = '0;
@@ -474,7 +549,7 @@ module mz_top_cover (
   // Beats may come before their address, so addresses and beats meet in order here
   function automatic void match_write_beats();
     while (aw_bursts.size() != 0 && w_words.size() != 0) begin
-      logic [63:0] word = w_words.pop_front();
+      logic [127:0] word = w_words.pop_front();
       bit last = w_lasts.pop_front();
       if (aw_bursts[0].kind == KIND_RECORD && w_beat == 0) begin
         aw_bursts[0].record = word;
@@ -501,8 +576,10 @@ module mz_top_cover (
         KIND_DATA: hit(P_SLVERR_DATA_WRITE);
         KIND_STATUS: hit(P_SLVERR_STATUS_WRITE);
         KIND_OUTPUT: hit(P_SLVERR_OUTPUT_WRITE);
+        KIND_CONTEXT: hit(P_CBG_CTX_WRITE_SLVERR);
         default: ;
       endcase
+      if (burst.kind == KIND_DATA && burst.cbg) hit(P_CBG_DATA_SLVERR);
     end
     if (burst.kind == KIND_HARQ) begin
       foreach (harq_writes[i]) if (harq_writes[i].serial == burst.serial) harq_writes[i].answered = 1;
@@ -519,7 +596,7 @@ module mz_top_cover (
     longint unsigned stride;
     foreach (live[i]) begin
       if (found < 0 && op_of(live[i]) == 0 && field(live[i].desc, MZ_D_TAG, 8) == s_axis_llr_tuser &&
-          live[i].packets < blocks_of(live[i]))
+          live[i].packets < packets_of(live[i]))
         found = i;
     end
     if (found < 0) return;
@@ -541,7 +618,7 @@ module mz_top_cover (
   function automatic void end_packet();
     foreach (live[i]) begin
       if (op_of(live[i]) == 0 && field(live[i].desc, MZ_D_TAG, 8) == s_axis_llr_tuser &&
-          live[i].packets < blocks_of(live[i])) begin
+          live[i].packets < packets_of(live[i])) begin
         live[i].packets++;
         return;
       end
@@ -592,6 +669,12 @@ module mz_top_cover (
       if (id == DESC_READ_ID) hit(P_SLVERR_DESC_READ);
       if (id == HARQ_READ_ID) hit(P_SLVERR_HARQ_READ);
       if (id == INPUT_READ_ID) hit(P_SLVERR_INPUT_READ);
+      foreach (live[i]) begin
+        if (cbg_of(live[i]) && r_due[id][0].addr == context_of(live[i])) begin
+          if (!live[i].ctx_read_error) hit(P_CBG_CTX_READ_SLVERR);
+          live[i].ctx_read_error = 1;
+        end
+      end
     end
     if (id == DESC_READ_ID)
       take_descriptor(r_due[id][0].addr + 64 * r_due[id][0].beat, m_axi_rdata, error);
@@ -680,7 +763,7 @@ module mz_top_cover (
         if (writes_out > max_writes_out) max_writes_out = writes_out;
       end
       if (m_axi_wvalid && m_axi_wready) begin
-        w_words.push_back(m_axi_wdata[63:0]);
+        w_words.push_back(m_axi_wdata[127:0]);
         w_lasts.push_back(m_axi_wlast);
       end
       match_write_beats();
@@ -763,6 +846,22 @@ module mz_top_cover (
   c_writes_at_max : cover property (@(posedge clk) hit_now[P_WRITES_AT_MAX]);
   c_irq_raised : cover property (@(posedge clk) hit_now[P_IRQ_RAISED]);
   c_irq_cleared : cover property (@(posedge clk) hit_now[P_IRQ_CLEARED]);
+  c_cbg_c_below_n : cover property (@(posedge clk) hit_now[P_CBG_C_BELOW_N]);
+  c_cbg_one_cb : cover property (@(posedge clk) hit_now[P_CBG_ONE_CB]);
+  c_cbg_m1_zero : cover property (@(posedge clk) hit_now[P_CBG_M1_ZERO]);
+  c_cbg_m1_above_zero : cover property (@(posedge clk) hit_now[P_CBG_M1_ABOVE_ZERO]);
+  c_cbg_n2 : cover property (@(posedge clk) hit_now[P_CBG_N2]);
+  c_cbg_n4 : cover property (@(posedge clk) hit_now[P_CBG_N4]);
+  c_cbg_n6 : cover property (@(posedge clk) hit_now[P_CBG_N6]);
+  c_cbg_n8 : cover property (@(posedge clk) hit_now[P_CBG_N8]);
+  c_cbg_ctx_read_slverr : cover property (@(posedge clk) hit_now[P_CBG_CTX_READ_SLVERR]);
+  c_cbg_ctx_mismatch : cover property (@(posedge clk) hit_now[P_CBG_CTX_MISMATCH]);
+  c_cbg_ctx_write_slverr : cover property (@(posedge clk) hit_now[P_CBG_CTX_WRITE_SLVERR]);
+  c_cbg_data_slverr : cover property (@(posedge clk) hit_now[P_CBG_DATA_SLVERR]);
+  c_cbg_desc_err13 : cover property (@(posedge clk) hit_now[P_CBG_DESC_ERR13]);
+  c_cbg_desc_err14 : cover property (@(posedge clk) hit_now[P_CBG_DESC_ERR14]);
+  c_cbg_desc_err15 : cover property (@(posedge clk) hit_now[P_CBG_DESC_ERR15]);
+  c_cbg_desc_err16 : cover property (@(posedge clk) hit_now[P_CBG_DESC_ERR16]);
 
   // REPORT
   final begin

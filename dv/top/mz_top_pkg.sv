@@ -239,6 +239,7 @@ package mz_top_pkg;
     region_t write_regions[$];
     region_t read_regions[$];
     region_t kept_regions[$];  // bytes a live job must not write, whatever the buffers around them
+    longint unsigned line_last_write[longint unsigned];  // cycle of the last write beat of each line
     injection_t injections[$];
 
     int rd_lat_min = 8;
@@ -536,6 +537,7 @@ package mz_top_pkg;
         harq_line_writes[line] = harq_line_writes.exists(line) ? harq_line_writes[line] + 1 : 1;
         harq_line_cycle[line] = cycle;
       end
+      if (strobe != 0) line_last_write[line] = cycle;
       if (item.error) refused_lines[line] = 1;
       else begin
         data = lines.exists(line) ? lines[line] : '0;
@@ -1329,9 +1331,17 @@ package mz_top_pkg;
 
     // The context beat in memory when the record is seen. A refused first write must have been
     // rewritten, so injections are not skipped here.
-    function void check_context(mz_job job, bit aborted);
+    function void check_context(mz_job job, bit aborted, longint unsigned record_addr);
       int mismatches = 0;
+      longint unsigned ctx_line = job.ctx_addr() >> 6;
+      longint unsigned record_line = record_addr >> 6;
       if (job.op() != 0 || !job.cbg_en() || job.exp_desc_err != 0) return;
+      // Both go out on the queue's write ID, so a context beat ahead of the record's beat also
+      // has its response first
+      check(ddr.line_last_write.exists(ctx_line) && ddr.line_last_write.exists(record_line) &&
+            ddr.line_last_write[ctx_line] < ddr.line_last_write[record_line], $sformatf(
+            "%s: context at %h not written ahead of the record at %h", job.name, job.ctx_addr(),
+            record_addr));
       for (int i = 0; i < 64; i++) begin
         byte seen = ddr.read_byte(job.ctx_addr() + i);
         byte expected_byte = aborted ? job.exp_ctx_abort[i] : job.exp_ctx[i];
@@ -1572,7 +1582,8 @@ package mz_top_pkg;
         default: fail($sformatf("%s record seen, but its write should have failed", job.describe()));
       endcase
       if (as_abort) aborted_seen[q] = 1;
-      if (job.op() == 0 && job.cbg_en() && (as_model || as_abort)) check_context(job, as_abort);
+      if (job.op() == 0 && job.cbg_en() && (as_model || as_abort))
+        check_context(job, as_abort, cq_base[q] + 64 * cq_head[q]);
       if (job.op() == 0 && job.cbg_en()) ddr.release_kept(job.name);
       if (job.op() == 0 && job.exp_desc_err == 0 && job.soft_en() && (as_model || as_abort))
         check_soft(job, as_model);

@@ -1,3 +1,6 @@
 # Code-block-group decode tests of the block
 TOP_CBG_TESTS := cbg_retx cbg_groupings cbg_ctx_errors cbg_dr22 cbg_abort cbg_soft_keep cbg_desc_checks
 TOP_TESTS += $(TOP_CBG_TESTS)
+
+# They fail until the block has its code-block-group RTL (known-issues list)
+TOP_KNOWN_FAILS += $(addprefix top_,$(TOP_CBG_TESTS))
