@@ -49,6 +49,21 @@ def draw_case(rng, name):
     return case
 
 
+def draw_cbg(rng):
+    """A CBG transport block: a first transmission of every group with some weak blocks, then one
+    retransmission of the groups that hold them, with combining or as a whole block."""
+    c = int(rng.integers(1, 11))
+    n = int(rng.choice((2, 4, 6, 8)))
+    groups = mz_vectors.cbg_groups(c, n)
+    every = (1 << len(groups)) - 1
+    weak = sorted(int(r) for r in rng.choice(c, int(rng.integers(0, min(c, 3) + 1)), replace=False))
+    tx = [{"CBGTI": every, "weak": weak}]
+    failed = sum(1 << m for m, blocks in enumerate(groups) if set(blocks) & set(weak))
+    if failed:
+        tx.append({"CBGTI": every if rng.integers(0, 4) == 0 else failed, "NEW_DATA": 0, "rv": 0})
+    return {"C": c, "N": n, "tx": tx}
+
+
 def write_mix(out, seed, count):
     """The jobs of a random mix of this seed in OUT/mix_seedSEED, listed in mix.txt as NAME
     TRANSMISSIONS followed by the case line."""
@@ -56,8 +71,18 @@ def write_mix(out, seed, count):
     folder = os.path.join(out, f"mix_seed{seed}")
     os.makedirs(folder, exist_ok=True)
     lines = []
+    # CBG transport blocks take the place of some jobs, drawn apart so that the other jobs stay
+    cbg_rng = np.random.default_rng([seed, 0x636267])
     for n in range(count):
         case = draw_case(rng, f"mix_seed{seed}/job{n:02d}")
+        if cbg_rng.integers(0, 4) == 0:
+            spec = draw_cbg(cbg_rng)
+            name = f"mix_seed{seed}/cbg{n:02d}"
+            job = mz_vectors.write_cbg_job(os.path.join(out, name), spec, int(cbg_rng.integers(1, 1 << 30)))
+            lines.append(f"{name} {len(job['tx'])} C={spec['C']} N={spec['N']} "
+                         f"CBGTI={','.join(str(tx['CBGTI']) for tx in spec['tx'])}")
+            print(lines[-1])
+            continue
         job = mz_vectors.write_job(os.path.join(out, case["name"]), case, case["seed"])
         fields = " ".join(f"{key}={','.join(map(str, value)) if isinstance(value, list) else value}"
                           for key, value in case.items() if key != "name")

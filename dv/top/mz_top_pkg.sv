@@ -465,6 +465,14 @@ package mz_top_pkg;
             "read id %0d addr %h of %0d beats outside every buffer", item.id, item.addr,
             item.len));
       item.error = take_injection(item.addr, item.addr + 64 * item.len, 0);
+      for (int k = kept_regions.size() - 1; k >= 0; k--) begin
+        if (item.addr < kept_regions[k].hi && item.addr + 64 * item.len > kept_regions[k].lo) begin
+          fail($sformatf("read id %0d addr %h of %0d beats touches bytes %h to %h that %s must leave alone",
+                         item.id, item.addr, item.len, kept_regions[k].lo, kept_regions[k].hi - 1,
+                         kept_regions[k].name));
+          kept_regions.delete(k);
+        end
+      end
       rq[item.id].push_back(item);
       if (first_ar_cycle[item.id] == 0) first_ar_cycle[item.id] = cycle;
       reads_out++;
@@ -1281,7 +1289,7 @@ package mz_top_pkg;
       int payload_bytes;
       if (!job.cbg_en() || job.op() != 0) return;
       if (job.exp_desc_err != 0) begin
-        ddr.keep(job.ctx_addr(), 64, {job.name, " (descriptor error) context"});
+        ddr.keep(job.ctx_addr(), 64, job.name);
         return;
       end
       ddr.allow_write(job.ctx_addr(), 64, {job.name, " context"});

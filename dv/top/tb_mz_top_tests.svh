@@ -589,13 +589,19 @@ task automatic test_random_mix();
   int rounds = 16;
   void'($value$plusargs("ROUNDS=%d", rounds));
   add_drawn_jobs(names, transmissions);
+  cbg_mix_names(names, transmissions);
   for (int q = 0; q < 4; q++) setup_queue(q, 8, 4);
   for (int n = 0; n < rounds; n++) begin
     int pick = $urandom_range(names.size() - 1, 0);
     int q = $urandom_range(3, 0);
-    mz_job first = load(names[pick], 0);
+    mz_job first;
     note($sformatf("mix round %0d: %s, %0d transmissions on queue %0d", n, names[pick],
                    transmissions[pick], q));
+    if (cbg_mix_name(names[pick])) begin
+      cbg_mix_start(names[pick], transmissions[pick], q);
+      continue;
+    end
+    first = load(names[pick], 0);
     place(first, q);
     soft_draw(first, 0);
     run_job(first);
@@ -608,6 +614,7 @@ task automatic test_random_mix();
     end
     if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(3000, 0));
   end
+  cbg_mix_wait();
   wait_all();
   soft_require_mix();
 endtask

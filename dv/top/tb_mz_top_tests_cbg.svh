@@ -91,6 +91,52 @@ task automatic cbg_pair(string case_name, int q, int first_status, int first_ack
   cbg_check_sent(retx);
 endtask
 
+// RANDOM MIX
+// A CBG transport block posts each transmission after the record of the one before it, as
+// software must, so it runs in a thread of its own while the mix goes on
+
+int cbg_rounds_open;
+
+function automatic bit cbg_mix_name(string name);
+  for (int i = 0; i + 3 <= name.len(); i++) if (name.substr(i, i + 2) == "cbg") return 1;
+  return 0;
+endfunction
+
+function automatic void cbg_mix_names(ref string names[$], ref int transmissions[$]);
+  names.push_back("cbg_c10_n4");
+  transmissions.push_back(2);
+  names.push_back("cbg_c7_n6");
+  transmissions.push_back(2);
+endfunction
+
+task automatic cbg_mix_round(string name, int count, int q);
+  mz_job first = cbg_load(name, 0);
+  cbg_rounds_open++;
+  place(first, q);
+  soft_draw(first, 0);
+  run_job(first);
+  wait_done(first);
+  for (int t = 1; t < count; t++) begin
+    mz_job job = cbg_load(name, t);
+    cbg_follow(job, first, q);
+    soft_draw(job, t);
+    run_job(job);
+    wait_done(job);
+  end
+  cbg_rounds_open--;
+endtask
+
+task automatic cbg_mix_start(string name, int count, int q);
+  fork
+    cbg_mix_round(name, count, q);
+  join_none
+  wait_cycles(1);
+endtask
+
+task automatic cbg_mix_wait();
+  while (cbg_rounds_open != 0) @(posedge clk);
+endtask
+
 // TESTS
 
 // First transmission with groups 0 and 2 failing, then those two groups combined

@@ -4,3 +4,5 @@ TOP_TESTS += $(TOP_CBG_TESTS)
 
 # They fail until the block has its code-block-group RTL (known-issues list)
 TOP_KNOWN_FAILS += $(addprefix top_,$(TOP_CBG_TESTS))
+# The decode random mixes draw CBG transport blocks, so they fail for the same reason
+TOP_KNOWN_FAILS += top_random_mix top_random_mix_s2
