@@ -240,6 +240,7 @@ package mz_top_pkg;
     region_t read_regions[$];
     region_t kept_regions[$];  // bytes a live job must not write, whatever the buffers around them
     longint unsigned line_last_write[longint unsigned];  // cycle of the last write beat of each line
+    int line_last_id[longint unsigned];  // and its ID
     injection_t injections[$];
 
     int rd_lat_min = 8;
@@ -545,7 +546,10 @@ package mz_top_pkg;
         harq_line_writes[line] = harq_line_writes.exists(line) ? harq_line_writes[line] + 1 : 1;
         harq_line_cycle[line] = cycle;
       end
-      if (strobe != 0) line_last_write[line] = cycle;
+      if (strobe != 0) begin
+        line_last_write[line] = cycle;
+        line_last_id[line] = item.id;
+      end
       if (item.error) refused_lines[line] = 1;
       else begin
         data = lines.exists(line) ? lines[line] : '0;
@@ -1242,6 +1246,9 @@ package mz_top_pkg;
     // only after the completion of the transmission before it.
     function void cbg_model_inputs(mz_job job);
       if (job.op() != 0) return;
+      // A job that carries every group reads no context, and must write the whole beat over this
+      if (job.groups() > 0 && job.cbgti() == (1 << job.groups()) - 1)
+        for (int i = 0; i < 64; i++) ddr.write_byte(job.ctx_addr() + i, 8'($urandom()));
       for (int w = 0; w < 16; w++) begin
         bit [31:0] word;
         for (int b = 0; b < 4; b++) word[8*b+:8] = ddr.read_byte(job.ctx_addr() + 4 * w + b);
@@ -1350,6 +1357,9 @@ package mz_top_pkg;
             ddr.line_last_write[ctx_line] < ddr.line_last_write[record_line], $sformatf(
             "%s: context at %h not written ahead of the record at %h", job.name, job.ctx_addr(),
             record_addr));
+      check(ddr.line_last_id.exists(ctx_line) && ddr.line_last_id[ctx_line] == job.queue, $sformatf(
+            "%s: context written with ID %0d, not the queue's", job.name,
+            ddr.line_last_id.exists(ctx_line) ? ddr.line_last_id[ctx_line] : -1));
       for (int i = 0; i < 64; i++) begin
         byte seen = ddr.read_byte(job.ctx_addr() + i);
         byte expected_byte = aborted ? job.exp_ctx_abort[i] : job.exp_ctx[i];
