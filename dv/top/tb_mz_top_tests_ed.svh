@@ -110,6 +110,7 @@ task automatic test_ed_queues();
     ed_randomize(job);
     run_job(job);
   end
+  cbg_mix_wait();
   wait_all();
   ed_check_all();
   check(ed_cbs_decided > 0, "no code block decided a bit");
@@ -266,7 +267,12 @@ task automatic test_ed_random_mix();
     int pick = $urandom_range(names.size() - 1, 0);
     int q = $urandom_range(3, 0);
     bit early = $urandom_range(1, 0);
-    mz_job first = load(names[pick], 0);
+    mz_job first;
+    if (cbg_mix_name(names[pick])) begin
+      cbg_mix_start(names[pick], transmissions[pick], q);
+      continue;
+    end
+    first = load(names[pick], 0);
     place(first, q);
     if (early) ed_randomize(first);
     soft_draw(first, 0);
@@ -289,6 +295,7 @@ task automatic test_ed_random_mix();
     soften(job);
     run_job(job);
   end
+  cbg_mix_wait();
   wait_all();
   ed_check_all();
   check(ed_cbs_decided > 0, "no code block decided a bit");

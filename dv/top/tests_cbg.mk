@@ -4,5 +4,6 @@ TOP_TESTS += $(TOP_CBG_TESTS)
 
 # They fail until the block has its code-block-group RTL (known-issues list)
 TOP_KNOWN_FAILS += $(addprefix top_,$(TOP_CBG_TESTS))
-# The decode random mixes draw CBG transport blocks, so they fail for the same reason
-TOP_KNOWN_FAILS += top_random_mix top_random_mix_s2
+# The decode random mixes whose seeds draw CBG transport blocks fail for the same reason
+TOP_KNOWN_FAILS += top_random_mix top_random_mix_s2 top_ed_random_mix_e1 top_ed_random_mix_e4 \
+  top_ed_random_mix_l192 top_ed_random_mix_w6 top_ed_random_mix_w7
