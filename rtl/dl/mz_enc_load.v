@@ -14,6 +14,7 @@ module mz_enc_load #(
     input  wire        mz_enc_cmd_first_i,
     input  wire        mz_enc_cmd_last_i,
     input  wire        mz_enc_cmd_slot_i,
+    input  wire        mz_enc_cmd_nosched_i,
     input  wire        mz_enc_cmd_bg_i,
     input  wire [ 8:0] mz_enc_cmd_zc_i,
     input  wire [15:0] mz_enc_cmd_kp_i,
@@ -33,17 +34,14 @@ module mz_enc_load #(
     input  wire [ 1:0] mz_enc_cmd_crc_bytes_i,
 
     // PREEMPTION AND ABORT
-    // The next count blocks of queues 1 to 7, or of queue 0, are dropped with their beats. A block
-    // of an aborted queue is not begun, and waits for its drop.
+    // The scheduler marks the block at the head of the FIFO when it is not to begin: the loader
+    // drops it with its beats, or gives the job's skip in its place. A block of an aborted queue is
+    // not begun, and waits for its mark.
     input  wire [7:0] mz_jfe_abort_i,
-    input  wire       mz_enc_drop_valid_i,
-    input  wire [2:0] mz_enc_drop_count_i,
-    output wire       mz_enc_drop_busy_o,
-    output wire       mz_enc_load_begin_o,       // a queue 1 to 7 block begins
-    input  wire       mz_enc_drop_zero_valid_i,
-    input  wire [2:0] mz_enc_drop_zero_count_i,
-    output wire       mz_enc_drop_zero_busy_o,
-    output wire       mz_enc_load_begin_zero_o,  // a queue-0 block begins
+    input  wire       mz_enc_head_dead_i,
+    input  wire       mz_enc_head_skip_i,
+    input  wire       mz_enc_hold_i,
+    output wire       mz_enc_load_pop_o,  // a block command was taken: begun, dropped or skip
     input  wire       mz_enc_core_held_i,
 
     // BEATS
@@ -65,7 +63,9 @@ module mz_enc_load #(
     // BLOCKS TO THE CORE
     output wire        mz_enc_meta_valid_o,
     input  wire        mz_enc_meta_ready_i,
-    output wire        mz_enc_meta_skip_o,
+    output wire        mz_enc_meta_skip_o,       // no code word
+    output wire        mz_enc_meta_end_o,        // with skip: the job ends here, not aborted
+    output wire        mz_enc_meta_quiet_o,      // with skip: no header, the read error only
     output wire        mz_enc_meta_bank_o,
     output wire [ 5:0] mz_enc_meta_job_o,
     output wire [ 7:0] mz_enc_meta_cb_o,
@@ -88,11 +88,12 @@ module mz_enc_load #(
     output wire mz_enc_load_idle_o
 );
 
-  localparam integer CMD_W = 225;
+  localparam integer CMD_W = 226;
   localparam integer QUARTER = 128;
 
   // COMMAND FIFO
   wire [CMD_W-1:0] cmd_push = {
+    mz_enc_cmd_nosched_i,
     mz_enc_cmd_crc_bytes_i,
     mz_enc_cmd_crc_start_i,
     mz_enc_cmd_skip_i,
@@ -161,21 +162,22 @@ module mz_enc_load #(
   localparam integer C_SKIP = 220;
   localparam integer C_CRC_START = 221;
   localparam integer C_CRC_BYTES = 223;
+  localparam integer C_NOSCHED = 225;
   localparam [4:0] BG1_KB = 5'd22;
   localparam [4:0] BG2_KB = 5'd10;
 
   wire cmd_skip = cmd[C_SKIP];
   wire cmd_slot = cmd[C_SLOT];
+  wire cmd_nosched = cmd[C_NOSCHED];
   wire [2:0] cmd_queue = cmd[C_JOB+3+:3];
   wire [8:0] cmd_zc = cmd[C_ZC+:9];
   wire [5:0] cmd_start_byte = cmd[C_START_BYTE+:6];
   wire [10:0] cmd_bytes = cmd[C_BYTES+:11];
 
   // DROPPED COMMANDS
-  reg [2:0] drop_left_q;
-  reg [2:0] drop_zero_left_q;
   reg [4:0] drain_left_q;
-  wire cmd_drop = !cmd_skip && (cmd_slot ? (drop_zero_left_q != 3'd0) : (drop_left_q != 3'd0));
+  reg drain_skip_q;  // the skip of a dropped block follows its beats
+  wire cmd_drop = !cmd_skip && mz_enc_head_dead_i;
   wire cmd_aborted = mz_jfe_abort_i[cmd_queue];
   // Only a block with payload bytes has a read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -183,8 +185,12 @@ module mz_enc_load #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [4:0] cmd_beats = (cmd_bytes == 11'd0) ? 5'd0 : cmd_span[10:6];
 
-  assign mz_enc_drop_busy_o = (drop_left_q != 3'd0);
-  assign mz_enc_drop_zero_busy_o = (drop_zero_left_q != 3'd0);
+  // The skip given in place of a dead block: its job, index and first flag, as the scheduler forms
+  // a skip, and every other field zero
+  wire [CMD_W-1:0] skip_cmd = ({CMD_W{1'b0}} | ({{(CMD_W - 1) {1'b0}}, 1'b1} << C_SKIP) |
+      ({{(CMD_W - 1) {1'b0}}, 1'b1} << C_LAST) | ({{(CMD_W - 1) {1'b0}}, cmd[C_FIRST]} << C_FIRST) |
+      ({{(CMD_W - 6) {1'b0}}, cmd[C_JOB+:6]} << C_JOB) |
+      ({{(CMD_W - 8) {1'b0}}, cmd[C_CB+:8]} << C_CB));
 
   // BLOCK STATE
   localparam [2:0] LD_IDLE = 3'd0;
@@ -207,6 +213,7 @@ module mz_enc_load #(
   wire cur_first = cur_q[C_FIRST];
   wire cur_last = cur_q[C_LAST];
   wire cur_slot = cur_q[C_SLOT];
+  wire cur_nosched = cur_q[C_NOSCHED];
   wire cur_bg = cur_q[C_BG];
   wire [8:0] cur_zc = cur_q[C_ZC+:9];
   wire cur_tb_crc24 = cur_q[C_TB_CRC24];
@@ -215,16 +222,16 @@ module mz_enc_load #(
   wire [1:0] cur_crc_bytes = cur_q[C_CRC_BYTES+:2];
   wire [4:0] kb = cur_bg ? BG2_KB : BG1_KB;
 
-  // Nothing is taken in the cycle of a drop, so the count given covers the whole FIFO. A block of
-  // queues 1 to 7 waits while the core holds one that has written no column, so a queue-0 job
-  // finds at most one such block ahead of it that it cannot drop.
-  wire cmd_take = (state_q == LD_IDLE) && cmd_valid && !mz_enc_drop_valid_i &&
-      !mz_enc_drop_zero_valid_i && (cmd_skip || cmd_drop ||
-      (!cmd_aborted && !full_q[bank_q] && (cmd_slot || !mz_enc_core_held_i)));
+  // Nothing is taken in the cycle in which the scheduler marks the blocks of slot 0, so the marks
+  // cover the whole FIFO. A block of queues 1 to 7 waits while the core holds one that has written
+  // no column, so a queue-0 job finds at most one such block ahead of it that it cannot drop. A
+  // block that is not scheduled only passes its bytes into the CRCs: it takes no bank and never
+  // waits for a column.
+  wire cmd_take = (state_q == LD_IDLE) && cmd_valid && !mz_enc_hold_i && (cmd_skip || cmd_drop ||
+      (!cmd_aborted && (cmd_nosched || (!full_q[bank_q] && (cmd_slot || !mz_enc_core_held_i)))));
   wire block_take = cmd_take && !cmd_skip && !cmd_drop;
 
-  assign mz_enc_load_begin_o = block_take && !cmd_slot;
-  assign mz_enc_load_begin_zero_o = block_take && cmd_slot;
+  assign mz_enc_load_pop_o = cmd_take && !cmd_skip;
   wire [1:0] cmd_log2p = ({1'b0, cmd_zc} > 10'd2 * LANES[9:0]) ? 2'd2 :
       ({1'b0, cmd_zc} > LANES[9:0]) ? 2'd1 : 2'd0;
 
@@ -387,13 +394,13 @@ module mz_enc_load #(
       .mz_enc_pack_words_o      (words),
       .mz_enc_pack_free_o       (word_free),
       .mz_enc_pack_wr_valid_o   (word_valid),
-      .mz_enc_pack_wr_ready_i   (mz_enc_load_wr_ready_i),
+      .mz_enc_pack_wr_ready_i   (mz_enc_load_wr_ready_i || cur_nosched),
       .mz_enc_pack_wr_col_o     (mz_enc_load_wr_col_o),
       .mz_enc_pack_wr_pass_o    (mz_enc_load_wr_pass_o),
       .mz_enc_pack_wr_data_o    (mz_enc_load_wr_data_o)
   );
 
-  assign mz_enc_load_wr_valid_o = word_valid;
+  assign mz_enc_load_wr_valid_o = word_valid && !cur_nosched;
   assign mz_enc_load_wr_bank_o  = bank_q;
 
   // BLOCK SEQUENCE
@@ -424,6 +431,11 @@ module mz_enc_load #(
         LD_IDLE: begin
           if (cmd_take && cmd_drop) begin
             state_q <= LD_DRAIN;
+            if (mz_enc_head_skip_i) begin
+              cur_q    <= skip_cmd;
+              rd_err_q <= 1'b0;
+              tb_crc_q <= 24'd0;
+            end
           end else if (cmd_take) begin
             cur_q         <= cmd;
             log2p_q       <= cmd_log2p;
@@ -435,7 +447,8 @@ module mz_enc_load #(
         end
         LD_PAYLOAD: begin
           if (payload_done) begin
-            state_q <= (cur_crc_bytes != 2'd0) ? LD_TB_CRC : cur_cb_crc ? LD_CB_CRC : LD_FILL;
+            state_q <= (cur_crc_bytes != 2'd0) ? LD_TB_CRC : cur_nosched ? LD_META :
+                cur_cb_crc ? LD_CB_CRC : LD_FILL;
           end
         end
         LD_TB_CRC: begin
@@ -443,7 +456,7 @@ module mz_enc_load #(
             if (cur_last) begin
               tb_crc_q <= cur_tb_crc24 ? tb_crc : {8'd0, tb_crc[15:0]};
             end
-            state_q <= cur_cb_crc ? LD_CB_CRC : LD_FILL;
+            state_q <= cur_nosched ? LD_META : cur_cb_crc ? LD_CB_CRC : LD_FILL;
           end
         end
         LD_CB_CRC: begin
@@ -453,7 +466,7 @@ module mz_enc_load #(
         end
         LD_DRAIN: begin
           if (drain_left_q == 5'd0) begin
-            state_q <= LD_IDLE;
+            state_q <= drain_skip_q ? LD_META : LD_IDLE;
           end
         end
         LD_FILL: begin
@@ -464,7 +477,7 @@ module mz_enc_load #(
         default: begin
           if (meta_fire) begin
             state_q <= LD_IDLE;
-            if (!cur_skip) begin
+            if (!cur_skip && !cur_nosched) begin
               full_q[bank_q] <= 1'b1;
               bank_q         <= !bank_q;
             end
@@ -476,22 +489,12 @@ module mz_enc_load #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_left_q      <= 3'd0;
-      drop_zero_left_q <= 3'd0;
-      drain_left_q     <= 5'd0;
+      drain_left_q <= 5'd0;
+      drain_skip_q <= 1'b0;
     end else begin
-      if (mz_enc_drop_valid_i) begin
-        drop_left_q <= mz_enc_drop_count_i;
-      end else if (cmd_take && cmd_drop && !cmd_slot) begin
-        drop_left_q <= drop_left_q - 3'd1;
-      end
-      if (mz_enc_drop_zero_valid_i) begin
-        drop_zero_left_q <= mz_enc_drop_zero_count_i;
-      end else if (cmd_take && cmd_drop && cmd_slot) begin
-        drop_zero_left_q <= drop_zero_left_q - 3'd1;
-      end
       if (cmd_take && cmd_drop) begin
         drain_left_q <= cmd_beats;
+        drain_skip_q <= mz_enc_head_skip_i;
       end else if (beat_pop && (state_q == LD_DRAIN)) begin
         drain_left_q <= drain_left_q - 5'd1;
       end
@@ -500,7 +503,9 @@ module mz_enc_load #(
 
   // BLOCKS TO THE CORE
   assign mz_enc_meta_valid_o      = (state_q == LD_META) && !word_valid;
-  assign mz_enc_meta_skip_o       = cur_skip;
+  assign mz_enc_meta_skip_o       = cur_skip || cur_nosched;
+  assign mz_enc_meta_end_o        = cur_nosched && cur_last;
+  assign mz_enc_meta_quiet_o      = cur_nosched && !cur_last;
   assign mz_enc_meta_bank_o       = bank_q;
   assign mz_enc_meta_job_o        = cur_q[C_JOB+:6];
   assign mz_enc_meta_cb_o         = cur_q[C_CB+:8];
