@@ -180,6 +180,10 @@ task automatic test_cbg_ctx_errors();
   cbg_expect(retx, MZ_ST_DECODE_FAIL, 8'b01);
   check(ddr.injection_hits("context read") == 1, "context read error never hit");
   check(retx.seen_cpl[MZ_C_CBG_CTX_ERR], "CBG_CTX_ERR not set after a context read error");
+  host.read32(MZ_R_CNT_AXI_ERR, data);
+  check(data == 1, $sformatf("CNT_AXI_ERR %0d after one failed context read", data));
+  host.read32(MZ_R_ERR, data);
+  check(data[11:0] == 0, $sformatf("ERR %h after a context read error, which sets no bit", data));
 
   // header of another transport block size
   first = cbg_load("cbg_ctx", 0);
@@ -250,7 +254,8 @@ task automatic test_cbg_dr22();
 endtask
 
 // Abort of queue 1 while a CBG retransmission is in the middle of its blocks, then the same groups
-// again with NEW_DATA, because the aborted blocks' HARQ areas are undefined
+// again with NEW_DATA, because the aborted blocks' HARQ areas are undefined. Blocks 6 and 7 have
+// not arrived at the abort, so the job cannot have completed and must write the aborted context.
 task automatic test_cbg_abort();
   mz_job first;
   mz_job retx;
