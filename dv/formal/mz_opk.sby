@@ -7,7 +7,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_verilog -formal -I. mz_crc.v mz_fifo.v mz_opk_wbt.v mz_opk_pack.v mz_opk.v
+read_verilog -formal -I. mz_crc.v mz_fifo.v mz_opk_wbt.v mz_opk_pack.v mz_opk_ctx.v mz_opk.v
 read_verilog -sv -formal mz_opk_formal.sv
 hierarchy -top mz_opk_formal
 proc
@@ -17,6 +17,8 @@ connect -set probe_record_rewrite u_dut.record_rewrite_q
 connect -set probe_record_rewritten u_dut.record_rewritten_q
 connect -set probe_write_state u_dut.write_state_q
 connect -set probe_write_next u_dut.write_next_q
+connect -set probe_follow u_dut.follow_q
+connect -set probe_follow_queue u_dut.follow_queue_q
 prep -top mz_opk_formal
 setundef -anyseq
 
@@ -26,5 +28,6 @@ rtl/common/mz_crc.v
 rtl/common/mz_fifo.v
 rtl/ul/mz_opk_wbt.v
 rtl/ul/mz_opk_pack.v
+rtl/ul/mz_opk_ctx.v
 rtl/ul/mz_opk.v
 dv/formal/mz_opk_formal.sv
