@@ -347,7 +347,8 @@ task automatic test_cbg_soft_keep();
   cbg_check_seen(long_job);
 endtask
 
-// Checks 13 to 16 alone and together with check 6, each job's packets drained (DR24)
+// Checks 13 to 16 alone and together with check 6, each job's packets drained (DR24). The
+// packets go out before the next job's, whose completion shows that they were taken.
 task automatic test_cbg_desc_checks();
   string fields[$];
   int values[$];
@@ -398,6 +399,12 @@ task automatic test_cbg_desc_checks();
     check(bad.packets_sent == (counts[n] == 3 ? 3 : 4), $sformatf("%s %0d: %0d packets taken", fields[n],
           values[n], bad.packets_sent));
     wait_cycles(20);
+    // A count of 0xFFFF never runs out, so software clears that entry once the packets are gone
+    if (counts[n] == 'hFFFF) begin
+      find_drain(bad.tag(), counts[n], index);
+      check(index >= 0, $sformatf("%s %0d: drain entry of count FFFF gone by itself", fields[n], values[n]));
+      clear_drain_tag(bad.tag());
+    end
     expect_reg(MZ_R_DRAIN, 32'hFF, 0, $sformatf("drain entry after %s %0d", fields[n], values[n]));
   end
 endtask
