@@ -494,12 +494,15 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
 
 Bits not listed are reserved and must be zero. The block does not check them.
 
-The block checks a descriptor before it touches any data. The checks are
-evaluated in the order 1 to 5, 13 to 16, then 6 to 12, and the first failing
-check gives the error code. The job then completes with status
-``DESC_ERR``. Let N = 66 ``ZC`` for BG1 and 50 ``ZC`` for BG2, L = 24 when
-``C`` > 1 and 0 otherwise, and L_TB = 24 when ``TBS`` > 3824 and 16
-otherwise.
+The block checks a descriptor before it touches any data. The first failing
+check in the order of the table gives the error code, and the job completes
+with status ``DESC_ERR``. Codes 13 to 16 apply only with ``CBG_EN`` set and
+are placed between codes 5 and 6, so that check 6 sees a valid group mask.
+Let N = 66 ``ZC`` for BG1 and 50 ``ZC`` for BG2, L = 24 when ``C`` > 1 and 0
+otherwise, and L_TB = 24 when ``TBS`` > 3824 and 16 otherwise. With
+``CBG_EN``, M = min(``CBG_MAX``, ``C``) is the number of code-block groups and
+C' the number of code blocks in the groups that ``CBGTI`` carries. Without
+``CBG_EN``, C' = ``C``.
 
 .. list-table::
    :header-rows: 1
@@ -517,10 +520,17 @@ otherwise.
    * - 5
      - ``C`` >= 1, ``TBS`` > 0 and a multiple of 8, ``KP`` - L a multiple
        of 8, and ``C`` (``KP`` - L) = ``TBS`` + L_TB
+   * - 13
+     - ``CBG_MAX`` is 2, 4, 6 or 8
+   * - 14
+     - ``CBGTI`` is not zero
+   * - 15
+     - ``CBGTI`` has no bit set at M or above
+   * - 16
+     - ``EA_COUNT`` <= C'
    * - 6
      - ``EA`` and ``EB`` are at least ``QM``, at most 32,768 and multiples
-       of ``QM``, and ``EA_COUNT`` <= C', the number of scheduled code
-       blocks (``C`` without ``CBG_EN``)
+       of ``QM``, and ``EA_COUNT`` <= C'
    * - 7
      - ``QM`` is 1, 2, 4, 6 or 8
    * - 8
@@ -536,18 +546,6 @@ otherwise.
        is set
    * - 12
      - decode only: ``HARQ_KEEP`` is set only with ``HARQ_EN``
-   * - 13
-     - with ``CBG_EN``: ``CBG_MAX`` is 2, 4, 6 or 8
-   * - 14
-     - with ``CBG_EN``: ``CBGTI`` is not zero
-   * - 15
-     - with ``CBG_EN``: no bit of ``CBGTI`` at M or above
-   * - 16
-     - with ``CBG_EN``: ``EA_COUNT`` <= C'
-
-Codes 13 to 16 are checked right after code 5, so that a job with a bad group
-field fails on it and not on check 6, whose count of code blocks depends on
-``CBGTI``.
 
 Completion record
 -----------------
@@ -779,9 +777,9 @@ Drain table
 
 An uplink job that completes before all its packets have arrived (descriptor
 error, abort, stop) leaves a drain entry with its tag and the
-count of packets still due, out of C'. A job whose ``C`` or group fields were
-not checked or failed their check (descriptor error codes 2 to 5 and 13 to 16)
-leaves the count 0xFFFF, which never decrements. A descriptor refused with code 1 is not a
+count of packets still due, out of C'. A job whose C' was not checked or
+failed its check (descriptor error codes 2 to 5 and 13 to 16) leaves the count
+0xFFFF, which never decrements. A descriptor refused with code 1 is not a
 decode job and leaves no entry, so packets sent with its tag are held until
 software discards them. A packet whose tag
 matches an entry is accepted and dropped, and the count decrements at its

@@ -94,6 +94,11 @@ module mz_ldpc_top #(
   wire [                  5:0] mz_jfe_job_id;
   wire [                  7:0] mz_jfe_job_err;
   wire [                511:0] mz_jfe_job_desc;
+  wire [                  7:0] mz_jfe_job_sched;
+  wire                         mz_jfe_ctx_valid;
+  wire [                  5:0] mz_jfe_ctx_job;
+  wire                         mz_jfe_ctx_err;
+  wire [        MZ_X_USED-1:0] mz_jfe_ctx_rec;
   wire [                  7:0] mz_jfe_abort;
   wire                         mz_jfe_stop;
   wire                         mz_jfe_discard;
@@ -105,6 +110,7 @@ module mz_ldpc_top #(
   wire [                  2:0] mz_jfe_cpl_queue;
   wire [                  5:0] mz_jfe_cpl_job;
   wire [                511:0] mz_jfe_cpl_rec;
+  wire [          MZ_XW_W-1:0] mz_jfe_cpl_ctx;
 
   // DISPATCHER OUTPUTS
   wire                         mz_dsp_held;
@@ -156,9 +162,7 @@ module mz_ldpc_top #(
   wire                         mz_tbm_done_valid;
   wire [                  5:0] mz_tbm_done_job;
   wire [                511:0] mz_tbm_done_rec;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [         MZ_XW_W-1:0] mz_tbm_done_ctx;  // for JFE once it keeps the context
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          MZ_XW_W-1:0] mz_tbm_done_ctx;
   wire                         mz_tbm_idle;
 
   // RATE RECOVERY OUTPUTS
@@ -408,6 +412,7 @@ module mz_ldpc_top #(
       .mz_jfe_job_id_o        (mz_jfe_job_id),
       .mz_jfe_job_err_o       (mz_jfe_job_err),
       .mz_jfe_job_desc_o      (mz_jfe_job_desc),
+      .mz_jfe_job_sched_o     (mz_jfe_job_sched),
       .mz_jfe_abort_o         (mz_jfe_abort),
       .mz_jfe_stop_o          (mz_jfe_stop),
       .mz_jfe_discard_o       (mz_jfe_discard),
@@ -417,6 +422,11 @@ module mz_ldpc_top #(
       .mz_jfe_done_ready_o    (mz_jfe_done_ready),
       .mz_jfe_done_job_i      (mz_tbm_done_job),
       .mz_jfe_done_rec_i      (mz_tbm_done_rec),
+      .mz_jfe_done_ctx_i      (mz_tbm_done_ctx),
+      .mz_jfe_ctx_valid_o     (mz_jfe_ctx_valid),
+      .mz_jfe_ctx_job_o       (mz_jfe_ctx_job),
+      .mz_jfe_ctx_err_o       (mz_jfe_ctx_err),
+      .mz_jfe_ctx_rec_o       (mz_jfe_ctx_rec),
       .mz_jfe_enc_done_valid_i(mz_rmt_done_valid),
       .mz_jfe_enc_done_ready_o(mz_jfe_enc_done_ready),
       .mz_jfe_enc_done_job_i  (mz_rmt_done_job),
@@ -427,6 +437,7 @@ module mz_ldpc_top #(
       .mz_jfe_cpl_queue_o     (mz_jfe_cpl_queue),
       .mz_jfe_cpl_job_o       (mz_jfe_cpl_job),
       .mz_jfe_cpl_rec_o       (mz_jfe_cpl_rec),
+      .mz_jfe_cpl_ctx_o       (mz_jfe_cpl_ctx),
       .mz_jfe_cpl_done_valid_i(mz_opk_cpl_done_valid),
       .mz_jfe_cpl_done_queue_i(mz_opk_cpl_done_queue),
       .mz_jfe_cpl_done_err_i  (mz_opk_cpl_done_err),
@@ -474,6 +485,7 @@ module mz_ldpc_top #(
       .mz_dsp_job_id_i            (mz_jfe_job_id),
       .mz_dsp_job_err_i           (mz_jfe_job_err),
       .mz_dsp_job_desc_i          (mz_jfe_job_desc),
+      .mz_dsp_job_sched_i         (mz_jfe_job_sched),
       .mz_dsp_abort_i             (mz_jfe_abort),
       .mz_dsp_stop_i              (mz_jfe_stop),
       .mz_dsp_discard_i           (mz_jfe_discard),
@@ -535,15 +547,6 @@ module mz_ldpc_top #(
       .mz_dsp_eng_cb_o            (mz_dsp_eng_cb),
       .mz_dsp_eng_prm_o           (mz_dsp_eng_prm)
   );
-
-  // CBG STAND-INS FOR JFE
-  // Until JFE drives these, every job is taken as one without CBG_EN: all C blocks are scheduled
-  // and no context is read. The five wires are replaced by JFE's outputs of the same names.
-  wire [                  7:0] mz_jfe_job_sched = mz_jfe_job_desc[MZ_D_C+:8];
-  wire                         mz_jfe_ctx_valid = 1'b0;
-  wire [                  5:0] mz_jfe_ctx_job = 6'd0;
-  wire                         mz_jfe_ctx_err = 1'b0;
-  wire [       MZ_X_USED-1:0] mz_jfe_ctx_rec = {MZ_X_USED{1'b0}};
 
   // TRANSPORT-BLOCK MANAGER
   mz_tbm #(
@@ -842,7 +845,7 @@ module mz_ldpc_top #(
       .mz_opk_cpl_queue_i      (mz_jfe_cpl_queue),
       .mz_opk_cpl_job_i        (mz_jfe_cpl_job),
       .mz_opk_cpl_rec_i        (mz_jfe_cpl_rec),
-      .mz_opk_cpl_ctx_i        ({MZ_XW_W{1'b0}}),  // mz_jfe_cpl_ctx once the job front end drives it
+      .mz_opk_cpl_ctx_i        (mz_jfe_cpl_ctx),
       .mz_opk_cpl_done_valid_o (mz_opk_cpl_done_valid),
       .mz_opk_cpl_done_queue_o (mz_opk_cpl_done_queue),
       .mz_opk_cpl_done_err_o   (mz_opk_cpl_done_err),
