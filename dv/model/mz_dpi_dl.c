@@ -95,6 +95,17 @@ int mz_dpi_enc_cpl_word(int w)
     return (int)word;
 }
 
+int mz_dpi_enc_scheduled(void) { return enc_ran ? enc_job.scheduled : MZ_ERR_STATE; }
+
+int mz_dpi_enc_block_first_bit(int r)
+{
+    if (!enc_ran)
+        return MZ_ERR_STATE;
+    return (r < 0 || r > 255) ? MZ_ERR_ARG : (int)enc_job.block_first_bit[r];
+}
+
+int mz_dpi_cbg_group(int c, int n, int r) { return mz_cbg_group(c, n, r); }
+
 int mz_dpi_segment(int tbs, int bg, int field)
 {
     mz_seg seg;

@@ -184,6 +184,58 @@ static void completion_head(mz_enc_job *job, int status)
     mz_completion_head(job->cpl, &job->desc, job->sq_index, job->queue, job->desc_err, status);
 }
 
+/* CODE-BLOCK GROUPS */
+
+static int desc_field(const uint8_t *bytes, int lsb, int width)
+{
+    int value = 0;
+    for (int b = 0; b < width; b++)
+        value |= ((bytes[(lsb + b) / 8] >> ((lsb + b) % 8)) & 1) << b;
+    return value;
+}
+
+int mz_cbg_group(int c, int n, int r)
+{
+    int m = imin(n, c);
+    int k1, k2, m1;
+    if (c < 1 || n < 1 || r < 0 || r >= c)
+        return MZ_ERR_ARG;
+    k1 = (c + m - 1) / m;
+    k2 = c / m;
+    m1 = c % m;
+    if (r < m1 * k1)
+        return r / k1;
+    return m1 + (r - m1 * k1) / k2;
+}
+
+static int scheduled_blocks(const mz_desc *d, int cbg_en, int cbg_max, int cbgti, uint8_t *scheduled)
+{
+    int count = 0;
+    for (int r = 0; r < d->c; r++) {
+        scheduled[r] = !cbg_en || ((cbgti >> mz_cbg_group(d->c, cbg_max, r)) & 1);
+        count += scheduled[r];
+    }
+    return count;
+}
+
+int mz_cbg_check(const mz_desc *d, int cbg_en, int cbg_max, int cbgti)
+{
+    uint8_t scheduled[256];
+    if (!cbg_en)
+        return 0;
+    if (cbg_max != 2 && cbg_max != 4 && cbg_max != 6 && cbg_max != 8)
+        return 13;
+    if (!cbgti)
+        return 14;
+    if (cbgti >> imin(cbg_max, d->c))
+        return 15;
+    if (d->ea_count > scheduled_blocks(d, cbg_en, cbg_max, cbgti, scheduled))
+        return 16;
+    return 0;
+}
+
+/* ENCODE JOB RUN */
+
 int mz_enc_job_run(mz_enc_job *job)
 {
     static uint8_t msg[MZ_MAX_BITS];
@@ -193,7 +245,7 @@ int mz_enc_job_run(mz_enc_job *job)
     const mz_desc *d = &job->desc;
     uint8_t *bits;
     long offset = 0;
-    int status, last = 0;
+    int status, last = 0, j = 0;
 
     free(job->out);
     job->out = NULL;
@@ -202,16 +254,30 @@ int mz_enc_job_run(mz_enc_job *job)
     job->g = 0;
     job->tb_crc = 0;
     job->cover_cols = 0;
+    job->scheduled = 0;
+    memset(job->block_scheduled, 0, sizeof job->block_scheduled);
+    for (int r = 0; r < 256; r++)
+        job->block_first_bit[r] = -1;
     if (!mz_bg_loaded() && mz_bg_load(NULL))
         return MZ_ERR_TABLE;
 
     /* descriptor; TAG (check 9) and the iteration fields (check 11) are decode only */
     mz_desc_parse(job->desc_bytes, &job->desc);
+    job->cbg_en = desc_field(job->desc_bytes, 298, 1);
+    job->cbg_max = desc_field(job->desc_bytes, 300, 4);
+    job->cbgti = desc_field(job->desc_bytes, 488, 8);
     if (d->op != 1)
         return MZ_ERR_ARG;
     job->desc_err = mz_desc_check(d, &job->params, 0);
     if (job->desc_err == 11)
         job->desc_err = 0;
+
+    /* codes 13 to 16 sit between 5 and 6 */
+    if (job->desc_err == 0 || (job->desc_err >= 6 && job->desc_err <= 12)) {
+        int cbg_err = mz_cbg_check(d, job->cbg_en, job->cbg_max, job->cbgti);
+        if (cbg_err)
+            job->desc_err = cbg_err;
+    }
     if (job->desc_err) {
         completion_head(job, MZ_ST_DESC_ERR);
         return MZ_ST_DESC_ERR;
@@ -221,19 +287,23 @@ int mz_enc_job_run(mz_enc_job *job)
         return MZ_ERR_MEMORY;
 
     job->c = d->c;
-    for (int r = 0; r < d->c; r++)
-        job->g += r < d->ea_count ? d->ea : d->eb;
+    job->scheduled = scheduled_blocks(d, job->cbg_en, job->cbg_max, job->cbgti, job->block_scheduled);
+    for (int i = 0; i < job->scheduled; i++)
+        job->g += i < d->ea_count ? d->ea : d->eb;
     job->out_len = (int)((job->g + 7) / 8);
-    job->out = calloc((size_t)job->out_len, 1);
+    job->out = calloc((size_t)imax(job->out_len, 1), 1);
     bits = tb_with_crc(d, job->tb, &job->tb_crc);
     if (!job->out || !bits) {
         free(bits);
         return MZ_ERR_MEMORY;
     }
 
+    /* every block is formed for its CRC; the j-th scheduled one is rate matched with E of j */
     for (int r = 0; r < d->c; r++) {
         mz_rm_cfg rm;
         block_message(d, bits, r, msg);
+        if (!job->block_scheduled[r])
+            continue;
         status = mz_ldpc_encode(d->bg, d->zc, msg, cw);
         if (status) {
             free(bits);
@@ -244,7 +314,7 @@ int mz_enc_job_run(mz_enc_job *job)
         rm.kp = d->kp;
         rm.k = d->k;
         rm.ncb = d->ncb;
-        rm.e = r < d->ea_count ? d->ea : d->eb;
+        rm.e = j < d->ea_count ? d->ea : d->eb;
         rm.qm = d->qm;
         rm.rv = d->rv;
         status = mz_rate_match(&rm, cw, f);
@@ -254,12 +324,14 @@ int mz_enc_job_run(mz_enc_job *job)
             free(bits);
             return status;
         }
+        job->block_first_bit[r] = offset;
         for (int t = 0; t < rm.e; t++) {
-            long j = offset + t;
-            job->out[j / 8] |= (uint8_t)(f[t] << (j % 8));
+            long bit_index = offset + t;
+            job->out[bit_index / 8] |= (uint8_t)(f[t] << (bit_index % 8));
             last = imax(last, positions[t]);
         }
         offset += rm.e;
+        j++;
     }
     free(bits);
     job->cover_cols = imin((last + 2 * d->zc) / d->zc + 1, mz_bg_cols(d->bg));
@@ -267,7 +339,7 @@ int mz_enc_job_run(mz_enc_job *job)
     status = job->data_wr_err ? MZ_ST_WRITE_ERR : job->in_rd_err ? MZ_ST_IN_RD_ERR : MZ_ST_OK;
     completion_head(job, status);
     mz_put_field(job->cpl, 64, 8, d->c);
-    mz_put_field(job->cpl, 72, 8, d->c);
+    mz_put_field(job->cpl, 72, 8, job->scheduled);
     mz_put_field(job->cpl, 92, 1, job->data_wr_err != 0);
     mz_put_field(job->cpl, 93, 1, job->in_rd_err != 0);
     mz_put_field(job->cpl, 96, 24, job->tb_crc);

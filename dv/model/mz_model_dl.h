@@ -69,12 +69,24 @@ typedef struct {
     uint32_t tb_crc;
     int cover_cols;      /* leading code-word columns holding a transmitted bit */
     uint8_t cpl[64];
+    int cbg_en;
+    int cbg_max;         /* N */
+    int cbgti;
+    int scheduled;       /* C', blocks encoded and written */
+    uint8_t block_scheduled[256];
+    long block_first_bit[256]; /* output bit of f_0 of a scheduled block, -1 otherwise */
 } mz_enc_job;
 
 void mz_enc_job_init(mz_enc_job *job);
 void mz_enc_job_free(mz_enc_job *job);
 int mz_enc_job_set_tb(mz_enc_job *job, int offset, int value);
 int mz_enc_job_run(mz_enc_job *job); /* completion STATUS, or a negative error */
+
+/* CODE-BLOCK GROUPS (TS 38.214 section 5.1.7.1)
+ * Group of block r for C blocks and N = CBG_MAX, and the descriptor codes 13 to 16, which
+ * come right after code 5 (0 when every CBG check holds or CBG_EN is clear). */
+int mz_cbg_group(int c, int n, int r);
+int mz_cbg_check(const mz_desc *d, int cbg_en, int cbg_max, int cbgti);
 
 /* Code word r of a checked descriptor over the transport block bytes (cols * Zc bits) */
 int mz_enc_codeword(const mz_desc *d, const uint8_t *tb, int r, uint8_t *cw);
@@ -100,6 +112,9 @@ int mz_channel_llr(const uint8_t *bits, int n, int qm, double snr_db, int amplit
  *  mz_dpi_enc_out_byte(i)             output byte i (0 to 255)
  *  mz_dpi_enc_cover_cols()            COVER_COLS a decode of the output would use
  *  mz_dpi_enc_cpl_word(w)             word w (< 16) of the completion record
+ *  mz_dpi_enc_scheduled()             C', the blocks encoded and written
+ *  mz_dpi_enc_block_first_bit(r)      output bit of f_0 of block r, -1 when it is not scheduled
+ *  mz_dpi_cbg_group(c, n, r)          code-block group of block r
  *
  *  mz_dpi_segment(tbs, bg, field)    segmentation of TBS (bg 0 BG1, 1 BG2): field 0 C, 1 K', 2 K,
  *                                     3 Zc, 4 F; negative when it does not split evenly
@@ -135,6 +150,9 @@ int mz_dpi_enc_out_len(void);
 int mz_dpi_enc_out_byte(int i);
 int mz_dpi_enc_cover_cols(void);
 int mz_dpi_enc_cpl_word(int w);
+int mz_dpi_enc_scheduled(void);
+int mz_dpi_enc_block_first_bit(int r);
+int mz_dpi_cbg_group(int c, int n, int r);
 int mz_dpi_segment(int tbs, int bg, int field);
 int mz_dpi_cw_job_reset(void);
 int mz_dpi_cw_job_desc(int i, int word);

@@ -43,6 +43,22 @@ CASES = [
     ("bg1 e above lbrm ncb", 1, 1000, 6, 9000, (3,), 1200),
 ]
 
+# Code-block group cases: (name, bg, tbs, N, CBGTI, qm, G over the scheduled blocks, rv)
+CBG_FIELDS = {"CBG_EN": (298, 1), "CBG_MAX": (300, 4), "CBGTI": (488, 8)}
+CBG_CASES = [
+    ("c10 n4 middle out", 2, 34376, 4, 0b1101, 2, 8 * 1201 * 2, 0),
+    ("c10 n4 k2 group out", 2, 34376, 4, 0b1011, 4, 4 * 2003, 1),
+    ("c10 n4 last out", 2, 34376, 4, 0b0111, 6, 6 * 1607, 2),
+    ("c10 n4 first only", 2, 34376, 4, 0b0001, 2, 2 * 4001, 3),
+    ("c10 n4 all", 2, 34376, 4, 0b1111, 2, 2 * 9001, 0),
+    ("c8 n4 middle out", 2, 26728, 4, 0b1011, 2, 2 * 6001, 0),
+    ("c8 n4 last out", 2, 26728, 4, 0b0111, 8, 8 * 1501, 1),
+    ("c8 n4 first only", 2, 26728, 4, 0b0001, 1, 5001, 0),
+    ("c8 n6 singles out", 2, 26728, 6, 0b101011, 4, 4 * 3001, 2),
+    ("c3 n8 middle out", 2, 7632, 8, 0b101, 2, 2 * 3001, 3),
+    ("c3 n2 bg1 last out", 1, 16848, 2, 0b01, 2, 2 * 2001, 0),
+]
+
 
 class Mismatch(Exception):
     pass
@@ -203,6 +219,29 @@ def descriptor_fields(bg, tbs, seg, qm, g, rv, ncb):
             "EA_COUNT": ea_count, "EA": ea, "EB": eb, "QM": qm, "RV": rv, "COOKIE": 0xBEEF}
 
 
+def pack_cbg(fields, cbg):
+    """Descriptor bytes with the code-block group fields, which mz_vectors does not place."""
+    word = int.from_bytes(vec.pack_descriptor(fields), "little")
+    for name, value in cbg.items():
+        lsb, width = CBG_FIELDS[name]
+        expect(0 <= value < 1 << width, f"{name} = {value} does not fit {width} bits")
+        word |= value << lsb
+    return word.to_bytes(64, "little")
+
+
+def cbg_groups(c, n):
+    """Blocks of each code-block group (TS 38.214 section 5.1.7.1)."""
+    m = min(n, c)
+    k1, k2, m1 = -(-c // m), c // m, c % m
+    groups = [list(range(g * k1, (g + 1) * k1)) for g in range(m1)]
+    start = m1 * k1
+    for g in range(m1, m):
+        groups.append(list(range(start, start + k2)))
+        start += k2
+    expect(start == c, f"groups of C {c} and N {n} end at {start}")
+    return groups
+
+
 # CHECKS
 
 
@@ -238,6 +277,84 @@ def check_case(model, rng, name, bg, tbs, qm, g, rv, ncb):
         syndrome, differences = model.syndrome(vec.pack_descriptor(fields), pack_bits(tb_bits), r, d_bits, zc)
         expect(syndrome > 0 and differences == 1, f"{name}: a flipped bit of block {r} unseen")
     return seg, encoder, matcher
+
+
+def check_cbg_case(model, rng, name, bg, tbs, n, cbgti, qm, g, rv):
+    """The scheduled blocks alone through py3gpp's rate matching, with G split over C'."""
+    seg = segmentation(tbs, bg)
+    expect(seg is not None, f"{name}: TBS {tbs} does not split evenly")
+    groups = cbg_groups(seg["C"], n)
+    scheduled = [r for m, blocks in enumerate(groups) if cbgti >> m & 1 for r in blocks]
+    ea, eb, ea_count = vec.e_split(g, len(scheduled), qm)
+    tb_bits = rng.integers(0, 2, tbs)
+    fields = dict(descriptor_fields(bg, tbs, seg, qm, g, rv, seg["N"]), EA=ea, EB=eb, EA_COUNT=ea_count)
+    result = model.encode(pack_cbg(fields, {"CBG_EN": 1, "CBG_MAX": n, "CBGTI": cbgti}), pack_bits(tb_bits))
+
+    with_crc = nrCRCEncode(np.asarray(tb_bits, dtype=int), "24A" if seg["L_TB"] == 24 else "16")[:, 0]
+    tb_crc = int("".join(str(int(b)) for b in with_crc[-seg["L_TB"]:]), 2)
+    blocks = nrCodeBlockSegmentLDPC(with_crc, bg)
+    coded, encoder = reference_codewords(blocks, bg, seg["ZC"])
+    f = nrRateMatchLDPC(coded[:, scheduled].astype(float), g, rv, MODULATION[qm], 1).astype(int)
+
+    expect(result["status"] == 0 and result["desc_err"] == 0,
+           f"{name}: status {result['status']} code {result['desc_err']}")
+    expect(result["g"] == g and len(f) == g, f"{name}: G {result['g']}, py3gpp {len(f)}, case {g}")
+    expect(result["out"] == pack_bits(f), f"{name}: output differs from nrRateMatchLDPC of blocks {scheduled}")
+    record = result["record"]
+    expect(field(record, 0, 8) == 0 and field(record, 56, 8) == 0, f"{name}: record head")
+    expect(field(record, 64, 8) == seg["C"] and field(record, 72, 8) == len(scheduled),
+           f"{name}: NUM_CB {field(record, 64, 8)}, CB_PASSED {field(record, 72, 8)}, C' {len(scheduled)}")
+    expect(field(record, 96, 24) == tb_crc, f"{name}: TB_CRC {field(record, 96, 24):x}, py3gpp {tb_crc:x}")
+    expect(field(record, 80, 16) == 0 and field(record, 120, 392) == 0,
+           f"{name}: MAX_ITER, flags, CBG_CTX_ERR, CBG_ACK or later fields not zero")
+    for r in scheduled:
+        expect(model.lib.mz_dpi_enc_block_first_bit(r) == sum(vec.e_of((ea, eb, ea_count), j)
+                                                              for j in range(scheduled.index(r))),
+               f"{name}: first output bit of block {r}")
+    for r in set(range(seg["C"])) - set(scheduled):
+        expect(model.lib.mz_dpi_enc_block_first_bit(r) == -1, f"{name}: block {r} left out yet placed")
+    for r in range(seg["C"]):
+        m = model.lib.mz_dpi_cbg_group(seg["C"], n, r)
+        expect(r in groups[m], f"{name}: the model puts block {r} in group {m}, {groups}")
+
+    # a full CBGTI gives the output of the same job without CBG_EN
+    if len(scheduled) == seg["C"]:
+        plain = model.encode(vec.pack_descriptor(fields), pack_bits(tb_bits))
+        expect(plain["out"] == result["out"] and plain["record"] == result["record"],
+               f"{name}: every group carried differs from CBG_EN clear")
+    return seg, groups, scheduled, encoder
+
+
+def check_cbg_errors(model, rng, report):
+    """Codes 13 to 16 after code 5 and ahead of code 6, and the fields unused without CBG_EN."""
+    seg = segmentation(34376, 2)
+    ea, eb, ea_count = vec.e_split(2 * 3001, 6, 2)
+    fields = dict(descriptor_fields(2, 34376, seg, 2, 2 * 3001, 0, seg["N"]), EA=ea, EB=eb, EA_COUNT=ea_count)
+    tb = pack_bits(rng.integers(0, 2, 34376))
+    base = {"CBG_EN": 1, "CBG_MAX": 4, "CBGTI": 0b0011}
+    expect(model.encode(pack_cbg(fields, base), tb)["desc_err"] == 0, "CBG base descriptor refused")
+    cases = [
+        (13, {}, {"CBG_MAX": 3}), (13, {}, {"CBG_MAX": 0}), (13, {}, {"CBG_MAX": 10}), (13, {}, {"CBG_MAX": 1}),
+        (14, {}, {"CBGTI": 0}), (15, {}, {"CBGTI": 0b10011}), (15, {}, {"CBGTI": 0x80}),
+        (16, {"EA_COUNT": 7}, {}), (16, {"EA_COUNT": 10}, {"CBGTI": 0b0001}),
+        (5, {"TBS": 34384}, {"CBG_MAX": 3}), (2, {"ZC": 17}, {"CBGTI": 0}),
+        (13, {"EA": 6001}, {"CBG_MAX": 5}), (14, {"QM": 3}, {"CBGTI": 0}),
+        (15, {"IN_ADDR": 0x40020}, {"CBGTI": 0x30}), (16, {"NCB": seg["N"] + 1, "EA_COUNT": 8}, {}),
+        (6, {"EA": 6001}, {}), (6, {"EA_COUNT": 11}, {"CBG_EN": 0}),
+        (0, {}, {"CBG_EN": 0, "CBG_MAX": 3, "CBGTI": 0}), (0, {"EA_COUNT": 6}, {}),
+    ]
+    for code, change, cbg in cases:
+        result = model.encode(pack_cbg(dict(fields, **change), dict(base, **cbg)), tb)
+        record = result["record"]
+        expect(result["desc_err"] == code and field(record, 56, 8) == code,
+               f"CBG descriptor with {change} {cbg}: code {result['desc_err']}, expected {code}")
+        if code:
+            expect(result["status"] == 2 and field(record, 64, 448) == 0 and not result["out"],
+                   f"CBG descriptor with {change} {cbg}: status {result['status']} or fields after DESC_ERR")
+    wr = model.encode(pack_cbg(fields, base), tb, data_wr_err=True)
+    expect(wr["status"] == 4 and field(wr["record"], 72, 8) == 6, "CBG job with a write error: CB_PASSED")
+    report.append(f"code-block groups: {len(cases)} descriptors give codes 13 to 16 in their place after 5 "
+                  f"and ahead of 6, and the CBG fields are ignored without CBG_EN")
 
 
 def random_cases(rng, count):
@@ -363,7 +480,15 @@ def main():
                 used.add(matcher)
             report.append(f"{name}: BG{bg} TBS {tbs} C {seg['C']} Zc {seg['ZC']} K' {seg['KP']} F {seg['F']} "
                           f"Ncb {ncb or seg['N']} Qm {qm} G {g} rv {list(rvs)}: output and record match")
+        for name, bg, tbs, n, cbgti, qm, g, rv in CBG_CASES:
+            seg, groups, scheduled, encoder = check_cbg_case(model, rng, name, bg, tbs, n, cbgti, qm, g, rv)
+            used.add(encoder)
+            report.append(f"{name}: BG{bg} TBS {tbs} C {seg['C']} N {n} groups {[len(b) for b in groups]} "
+                          f"CBGTI {cbgti:#b} blocks {scheduled} Qm {qm} G {g} rv {rv}: "
+                          f"output matches nrRateMatchLDPC of the scheduled blocks, record matches")
+        used.add("nrRateMatchLDPC")
         report.append("references used: " + ", ".join(sorted(used)))
+        check_cbg_errors(model, rng, report)
         check_segmentation(model, rng, report)
         check_errors(model, rng, report)
         check_channel(model, rng, report)
