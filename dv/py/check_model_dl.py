@@ -59,6 +59,17 @@ CBG_CASES = [
     ("c3 n2 bg1 last out", 1, 16848, 2, 0b01, 2, 2 * 2001, 0),
 ]
 
+# The small jobs of the top-level CBG tests, whose C blocks of PAYLOAD bytes lie outside the
+# segmentation of TS 38.212: (name, bg, Zc, C, payload bytes, N, CBGTI, qm, G, rv)
+SMALL_CBG_CASES = [
+    ("c10 n4 middle out", 2, 16, 10, 12, 4, 0b1101, 2, 2 * (7 * 150 + 3), 1),
+    ("c8 n4 m1=0 middle out", 1, 4, 8, 6, 4, 0b1011, 4, 4 * (6 * 40 + 1), 0),
+    ("c6 n4 last out", 1, 8, 6, 16, 4, 0b0111, 4, 4 * (4 * 90 + 2), 2),
+    ("c10 n4 first only", 2, 16, 10, 12, 4, 0b0001, 6, 6 * (3 * 70 + 1), 3),
+    ("c8 n8 m1=0 first only", 2, 24, 8, 20, 8, 0b0000_0001, 1, 700, 0),
+    ("dr21 c4 n4 0b1001", 2, 16, 4, 8, 4, 0b1001, 2, 2 * 2 * 150, 0),
+]
+
 
 class Mismatch(Exception):
     pass
@@ -325,6 +336,43 @@ def check_cbg_case(model, rng, name, bg, tbs, n, cbgti, qm, g, rv):
     return seg, groups, scheduled, encoder
 
 
+def check_small_cbg_case(model, rng, name, bg, zc, c, payload, n, cbgti, qm, g, rv):
+    """A job of C equal blocks of PAYLOAD bytes: TB CRC and block CRCs by nrCRCEncode, each block
+    encoded with the base graph of Zc's own set, and the scheduled blocks through nrRateMatchLDPC."""
+    bits = 8 * c * payload
+    crc_tb = 24 if bits - 24 > 3824 else 16
+    tbs = bits - crc_tb
+    crc_cb = 24 if c > 1 else 0
+    k = (22 if bg == 1 else 10) * zc
+    kp = 8 * payload + crc_cb
+    groups = cbg_groups(c, n)
+    scheduled = [r for m, blocks in enumerate(groups) if cbgti >> m & 1 for r in blocks]
+    ea, eb, ea_count = vec.e_split(g, len(scheduled), qm)
+    fields = {"IN_ADDR": 0x40000, "OUT_ADDR": 0x80000, "OP": 1, "BG": bg - 1, "TAG": 3, "ZC": zc, "C": c,
+              "KP": kp, "K": k, "F": k - kp, "NCB": (COLS[bg] - 2) * zc, "TBS": tbs, "EA_COUNT": ea_count,
+              "EA": ea, "EB": eb, "QM": qm, "RV": rv, "COOKIE": 0x1234}
+    tb_bits = rng.integers(0, 2, tbs)
+    result = model.encode(pack_cbg(fields, {"CBG_EN": 1, "CBG_MAX": n, "CBGTI": cbgti}), pack_bits(tb_bits))
+
+    with_crc = nrCRCEncode(np.asarray(tb_bits, dtype=int), "24A" if crc_tb == 24 else "16")[:, 0]
+    matrix = _load_basegraph(LIFTING_SET[zc], bg).astype(int)
+    coded = np.zeros(((COLS[bg] - 2) * zc, c), dtype=int)
+    for r in range(c):
+        block = with_crc[r * 8 * payload:(r + 1) * 8 * payload]
+        if crc_cb:
+            block = nrCRCEncode(block, "24B")[:, 0]
+        message = np.concatenate((block, np.zeros(k - kp, dtype=int)))
+        coded[:, r] = _encode_thangaraj(matrix, zc, message).astype(int)[2 * zc:]
+        coded[kp - 2 * zc:k - 2 * zc, r] = -1
+    f = nrRateMatchLDPC(coded[:, scheduled].astype(float), g, rv, MODULATION[qm], 1).astype(int)
+    expect(result["status"] == 0 and result["desc_err"] == 0,
+           f"{name}: status {result['status']} code {result['desc_err']}")
+    expect(result["g"] == g and len(f) == g, f"{name}: G {result['g']}, py3gpp {len(f)}, case {g}")
+    expect(result["out"] == pack_bits(f), f"{name}: output differs from nrRateMatchLDPC of blocks {scheduled}")
+    expect(field(result["record"], 72, 8) == len(scheduled), f"{name}: CB_PASSED")
+    return tbs, scheduled
+
+
 def check_cbg_errors(model, rng, report):
     """Codes 13 to 16 after code 5 and ahead of code 6, and the fields unused without CBG_EN."""
     seg = segmentation(34376, 2)
@@ -486,6 +534,11 @@ def main():
             report.append(f"{name}: BG{bg} TBS {tbs} C {seg['C']} N {n} groups {[len(b) for b in groups]} "
                           f"CBGTI {cbgti:#b} blocks {scheduled} Qm {qm} G {g} rv {rv}: "
                           f"output matches nrRateMatchLDPC of the scheduled blocks, record matches")
+        for name, bg, zc, c, payload, n, cbgti, qm, g, rv in SMALL_CBG_CASES:
+            tbs, scheduled = check_small_cbg_case(model, rng, name, bg, zc, c, payload, n, cbgti, qm, g, rv)
+            report.append(f"{name} (top test): BG{bg} Zc {zc} C {c} of {payload} bytes, TBS {tbs}, N {n} "
+                          f"CBGTI {cbgti:#b} blocks {scheduled} Qm {qm} G {g} rv {rv}: output matches "
+                          f"nrRateMatchLDPC of the scheduled blocks")
         used.add("nrRateMatchLDPC")
         report.append("references used: " + ", ".join(sorted(used)))
         check_cbg_errors(model, rng, report)

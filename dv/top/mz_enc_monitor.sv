@@ -30,6 +30,7 @@ module mz_enc_monitor (
   import "DPI-C" function int mz_dpi_cw_put(input int col, input int chunk, input int value);
   import "DPI-C" function int mz_dpi_cw_syndrome();
   import "DPI-C" function int mz_dpi_cw_differences();
+  import "DPI-C" function int mz_dpi_cbg_group(input int c, input int n, input int r);
 
   localparam int MAX_D = 66 * 384;
 
@@ -49,6 +50,13 @@ module mz_enc_monitor (
     bit model_ready;
     bit input_read;
     bit model_d[$];  // d of every block from the model, C blocks of N bits
+    int scheduled[$];  // block r of each scheduled index j
+    longint unsigned first_bit[$];  // output bit of f_0 of scheduled block j, then G
+    bit cbg_en;
+    int groups;  // M
+    int cbgti;
+    int written_bytes;
+    bit cbg_counted;
   endclass
 
   typedef struct {
@@ -74,6 +82,11 @@ module mz_enc_monitor (
   int unsigned blocks_checked;
   int unsigned blocks_failed;
   int unsigned blocks_fully_seen;  // every bit of d but the filler reached the ports
+  int unsigned cbg_middle_skipped;  // code-block group cases, every scheduled block checked
+  int unsigned cbg_last_skipped;
+  int unsigned cbg_first_only;
+  int unsigned cbg_preempt_at_skip;
+  int unsigned cbg_abort_at_skip;
   bit d_bits[MAX_D];
   bit d_seen[MAX_D];
 
@@ -144,6 +157,7 @@ module mz_enc_monitor (
     filler_range(desc, lo, hi);
     e = n - (hi > lo ? hi - lo : 0);
     desc[MZ_D_NCB+:16] = 16'(n);
+    desc[MZ_D_CBG_EN] = 1'b0;
     desc[MZ_D_RV+:2] = 2'd0;
     desc[MZ_D_QM+:4] = 4'd1;
     desc[MZ_D_EA_COUNT+:8] = 8'(job.c);
@@ -174,9 +188,8 @@ module mz_enc_monitor (
 
   // Block r from the output bits: de-interleave, walk the circular buffer from k0 past the
   // filler, fill the untransmitted bits of d from the model, and take the syndrome over every row
-  function automatic void check_block(watched_job job, int r, longint unsigned first_bit);
+  function automatic void check_block(watched_job job, int r, int e, longint unsigned first_bit);
     logic [511:0] desc = job.desc;
-    int e = e_of(desc, r);
     int qm = int'(field(desc, MZ_D_QM, 4));
     int zc = int'(field(desc, MZ_D_ZC, 9));
     int ncb = int'(field(desc, MZ_D_NCB, 16));
@@ -252,33 +265,81 @@ module mz_enc_monitor (
     return 1;
   endfunction
 
-  // Blocks whose output bytes have all been written, in index order. The model needs the whole
-  // transport block, which the encoder reads ahead of its output only in part, so the blocks wait
-  // until the last input beat has been read.
+  // Blocks whose output bytes have all been written, in the order of their scheduled index j. The
+  // model needs the whole transport block, which the encoder reads ahead of its output only in
+  // part, so the blocks wait until the last input beat has been read.
   function automatic void check_ready_blocks(watched_job job);
     if (!input_complete(job)) return;
-    while (job.next_block < job.c) begin
-      longint unsigned first_bit = 0;
-      longint unsigned last_byte;
-      for (int r = 0; r < job.next_block; r++) first_bit += e_of(job.desc, r);
-      last_byte = (first_bit + e_of(job.desc, job.next_block) - 1) / 8;
+    while (job.next_block < job.scheduled.size()) begin
+      longint unsigned first_bit = job.first_bit[job.next_block];
+      longint unsigned last_byte = (job.first_bit[job.next_block+1] - 1) / 8;
       for (longint unsigned i = first_bit / 8; i <= last_byte; i++)
       if (!job.out_written.exists(i)) return;
-      check_block(job, job.next_block, first_bit);
+      check_block(job, job.scheduled[job.next_block], e_of(job.desc, job.next_block), first_bit);
       job.next_block++;
     end
+    if (job.cbg_en && !job.cbg_counted) begin
+      job.cbg_counted = 1;
+      count_cbg_case(job);
+    end
+  endfunction
+
+  // CODE-BLOCK GROUP CASES
+  function automatic bit group_carried(watched_job job, int m);
+    return m >= 0 && m < job.groups && job.cbgti[m];
+  endfunction
+
+  function automatic void count_cbg_case(watched_job job);
+    bit below = 0;
+    bit middle = 0;
+    for (int m = 0; m < job.groups; m++) begin
+      bit above = 0;
+      for (int k = m + 1; k < job.groups; k++) above |= group_carried(job, k);
+      if (!group_carried(job, m) && below && above) middle = 1;
+      below |= group_carried(job, m);
+    end
+    if (middle) cbg_middle_skipped++;
+    if (job.groups > 1 && !group_carried(job, job.groups - 1)) cbg_last_skipped++;
+    if (job.groups > 1 && job.cbgti == 1) cbg_first_only++;
+  endfunction
+
+  // Scheduled index j whose output ends exactly where the job's written bytes end, with a block
+  // that is not scheduled after it; -2 when there is none. j = -1 is the start of the output
+  // ahead of a first block that is not scheduled.
+  function automatic int skip_boundary(watched_job job);
+    for (int j = -1; j < job.scheduled.size(); j++) begin
+      longint unsigned end_bit = j < 0 ? 0 : job.first_bit[j+1];
+      int next_r = j < 0 ? 0 : job.scheduled[j] + 1;
+      bit next_skipped = next_r < job.c &&
+          (j + 1 >= job.scheduled.size() || job.scheduled[j+1] != next_r);
+      if (next_skipped && job.written_bytes == (end_bit + 7) / 8) return j;
+    end
+    return -2;
   endfunction
 
   // PORT ACTIVITY
   function automatic void take_descriptor(logic [511:0] desc);
     watched_job job;
     longint unsigned g = 0;
+    int n;
     if (field(desc, MZ_D_OP, 2) != 1) return;
     job = new();
     job.desc = desc;
     job.out_addr = field(desc, MZ_D_OUT_ADDR, 64);
     job.c = int'(field(desc, MZ_D_C, 8));
-    for (int r = 0; r < job.c; r++) g += e_of(desc, r);
+    job.cbg_en = desc[MZ_D_CBG_EN];
+    n = int'(field(desc, MZ_D_CBG_MAX, 4));
+    job.cbgti = int'(field(desc, MZ_D_CBGTI, 8));
+    job.groups = n < job.c ? n : job.c;
+    for (int r = 0; r < job.c; r++) begin
+      int m = job.cbg_en ? mz_dpi_cbg_group(job.c, n, r) : 0;
+      if (!job.cbg_en || group_carried(job, m)) job.scheduled.push_back(r);
+    end
+    foreach (job.scheduled[j]) begin
+      job.first_bit.push_back(g);
+      g += e_of(desc, j);
+    end
+    job.first_bit.push_back(g);
     job.out_bytes = (g + 7) / 8;
     job.next_block = 0;
     job.model_ready = 0;
@@ -299,15 +360,62 @@ module mz_enc_monitor (
       for (int b = 0; b < 64; b++) begin
         longint unsigned offset = out_bursts[0].addr + b - job.out_addr;
         if (strobe[b] === 1'b1 && offset < job.out_bytes) begin
+          if (!job.out_written.exists(offset)) job.written_bytes++;
           job.out_data[offset] = data[8*b+:8];
           job.out_written[offset] = 1;
         end
       end
+      note_preemption(job);
       check_ready_blocks(job);
     end
     out_bursts[0].addr += 64;
     out_bursts[0].beats--;
     if (out_bursts[0].beats == 0) void'(out_bursts.pop_front());
+  endfunction
+
+  // A queue-0 job's output that starts and ends while a job of another queue stands at one
+  // boundary with a block that is not scheduled after it
+  watched_job preempt_job;
+  watched_job preempted[$];
+  int preempted_at[$];
+
+  function automatic bit queue0_job(watched_job job);
+    return mz_host::enc_by_output.exists(job.out_addr) &&
+        mz_host::enc_by_output[job.out_addr].queue == 0;
+  endfunction
+
+  function automatic void note_preemption(watched_job job);
+    if (!queue0_job(job)) return;
+    if (preempt_job != job) begin
+      preempt_job = job;
+      preempted.delete();
+      preempted_at.delete();
+      foreach (jobs_by_output[base]) begin
+        watched_job other = jobs_by_output[base];
+        if (other == job || queue0_job(other) || other.written_bytes == 0 ||
+            other.written_bytes == other.out_bytes)
+          continue;
+        preempted.push_back(other);
+        preempted_at.push_back(skip_boundary(other));
+      end
+    end
+    if (job.written_bytes != job.out_bytes) return;
+    foreach (preempted[i])
+    if (preempted_at[i] > -2 && skip_boundary(preempted[i]) == preempted_at[i])
+      cbg_preempt_at_skip++;
+    preempted.delete();
+  endfunction
+
+  // Aborted jobs, from the records the host has read
+  function automatic void count_aborts();
+    foreach (jobs_by_output[base]) begin
+      watched_job job = jobs_by_output[base];
+      mz_job seen;
+      if (!job.cbg_en || !mz_host::enc_by_output.exists(base)) continue;
+      seen = mz_host::enc_by_output[base];
+      if (seen.done && seen.seen_cpl[MZ_C_STATUS+:8] == MZ_ST_ABORTED && skip_boundary(job) > -2)
+        cbg_abort_at_skip++;
+    end
   endfunction
 
   function automatic void clear_state();
@@ -362,9 +470,16 @@ module mz_enc_monitor (
     end
   end
 
-  final
+  final begin
     $display("encoder monitor: %0d code words checked at the ports, %0d with every bit of d seen, %0d failed",
              blocks_checked, blocks_fully_seen, blocks_failed);
+    count_aborts();
+    $display("COVER enc_cbg_middle_skipped %0d", cbg_middle_skipped);
+    $display("COVER enc_cbg_last_skipped %0d", cbg_last_skipped);
+    $display("COVER enc_cbg_first_only %0d", cbg_first_only);
+    $display("COVER enc_cbg_preempt_at_skip %0d", cbg_preempt_at_skip);
+    $display("COVER enc_cbg_abort_at_skip %0d", cbg_abort_at_skip);
+  end
 
 endmodule
 

@@ -44,6 +44,7 @@ package mz_top_pkg;
   import "DPI-C" function int mz_dpi_enc_cover_cols();
   import "DPI-C" function int mz_dpi_enc_cpl_word(input int w);
   import "DPI-C" function int mz_dpi_segment(input int tbs, input int bg, input int field);
+  import "DPI-C" function int mz_dpi_cbg_group(input int c, input int n, input int r);
   import "DPI-C" function int mz_dpi_chan_reset();
   import "DPI-C" function int mz_dpi_chan_push(input int bit_value);
   import "DPI-C" function int mz_dpi_chan_run(

@@ -433,6 +433,7 @@ module tb_mz_ldpc_top;
   `include "tb_mz_top_tests.svh"
   `include "tb_mz_top_tests_ed.svh"
   `include "tb_mz_top_tests_dl.svh"
+  `include "tb_mz_top_tests_cbg_dl.svh"
   `include "tb_mz_top_tests_gaps.svh"
   `include "tb_mz_top_tests_cover.svh"
   `include "tb_mz_top_tests_closure.svh"

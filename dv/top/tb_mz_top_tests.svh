@@ -2146,6 +2146,7 @@ task automatic run_test(string name);
       bit found = 0;
       run_test_ed(name, found);
       if (!found) run_test_dl(name, found);
+      if (!found) run_test_cbg_dl(name, found);
       if (!found) run_test_gaps(name, found);
       if (!found) run_test_cover(name, found);
       if (!found) run_test_closure(name, found);

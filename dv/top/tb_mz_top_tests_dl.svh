@@ -210,7 +210,7 @@ task automatic dl_finish();
     if (job.op() == 1 && job.done && job.done_cycle >= dl_start_cycle && job.exp_desc_err == 0 &&
         job.outcome == OUTCOME_MODEL &&
         job.seen_cpl[MZ_C_STATUS+:8] != MZ_ST_ABORTED)
-      expected += job.cbs();
+      expected += int'(job.exp_cpl[MZ_C_CB_PASSED+:8]);
   end
   $display("ENCODE: %0d code words with zero syndrome checked by the monitor, %0d code blocks in completed jobs",
            checked, expected);
@@ -672,7 +672,7 @@ task automatic test_enc_random_mix();
       n_bits = (bg == 1 ? 66 : 50) * zc;
       ncb = $urandom_range(1, 0) ? n_bits : $urandom_range(n_bits, mz_dpi_segment(tbs, bg - 1, 2) - 2 * zc);
       g = qm * $urandom_range(c * (ncb + ncb / 2 < 32768 ? ncb + ncb / 2 : 32768) / qm, c);
-      run_encode(encode_job($sformatf("random %0d", n), bg, tbs, qm, g, $urandom_range(3, 0), ncb), q);
+      run_encode(cbg_draw(encode_job($sformatf("random %0d", n), bg, tbs, qm, g, $urandom_range(3, 0), ncb)), q);
     end
     if ($urandom_range(3, 0) == 0) wait_cycles($urandom_range(3000, 0));
   end
