@@ -254,7 +254,9 @@ takes the bits that the job does not transmit from the model's code word, and
 counts the unsatisfied checks over every row of the base graph. The
 transmitted bits must also equal the model's, and a repeated bit must agree
 with its earlier copy. A block is checked once all its output bytes and the
-whole transport block have been seen at the ports. At RTL a column probe in
+whole transport block have been seen at the ports. With ``CBG_EN`` the monitor
+checks the scheduled blocks alone, in j order, block j starting at the sum of
+E over the scheduled blocks before it. At RTL a column probe in
 the same file also takes the syndrome of every column that the encoder hands
 to the rate matcher, the untransmitted ones included, and records the
 code-block headers and job events that ``enc_preempt`` compares.
@@ -335,6 +337,24 @@ with the encoder of commit d683bd0, which let issued blocks run to their end,
        writes had begun, and the record has status 3 and follows the
        responses of the output writes. A queue-0 job then runs, and the
        queue restarts
+   * - ``enc_cbg``
+     - CBG encode jobs with a middle group left out, the last group left out,
+       and all groups but the first left out, each with M1 = 0 and M1 > 0,
+       every group carried, the two jobs of review row DR21 on queue 1, and
+       descriptor codes 13 to 16 ahead of codes 6 and 13 and behind code 5.
+       Most jobs use small blocks outside the segmentation of TS 38.212 (C
+       blocks of equal payload), which ``model_dl_check`` also runs through
+       py3gpp. Before the doorbell the host fills the output with the
+       complement of the model's bytes and the 192 bytes after it with random
+       ones, so a byte left unwritten or written past ceil(G/8) fails
+   * - ``enc_cbg_preempt_abort``
+     - a queue-0 job posted at the first input read of a queue-1 CBG job
+       whose blocks 1 to 4 are left out, which must write its output after
+       block 0 and ahead of block 5 and complete first, with at most one CBG
+       block begun after its job event. Then a queue-2 CBG job with blocks 0
+       and 5 scheduled, aborted at block 0's first output write, must end
+       with status 3 and leave every byte of block 5 and past the output as
+       placed. The queue then restarts with the two-block job of DR21
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry
@@ -610,6 +630,19 @@ status 0 or 1 and an OKAY response. The other points are:
      - 32 read or 16 write bursts are outstanding
    * - ``irq_raised``, ``irq_cleared``
      - an interrupt line rises or falls
+   * - ``enc_cbg_middle_skipped``, ``enc_cbg_last_skipped``,
+       ``enc_cbg_first_only``
+     - every scheduled block of a CBG encode job passed the encoder monitor,
+       and the job leaves out a group with carried groups on both sides, the
+       last group, or every group but the first (counted by the encoder
+       monitor)
+   * - ``enc_cbg_preempt_at_skip``
+     - a queue-0 encode job writes its whole output while the output of a
+       job of another queue stands at the end of a scheduled block that is
+       followed by a block left out
+   * - ``enc_cbg_abort_at_skip``
+     - a CBG encode job completes with status 3 and its output ends exactly
+       at the end of a scheduled block that is followed by a block left out
 
 ``make cover-points`` sums the COVER lines of every top test's log and lists
 each point with its total and the tests that hit it. It fails when a point is
