@@ -371,9 +371,9 @@ queue-0 job event, whichever job it belongs to.
        whose blocks 1 to 4 are left out, which must write its output after
        block 0 and ahead of block 5 and complete first, with at most one CBG
        block begun after its job event. Then a queue-2 CBG job with blocks 0
-       and 5 scheduled, aborted at block 0's first output write, must end
-       with status 3 and leave every byte of block 5 and past the output as
-       placed. The queue then restarts with the two-block job of DR21
+       and 5 scheduled, aborted at block 0's first input read, must end with
+       status 3 and leave every byte of block 5 and past the output as
+       placed, and must have written block 0, or the case was not reached. The queue then restarts with the two-block job of DR21
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry

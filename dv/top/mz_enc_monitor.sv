@@ -303,16 +303,21 @@ module mz_enc_monitor (
     if (job.groups > 1 && job.cbgti == 1) cbg_first_only++;
   endfunction
 
-  // Scheduled index j whose output ends exactly where the job's written bytes end, with a block
-  // that is not scheduled after it; -2 when there is none. j = -1 is the start of the output
-  // ahead of a first block that is not scheduled.
+  // Scheduled index j whose output ends where the job's written bytes end, with a block that is
+  // not scheduled after it; -2 when there is none. j = -1 is the start of the output ahead of a
+  // first block that is not scheduled. The beat that holds the end of block j may be held back
+  // to be merged with block j + 1, or written in full and written again, so the written bytes
+  // may end anywhere in that beat.
   function automatic int skip_boundary(watched_job job);
     for (int j = -1; j < job.scheduled.size(); j++) begin
       longint unsigned end_bit = j < 0 ? 0 : job.first_bit[j+1];
       int next_r = j < 0 ? 0 : job.scheduled[j] + 1;
       bit next_skipped = next_r < job.c &&
           (j + 1 >= job.scheduled.size() || job.scheduled[j+1] != next_r);
-      if (next_skipped && job.written_bytes == (end_bit + 7) / 8) return j;
+      longint unsigned end_byte = (end_bit + 7) / 8;
+      if (next_skipped && job.written_bytes >= end_byte / 64 * 64 &&
+          job.written_bytes <= (end_byte + 63) / 64 * 64)
+        return j;
     end
     return -2;
   endfunction

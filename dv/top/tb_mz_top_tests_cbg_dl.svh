@@ -256,7 +256,7 @@ endtask
 // A queue-0 job preempts a queue-1 CBG job whose blocks 1 to 4 are left out. It is posted once the
 // CBG job has begun to read its input, so that its job event comes while block 0 is in the encoder
 // and the next code-block boundary is a block that is not scheduled. Then a queue-2 CBG job is
-// aborted while block 0 is being written: the boundary after it is again a block left out, so
+// aborted at its first input read: the boundary after block 0 is again a block left out, so
 // block 5 writes nothing and the record has status 3.
 task automatic test_enc_cbg_preempt_abort();
   mz_job long_job;
@@ -351,7 +351,9 @@ task automatic test_enc_cbg_preempt_abort();
   cbg_check_tail(urgent);
 
   // ABORT
-  // Blocks 0 and 5 are scheduled, and the abort comes with block 0's first output write
+  // Blocks 0 and 5 are scheduled. The abort is written at the first input read of block 0, which
+  // the loader has then begun; it begins block 1 only after block 0's first column, so the next
+  // boundary is block 1, which is not scheduled.
   aborted = cbg_small_job("q2 c6 blocks 0 5", 1, 384, 6, 1000, 2, 0);
   aborted.set_field(MZ_D_CBG_EN, 1, 1);
   aborted.set_field(MZ_D_CBG_MAX, 4, 6);
@@ -361,11 +363,20 @@ task automatic test_enc_cbg_preempt_abort();
   aborted.set_field(MZ_D_EB, 16, 3000);
   aborted.outcome = OUTCOME_ABORT;
   cbg_submit(aborted, 2);
-  wait_output_started(aborted);
-  set_queue_enable(2, 1, 1);
+  waited = 0;
+  while (cbg_input_reads(aborted) == 0 && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
   abort_cycle = cycle;
+  set_queue_enable(2, 1, 1);
+  $display("ENC CBG ABORT: ABORT write begun at %0d, answered at %0d", abort_cycle, cycle);
   wait_done(aborted);
   poll(host.qreg(2, MZ_RQ_STATUS), 32'h2, 32'h2, 20000, data);
+  foreach (dl_ar_addr[i])
+  if (dl_ar_addr[i] >= aborted.in_addr() && dl_ar_addr[i] < aborted.in_addr() + aborted.tb_in.size())
+    $display("ENC CBG ABORT: input read at %0d of bytes %0d to %0d", dl_ar_cycle[i],
+             dl_ar_addr[i] - aborted.in_addr(), dl_ar_addr[i] - aborted.in_addr() + 64 * dl_ar_beats[i] - 1);
 
   // Block 5's bytes, past the last byte holding a bit of block 0, keep what was placed
   block5_byte = (cbg_first_bit(aborted, 1) + 7) / 8;
@@ -378,7 +389,16 @@ task automatic test_enc_cbg_preempt_abort();
   $display("ENC CBG ABORT: %s, abort at %0d, record status %0d; %0d of %0d bytes of block 0 written, %0d of %0d bytes of block 5 kept",
            cbg_text(aborted), abort_cycle, aborted.seen_cpl[MZ_C_STATUS+:8], block0_written,
            block5_byte, kept, aborted.exp_out.size() - block5_byte);
-  check(output_bursts(aborted) > 0, "the aborted job wrote nothing before its abort");
+  foreach (dl_aw_addr[i])
+  if (in_output(aborted, dl_aw_addr[i]))
+    $display("ENC CBG ABORT: output AW at %0d to byte %0d, response at %0d", dl_aw_cycle[i],
+             dl_aw_addr[i] - aborted.out_addr(), response_cycle(i));
+  enc_headers(jobs, blocks, cycles);
+  foreach (jobs[i])
+  if (header_queue(jobs[i]) == 2 && cycles[i] >= dl_start_cycle)
+    $display("ENC CBG ABORT: queue-2 header of block %0d at %0d, first column at %0d", blocks[i],
+             cycles[i], mz_host::enc_header_start[i]);
+  check(block0_written != 0, "case not reached: the aborted job wrote nothing, so the abort came before block 0");
   check(aborted.seen_cpl[MZ_C_STATUS+:8] == MZ_ST_ABORTED, "the aborted job's status is not 3");
   check(kept == aborted.exp_out.size() - block5_byte, $sformatf(
         "%0d bytes of block 5 written, which comes after the boundary of the abort",

@@ -1,5 +1,5 @@
 # Encode jobs with code-block groups
 TOP_TESTS += enc_cbg enc_cbg_preempt_abort
 
-# They fail until the encoder leaves out the blocks that are not scheduled (README, known issues)
-TOP_KNOWN_FAILS += top_enc_cbg top_enc_cbg_preempt_abort top_enc_random_mix
+# The block does not yet refuse CBG descriptors with codes 13 to 16 (README, known issues)
+TOP_KNOWN_FAILS += top_enc_cbg
