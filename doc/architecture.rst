@@ -54,7 +54,7 @@ Units and files
      - Top module
      - Files
    * - Shared
-     - ``mz_ram_sp``, ``mz_ram_1r1w``, ``mz_fifo``, ``mz_crc``
+     - ``mz_ram_sp``, ``mz_ram_1r1w``, ``mz_fifo``, ``mz_crc``, ``mz_lane_buf``, ``mz_run_rot``
      - ``rtl/common``
    * - Decoder engine
      - ``mz_dec_engine`` (``mz_dct`` + ``mz_ddp``)
@@ -215,7 +215,7 @@ boundaries, so they always start a chunk. The last chunk ends at ``NCB``.
   datapath cannot stall, so the first word of a column is issued only when
   the gather register will be free when the word lands three cycles later,
   and when the queue has room for every chunk issued and not yet queued.
-  Pushes therefore never wait on ``so_ready``.
+  Pushes therefore never wait on ``mz_dec_soft_so_ready_i``.
 * At P = 1 the readout sends one chunk per cycle while SOR keeps up, for any
   Zc. BG1 at Zc = 384 and full ``NCB`` takes 396 cycles at 384 lanes. At
   P = 2 and P = 4 the gather register is not double-buffered, so a column
@@ -237,135 +237,6 @@ soft output. An abort is not seen once the hard-bit stream has started, so a
 soft readout is never withdrawn.
 
 Soft-output rate matcher
-     - ``mz_sor``
-     - ``rtl/ul/mz_sor*.v``
-   * - Top level
-     - ``mz_ldpc_top``
-     - ``rtl/top``
-
-Decoder engine
---------------
-
-The engine decodes one code block at a time from its input buffer, with
-exact layered semantics, so results do not depend on stalls. Its ports are in
-the table at the end of this document.
-
-The control unit ``mz_dct`` holds the command, the edge generator, the
-scoreboard, the read and write issue and the state machine. Its submodule
-``mz_dct_ed`` decides each iteration: it tracks the parity evaluations and
-changed hard bits, counts iterations, runs the early-decision pass with its
-threshold, limit and fallback, computes the CRC of every readout and keeps
-the result counters. The datapath ``mz_ddp`` holds the memories, the shifter,
-the check processors and the hard-bit packer.
-
-Schedule
-~~~~~~~~
-
-The engine follows a cycle model that the table generator
-(``dv/py/mz_schedule.py``), the reference model and the engine testbench all
-share. The testbench checks every iteration's cycle count against it.
-
-* One word is read per cycle in phase 1 and one written per cycle in phase 2.
-  A decode is a sequence of sub-layers u: for each iteration, each decoded
-  layer in order, and sub-layers p = 0 to P - 1. Sub-layer u has n_u reads
-  (the row degree) in the layer's read order and n_u writes in its write
-  order.
-* Reads issue in order. Read k of sub-layer u issues at
-  R_u[k] = max(R_u[k-1] + 1, ready(word)), and the first read at
-  max(R_(u-1)[last] + 1, ready(word), qfree_u). A word is pending from the
-  issue of its read to the issue of its write, and ready(word) is the cycle
-  after that write issue.
-* W_u[0] = max(R_u[last] + DEPTH, W_(u-1)[last] + 1) and W_u[k] = W_u[0] + k,
-  with DEPTH = 6.
-* The Q store has three banks and sub-layer u uses bank u mod 3, so
-  qfree_u = W_(u-3)[last] + 1.
-* With termination or early decision on, the first read of an iteration
-  issues no earlier than the previous iteration's last write plus
-  DRAIN_GAP = 2, because the pass decision must be known first.
-* S_i is the first read issue of iteration i. An iteration's cycle count is
-  S_(i+1) - S_i, and for the last one its last write issue + 1 - S_i.
-
-The constants are ``MZ_DEC_DEPTH``, ``MZ_DEC_DRAIN_GAP`` and
-``MZ_DEC_Q_BANKS`` in ``mz_defs.vh``.
-
-The engine, the reference model and the testbench use the read and write
-orders of the base-graph table (``MZ_BGn_RD_ORDER`` and ``MZ_BGn_WR_ORDER``,
-made by the table generator), which read the columns shared with the previous
-layer late and write those shared with the next layer early. When a
-sub-layer's first write is the edge it read last and its writes start at the
-read-to-write depth, the Q entry is taken from a bypass register, because the
-Q store is written and read at that slot in the same cycle.
-
-We depart from the plan here. With two Q banks the generator found 447 cycles
-per BG1 iteration at Zc = 384 with the best read and write orders, against the
-380-cycle budget, because a sub-layer waits for the last write of the
-sub-layer two back. A third bank brings the table's orders to 353 cycles
-(natural order 461), which the engine measures (``make sim-eng_sizes``). The Q
-store therefore holds three banks of 19 edge slots (64 entries), 295 kbit at
-384 lanes instead of 221 kbit.
-
-Datapath notes
-~~~~~~~~~~~~~~
-
-* Hard decisions are the sign bits of the APP memory, read back through the
-  same shifter. There is no separate hard-decision shadow. The readout
-  therefore runs at Zc bits per cycle for Zc below 128, and at 96 bits per
-  cycle with P = 4.
-* The check-message magnitude has ``HARQ_W`` - 1 bits, so the compressed row
-  word is 2 (``HARQ_W`` - 1) + 5 + 19 bits per lane.
-* Shifts V mod Zc are formed by conditional subtraction over three pipeline
-  stages of the edge generator, with no divider.
-* Abort stops issue at the next layer boundary during the load, the
-  iterations or the sweep. Once the hard-bit stream has started, the decode
-  completes normally and the result is not marked aborted.
-* Each APP lane holds a decided flag beside its value, so an APP word is
-  ``LANES`` x (``HARQ_W`` + 3) bits. Phase 1 carries the flag and the old hard
-  bit in the Q entry, and phase 2 decides, keeps or re-enables the bit at the
-  write, so each phase makes one read and one write per cycle.
-* A word is stored in the rotation of the row that wrote it last, so a decided
-  lane is rewritten with its forced value when its word moves to another
-  rotation. Its lane enable is dropped only when the rotation stays. The
-  logical APP value never changes and ``APP_WRITES`` does not count the lane.
-* A passing iteration of the early-decision pass is followed by a readout into
-  the CRC alone. A matching CRC starts the real readout. The early-decision
-  schedule is the gated one, 363 cycles per BG1 iteration at Zc = 384 and 384
-  lanes.
-* A fallback at ``ED_LIMIT`` keeps the APP and check memories. The next
-  iteration issues as any gated iteration does, with early decision off, and
-  phase 2 treats a decided lane that it writes while early decision is off as
-  a re-enable. The check processors fold this into the flag that selects a
-  re-enable, so the wide stage of phase 2 is unchanged. A fallback after a CRC
-  mismatch clears the scoreboard, the check messages and the decided count,
-  and reloads the APP memory from the input buffer.
-* An abort seen in the cycle that decides the last iteration of the pass ends
-  the decode there, without a fallback. An abort seen after that cycle stops
-  the fallback at its next layer boundary.
-* The abort input is registered before the issue logic, so an abort stops one
-  cycle later than the port shows it.
-
-Soft readout
-~~~~~~~~~~~~
-
-With ``soft_en`` in the command, the final readout does not end with the
-last hard bits. The engine goes on over columns 2 onward, code bits k = 0 to
-``NCB`` - 1, and reads each APP word through the shifter together with the
-input-buffer word of the same column. Each lane gives sat(APP - L) at
-``LLR_W`` bits, sign-extended to a byte, and the P words of a column are
-gathered back into bit order. The column is emitted in chunks of at most 64
-consecutive positions that never cross a column boundary, so k0 and the end
-of the filler range, which both lie on column boundaries, always start a
-chunk. The last chunk ends at ``NCB``. A column of Zc = 384 takes six chunks,
-so the readout of BG1 at full ``NCB`` takes 396 cycles when SOR keeps up.
-
-The result handshake follows the last chunk, so the engine holds its input
-buffer and its result until SOR has taken the whole readout. The readout into
-the CRC alone of the early-decision pass emits nothing, and with ``soft_en``
-clear the engine's schedule and cycle counts are those of a decode without
-soft output. An
-abort is not seen once the hard-bit stream has started, so a soft readout
-is never withdrawn.
-
-Soft-output rate matcher
 ------------------------
 
 SOR mirrors rate recovery. It serves one engine's readout at a time, queue 0
@@ -375,7 +246,8 @@ the block's E, k0, ``NCB``, Zc, K', K, Qm, job and soft-output address from
 the engine's code-block parameters. The unit is split into ``mz_sor`` (engine
 choice, buffer states, write request and ``done``), ``mz_sor_walk``,
 ``mz_lane_buf`` in ``rtl/common`` (one transmit buffer, the same module as the receive buffer of RRC), ``mz_sor_tps`` (drain and transposer)
-and ``mz_sor_pack``.
+and ``mz_sor_pack``. The walk and RRC's transposer put their runs onto the
+RAM lanes through the same rotator, ``mz_run_rot`` in ``rtl/common``.
 
 * The choice takes a cycle and the walk's setup two more, so the first chunk
   of a block is taken four cycles after the choice. An arrival matrix keeps
@@ -397,9 +269,9 @@ and ``mz_sor_pack``.
   length of the circular buffer. The four offsets from k to e are formed in
   the setup, so a run needs one add. Each further lap adds L_nf while the
   run starts below E, and a run is cut at E. A run costs one cycle per lap,
-  so a block walks in about E/64 + 3 laps + ``NCB``/64 cycles (see below). A
-  two-stage
-  rotator puts the run onto the RAM lanes.
+  so a block walks in about E/64 + 3 laps + ``NCB``/64 cycles (see below).
+  ``mz_run_rot`` then rotates the run and its lane mask onto the RAM lanes in
+  two pipelined stages of three shift levels each, three cycles in all.
 * Two transmit buffers, each 64 byte-wide single-port RAMs with their own
   addresses (bank b holds e-indices b mod 64), take a run at any alignment in
   one cycle. A buffer is free, walked, full or drained. One buffer is walked
@@ -504,6 +376,10 @@ Job events (JFE to DSP and TBM)
    * - ``mz_jfe_job_desc``
      - 512
      - the descriptor
+   * - ``mz_jfe_job_sched``
+     - 8
+     - C', the blocks scheduled: those of the carried groups with
+       ``CBG_EN``, else C
    * - ``mz_jfe_abort``
      - 8
      - level: ``ABORT`` of each queue
@@ -540,7 +416,7 @@ the engine.
      - request
    * - ``mz_dsp_cbq_job``, ``mz_dsp_cbq_cb``
      - 6, 8
-     - job id and code block index r
+     - job id and scheduled index j (j = r without ``CBG_EN``)
    * - ``mz_tbm_cbp_valid`` / ``mz_dsp_cbp_ready``
      - 1
      - answer, in request order
@@ -580,8 +456,9 @@ Code-block events (to TBM)
      - 1, 6
      - pulse: a data or status write of the job had an error
 
-TBM completes a job when every one of its C blocks has a write-back event
-and either a written or a dropped event, and sends the completion to JFE.
+TBM completes a job when every one of its C' scheduled blocks has a
+write-back event and either a written or a dropped event, and sends the
+completion to JFE. The events name a block by r.
 OPK also takes the write-back and drop events, because a block's status
 record carries its HARQ error flags and is written only after its write-back
 event. Blocks finish in any order, and the number that overtake one slow
@@ -605,12 +482,22 @@ Completion (TBM, JFE, OPK)
    * - ``mz_tbm_done_job``, ``mz_tbm_done_rec``
      - 6, 512
      - job id and record (JFE fills in tag, cookie, ring index and queue)
+   * - ``mz_tbm_done_ctx``
+     - ``MZ_XW_W``
+     - the CBG context to write ahead of the record (``mz_defs.vh``, XW
+       fields), zero for a job without ``CBG_EN``
    * - ``mz_jfe_cpl_valid`` / ``mz_opk_cpl_ready``
      - 1
      - write a completion record, oldest job of the queue first
    * - ``mz_jfe_cpl_addr``, ``_queue``, ``_job``, ``_rec``
      - 64, 3, 6, 512
      - where and what
+   * - ``mz_jfe_cpl_ctx``
+     - ``MZ_XW_W`` (393)
+     - the CBG context that TBM handed with the record: ``MZ_XW_EN`` (write
+       it ahead of the record), ``MZ_XW_CARRIED`` (the job's ``CBGTI``),
+       ``MZ_XW_ADDR`` and ``MZ_XW_REC`` (the 320 used bits of the context
+       record)
    * - ``mz_opk_cpl_done_valid``, ``_queue``, ``_err``
      - 1, 3, 1
      - pulse: the record got its response (after a rewrite with status 4
@@ -619,6 +506,120 @@ Completion (TBM, JFE, OPK)
 JFE keeps at most one record in flight per queue. With a rewrite, the
 response of a following record could otherwise return first and move
 ``CQ_TAIL`` past a record that is not final.
+
+OPK writes the completion records and the CBG contexts on the queue's ID.
+When ``MZ_XW_EN`` is set, OPK first requests one beat at ``MZ_XW_ADDR`` with
+``MZ_XW_REC`` in bits 319:0 and zeros above, and requests the record in the
+cycle after the context's beat. Nothing else is requested in between, so the
+context's response returns before the record's and before ``CQ_TAIL`` moves.
+This costs such a record one request and one beat, a few cycles. A record
+without a context is written in the same cycles as before. The context's tag
+is {2'b11, 8'd0, job}, so an error on it marks the job and pulses
+``mz_opk_werr_valid`` as a data write does.
+
+Beside each record in flight OPK keeps the context's address, the context
+with the carried groups emptied (``TERM`` and ``PASSED`` zero) and the
+carried mask, in ``mz_opk_ctx``. The context is issued before the job's data
+responses are back, so after a data write error of any kind it may claim a
+group whose bytes did not land, and a later retransmission of the other
+groups could then report OK. When the record's response finds the job
+marked, OPK therefore writes the emptied context and then the record with
+status 4, ``DATA_WR_ERR`` and ``CBG_ACK`` & ~``MZ_XW_CARRIED``, again back to
+back. An error on the rewritten context marks the job again but does not
+start another rewrite. The done pulse follows the response of the last
+record written, as before.
+
+An engine is picked by a number of ``ENG_W`` bits, which can name more
+engines than a one- or three-engine build has. OPK reads the engine inputs
+through copies padded with zeros to every number that ``ENG_W`` bits can
+form, so no read passes the end of a vector.
+
+Code-block groups (JFE, DSP, TBM)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job with ``CBG_EN`` carries only the groups set in ``CBGTI``. DSP numbers
+its packets j = 0 to C' - 1 and asks TBM for (job, j). TBM answers with the
+block r that is the j-th scheduled block in r order, and everything after the
+request names the block by r. E and the soft-output address follow j, while
+the HARQ area, the output position, the status record, ``LAST_CB``, the
+payload and the CRC fields follow r. Without ``CBG_EN``, j = r.
+
+JFE reads the job's CBG context record with one beat on the descriptor client
+when a decode job passes every check, has ``CBG_EN``, and leaves out a group
+below M. The read is handed to TBM as a pulse, after the job event and
+exactly once for every read, also when the queue is aborted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``mz_jfe_ctx_valid``
+     - 1
+     - pulse: a context read has its data or its error
+   * - ``mz_jfe_ctx_job``
+     - 6
+     - job id
+   * - ``mz_jfe_ctx_err``
+     - 1
+     - the read had an error
+   * - ``mz_jfe_ctx_rec``
+     - ``MZ_X_USED``
+     - the low bits of the record (header and eight groups)
+
+TBM works out the groups of a job after its job event. M = min(N, C), and
+K2 = floor(C/M) and M1 = C mod M come from an 8-step shift-subtract division
+in ``mz_tbm_groups``, which then walks the eight groups in eight cycles. It
+writes the end of every group, the scheduled blocks up to the end of every
+group, and the offset r - j inside every carried group. A CBG job's requests
+wait for this result, about 18 cycles after the job leaves the queue in front
+of the unit. Jobs without ``CBG_EN`` bypass it, so their timing is unchanged.
+The parameter server finds the first group whose scheduled blocks end after
+j, adds that group's offset to j in stage B, and forms ``LAST_CB`` and the
+payload from r in stage C.
+
+The group table (``mz_tbm_cbg``) holds, per job slot and group, the XOR of
+the transport-block CRC terms of the group's blocks (low 24 bits) and the
+count of its blocks that passed (high 8 bits), in the layout of a group of the
+context record. It is a 1R1W RAM of 32 slots by eight 32-bit lanes in the
+default build, with a RAM of group ends and one of ``TBS`` and ``CBS_ADDR``
+beside it. One operation a cycle reads all three for a slot, and the table is
+written in the next cycle. A term update goes first, then a context, then a
+merge.
+
+* A term from the CRC unit finds the block's group from the group ends,
+  adds the term and the pass flag into that lane and writes it back. The CRC
+  unit gives at most one term in 27 cycles, so two updates of one slot never
+  overlap. A lane counts as zero until this job first writes it, so carried
+  groups start at zero without a write at job start.
+* A context pulse waits in a four-entry queue. When the read had no error and
+  its C, M and ``TBS`` match the job, the lanes of the groups not carried are
+  written from the record. Otherwise nothing is written and the job's
+  ``CBG_CTX_ERR`` is set, so those groups count as empty.
+* A merge reads a finished job once no context is out for it, and keeps the
+  result in one holder until JFE takes the completion. The holder drops the
+  result if the job stops being finished or its abort changes, and the merge
+  is then repeated.
+
+The merge (``mz_tbm_cbg_merge``) takes each group below M from exactly one
+source: the table when the group is carried, the stored context otherwise.
+Groups at M and above are zero. The remainder is the XOR of the eight
+terms, ``CB_PASSED`` the sum of the counts, and group m has passed when its
+count equals its size. ``CBG_ACK`` bit m is set when group m has passed. The
+status is OK when every group below M has passed and the remainder is zero,
+and 1 otherwise. A data write error still gives status 4. ``NUM_CB`` is C,
+while ``MAX_ITER``, ``ITER_SUM``, ``FALLBACK`` and the error flags cover the
+job's own blocks. ``make check-formal_tbm_cbg_merge`` proves these rules of
+the merge for every input.
+
+``mz_tbm_done_ctx`` is set for every CBG job that reaches TBM, aborted ones
+included. It has ``MZ_XW_EN``, ``CBGTI`` as the carried groups, the address
+``CBS_ADDR`` + 64 ceil(C/4), the header and the eight merged groups. An
+aborted job returns its carried groups empty and the others as stored or
+empty. The record of an aborted job is unchanged (status 3 and no other
+field). A CBG job does not complete while its context read is out, whether
+or not it was aborted.
 
 Engines (DSP, OPK)
 ~~~~~~~~~~~~~~~~~~
@@ -684,10 +685,10 @@ The engine's command gains ``mz_eng_cmd_soft_en_i`` and
 
 The code-block parameters gain ``MZ_P_SOFT_EN``, ``MZ_P_HARQ_KEEP`` and
 ``MZ_P_SOFT_ADDR``, the byte address of the block's soft output, which TBM
-forms as ``IN_ADDR`` plus the E of the blocks before it.
+forms as ``IN_ADDR`` plus the E of the scheduled blocks before it.
 
-We form that sum without a running total per job. With m = min(r,
-``EA_COUNT``), the offset is m ``EA`` + (r - m) ``EB``, and the two 8 x 16
+We form that sum without a running total per job. With m = min(j,
+``EA_COUNT``), the offset is m ``EA`` + (j - m) ``EB``, and the two 8 x 16
 products sit in the same pipeline stage as the HARQ and output offsets. The
 address then takes the same carry-select add as the other addresses, so the
 answer does not depend on the order in which blocks are requested.
@@ -1065,4 +1066,8 @@ Memories
    * - row FIFO
      - SOR
      - 4 x (512 + 19)
+     - flops
+   * - CBG contexts
+     - OPK
+     - 8 x (320 + 58 + 8 + 1)
      - flops

@@ -10,7 +10,11 @@ rtl/ul/mz_tbm_cbp.v
 rtl/ul/mz_tbm_k0.v
 rtl/ul/mz_tbm_gfmul.v
 rtl/ul/mz_tbm_tbcrc.v
+rtl/ul/mz_tbm_cbg.v
+rtl/ul/mz_tbm_cbg_merge.v
+rtl/ul/mz_tbm_groups.v
 rtl/ul/mz_opk.v
+rtl/ul/mz_opk_ctx.v
 rtl/ul/mz_opk_pack.v
 rtl/ul/mz_opk_wbt.v
 rtl/ul/mz_dsp.v
@@ -25,6 +29,7 @@ rtl/ul/mz_rrc_pack.v
 rtl/ul/mz_sor.v
 rtl/ul/mz_sor_walk.v
 rtl/common/mz_lane_buf.v
+rtl/common/mz_run_rot.v
 rtl/ul/mz_sor_tps.v
 rtl/ul/mz_sor_pack.v
 rtl/ul/mz_hcb.v
