@@ -30,7 +30,14 @@ Checks outside the simulator
    * - ``model_dl_check``
      - the model's encoding (CRC attachment, segmentation, LDPC encoding, rate
        matching, output packing) against py3gpp over both base graphs, Zc = 2
-       to 384, every Qm and rv, limited-buffer Ncb and E above Ncb
+       to 384, every Qm and rv, limited-buffer Ncb and E above Ncb. CBG jobs
+       (C = 10 and 8 with N = 4, C = 8 with N = 6, C = 3 with N = 8 and 2)
+       with a middle group, the last group or all but the first left out go
+       against ``nrRateMatchLDPC`` applied to the scheduled blocks alone with
+       G split over C', and so do the small jobs of ``enc_cbg``. The check
+       also covers ``CB_PASSED`` = C', zero ``CBG_ACK`` and ``CBG_CTX_ERR``,
+       and 19 descriptors for codes 13 to 16 and their place between codes 5
+       and 6
 
 The model keeps the final APP values of every decode, with +-A for a bit
 still decided at the end. Two DPI-C functions give the soft output:
@@ -381,7 +388,8 @@ queue-0 job event, whichever job it belongs to.
      - CBG encode jobs with a middle group left out, the last group left out,
        and all groups but the first left out, each with M1 = 0 and M1 > 0,
        every group carried, the two jobs of review row DR21 on queue 1, and
-       descriptor codes 13 to 16 ahead of codes 6 and 13 and behind code 5.
+       descriptor codes 13 to 16, with code 13 ahead of code 6 and code 5
+       ahead of code 14.
        Most jobs use small blocks outside the segmentation of TS 38.212 (C
        blocks of equal payload), which ``model_dl_check`` also runs through
        py3gpp. Before the doorbell the host fills the output with the
@@ -394,7 +402,9 @@ queue-0 job event, whichever job it belongs to.
        block begun after its job event. Then a queue-2 CBG job with blocks 0
        and 5 scheduled, aborted at block 0's first input read, must end with
        status 3 and leave every byte of block 5 and past the output as
-       placed, and must have written block 0, or the case was not reached. The queue then restarts with the two-block job of DR21
+       placed, and must have written block 0, or the case was not reached.
+       Its ``ENC CBG`` lines give where the queue-0 output fell and the
+       aborted job's reads, writes and headers The queue then restarts with the two-block job of DR21
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry
