@@ -292,7 +292,19 @@ transmitted bits must also equal the model's, and a repeated bit must agree
 with its earlier copy. A block is checked once all its output bytes and the
 whole transport block have been seen at the ports. With ``CBG_EN`` the monitor
 checks the scheduled blocks alone, in j order, block j starting at the sum of
-E over the scheduled blocks before it. At RTL a column probe in
+E over the scheduled blocks before it.
+
+The CBG encode tests were run against the encoder before code-block groups
+(commit 42904a5) and against the one that followed it. On the first,
+``enc_cbg`` failed on every job that leaves out a group ahead of a carried
+one (monitor syndromes, output bytes, ``CB_PASSED`` and writes past
+ceil(G/8)), ``enc_cbg_preempt_abort`` on bytes past the output, and the
+encode mix on a CBG job's record. On the second, ``enc_cbg_preempt_abort`` and
+``enc_random_mix`` passed, the preemption fell between block 0 and block 5 and
+the abort stopped after block 0, hitting ``enc_cbg_preempt_at_skip`` and
+``enc_cbg_abort_at_skip`` once each. ``enc_cbg`` passed its nine CBG jobs and
+failed on codes 13 to 16 (README, known issues). ``make cover-points`` was not
+run over all top tests. At RTL a column probe in
 the same file also takes the syndrome of every column that the encoder hands
 to the rate matcher, the untransmitted ones included, and records the
 code-block headers and job events that ``enc_preempt`` compares.
