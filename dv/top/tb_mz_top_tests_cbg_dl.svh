@@ -160,6 +160,7 @@ function automatic mz_job cbg_draw(mz_job job);
   if (g < qm * cbg_count(job)) g = qm * cbg_count(job);
   cbg_set(job, n, cbgti, g);
   job.name = $sformatf("%s cbg %s", job.name, cbg_text(job));
+  $display("ENC CBG MIX: %s, G %0d", job.name, g);
   return job;
 endfunction
 
