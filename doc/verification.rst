@@ -207,6 +207,12 @@ blocks of every group from the written events and keeps the stored context,
 and at completion compares each group of the context to write with that model.
 Its cover points ``c_cbg_*`` count the grouping cases, the three kinds of
 context and an aborted job waiting for its context.
+   * - ``dv/jfe`` (``jfe_check_cbg``)
+     - the descriptor check's codes 13 to 16, C' and the partial-mask flag
+       against group sizes formed by division in the bench: every ``C`` from
+       0 to 255 with every ``CBG_MAX`` value, every ``CBGTI`` for ``C`` up to
+       8 and every 17th above, ``EA_COUNT`` at C' and one above, and C' = ``C``
+       with the CBG fields ignored when ``CBG_EN`` is clear
 
 The SOR bench drives each engine's readout with random gaps and chunk
 lengths that never cross a column, and keeps the parameters until some cycles
@@ -1400,7 +1406,9 @@ run the SOR bench's short set (``mut-sor``). M41 followed its line into the
 rotator ``mz_run_rot`` that the walk now shares with RRC's transposer, so the
 planted fault also reaches RRC in a full build. M33 left the table when the
 retiming of the rate matcher's walk rewrote its line, and new rows are
-numbered after the highest in the table. They are deliberate test bugs,
+numbered after the highest in the table. M45 was written by hand rather than
+drawn. It makes the group at index C mod M one block longer in the descriptor
+check's C', and ``jfe_check_cbg`` must fail on it. All rows are deliberate test bugs,
 planted only in copies of the committed tree by ``make mutants``. A row names
 the make target that must fail on it, the cheapest test of ``make test`` found
 to kill it where one is known, otherwise a short set that stops at its first
