@@ -30,7 +30,14 @@ Checks outside the simulator
    * - ``model_dl_check``
      - the model's encoding (CRC attachment, segmentation, LDPC encoding, rate
        matching, output packing) against py3gpp over both base graphs, Zc = 2
-       to 384, every Qm and rv, limited-buffer Ncb and E above Ncb
+       to 384, every Qm and rv, limited-buffer Ncb and E above Ncb. CBG jobs
+       (C = 10 and 8 with N = 4, C = 8 with N = 6, C = 3 with N = 8 and 2)
+       with a middle group, the last group or all but the first left out go
+       against ``nrRateMatchLDPC`` applied to the scheduled blocks alone with
+       G split over C', and so do the small jobs of ``enc_cbg``. The check
+       also covers ``CB_PASSED`` = C', zero ``CBG_ACK`` and ``CBG_CTX_ERR``,
+       and 19 descriptors for codes 13 to 16 and their place between codes 5
+       and 6
 
 The model keeps the final APP values of every decode, with +-A for a bit
 still decided at the end. Two DPI-C functions give the soft output:
@@ -289,7 +296,21 @@ takes the bits that the job does not transmit from the model's code word, and
 counts the unsatisfied checks over every row of the base graph. The
 transmitted bits must also equal the model's, and a repeated bit must agree
 with its earlier copy. A block is checked once all its output bytes and the
-whole transport block have been seen at the ports. At RTL a column probe in
+whole transport block have been seen at the ports. With ``CBG_EN`` the monitor
+checks the scheduled blocks alone, in j order, block j starting at the sum of
+E over the scheduled blocks before it.
+
+The CBG encode tests were run against the encoder before code-block groups
+(commit 42904a5) and against the one that followed it. On the first,
+``enc_cbg`` failed on every job that leaves out a group ahead of a carried
+one (monitor syndromes, output bytes, ``CB_PASSED`` and writes past
+ceil(G/8)), ``enc_cbg_preempt_abort`` on bytes past the output, and the
+encode mix on a CBG job's record. On the second, ``enc_cbg_preempt_abort`` and
+``enc_random_mix`` passed, the preemption fell between block 0 and block 5 and
+the abort stopped after block 0, hitting ``enc_cbg_preempt_at_skip`` and
+``enc_cbg_abort_at_skip`` once each. ``enc_cbg`` passed its nine CBG jobs and
+failed on codes 13 to 16 (README, known issues). ``make cover-points`` was not
+run over all top tests. At RTL a column probe in
 the same file also takes the syndrome of every column that the encoder hands
 to the rate matcher, the untransmitted ones included, and records the
 code-block headers and job events that ``enc_preempt`` compares.
@@ -381,6 +402,27 @@ queue-0 job event, whichever job it belongs to.
        ``c_overlap_low`` and ``c_overlap_zero``) must see blocks of two jobs
        of one slot in the loader at once. The monitor checks every output
        byte
+   * - ``enc_cbg``
+     - CBG encode jobs with a middle group left out, the last group left out,
+       and all groups but the first left out, each with M1 = 0 and M1 > 0,
+       every group carried, the two jobs of review row DR21 on queue 1, and
+       descriptor codes 13 to 16, with code 13 ahead of code 6 and code 5
+       ahead of code 14.
+       Most jobs use small blocks outside the segmentation of TS 38.212 (C
+       blocks of equal payload), which ``model_dl_check`` also runs through
+       py3gpp. Before the doorbell the host fills the output with the
+       complement of the model's bytes and the 192 bytes after it with random
+       ones, so a byte left unwritten or written past ceil(G/8) fails
+   * - ``enc_cbg_preempt_abort``
+     - a queue-0 job posted at the first input read of a queue-1 CBG job
+       whose blocks 1 to 4 are left out, which must write its output after
+       block 0 and ahead of block 5 and complete first, with at most one CBG
+       block begun after its job event. Then a queue-2 CBG job with blocks 0
+       and 5 scheduled, aborted at block 0's first input read, must end with
+       status 3 and leave every byte of block 5 and past the output as
+       placed, and must have written block 0, or the case was not reached.
+       Its ``ENC CBG`` lines give where the queue-0 output fell and the
+       aborted job's reads, writes and headers The queue then restarts with the two-block job of DR21
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry
@@ -656,6 +698,19 @@ status 0 or 1 and an OKAY response. The other points are:
      - 32 read or 16 write bursts are outstanding
    * - ``irq_raised``, ``irq_cleared``
      - an interrupt line rises or falls
+   * - ``enc_cbg_middle_skipped``, ``enc_cbg_last_skipped``,
+       ``enc_cbg_first_only``
+     - every scheduled block of a CBG encode job passed the encoder monitor,
+       and the job leaves out a group with carried groups on both sides, the
+       last group, or every group but the first (counted by the encoder
+       monitor)
+   * - ``enc_cbg_preempt_at_skip``
+     - a queue-0 encode job writes its whole output while the output of a
+       job of another queue stands at the end of a scheduled block that is
+       followed by a block left out
+   * - ``enc_cbg_abort_at_skip``
+     - a CBG encode job completes with status 3 and its output ends exactly
+       at the end of a scheduled block that is followed by a block left out
 
 ``make cover-points`` sums the COVER lines of every top test's log and lists
 each point with its total and the tests that hit it. It fails when a point is
