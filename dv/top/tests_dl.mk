@@ -16,5 +16,5 @@ TOP_TESTS += enc_graphs enc_qm_rv enc_preempt enc_order enc_abort enc_slverr_in 
 
 # Short test set that the mutants of the encoder and rate matcher must fail
 .PHONY: mut-dl
-mut-dl: sim-top_enc_graphs sim-top_enc_qm_rv sim-top_enc_abort sim-top_enc_order sim-top_enc_reset_mid
+mut-dl: sim-top_enc_graphs sim-top_enc_qm_rv sim-top_enc_abort sim-top_enc_order sim-top_enc_reset_mid sim-top_enc_cbg
 top_enc_random_mix_SEED := 5
