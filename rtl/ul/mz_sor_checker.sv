@@ -67,6 +67,10 @@ module mz_sor_checker #(
   bit              request_matches;
   bit              done_expected;
   int unsigned     done_engine;
+  longint unsigned cycle;
+  bit              waiting[NUM_ENGINES];  // readout offered, first chunk not yet taken
+  longint unsigned wait_since[NUM_ENGINES];
+  bit              zero_ahead_q;  // a queue-0 block taken before an older waiting readout
 
   function automatic logic [63:0] window(input longint unsigned addr, input int unsigned bytes,
                                          input int unsigned beat);
@@ -115,7 +119,33 @@ module mz_sor_checker #(
       beat_index    <= 0;
       done_expected <= 1'b0;
       done_engine   <= 0;
+      cycle         <= 0;
+      zero_ahead_q  <= 1'b0;
+      for (int eng = 0; eng < NUM_ENGINES; eng++) begin
+        waiting[eng]    <= 1'b0;
+        wait_since[eng] <= 0;
+      end
     end else begin
+      // AGE OF WAITING READOUTS
+      cycle        <= cycle + 1;
+      zero_ahead_q <= 1'b0;
+      for (int eng = 0; eng < NUM_ENGINES; eng++) begin
+        if (mz_sor_so_valid_i[eng] && !in_walk[eng] && !waiting[eng]) begin
+          waiting[eng]    <= 1'b1;
+          wait_since[eng] <= cycle;
+        end
+        if (mz_sor_so_valid_i[eng] && mz_sor_so_ready_o[eng] && !in_walk[eng]) begin
+          waiting[eng] <= 1'b0;
+          if (mz_sor_eng_prm_i[eng*CBP_W+MZ_P_JOB+3+:3] == 3'd0) begin
+            for (int other = 0; other < NUM_ENGINES; other++) begin
+              if (other != eng && waiting[other] && mz_sor_so_valid_i[other] &&
+                  (!waiting[eng] || wait_since[other] < wait_since[eng]))
+                zero_ahead_q <= 1'b1;
+            end
+          end
+        end
+      end
+
       for (int eng = 0; eng < NUM_ENGINES; eng++) begin
         if (mz_sor_so_valid_i[eng] && mz_sor_so_ready_o[eng]) begin
           if (!in_walk[eng]) begin
@@ -275,6 +305,9 @@ module mz_sor_checker #(
   c_wrap_ncb : cover property (@(posedge clk) disable iff (!rst_n) wrap_chunk);
   c_unaligned_start : cover property (@(posedge clk) disable iff (!rst_n)
       mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && walked[0].addr % 64 != 0);
+  c_offset_63 : cover property (@(posedge clk) disable iff (!rst_n)
+      mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && walked[0].addr % 64 == 63);
+  c_zero_ahead : cover property (@(posedge clk) disable iff (!rst_n) zero_ahead_q);
   c_unaligned_end : cover property (@(posedge clk) disable iff (!rst_n)
       mz_sor_wrreq_valid_o && mz_sor_wrreq_ready_i && walked.size() != 0 && (walked[0].addr + walked[0].e) % 64 != 0);
   c_readout_stall : cover property (@(posedge clk) disable iff (!rst_n) (mz_sor_so_valid_i & ~mz_sor_so_ready_o) != '0);
