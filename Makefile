@@ -92,6 +92,11 @@ $(BUILD)/sim/dpi/%.so: $$(call library_sources,$$*) $$(wildcard $$(addsuffix *.h
 	@$(call logged,gcc -O2 -std=c99 -Wall -Wextra -Werror -shared -fPIC -o $@.$$$$ $(filter %.c,$^) -lm,$@.log,DPI library $*); \
 	mv $@.$$$$ $@
 
+# The run always records its exit code, so that make test can report every test. Its wall time goes to
+# NAME.time and the processor time of its commands, user and system, to NAME.cpu. The shell's times
+# builtin is written to a file first, because in a pipe it would run in a subshell without children.
+processor_seconds = awk 'NR == 2 { total = 0; for (i = 1; i <= 2; i++) { split($$i, part, "m"); total += part[1] * 60 + part[2] } printf "%.0f\n", total }'
+
 # The run always records its exit code, so that make test can report every test.
 $(BUILD)/sim/%.rc: FORCE $$($$*_PRE) $$(call test_library,$$*) | $(BUILD)/sim
 	@echo "sim   $*"
@@ -101,6 +106,7 @@ $(BUILD)/sim/%.rc: FORCE $$($$*_PRE) $$(call test_library,$$*) | $(BUILD)/sim
 	  $(SIM_TOP) $(call test_bench,$*) $(SIM_SEED) $(call test_seed,$*) $(call sim_args,$($*_ARGS)) \
 	  > $(BUILD)/sim/$*.log 2>&1 || status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(BUILD)/sim/$*.time; \
+	times > $(BUILD)/sim/$*.times; $(processor_seconds) $(BUILD)/sim/$*.times > $(BUILD)/sim/$*.cpu; \
 	echo $$status > $@
 
 $(BUILD)/check/%.rc: FORCE $$($$*_PRE) | $(BUILD)/check
@@ -108,6 +114,7 @@ $(BUILD)/check/%.rc: FORCE $$($$*_PRE) | $(BUILD)/check
 	@status=0; start=$$(date +%s); \
 	( $($*_CMD) ) > $(BUILD)/check/$*.log 2>&1 || status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(BUILD)/check/$*.time; \
+	times > $(BUILD)/check/$*.times; $(processor_seconds) $(BUILD)/check/$*.times > $(BUILD)/check/$*.cpu; \
 	echo $$status > $@
 
 # A test passes when its command exits 0 and the log has a line starting with PASS.
@@ -142,7 +149,7 @@ for name in $(1); do \
   elif case " $(KNOWN_FAILS) " in *" $$name "*) true;; *) false;; esac; \
   then verdict=KNOWN; known=$$((known + 1)); \
   else verdict=FAIL; failed=$$((failed + 1)); fi; \
-  echo "$$verdict  $$name  $$(cat $(BUILD)/$$dir/$$name.time 2>/dev/null || echo -)s  $(BUILD)/$$dir/$$name.log"; \
+  echo "$$verdict  $$name  $$(cat $(BUILD)/$$dir/$$name.time 2>/dev/null || echo -)s  $$(cat $(BUILD)/$$dir/$$name.cpu 2>/dev/null || echo -)s cpu  $(BUILD)/$$dir/$$name.log"; \
 done; \
 echo "$$passed passed, $$known known failures, $$failed failed"; \
 test $$failed = 0 -a $$passed -gt 0
