@@ -25,3 +25,9 @@ top_ed_random_mix_l96_SEED := 19
 top_ed_random_mix_l192_SEED := 23
 top_ed_random_mix_w6_SEED := 29
 top_ed_random_mix_w7_SEED := 31
+
+# The early-decision mix runs in the default build in make test. Its seeds in the other builds are
+# further seeds of that mix, and run in make regress. Each of those builds keeps a test of its own in
+# make test, and the engine suites run early decision at 96 and 192 lanes and at HARQ widths 6 and 7.
+REGRESS_TESTS += top_ed_random_mix_e1 top_ed_random_mix_e4 top_ed_random_mix_l96 top_ed_random_mix_l192 \
+  top_ed_random_mix_w6 top_ed_random_mix_w7
