@@ -1266,6 +1266,47 @@ now builds them. The table lists the 30 tests of ``GLS_TESTS``.
      - passes
      - 404
 
+Test time
+---------
+
+Every simulation and check writes its wall time to ``NAME.time`` and the
+processor time of its commands, user and system, to ``NAME.cpu``, beside its
+log in ``build/sim`` or ``build/check``. The summary of ``make test`` and
+``make regress`` prints both. On a shared machine the wall times follow the
+load, so we compare runs by their processor times.
+
+Each top test compiles the top testbench again, because it loads the C model.
+The simulator's cache keeps no bench with DPI-C code, and its batch mode,
+which runs many plusarg rows on one compile, compiles once for every row when
+the rows may call foreign code. Both were tried on a small bench with a DPI-C
+function. The compile is cheap, though. ``make sim-top_registers``, which
+builds the bench and runs 237 cycles, took 5 processor seconds, against 43
+for ``top_harq_hazard_hold`` and 84 for ``top_q0_preempt``, so sharing the
+build would save about 4 s a top test.
+
+``make regress`` holds the runs that repeat a case of ``make test`` with
+another seed or in another build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Why it is outside CI
+   * - ``top_random_mix_s2``
+     - a second seed of the default build's decode mix, with 24 rounds
+   * - ``top_ed_random_mix_e1``, ``_e4``, ``_l96``, ``_l192``, ``_w6``,
+       ``_w7``
+     - further seeds of the early-decision mix, which runs in the default
+       build in CI. Each of these builds keeps tests of its own in CI
+       (``single_cb_e4``, ``multi_cb_l96``, ``multi_cb_l192``,
+       ``multi_cb_w6``, ``rv_all_w7``, ``ed_queues_e1`` and others), and the
+       engine suites run early decision at 96 and 192 lanes and at HARQ
+       widths 6 and 7. Early decision at the top with four engines, with 96
+       or 192 lanes or with 6- and 7-bit LLRs is checked in ``make regress``
+       only.
+   * - ``sor_random_s2``, ``sor_random_s3``
+     - further seeds of ``sor_random`` with heavier backpressure
+
 Measurements outside CI
 -----------------------
 
