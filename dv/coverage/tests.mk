@@ -31,11 +31,12 @@ COV_POINTS_KNOWN :=
 # A bench is built once at its default parameters, as TOP FILE_LIST [OPTIONS]. Every unit of the default
 # build is reached through the top. The unit benches that are cheap to build add the cases that the top
 # tests cannot force.
-COV_BENCHES := top enc rmt dma
+COV_BENCHES := top enc rmt dma sor
 cov_bench_top := tb_mz_ldpc_top dv/top/tb_mz_ldpc_top.f
 cov_bench_enc := tb_mz_enc dv/enc/tb_mz_enc.f
 cov_bench_rmt := tb_mz_rmt dv/rmt/tb_mz_rmt.f
 cov_bench_dma := tb_mz_dma dv/dma/tb_mz_dma.f
+cov_bench_sor := tb_mz_sor dv/sor/tb_mz_sor.f
 
 cov_top = $(word 1,$(cov_bench_$(1)))
 cov_list = $(word 2,$(cov_bench_$(1)))
@@ -73,11 +74,27 @@ COV_TOP_TESTS := top_registers top_single_cb top_unaligned_cb top_qm_all top_rv_
 COV_ENC_TESTS = $(foreach test,$(ENC_TESTS),$(if $(filter 384,$(call enc_field,$(test),2)),$(call enc_field,$(test),1)))
 
 COV_RUNS = $(addprefix top.,$(filter $(COV_TOP_TESTS),$(SLOW_FIRST)) $(filter-out $(SLOW_FIRST),$(COV_TOP_TESTS))) \
-  $(addprefix enc.,$(COV_ENC_TESTS)) $(addprefix rmt.,$(RMT_SUITES)) dma.dma_outstanding
+  $(addprefix enc.,$(COV_ENC_TESTS)) $(addprefix rmt.,$(RMT_SUITES)) dma.dma_outstanding $(addprefix sor.,$(COV_SOR_TESTS))
+
+# The SOR bench's tests of make test, for SOR's checker cover points beside the top's
+COV_SOR_TESTS := sor_directed sor_random sor_rate sor_reset_mid
+
+# SOR'S CHECKER COVER POINTS
+# Every cover statement of SOR's checker must be hit by a passing top run. A point that only the SOR
+# bench reaches stands in SOR_BENCH_ONLY with its reason and must be hit there.
+SOR_BENCH_ONLY := dv/coverage/sor_bench_only.txt
+
+# Points the sum fails without, so that a renamed or removed point is noticed
+SOR_COVER_REQUIRED := c_qm_1 c_qm_2 c_qm_4 c_qm_6 c_qm_8 c_repetition_lap c_wrap_ncb c_unaligned_start \
+  c_unaligned_end c_readout_stall c_both_buffers_busy c_urgent c_flush_beat c_gather_flush
+SOR_COVER_RUNS = $(addprefix top.,$(COV_TOP_TESTS)) $(addprefix sor.,$(COV_SOR_TESTS))
+sor_cover_points = python3 scripts/cover_points.py --checker u_sor_checker --bench-only $(SOR_BENCH_ONLY) \
+  --require $(SOR_COVER_REQUIRED) \
+  --top-runs $(addprefix $(COV_DIR)/runs/top.,$(COV_TOP_TESTS)) --bench-runs $(addprefix $(COV_DIR)/runs/sor.,$(COV_SOR_TESTS))
 
 cov_all_tests = $(foreach test,$(TOP_TESTS),$(call top_test_name,$(test))) \
   $(foreach suite,$(ENGINE_SUITES),$(call engine_field,$(suite),1)) $(foreach test,$(ENC_TESTS),$(call enc_field,$(test),1)) \
-  $(notdir $(filter common/% macros/%,$(TESTS)))
+  $(notdir $(filter common/% macros/% sor/%,$(TESTS)))
 COV_NOT_RUN = $(filter-out $(foreach run,$(COV_RUNS),$(call cov_run_test,$(run))),$(cov_all_tests))
 
 cov_run_bench = $(firstword $(subst ., ,$(1)))
@@ -112,7 +129,9 @@ cov_report = status=0; printf '%s\n' $(COV_RUNS) > $(COV_DIR)/runs.txt && \
   || status=1; \
   python3 scripts/cover_points.py --logs $(COV_DIR)/runs --prefix top. --exclusions dv/coverage/cover_exclusions.txt \
   --known $(COV_POINTS_KNOWN) -- $(COV_TOP_TESTS) > $(COV_DIR)/cover_points.txt 2>&1 || status=1; \
-  tail -n 1 $(COV_DIR)/cover_points.txt; exit $$status
+  tail -n 1 $(COV_DIR)/cover_points.txt; \
+  $(sor_cover_points) > $(COV_DIR)/sor_cover_points.txt 2>&1 || status=1; \
+  tail -n 1 $(COV_DIR)/sor_cover_points.txt; exit $$status
 
 coverage: $$(FIRST_BUILDS) cov-tools $$(addprefix $(COV_DIR)/runs/,$$(addsuffix .rc,$$(COV_RUNS)))
 	@$(cov_report)

@@ -13,5 +13,10 @@ top-tests:
 	@$(MAKE) -k --no-print-directory BUILD=$(BUILD) $(addprefix sim-,$(filter $(SLOW_FIRST),$(top_cover_names)) \
 	  $(filter-out $(SLOW_FIRST),$(top_cover_names)))
 
-cover-points:
-	python3 scripts/cover_points.py --logs $(BUILD)/sim --exclusions dv/coverage/cover_exclusions.txt $(top_cover_names)
+# SOR's checker points come from the Verilator runs of make coverage, which are made when missing
+cover-points: $$(addprefix $(COV_DIR)/runs/,$$(addsuffix .rc,$$(SOR_COVER_RUNS)))
+	@status=0; \
+	python3 scripts/cover_points.py --logs $(BUILD)/sim --exclusions dv/coverage/cover_exclusions.txt $(top_cover_names) \
+	  || status=1; \
+	$(sor_cover_points) || status=1; \
+	exit $$status
