@@ -632,6 +632,29 @@ On this tree ``make sim-top_reads_max`` passed with 27 reads outstanding
 The limit of 32 is reached by the DMA's own bench (``dma_outstanding``). The
 caps are shown by simulation, not proved.
 
+The cover statements of SOR's checker (``mz_sor_checker``) are summed
+separately, because the simulator reports no count for a ``cover
+property``. ``make coverage`` runs the SOR bench's four tests of ``make
+test`` on a Verilator coverage build of that bench beside the top runs, and
+``scripts/cover_points.py --checker u_sor_checker`` adds up the user points
+of that instance in the coverage files of the passing runs, once over the
+top runs and once over the SOR runs. The sum fails when a point is not hit by
+a top run, unless it stands in ``dv/coverage/sor_bench_only.txt`` with its
+reason, and a listed point must then be hit by the SOR bench and not at the
+top. It also fails when a run did not pass or left no data, and when a point
+of ``SOR_COVER_REQUIRED`` is missing from the data. The list is empty today.
+``make cover-points`` prints the same sum after the top bench's points, from
+the runs of ``make coverage``, which it makes first.
+
+The four SOR runs under Verilator hit every one of the 14 points (for
+example ``c_qm_1`` 17 times and ``c_urgent`` 2,351 times over the four). At
+the top, a run of ``top_soft_cases`` in the simulator, with a counter of the
+same 14 conditions bound beside the checker for that run only, hit each of
+them (``c_qm_1``, ``c_qm_6`` and ``c_qm_8`` once, ``c_unaligned_start``
+twice, ``c_urgent`` 445 times). The checker has no point for a queue-0 block
+written ahead of an older block or for a block that starts at byte offset 63
+of a beat, so neither is counted anywhere.
+
 Coverage
 --------
 
