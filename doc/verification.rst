@@ -1305,7 +1305,59 @@ the rows may call foreign code. Both were tried on a small bench with a DPI-C
 function. The compile is cheap, though. ``make sim-top_registers``, which
 builds the bench and runs 237 cycles, took 5 processor seconds, against 43
 for ``top_harq_hazard_hold`` and 84 for ``top_q0_preempt``, so sharing the
-build would save about 4 s a top test.
+build would save about 4 s a top test, some 450 s over the top tests of CI.
+
+The processor times below were measured on this tree by ``make sim-NAME``
+and ``make check-NAME`` (``NAME.cpu``), and for the builds by
+``/usr/bin/time`` around the make target, on a shared machine at a load
+average of 35 to 95 on eight cores. Under that load a processor second buys
+less work than on an idle machine, so the figures are on the high side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Processor time (s)
+   * - Coverage build of the top (``make cov-build-top``), from the
+       measurement under Coverage
+     - 889
+   * - Verilator lint of the top (``make
+       lint-verilator.rtl.mz_ldpc_top.f.mz_ldpc_top``), run for two builds
+     - 104
+   * - Coverage build of the SOR bench (``make cov-build-sor``)
+     - 107
+   * - ``top_perf_latency_soft_dr18``
+     - 143
+   * - ``formal_faults``
+     - 136
+   * - ``top_random_mix``
+     - 116
+   * - ``top_harq_slow_writes``
+     - 114
+   * - ``formal_dma_wr_responses``
+     - 109
+   * - ``top_ed_random_mix``
+     - 105
+   * - ``top_q0_preempt``, ``top_perf_throughput``
+     - 84 each
+   * - ``top_ed_random_mix_w6``, ``_e1``, ``_l96`` (now in ``make regress``)
+     - 48, 20 and 12
+   * - ``top_enc_loop``, ``top_ed_abort_fallback``, ``top_read_stall``
+     - 42, 38 and 32
+   * - Slang lint and elaboration check of the top
+     - 2 and 4
+
+The other tests of CI were not measured here. Their wall times in an
+eight-job ``make test`` of the same tree on the loaded machine were 0.8 to 6
+times the processor times of the eleven runs measured in both, about 1.9
+times at the median. Scaled by that median they add about 2,900 s, so the
+tests and checks of ``make test`` take about 3,900 processor seconds. The
+builds, lint, elaboration and coverage runs of CI add about 2,000 more, of
+which the coverage builds of the encoder, rate-matcher and DMA benches, the
+engine's Verilator build and the coverage runs were not measured here. On two idle cores that
+is about 50 minutes for ``make lint test elab coverage`` and 55 with ``make
+mutants``. This is an estimate, and the two-core run of ``.ci/run`` was not
+repeated on this tree.
 
 ``make regress`` holds the runs that repeat a case of ``make test`` with
 another seed or in another build:
