@@ -655,6 +655,12 @@ twice, ``c_urgent`` 445 times). The checker has no point for a queue-0 block
 written ahead of an older block or for a block that starts at byte offset 63
 of a beat, so neither is counted anywhere.
 
+The sum was run on the coverage files of the four SOR runs, and with a run
+left out or a point name added it failed as it should. The top's coverage
+build of this tree was stopped twice by the out-of-memory killer of the
+shared machine, so the sum over the Verilator top runs, and with it ``make
+coverage`` and ``make cover-points``, has not been run on this tree.
+
 Coverage
 --------
 
