@@ -1348,16 +1348,17 @@ less work than on an idle machine, so the figures are on the high side.
      - 84 each
    * - ``top_ed_random_mix_w6``, ``_e1``, ``_l96`` (now in ``make regress``)
      - 48, 20 and 12
-   * - ``top_enc_loop``, ``top_ed_abort_fallback``, ``top_read_stall``
-     - 42, 38 and 32
+   * - ``top_enc_loop``, ``top_mixed_queues``, ``top_ed_abort_fallback``
+     - 42, 40 and 38
    * - Slang lint and elaboration check of the top
      - 2 and 4
 
 The other tests of CI were not measured here. Their wall times in an
 eight-job ``make test`` of the same tree on the loaded machine were 0.8 to 6
-times the processor times of the eleven runs measured in both, about 1.9
-times at the median. Scaled by that median they add about 2,900 s, so the
-tests and checks of ``make test`` take about 3,900 processor seconds. The
+times the processor times of the thirteen runs measured in both, about 2
+times at the median. Scaled by that median, with a guess for the six that
+the eight-job run did not finish, they add about 2,800 s, so the tests and
+checks of ``make test`` take about 3,800 processor seconds. The
 builds, lint, elaboration and coverage runs of CI add about 2,000 more, of
 which the coverage builds of the encoder, rate-matcher and DMA benches, the
 engine's Verilator build and the coverage runs were not measured here. On two idle cores that
