@@ -642,7 +642,8 @@ top runs and once over the SOR runs. The sum fails when a point is not hit by
 a top run, unless it stands in ``dv/coverage/sor_bench_only.txt`` with its
 reason, and a listed point must then be hit by the SOR bench and not at the
 top. It also fails when a run did not pass or left no data, and when a point
-of ``SOR_COVER_REQUIRED`` is missing from the data. The list is empty today.
+of ``SOR_COVER_REQUIRED`` is missing from the data. No point is listed as
+hit in the SOR bench alone today.
 ``make cover-points`` prints the same sum after the top bench's points, from
 the runs of ``make coverage``, which it makes first.
 
@@ -1358,12 +1359,12 @@ eight-job ``make test`` of the same tree on the loaded machine were 0.8 to 6
 times the processor times of the thirteen runs measured in both, about 2
 times at the median. Scaled by that median, with a guess for the six that
 the eight-job run did not finish, they add about 2,800 s, so the tests and
-checks of ``make test`` take about 3,800 processor seconds. The
-builds, lint, elaboration and coverage runs of CI add about 2,000 more, of
-which the coverage builds of the encoder, rate-matcher and DMA benches, the
-engine's Verilator build and the coverage runs were not measured here. On two idle cores that
-is about 50 minutes for ``make lint test elab coverage`` and 55 with ``make
-mutants``. This is an estimate, and the two-core run of ``.ci/run`` was not
+checks of ``make test`` take about 3,800 processor seconds. The builds,
+lint, elaboration and coverage runs of CI add about 2,000 more, of which the
+coverage builds of the encoder, rate-matcher and DMA benches, the engine's
+Verilator build and the coverage runs were not measured here. On two idle
+cores that is about 50 minutes for ``make lint test elab coverage`` and 55
+with ``make mutants``. This is an estimate, and the two-core run of ``.ci/run`` was not
 repeated on this tree.
 
 ``make regress`` holds the runs that repeat a case of ``make test`` with
