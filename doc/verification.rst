@@ -1367,6 +1367,12 @@ cores that is about 50 minutes for ``make lint test elab coverage`` and 55
 with ``make mutants``. This is an estimate, and the two-core run of ``.ci/run`` was not
 repeated on this tree.
 
+``top_soft_cases`` took 71 and 76 processor seconds on this tree and 64 and
+61 on the tree before RRC and SOR shared ``mz_lane_buf``, in two pairs of
+runs of the simulator side by side, with the same 13,471 cycles. The change
+of module may therefore cost the top tests some processor time in the
+simulator, but two pairs on a loaded machine do not settle it.
+
 ``make regress`` holds the runs that repeat a case of ``make test`` with
 another seed or in another build:
 
