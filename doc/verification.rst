@@ -1369,7 +1369,7 @@ repeated on this tree.
 
 ``top_soft_cases`` took 71 and 76 processor seconds on this tree and 64 and
 61 on the tree before RRC and SOR shared ``mz_lane_buf``, in two pairs of
-runs of the simulator side by side, with the same 13,471 cycles. The change
+runs of the simulator one after the other, with the same 13,471 cycles. The change
 of module may therefore cost the top tests some processor time in the
 simulator, but two pairs on a loaded machine do not settle it.
 
