@@ -1354,24 +1354,24 @@ less work than on an idle machine, so the figures are on the high side.
    * - Slang lint and elaboration check of the top
      - 2 and 4
 
-The other tests of CI were not measured here. Their wall times in an
-eight-job ``make test`` of the same tree on the loaded machine were 0.8 to 6
-times the processor times of the thirteen runs measured in both, about 2
-times at the median. Scaled by that median, with a guess for the six that
-the eight-job run did not finish, they add about 2,800 s, so the tests and
-checks of ``make test`` take about 3,800 processor seconds. The builds,
-lint, elaboration and coverage runs of CI add about 2,000 more, of which the
-coverage builds of the encoder, rate-matcher and DMA benches, the engine's
-Verilator build and the coverage runs were not measured here. On two idle
-cores that is about 50 minutes for ``make lint test elab coverage`` and 55
-with ``make mutants``. This is an estimate, and the two-core run of ``.ci/run`` was not
-repeated on this tree.
+The other tests of CI were not measured here. Their wall times in an eight-job
+``make test`` of the same tree on the loaded machine were 0.8 to 6 times the
+processor times of the thirteen runs measured in both, about 2 times at the
+median. Scaled by that median, with a guess for the six that the eight-job run
+did not finish, they add about 2,800 s, so the tests and checks of ``make
+test`` take about 3,800 processor seconds. The builds, lint, elaboration and
+coverage runs of CI add about 2,000 more, of which the coverage builds of the
+encoder, rate-matcher and DMA benches, the engine's Verilator build and the
+coverage runs were not measured here. On two idle cores that is about 50
+minutes for ``make lint test elab coverage`` and 55 with ``make mutants``.
+This is an estimate, and the two-core run of ``.ci/run`` was not repeated on
+this tree.
 
-``top_soft_cases`` took 71 and 76 processor seconds on this tree and 64 and
-61 on the tree before RRC and SOR shared ``mz_lane_buf``, in two pairs of
-runs of the simulator one after the other, with the same 13,471 cycles. The change
-of module may therefore cost the top tests some processor time in the
-simulator, but two pairs on a loaded machine do not settle it.
+``top_soft_cases`` took 71 and 76 processor seconds on this tree and 64 and 61
+on the tree before RRC and SOR shared ``mz_lane_buf``, in two pairs of runs of
+the simulator one after the other, with the same 13,471 cycles. The change of
+module may therefore cost the top tests some processor time in the simulator,
+but two pairs on a loaded machine do not settle it.
 
 ``make regress`` holds the runs that repeat a case of ``make test`` with
 another seed or in another build:
