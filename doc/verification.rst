@@ -1197,7 +1197,16 @@ while the engine's file list still named its checkers, differed from this one
 only in the names of four registers, and the same 30 tests passed on it. The
 first run of ``ed_queues`` there stopped at its first load, because ``make
 gls`` had not built the early-decision tests' wrong-CRC vectors. The target
-now builds them. The table lists the 30 tests of ``GLS_TESTS``.
+now builds them.
+
+On this tree, with the soft readout and SOR in, ``make gls
+GLS_TESTS=single_cb`` synthesized the default top (1,607,778 cells, 327,273
+of them registers, and 769 macros) and ``single_cb`` passed on it in 24 s,
+with every control output unknown before the reset and known in the 1,558
+cycles after it. ``make gls GLS_TESTS=single_cb GLS_PARAMETERS=LANES=96``
+passed the same way on the 96-lane build (835,498 cells, 521 macros). The
+other tests of the list were not run on this tree. The table lists the 30
+tests of ``GLS_TESTS`` as they ran on commit 1b2a641.
 
 .. list-table::
    :header-rows: 1
