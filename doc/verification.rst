@@ -1184,7 +1184,7 @@ mixes and the performance tests are left out for their length.
 The encoder monitor is bound to the ports of the wrapper, which are the
 netlist's ports, so it checks the code words that leave the netlist.
 
-The netlist of this tree was synthesized by ``make synth`` on a clean clone
+An earlier netlist was synthesized by ``make synth`` on a clean clone
 of commit 1b2a641 (1,430,063 cells, 286,489 of them registers, and 631
 macros) and run by ``make -j6 gls GLS_SYNTH=build/synth/top`` on six cores
 of a machine whose other two ran a two-core CI run, in 864 s. All 30 tests
