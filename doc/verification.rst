@@ -656,11 +656,15 @@ twice, ``c_urgent`` 445 times). The checker has no point for a queue-0 block
 written ahead of an older block or for a block that starts at byte offset 63
 of a beat, so neither is counted anywhere.
 
-The sum was run on the coverage files of the four SOR runs, and with a run
-left out or a point name added it failed as it should. The top's coverage
-build of this tree was stopped twice by the out-of-memory killer of the
-shared machine, so the sum over the Verilator top runs, and with it ``make
-coverage`` and ``make cover-points``, has not been run on this tree.
+On this tree ``make coverage`` passed with the sum: all 14 points were hit
+by the 32 top runs, most of them in ``top_soft_cases``, which alone hit
+``c_qm_1``, ``c_qm_8``, ``c_repetition_lap`` and ``c_both_buffers_busy``
+(``build/coverage/sor_cover_points.txt``). Lines and branches of ``rtl/``
+came to 98.7 % (5,049 of 5,114) and 95.2 % (1,893 of 1,988), with the SOR
+bench's runs merged in, SOR 99.8 % and 96.6 %, and the top's 65 points were
+all hit. With a run left out or a point name added the sum failed as it
+should. ``make cover-points`` was not run, because it needs every top test's
+log.
 
 Coverage
 --------
@@ -1363,18 +1367,22 @@ less work than on an idle machine, so the figures are on the high side.
    * - Slang lint and elaboration check of the top
      - 2 and 4
 
-The other tests of CI were not measured here. Their wall times in an eight-job
-``make test`` of the same tree on the loaded machine were 0.8 to 6 times the
-processor times of the thirteen runs measured in both, about 2 times at the
-median. Scaled by that median, with a guess for the six that the eight-job run
-did not finish, they add about 2,800 s, so the tests and checks of ``make
-test`` take about 3,800 processor seconds. The builds, lint, elaboration and
-coverage runs of CI add about 2,000 more, of which the coverage builds of the
-encoder, rate-matcher and DMA benches, the engine's Verilator build and the
-coverage runs were not measured here. On two idle cores that is about 50
-minutes for ``make lint test elab coverage`` and 55 with ``make mutants``.
-This is an estimate, and the two-core run of ``.ci/run`` was not repeated on
-this tree.
+Of the 169 tests and checks of ``make test``, 42 were measured this way, in
+1,971 processor seconds. For the others we take their wall times in an
+eight-job ``make test`` of the same tree on the loaded machine (2,835 s in
+all) and scale them by the ratio of processor time to that wall time over a
+random sample of 17 of them, which was 0.38 (196 s against 518 s). Per test
+the ratio ran from 0.13 to 1.2, so the sum is an estimate. With about 150 s
+for four tests that the eight-job run did not finish, the tests and checks of
+``make test`` take about 3,200 processor seconds. ``make coverage`` without
+the top's coverage build took 458 s (the encoder, rate-matcher, DMA and SOR
+coverage builds and all 50 runs), and the top's coverage build, the two lint
+runs of the top, the engine's Verilator build, elaboration and the vectors add
+about 1,350 s, of which the engine's build and the vectors were not measured.
+On two idle cores that is about 42 minutes of processor work for ``make lint
+test elab coverage``, so we expect about 45 minutes for it and 50 with ``make
+mutants``. This is an estimate, and the two-core run of ``.ci/run`` was not
+repeated on this tree.
 
 ``top_soft_cases`` took 71 and 76 processor seconds on this tree and 64 and 61
 on the tree before RRC and SOR shared ``mz_lane_buf``, in two pairs of runs of
