@@ -703,7 +703,7 @@ heavy load, so that the wall times are long:
 
 ``make coverage`` measures line and branch coverage of the default build
 (two engines, 384 lanes, 8-bit LLRs) under Verilator. It builds the top,
-encoder, rate-matcher and DMA testbenches once each with line and user
+encoder, rate-matcher, DMA and SOR testbenches once each with line and user
 coverage, runs the tests listed below on them, merges the counts of the
 passing runs and reports them over ``rtl/``, per unit and in total, in
 ``build/coverage/summary.txt``. It then sums the top's cover points over the
@@ -726,7 +726,8 @@ unreachable state default are excluded, each with its reason in
 
 The runs are the 32 top tests of ``COV_TOP_TESTS`` in
 ``dv/coverage/tests.mk``, the encoder suites at 384 lanes, the five
-rate-matcher suites and ``dma_outstanding``. The top tests were chosen so
+rate-matcher suites, ``dma_outstanding`` and the four SOR tests of ``make
+test``. The top tests were chosen so
 that together they hit every cover point of the top that any test hits, and
 each is among the shorter tests that hit its points. The other top tests, the
 engine bench and every test that sets parameters or defines are not run, and
