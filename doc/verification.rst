@@ -1331,7 +1331,7 @@ build would save about 4 s a top test, some 450 s over the top tests of CI.
 The processor times below were measured on this tree by ``make sim-NAME``
 and ``make check-NAME`` (``NAME.cpu``), and for the builds by
 ``/usr/bin/time`` around the make target, on a shared machine at a load
-average of 35 to 95 on eight cores. Under that load a processor second buys
+average of 4 to 95 on eight cores. Under heavy load a processor second buys
 less work than on an idle machine, so the figures are on the high side.
 
 .. list-table::
