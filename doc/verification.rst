@@ -733,6 +733,40 @@ On this tree ``make sim-top_reads_max`` passed with 27 reads outstanding
 The limit of 32 is reached by the DMA's own bench (``dma_outstanding``). The
 caps are shown by simulation, not proved.
 
+The cover statements of SOR's checker (``mz_sor_checker``) are summed
+separately, because the simulator reports no count for a ``cover
+property``. ``make coverage`` runs the SOR bench's four tests of ``make
+test`` on a Verilator coverage build of that bench beside the top runs, and
+``scripts/cover_points.py --checker u_sor_checker`` adds up the user points
+of that instance in the coverage files of the passing runs, once over the
+top runs and once over the SOR runs. The sum fails when a point is not hit by
+a top run, unless it stands in ``dv/coverage/sor_bench_only.txt`` with its
+reason, and a listed point must then be hit by the SOR bench and not at the
+top. It also fails when a run did not pass or left no data, and when a point
+of ``SOR_COVER_REQUIRED`` is missing from the data. No point is listed as
+hit in the SOR bench alone today.
+``make cover-points`` prints the same sum after the top bench's points, from
+the runs of ``make coverage``, which it makes first.
+
+The four SOR runs under Verilator hit every one of the 14 points (for
+example ``c_qm_1`` 17 times and ``c_urgent`` 2,351 times over the four). At
+the top, a run of ``top_soft_cases`` in the simulator, with a counter of the
+same 14 conditions bound beside the checker for that run only, hit each of
+them (``c_qm_1``, ``c_qm_6`` and ``c_qm_8`` once, ``c_unaligned_start``
+twice, ``c_urgent`` 445 times). The checker has no point for a queue-0 block
+written ahead of an older block or for a block that starts at byte offset 63
+of a beat, so neither is counted anywhere.
+
+On this tree ``make coverage`` passed with the sum: all 14 points were hit
+by the 32 top runs, most of them in ``top_soft_cases``, which alone hit
+``c_qm_1``, ``c_qm_8``, ``c_repetition_lap`` and ``c_both_buffers_busy``
+(``build/coverage/sor_cover_points.txt``). Lines and branches of ``rtl/``
+came to 98.7 % (5,049 of 5,114) and 95.2 % (1,893 of 1,988), with the SOR
+bench's runs merged in, SOR 99.8 % and 96.6 %, and the top's 65 points were
+all hit. With a run left out or a point name added the sum failed as it
+should. ``make cover-points`` was not run, because it needs every top test's
+log.
+
 Coverage
 --------
 
@@ -770,7 +804,7 @@ heavy load, so that the wall times are long:
 
 ``make coverage`` measures line and branch coverage of the default build
 (two engines, 384 lanes, 8-bit LLRs) under Verilator. It builds the top,
-encoder, rate-matcher and DMA testbenches once each with line and user
+encoder, rate-matcher, DMA and SOR testbenches once each with line and user
 coverage, runs the tests listed below on them, merges the counts of the
 passing runs and reports them over ``rtl/``, per unit and in total, in
 ``build/coverage/summary.txt``. It then sums the top's cover points over the
@@ -793,7 +827,8 @@ unreachable state default are excluded, each with its reason in
 
 The runs are the 32 top tests of ``COV_TOP_TESTS`` in
 ``dv/coverage/tests.mk``, the encoder suites at 384 lanes, the five
-rate-matcher suites and ``dma_outstanding``. The top tests were chosen so
+rate-matcher suites, ``dma_outstanding`` and the four SOR tests of ``make
+test``. The top tests were chosen so
 that together they hit every cover point of the top that any test hits, and
 each is among the shorter tests that hit its points. The other top tests, the
 engine bench and every test that sets parameters or defines are not run, and
@@ -1271,7 +1306,7 @@ mixes and the performance tests are left out for their length.
 The encoder monitor is bound to the ports of the wrapper, which are the
 netlist's ports, so it checks the code words that leave the netlist.
 
-The netlist of this tree was synthesized by ``make synth`` on a clean clone
+An earlier netlist was synthesized by ``make synth`` on a clean clone
 of commit 1b2a641 (1,430,063 cells, 286,489 of them registers, and 631
 macros) and run by ``make -j6 gls GLS_SYNTH=build/synth/top`` on six cores
 of a machine whose other two ran a two-core CI run, in 864 s. All 30 tests
@@ -1284,7 +1319,16 @@ while the engine's file list still named its checkers, differed from this one
 only in the names of four registers, and the same 30 tests passed on it. The
 first run of ``ed_queues`` there stopped at its first load, because ``make
 gls`` had not built the early-decision tests' wrong-CRC vectors. The target
-now builds them. The table lists the 30 tests of ``GLS_TESTS``.
+now builds them.
+
+On this tree, with the soft readout and SOR in, ``make gls
+GLS_TESTS=single_cb`` synthesized the default top (1,607,778 cells, 327,273
+of them registers, and 769 macros) and ``single_cb`` passed on it in 24 s,
+with every control output unknown before the reset and known in the 1,558
+cycles after it. ``make gls GLS_TESTS=single_cb GLS_PARAMETERS=LANES=96``
+passed the same way on the 96-lane build (835,498 cells, 521 macros). The
+other tests of the list were not run on this tree. The table lists the 30
+tests of ``GLS_TESTS`` as they ran on commit 1b2a641.
 
 .. list-table::
    :header-rows: 1
@@ -1382,6 +1426,102 @@ now builds them. The table lists the 30 tests of ``GLS_TESTS``.
    * - ``ring_base``
      - passes
      - 404
+
+Test time
+---------
+
+Every simulation and check writes its wall time to ``NAME.time`` and the
+processor time of its commands, user and system, to ``NAME.cpu``, beside its
+log in ``build/sim`` or ``build/check``. The summary of ``make test`` and
+``make regress`` prints both. On a shared machine the wall times follow the
+load, so we compare runs by their processor times.
+
+Each top test compiles the top testbench again, because it loads the C model.
+The simulator's cache keeps no bench with DPI-C code, and its batch mode,
+which runs many plusarg rows on one compile, compiles once for every row when
+the rows may call foreign code. Both were tried on a small bench with a DPI-C
+function. The compile is cheap, though. ``make sim-top_registers``, which
+builds the bench and runs 237 cycles, took 5 processor seconds, against 43
+for ``top_harq_hazard_hold`` and 84 for ``top_q0_preempt``, so sharing the
+build would save about 4 s a top test, some 450 s over the top tests of CI.
+
+The processor times below were measured on this tree by ``make sim-NAME``
+and ``make check-NAME`` (``NAME.cpu``), and for the builds by
+``/usr/bin/time`` around the make target, on a shared machine at a load
+average of 4 to 95 on eight cores. Under heavy load a processor second buys
+less work than on an idle machine, so the figures are on the high side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Processor time (s)
+   * - Coverage build of the top (``make cov-build-top``), from the
+       measurement under Coverage
+     - 889
+   * - Verilator lint of the top (``make
+       lint-verilator.rtl.mz_ldpc_top.f.mz_ldpc_top``), run for two builds
+     - 104
+   * - Coverage build of the SOR bench (``make cov-build-sor``)
+     - 107
+   * - ``top_perf_latency_soft_dr18``
+     - 143
+   * - ``formal_faults``
+     - 136
+   * - ``top_random_mix``
+     - 116
+   * - ``top_harq_slow_writes``
+     - 114
+   * - ``formal_dma_wr_responses``
+     - 109
+   * - ``top_ed_random_mix``
+     - 105
+   * - ``top_q0_preempt``, ``top_perf_throughput``
+     - 84 each
+   * - ``top_ed_random_mix_w6``, ``_e1``, ``_l96`` (now in ``make regress``)
+     - 48, 20 and 12
+   * - ``top_enc_loop``, ``top_mixed_queues``, ``top_ed_abort_fallback``
+     - 42, 40 and 38
+   * - Slang lint and elaboration check of the top
+     - 2 and 4
+
+Of the 169 tests and checks of ``make test``, 42 were measured this way, in
+1,971 processor seconds. For the others we take their wall times in an
+eight-job ``make test`` of the same tree on the loaded machine (2,835 s in
+all) and scale them by the ratio of processor time to that wall time over a
+random sample of 17 of them, which was 0.38 (196 s against 518 s). Per test
+the ratio ran from 0.13 to 1.2, so the sum is an estimate. With about 150 s
+for four tests that the eight-job run did not finish, the tests and checks of
+``make test`` take about 3,200 processor seconds. ``make coverage`` without
+the top's coverage build took 458 s (the encoder, rate-matcher, DMA and SOR
+coverage builds and all 50 runs), and the top's coverage build, the two lint
+runs of the top, the engine's Verilator build, elaboration and the vectors add
+about 1,350 s, of which the engine's build and the vectors were not measured.
+On two idle cores that is about 42 minutes of processor work for ``make lint
+test elab coverage``, so we expect about 45 minutes for it and 50 with ``make
+mutants``. This is an estimate, and the two-core run of ``.ci/run`` was not
+repeated on this tree.
+
+``top_soft_cases`` took 71 and 76 processor seconds on this tree and 64 and 61
+on the tree before RRC and SOR shared ``mz_lane_buf``, in two pairs of runs of
+the simulator one after the other, with the same 13,471 cycles. The change of
+module may therefore cost the top tests some processor time in the simulator,
+but two pairs on a loaded machine do not settle it.
+
+``make regress`` holds the runs that repeat a case of ``make test`` with
+another seed. The early-decision mixes of the builds other than the default
+stay in CI, because with code-block groups they are the only runs that take
+CBG jobs through those builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Why it is outside CI
+   * - ``top_random_mix_s2``
+     - a second seed of the default build's decode mix, with 24 rounds
+   * - ``sor_random_s2``, ``sor_random_s3``
+     - further seeds of ``sor_random`` with heavier backpressure
 
 Measurements outside CI
 -----------------------
