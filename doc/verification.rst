@@ -309,8 +309,10 @@ encode mix on a CBG job's record. On the second, ``enc_cbg_preempt_abort`` and
 ``enc_random_mix`` passed, the preemption fell between block 0 and block 5 and
 the abort stopped after block 0, hitting ``enc_cbg_preempt_at_skip`` and
 ``enc_cbg_abort_at_skip`` once each. ``enc_cbg`` passed its nine CBG jobs and
-failed on codes 13 to 16 (README, known issues). ``make cover-points`` was not
-run over all top tests. At RTL a column probe in
+failed on codes 13 to 16, which the job front end did not yet check. With the
+job front end that checks them, ``enc_cbg`` passed as well, and the three
+tests hit every CBG cover point. ``make cover-points`` was not run over all
+top tests. At RTL a column probe in
 the same file also takes the syndrome of every column that the encoder hands
 to the rate matcher, the untransmitted ones included, and records the
 code-block headers and job events that ``enc_preempt`` compares.
