@@ -49,6 +49,21 @@ def draw_case(rng, name):
     return case
 
 
+def draw_cbg(rng):
+    """A CBG transport block: a first transmission of every group with some weak blocks, then one
+    retransmission of the groups that hold them, with combining or as a whole block."""
+    c = int(rng.integers(1, 11))
+    n = int(rng.choice((2, 4, 6, 8)))
+    groups = mz_vectors.cbg_groups(c, n)
+    every = (1 << len(groups)) - 1
+    weak = sorted(int(r) for r in rng.choice(c, int(rng.integers(0, min(c, 3) + 1)), replace=False))
+    tx = [{"CBGTI": every, "weak": weak}]
+    failed = sum(1 << m for m, blocks in enumerate(groups) if set(blocks) & set(weak))
+    if failed:
+        tx.append({"CBGTI": every if rng.integers(0, 4) == 0 else failed, "NEW_DATA": 0, "rv": 0})
+    return {"C": c, "N": n, "tx": tx}
+
+
 def write_mix(out, seed, count):
     """The jobs of a random mix of this seed in OUT/mix_seedSEED, listed in mix.txt as NAME
     TRANSMISSIONS followed by the case line."""
@@ -56,8 +71,18 @@ def write_mix(out, seed, count):
     folder = os.path.join(out, f"mix_seed{seed}")
     os.makedirs(folder, exist_ok=True)
     lines = []
+    # CBG transport blocks take the place of some jobs, drawn apart so that the other jobs stay
+    cbg_rng = np.random.default_rng([seed, 0x636267])
     for n in range(count):
         case = draw_case(rng, f"mix_seed{seed}/job{n:02d}")
+        if cbg_rng.integers(0, 4) == 0:
+            spec = draw_cbg(cbg_rng)
+            name = f"mix_seed{seed}/cbg{n:02d}"
+            job = mz_vectors.write_cbg_job(os.path.join(out, name), spec, int(cbg_rng.integers(1, 1 << 30)))
+            lines.append(f"{name} {len(job['tx'])} C={spec['C']} N={spec['N']} "
+                         f"CBGTI={','.join(str(tx['CBGTI']) for tx in spec['tx'])}")
+            print(lines[-1])
+            continue
         job = mz_vectors.write_job(os.path.join(out, case["name"]), case, case["seed"])
         fields = " ".join(f"{key}={','.join(map(str, value)) if isinstance(value, list) else value}"
                           for key, value in case.items() if key != "name")
@@ -65,6 +90,36 @@ def write_mix(out, seed, count):
         print(lines[-1])
     with open(os.path.join(folder, "mix.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
+
+
+# Transport blocks of the CBG tests: small blocks (BG2, Zc 16, K' 120, E 240), so that any C fits a
+# short test. Blocks in weak fail alone and pass once combined with a good copy.
+CBG_CASES = {
+    "cbg_c10_n4": {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF, "weak": [1, 7]}, {"CBGTI": 0x5, "NEW_DATA": 0}]},
+    "cbg_c8_n4": {"C": 8, "N": 4, "tx": [{"CBGTI": 0xF, "weak": [0, 3]}, {"CBGTI": 0x3, "NEW_DATA": 0}]},
+    "cbg_c3_n8": {"C": 3, "N": 8, "tx": [{"CBGTI": 0x7, "weak": [2]}, {"CBGTI": 0x4, "NEW_DATA": 0}]},
+    "cbg_c1_n2": {"C": 1, "N": 2, "tx": [{"CBGTI": 0x1, "weak": [0]}, {"CBGTI": 0x1, "NEW_DATA": 0}]},
+    "cbg_c4_n2": {"C": 4, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [3]}, {"CBGTI": 0x2, "NEW_DATA": 0}]},
+    "cbg_c7_n6": {"C": 7, "N": 6, "tx": [{"CBGTI": 0x3F, "weak": [0, 6]}, {"CBGTI": 0x21, "NEW_DATA": 0}]},
+    "cbg_c9_n8": {"C": 9, "N": 8, "tx": [{"CBGTI": 0xFF, "weak": [8]}, {"CBGTI": 0x80, "NEW_DATA": 0}]},
+    "cbg_dr20": {"C": 2, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [1]}, {"CBGTI": 0x2, "NEW_DATA": 0}]},
+    "cbg_dr22": {"C": 2, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [0, 1]}, {"CBGTI": 0x3, "NEW_DATA": 0, "weak": [1]},
+                                        {"CBGTI": 0x2, "NEW_DATA": 0}]},
+    "cbg_dr23": {"C": 2, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [1], "SOFT_EN": 1},
+                                        {"CBGTI": 0x2, "NEW_DATA": 0, "SOFT_EN": 1}]},
+    "cbg_keep": {"C": 4, "N": 4, "tx": [{"CBGTI": 0xF, "weak": [1, 2]},
+                                        {"CBGTI": 0x6, "NEW_DATA": 0, "HARQ_KEEP": 1, "SOFT_EN": 1},
+                                        {"CBGTI": 0x6, "NEW_DATA": 1}]},
+    "cbg_ctx": {"C": 4, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [0]}, {"CBGTI": 0x1, "NEW_DATA": 0}]},
+    "cbg_desc": {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF}]},
+}
+
+
+def write_cbg(out):
+    for seed, (name, spec) in enumerate(sorted(CBG_CASES.items()), 1):
+        job = mz_vectors.write_cbg_job(os.path.join(out, name), spec, 100 + seed)
+        print(f"{name}: {len(job['tx'])} transmissions, C = {job['seg']['C']}, N = {spec['N']}, "
+              f"CBGTI {[tx['fields']['CBGTI'] for tx in job['tx']]}")
 
 
 def main(argv=None):
@@ -85,6 +140,8 @@ def main(argv=None):
         parser.error(f"unknown cases {sorted(unknown)}")
     os.makedirs(args.out, exist_ok=True)
     mz_vectors.write_tables(os.path.join(args.out, "bg_tables.txt"))
+    if not args.names:
+        write_cbg(args.out)
     for name in args.names or sorted(cases):
         case = cases[name]
         if "seed" not in case:

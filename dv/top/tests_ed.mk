@@ -25,3 +25,4 @@ top_ed_random_mix_l96_SEED := 19
 top_ed_random_mix_l192_SEED := 23
 top_ed_random_mix_w6_SEED := 29
 top_ed_random_mix_w7_SEED := 31
+
