@@ -35,6 +35,9 @@ function automatic void ed_check_job(mz_job job);
   logic [127:0] seen;
   logic [127:0] expected;
   if (!job.done || job.exp_desc_err != 0 || job.seen_cpl[MZ_C_STATUS+:8] == MZ_ST_ABORTED) return;
+  // The later transmissions of a CBG transport block write over its CB status records, which were
+  // compared with the model when its record came
+  if (job.cbg_en()) return;
   check(job.seen_cpl[MZ_C_FALLBACK] === job.exp_cpl[MZ_C_FALLBACK],
         $sformatf("%s: record FALLBACK %0b, model %0b", job.describe(), job.seen_cpl[MZ_C_FALLBACK],
                   job.exp_cpl[MZ_C_FALLBACK]));
