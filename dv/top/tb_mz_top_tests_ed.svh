@@ -29,21 +29,6 @@ function automatic string ed_status_text(logic [127:0] status);
                    status[MZ_S_APP_WRITES+:32]);
 endfunction
 
-// A CB status record is read back at the end of the test, so it is checked against the last
-// completed job that scheduled its block. A CBG retransmission rewrites the records of the blocks it
-// carries and leaves the others to the transmission before it.
-function automatic bit ed_last_writer(mz_job job, int r);
-  if (!job.scheduled(r)) return 0;
-  foreach (host.jobs[j]) begin
-    mz_job other = host.jobs[j];
-    if (other.index > job.index && other.done && other.exp_desc_err == 0 &&
-        other.seen_cpl[MZ_C_STATUS+:8] != MZ_ST_ABORTED && other.cbs_addr() == job.cbs_addr() &&
-        r < other.exp_num_cbs && other.scheduled(r))
-      return 0;
-  end
-  return 1;
-endfunction
-
 // Early-decision fields of every CB status of a completed job against the model, one by one,
 // with the test's tallies
 function automatic void ed_check_job(mz_job job);
@@ -58,7 +43,6 @@ function automatic void ed_check_job(mz_job job);
                   job.exp_cpl[MZ_C_FALLBACK]));
   if (job.seen_cpl[MZ_C_FALLBACK]) ed_records_fallback++;
   for (int r = 0; r < job.exp_num_cbs; r++) begin
-    if (!ed_last_writer(job, r)) continue;
     seen = ed_status_seen(job, r);
     expected = ed_status_expected(job, r);
     check(seen[MZ_S_FALLBACK] === expected[MZ_S_FALLBACK] &&
