@@ -645,7 +645,7 @@ before the units were merged.
        ``CBG_ACK`` clears them.
      - ``top_cbg_ctx_errors`` (hard-bit SLVERR, then a retransmission of the
        other group), ``opk_ctx`` (unit bench of the rewrite order)
-     - STATUS_G1
+     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode
    * - G2
      - Encode, queue 1, C = 4, N = 4, ``CBGTI`` = 0b1001. Block 1 must pass
        the loader for the TB CRC but writes no column, and the loader begins
@@ -661,7 +661,7 @@ before the units were merged.
      - ``top_enc_cbg`` (a middle group, the last group and all but the first
        left out), ``top_enc_cbg_preempt_abort``, ``enc_cbg`` and
        ``rmt_cbg`` (unit benches against py3gpp)
-     - STATUS_G2
+     - passes, including a job that ends on a skipped block with a normal status
    * - G3
      - C = 2, N = 2. A CBG first transmission fails both groups. A
        retransmission of the whole block without ``CBG_EN`` passes block 0
@@ -674,8 +674,8 @@ before the units were merged.
        that may later be retransmitted by group, with every group set for a
        whole-block retransmission. The interface specification states the
        rule.
-     - ``top_cbg_dr22``
-     - STATUS_G3
+     - ``top_cbg_dr22``, and the rule in ``doc/interface.rst``
+     - passes
    * - G4
      - C = 2, N = 2, ``SOFT_EN``, the same ``IN_ADDR`` on both
        transmissions. The first writes blocks 0 and 1 at bytes 0 to 15,999.
@@ -687,7 +687,7 @@ before the units were merged.
        blocks in j order and nothing of a block that is not scheduled, and
        software gives each transmission a buffer of its own.
      - ``top_cbg_soft_keep``
-     - STATUS_G4
+     - passes, with the bytes around the G bytes unchanged
    * - G5
      - C = 10, ``CBG_MAX`` = 4, ``CBGTI`` = 0, ``EA_COUNT`` = 5. If the CBG
        checks came after check 12, the job would fail check 6 with C' = 0
@@ -697,8 +697,8 @@ before the units were merged.
      - Codes 13 to 16 are checked right after code 5, check 6 compares with
        C' only for a valid mask, and a failing job leaves the drain table as
        codes 2 to 5 do.
-     - ``top_cbg_desc_checks``, ``jfe_check`` (unit bench of the codes)
-     - STATUS_G5
+     - ``top_cbg_desc_checks``, ``jfe_check_cbg`` (unit bench of the codes)
+     - passes, each code alone and with code 6, with the packets drained
    * - G6
      - The plan cited the downlink clause of TS 38.214 for the uplink
        grouping.
@@ -718,7 +718,7 @@ before the units were merged.
        in the answer, E and the soft-output address from j, the context pulse
        from JFE to TBM and the context beside the completion record.
      - ``top_cbg_groupings``, ``top_cbg_soft_keep``, ``tbm_cbg``
-     - STATUS_G7
+     - fixed in the microarchitecture notes, and the top tests pass
    * - G8
      - C = 4, N = 4. The second transmission carries groups 2 and 3, its
        context read gets SLVERR and the queue is then aborted. Writing the
@@ -731,7 +731,7 @@ before the units were merged.
        was not taken, so a read error costs the stored groups and software
        retransmits them.
      - ``top_cbg_ctx_errors``, ``tbm_cbg``
-     - STATUS_G8
+     - passes for a read error and for a header of another C or ``TBS``. A header of another M is checked in the model only
    * - G9
      - The context lies past the C status records. Software that reserved
        16 C bytes gets DECERR on the context write, and "a data write error
@@ -741,7 +741,7 @@ before the units were merged.
        rewritten context is not acted on again. The area to reserve is
        stated.
      - ``opk_ctx`` (random errors on first and rewritten contexts)
-     - STATUS_G9
+     - passes in the unit bench. No top test makes the rewritten context fail
    * - G10
      - A CBG job that failed check 8 (unaligned ``CBS_ADDR``) is completed
        as aborted. The abort rule would write its context at an unaligned
@@ -750,7 +750,7 @@ before the units were merged.
      - A job that failed its checks never reads or writes a context, also
        when aborted.
      - ``top_cbg_desc_checks``
-     - STATUS_G10
+     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode0
    * - G11
      - A CBG job is aborted before its context read is issued. The rule
        waited only for a read that is out, then wrote the other groups "as
@@ -759,7 +759,7 @@ before the units were merged.
      - The context read is issued right after the job's checks whatever
        aborts follow, so an aborted job always waits for it.
      - ``top_cbg_abort``
-     - STATUS_G11
+     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode1
    * - G12
      - C = 2, N = 2, both groups pass, then SLVERR on a hard-bit burst. Only
        ``CBG_ACK`` was stated for the rewritten record.
@@ -767,7 +767,7 @@ before the units were merged.
      - The rewritten record keeps the other fields of the first record,
        apart from ``STATUS`` and ``DATA_WR_ERR``.
      - ``top_cbg_ctx_errors``, ``opk_ctx``
-     - STATUS_G12
+     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode2
    * - G13
      - Encode, C = 2, N = 2, ``CBGTI`` = 0b01, Qm = 2, ``EB`` = 4,096, so G
        fills exactly eight beats and the last block is not scheduled. The
@@ -776,8 +776,8 @@ before the units were merged.
      - low
      - The rate matcher writes a tail beat only when it holds a partial
        beat.
-     - STATUS_G13_TEST
-     - STATUS_G13
+     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode3_TEST
+     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode3
    * - G14
      - A CBG decode job with valid group fields and ``EA_COUNT`` > C' leaves
        a drain entry of 0xFFFF, which never frees by itself.
@@ -793,7 +793,7 @@ before the units were merged.
      - Read ID 0 under the descriptor client's cap of 4, counted in
        ``CNT_AXI_ERR``, no ``ERR`` bit, never a queue halt.
      - top checker (read caps in every top test), ``top_cbg_ctx_errors``
-     - STATUS_G15
+     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode5
    * - G16
      - The rules for a read context's groups at M and above, a ``PASSED``
        above the group size, the header written, a reset between
@@ -804,5 +804,5 @@ before the units were merged.
        size fails, the job's own header is written, software retransmits
        every group after a reset, and a completed job aborted before its
        record writes a completed job's context.
-     - ``cbg_model`` known answers, ``formal_tbm_cbg_merge``
-     - STATUS_G16
+     - ``check-model_check`` known answers, ``formal_tbm_cbg_merge``
+     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode6
