@@ -378,6 +378,37 @@ queue-0 job event, whichever job it belongs to.
        8. The engines' checkers must count re-enables before the fallback,
        and the CB status must show ``FALLBACK``, ``ED_ITER`` = ``ED_LIMIT``,
        ``ITER`` = ``MAX_ITER`` and no pass
+   * - ``cbg_retx``
+     - a CBG transport block of C = 10 and N = 4 whose first transmission
+       fails two groups, then a retransmission of those groups combined with
+       the stored buffers, ending OK with every group in ``CBG_ACK``,
+       ``CB_PASSED`` = C and the whole transport block in memory
+   * - ``cbg_groupings``
+     - first transmissions and retransmissions of C < N, C = 1, M1 = 0 and
+       M1 > 0 with N of 2, 4, 6 and 8, two transport blocks at a time on two
+       queues, including the group of the last block carried alone and left
+       out
+   * - ``cbg_ctx_errors``
+     - a context read SLVERR, headers of another ``TBS`` and another C, a
+       context write SLVERR, and a hard-bit SLVERR (review row G1) followed
+       by a retransmission of the other group that must not report OK, with
+       ``CNT_AXI_ERR`` and ``ERR`` read back
+   * - ``cbg_dr22``
+     - a CBG first transmission, a whole-block retransmission with
+       ``CBG_EN`` and every group set, then a CBG retransmission of one group
+       (review row G3)
+   * - ``cbg_abort``
+     - an abort of the queue while a CBG retransmission decodes, then a
+       retransmission of that block, with the context written by the aborted
+       job compared with the model
+   * - ``cbg_soft_keep``
+     - ``SOFT_EN`` and ``HARQ_KEEP`` with ``CBG_EN`` (review row G4, the G
+       bytes in j order and the bytes around them unchanged), ``NEW_DATA`` as
+       the flush of the scheduled blocks, and a queue-0 job posted during a
+       CBG job
+   * - ``cbg_desc_checks``
+     - each of codes 13 to 16 alone and together with code 6, with the
+       packets of every refused job drained (review row G5)
    * - ``enc_graphs``, ``enc_qm_rv``, ``enc_small``
      - encode jobs on both base graphs, Zc = 2 with filler, Zc = 384, every
        Qm, rv 0 to 3, limited-buffer Ncb with rv 3 wrapping, CRC16 and
@@ -424,7 +455,7 @@ queue-0 job event, whichever job it belongs to.
        status 3 and leave every byte of block 5 and past the output as
        placed, and must have written block 0, or the case was not reached.
        Its ``ENC CBG`` lines give where the queue-0 output fell and the
-       aborted job's reads, writes and headers The queue then restarts with the two-block job of DR21
+       aborted job's reads, writes and headers. The queue then restarts with the two-block job of DR21
    * - ``fetch_err``
      - a descriptor read error, the halted queue, and the restart past the
        failed entry
