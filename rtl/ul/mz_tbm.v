@@ -248,12 +248,23 @@ module mz_tbm #(
         wire        hit_werr = mz_tbm_werr_valid_i && (mz_tbm_werr_job_i == JOB);
         wire        hit_term = term_valid && (term_job == JOB);
         wire        hit_k0 = k0_done && (k0_done_job == JOB);
-        wire        asking = mz_tbm_cbq_valid_i && (mz_tbm_cbq_job_i == JOB);
+        reg         asking_q;
         wire [ 8:0] finished = {1'b0, written_q} + {1'b0, dropped_q};
         wire        drained = (wb_q == started_q) && (finished == {1'b0, started_q}) &&
-            (terms_q == written_q) && !asking && k0_valid_q;
+            (terms_q == written_q) && !asking_q && k0_valid_q;
         wire        ended = abort_settled[QUEUE] || (closed_settled && (started_q != target_q));
         wire        finish = valid_q && drained && ((started_q == target_q) || ended);
+
+        // The request is taken a cycle late to keep DSP's request register off the completion
+        // select. A request starts at most a cycle after an abort, well before the abort settles,
+        // and a job that is not ended has no request once its last block has started.
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            asking_q <= 1'b0;
+          end else begin
+            asking_q <= mz_tbm_cbq_valid_i && (mz_tbm_cbq_job_i == JOB);
+          end
+        end
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -471,7 +482,6 @@ module mz_tbm #(
       .mz_tbm_cbg_ctx_room_o         (cbg_ctx_room),
       .mz_tbm_cbg_finish_i           (slot_finish),
       .mz_tbm_cbg_aborted_i          (slot_ended),
-      .mz_tbm_cbg_take_i             (select_onehot),
       .mz_tbm_cbg_merged_o           (slot_merged),
       .mz_tbm_cbg_ctx_wait_o         (slot_ctx_wait),
       .mz_tbm_cbg_result_ack_o       (cbg_ack),

@@ -38,7 +38,6 @@ module mz_tbm_cbg #(
     // MERGE
     input  wire [NUM_SLOTS-1:0] mz_tbm_cbg_finish_i,
     input  wire [NUM_SLOTS-1:0] mz_tbm_cbg_aborted_i,
-    input  wire [NUM_SLOTS-1:0] mz_tbm_cbg_take_i,
     output wire [NUM_SLOTS-1:0] mz_tbm_cbg_merged_o,
     output wire [NUM_SLOTS-1:0] mz_tbm_cbg_ctx_wait_o,
 
@@ -186,15 +185,17 @@ module mz_tbm_cbg #(
   endgenerate
 
   // OPERATION ISSUE
-  // One operation a cycle reads the table, bounds and job information of its slot, and writes
-  // the table in the next cycle. A merge waits for that write, because a read of the word written
-  // in the same cycle returns the old word.
-  reg                op1_valid_q;
-  reg  [        1:0] op1_kind_q;
-  reg  [INDEX_W-1:0] op1_index_q;
-  reg                holder_valid_q;
+  // One operation a cycle reads the table, bounds and job information of its slot. A term or
+  // context writes the table two cycles after its read, from registers, and a read of the word
+  // written in the same cycle returns the old word. A merge therefore waits until no write is in
+  // the two stages behind the read.
+  reg                  op1_valid_q;
+  reg  [          1:0] op1_kind_q;
+  reg  [  INDEX_W-1:0] op1_index_q;
+  reg                  op2_valid_q;
+  reg                  holder_valid_q;
   wire [NUM_SLOTS-1:0] ready_vector;
-  reg  [INDEX_W-1:0] ready_index;
+  reg  [  INDEX_W-1:0] ready_index;
 
   generate
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_ready
@@ -215,19 +216,42 @@ module mz_tbm_cbg #(
     end
   end
 
+  // MERGE PICK
+  // The slot to merge is picked a cycle ahead of its read, so that the read address comes from a
+  // register. One merge is out at a time, from its pick until the holder lets it go.
+  reg                pick_valid_q;
+  reg  [INDEX_W-1:0] pick_index_q;
+  wire               merge_out = pick_valid_q || (op1_valid_q && (op1_kind_q == OP_MERGE)) ||
+      holder_valid_q;
+
   wire               term_go = mz_tbm_cbg_term_valid_i;
   wire               ctx_go = ctx_valid && !term_go;
-  wire               merge_go = (|ready_vector) && !term_go && !ctx_valid && !op1_valid_q &&
-      !holder_valid_q;
+  wire               merge_go = pick_valid_q && !term_go && !ctx_valid && !op1_valid_q &&
+      !op2_valid_q;
   wire               op_go = term_go || ctx_go || merge_go;
   wire [INDEX_W-1:0] op_index = term_go ? slot_index(mz_tbm_cbg_term_job_i) :
-      ctx_go ? slot_index(ctx_data[CTX_W-1-:6]) : ready_index;
+      ctx_go ? slot_index(ctx_data[CTX_W-1-:6]) : pick_index_q;
 
   assign ctx_pop = ctx_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_index_q <= {INDEX_W{1'b0}};
+    end else if (merge_go) begin
+      pick_valid_q <= 1'b0;
+    end else if (!merge_out && (|ready_vector)) begin
+      pick_valid_q <= 1'b1;
+      pick_index_q <= ready_index;
+    end
+  end
 
   // RAMS
   reg  [    ROW_W-1:0] table_wdata;
   reg  [   GROUPS-1:0] table_we;
+  reg  [   GROUPS-1:0] op2_we_q;
+  reg  [  INDEX_W-1:0] op2_index_q;
+  reg  [    ROW_W-1:0] op2_wdata_q;
   wire [    ROW_W-1:0] table_row;
   wire [         63:0] bounds_row;
   wire [   INFO_W-1:0] info_row;
@@ -241,9 +265,9 @@ module mz_tbm_cbg #(
       .re   (op_go),
       .raddr(op_index),
       .rdata(table_row),
-      .we   (table_we),
-      .waddr(op1_index_q),
-      .wdata(table_wdata)
+      .we   (op2_we_q),
+      .waddr(op2_index_q),
+      .wdata(op2_wdata_q)
   );
 
   mz_ram_1r1w #(
@@ -275,6 +299,9 @@ module mz_tbm_cbg #(
   );
 
   // STAGE 1 FIELDS
+  // The flags of a merge are taken at its issue from the registered pick. Nothing changes them
+  // before the merge, because no term or context is then in stage 1 and no job can start in a
+  // slot that is still finished.
   reg  [        7:0] op1_cb_q;
   reg                op1_pass_q;
   reg  [       23:0] op1_value_q;
@@ -283,20 +310,37 @@ module mz_tbm_cbg #(
   reg  [        3:0] op1_ctx_m_q;
   reg  [       23:0] op1_ctx_tbs_q;
   reg  [  ROW_W-1:0] op1_ctx_groups_q;
+  reg  [        7:0] op1_merge_c_q;
+  reg  [        7:0] op1_merge_lines_q;  // context record lines, ceil(C/4)
+  reg  [        3:0] op1_merge_m_q;
+  reg  [ GROUPS-1:0] op1_merge_carried_q;
+  reg  [ GROUPS-1:0] op1_merge_touched_q;
+  reg                op1_merge_stored_q;
+  reg                op1_merge_ctx_err_q;
+  reg                op1_merge_aborted_q;
+  wire [        7:0] pick_c = c_q[pick_index_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op1_valid_q      <= 1'b0;
-      op1_kind_q       <= OP_TERM;
-      op1_index_q      <= {INDEX_W{1'b0}};
-      op1_cb_q         <= 8'd0;
-      op1_pass_q       <= 1'b0;
-      op1_value_q      <= 24'd0;
-      op1_err_q        <= 1'b0;
-      op1_ctx_c_q      <= 8'd0;
-      op1_ctx_m_q      <= 4'd0;
-      op1_ctx_tbs_q    <= 24'd0;
-      op1_ctx_groups_q <= {ROW_W{1'b0}};
+      op1_valid_q         <= 1'b0;
+      op1_kind_q          <= OP_TERM;
+      op1_index_q         <= {INDEX_W{1'b0}};
+      op1_cb_q            <= 8'd0;
+      op1_pass_q          <= 1'b0;
+      op1_value_q         <= 24'd0;
+      op1_err_q           <= 1'b0;
+      op1_ctx_c_q         <= 8'd0;
+      op1_ctx_m_q         <= 4'd0;
+      op1_ctx_tbs_q       <= 24'd0;
+      op1_ctx_groups_q    <= {ROW_W{1'b0}};
+      op1_merge_c_q       <= 8'd0;
+      op1_merge_lines_q   <= 8'd0;
+      op1_merge_m_q       <= 4'd0;
+      op1_merge_carried_q <= {GROUPS{1'b0}};
+      op1_merge_touched_q <= {GROUPS{1'b0}};
+      op1_merge_stored_q  <= 1'b0;
+      op1_merge_ctx_err_q <= 1'b0;
+      op1_merge_aborted_q <= 1'b0;
     end else begin
       op1_valid_q <= op_go;
       if (op_go) begin
@@ -314,6 +358,16 @@ module mz_tbm_cbg #(
         op1_ctx_m_q      <= ctx_data[MZ_X_M+:4];
         op1_ctx_tbs_q    <= ctx_data[MZ_X_TBS+:24];
         op1_ctx_groups_q <= ctx_data[MZ_X_GROUP+:ROW_W];
+      end
+      if (merge_go) begin
+        op1_merge_c_q       <= pick_c;
+        op1_merge_lines_q   <= (pick_c + 8'd3) >> 2;
+        op1_merge_m_q       <= m_q[pick_index_q];
+        op1_merge_carried_q <= carried_q[pick_index_q];
+        op1_merge_touched_q <= touched_q[pick_index_q];
+        op1_merge_stored_q  <= ctx_ok_q[pick_index_q];
+        op1_merge_ctx_err_q <= ctx_err_q[pick_index_q];
+        op1_merge_aborted_q <= mz_tbm_cbg_aborted_i[pick_index_q];
       end
     end
   end
@@ -360,6 +414,25 @@ module mz_tbm_cbg #(
     end
   end
 
+  // TABLE WRITE STAGE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op2_valid_q <= 1'b0;
+      op2_we_q    <= {GROUPS{1'b0}};
+      op2_index_q <= {INDEX_W{1'b0}};
+    end else begin
+      op2_valid_q <= op1_term || op1_ctx;
+      op2_we_q    <= table_we;
+      op2_index_q <= op1_index_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op1_term || op1_ctx) begin
+      op2_wdata_q <= table_wdata;
+    end
+  end
+
   // FLAG UPDATES
   integer index;
 
@@ -403,24 +476,23 @@ module mz_tbm_cbg #(
   end
 
   // MERGE
-  wire [       ROW_W-1:0] merged_groups_unused;
-  wire [       ROW_W-1:0] merged_kept;
-  wire [            23:0] merged_remainder;
-  wire [             7:0] merged_passed;
-  wire [      GROUPS-1:0] merged_ack;
-  wire                    merged_all;
-  wire [      GROUPS-1:0] from_table_unused;
-  wire [      GROUPS-1:0] from_context_unused;
-  wire                    op1_aborted = mz_tbm_cbg_aborted_i[op1_index_q];
+  wire [ ROW_W-1:0] merged_groups_unused;
+  wire [ ROW_W-1:0] merged_kept;
+  wire [      23:0] merged_remainder;
+  wire [       7:0] merged_passed;
+  wire [GROUPS-1:0] merged_ack;
+  wire              merged_all;
+  wire [GROUPS-1:0] from_table_unused;
+  wire [GROUPS-1:0] from_context_unused;
 
   mz_tbm_cbg_merge u_merge (
-      .mz_tbm_cbg_merge_m_i           (m_q[op1_index_q]),
-      .mz_tbm_cbg_merge_carried_i     (carried_q[op1_index_q]),
+      .mz_tbm_cbg_merge_m_i           (op1_merge_m_q),
+      .mz_tbm_cbg_merge_carried_i     (op1_merge_carried_q),
       .mz_tbm_cbg_merge_ends_i        (bounds_row),
-      .mz_tbm_cbg_merge_aborted_i     (op1_aborted),
+      .mz_tbm_cbg_merge_aborted_i     (op1_merge_aborted_q),
       .mz_tbm_cbg_merge_row_i         (table_row),
-      .mz_tbm_cbg_merge_touched_i     (touched_q[op1_index_q]),
-      .mz_tbm_cbg_merge_stored_i      (ctx_ok_q[op1_index_q]),
+      .mz_tbm_cbg_merge_touched_i     (op1_merge_touched_q),
+      .mz_tbm_cbg_merge_stored_i      (op1_merge_stored_q),
       .mz_tbm_cbg_merge_from_table_o  (from_table_unused),
       .mz_tbm_cbg_merge_from_context_o(from_context_unused),
       .mz_tbm_cbg_merge_groups_o      (merged_groups_unused),
@@ -432,31 +504,29 @@ module mz_tbm_cbg #(
   );
 
   // CONTEXT TO WRITE
-  wire [ 7:0] op1_c = c_q[op1_index_q];
-  wire [ 7:0] record_lines = (op1_c + 8'd3) >> 2;
-  wire [63:0] ctx_address = info_row[63:0] + {50'd0, record_lines, 6'd0};
-  reg  [XW_W-1:0] ctx_write;
+  wire [     63:0] ctx_address = info_row[63:0] + {50'd0, op1_merge_lines_q, 6'd0};
+  reg  [ XW_W-1:0] ctx_write;
 
   always @(*) begin
-    ctx_write                                = {XW_W{1'b0}};
-    ctx_write[MZ_XW_EN]                      = 1'b1;
-    ctx_write[MZ_XW_CARRIED+:8]              = carried_q[op1_index_q];
-    ctx_write[MZ_XW_ADDR+:64]                = ctx_address;
-    ctx_write[MZ_XW_REC+MZ_X_C+:8]           = op1_c;
-    ctx_write[MZ_XW_REC+MZ_X_M+:4]           = m_q[op1_index_q];
-    ctx_write[MZ_XW_REC+MZ_X_TBS+:24]        = info_row[64+:24];
-    ctx_write[MZ_XW_REC+MZ_X_GROUP+:ROW_W]   = merged_kept;
+    ctx_write                              = {XW_W{1'b0}};
+    ctx_write[MZ_XW_EN]                    = 1'b1;
+    ctx_write[MZ_XW_CARRIED+:8]            = op1_merge_carried_q;
+    ctx_write[MZ_XW_ADDR+:64]              = ctx_address;
+    ctx_write[MZ_XW_REC+MZ_X_C+:8]         = op1_merge_c_q;
+    ctx_write[MZ_XW_REC+MZ_X_M+:4]         = op1_merge_m_q;
+    ctx_write[MZ_XW_REC+MZ_X_TBS+:24]      = info_row[64+:24];
+    ctx_write[MZ_XW_REC+MZ_X_GROUP+:ROW_W] = merged_kept;
   end
 
   // RESULT HOLDER
-  // The holder keeps one merged job until its completion is taken. It lets the job go when the
-  // job is no longer finished or its abort changed, and the merge is then done again.
+  // The holder keeps one merged job until the job is no longer finished, which is the case from
+  // the cycle after its completion is taken, or until its abort changed, and the merge is then done
+  // again. Leaving the take out of the release keeps the completion select off this path.
   reg  [INDEX_W-1:0] holder_index_q;
   reg                holder_aborted_q;
   wire               holder_finished = mz_tbm_cbg_finish_i[holder_index_q] &&
       (mz_tbm_cbg_aborted_i[holder_index_q] == holder_aborted_q);
-  wire               holder_release = holder_valid_q &&
-      (mz_tbm_cbg_take_i[holder_index_q] || !holder_finished);
+  wire               holder_release = holder_valid_q && !holder_finished;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,12 +542,12 @@ module mz_tbm_cbg #(
     end else if (op1_merge) begin
       holder_valid_q                <= 1'b1;
       holder_index_q                <= op1_index_q;
-      holder_aborted_q              <= op1_aborted;
+      holder_aborted_q              <= op1_merge_aborted_q;
       mz_tbm_cbg_result_ack_o       <= merged_ack;
       mz_tbm_cbg_result_passed_o    <= merged_passed;
       mz_tbm_cbg_result_remainder_o <= merged_remainder;
       mz_tbm_cbg_result_all_o       <= merged_all;
-      mz_tbm_cbg_result_ctx_err_o   <= ctx_err_q[op1_index_q];
+      mz_tbm_cbg_result_ctx_err_o   <= op1_merge_ctx_err_q;
       mz_tbm_cbg_result_ctx_o       <= ctx_write;
     end else if (holder_release) begin
       holder_valid_q <= 1'b0;
@@ -491,6 +561,7 @@ module mz_tbm_cbg #(
     end
   endgenerate
 
-  assign mz_tbm_cbg_idle_o = groups_idle && !queue_valid && !ctx_valid && !op1_valid_q;
+  assign mz_tbm_cbg_idle_o = groups_idle && !queue_valid && !ctx_valid && !pick_valid_q &&
+      !op1_valid_q && !op2_valid_q;
 
 endmodule

@@ -45,6 +45,13 @@ module mz_tbm_checker #(
     input logic [NUM_SLOTS-1:0] slot_cbg,
     input logic [NUM_SLOTS-1:0] slot_ended,
     input logic [NUM_SLOTS-1:0] slot_ctx_wait,
+    input logic [NUM_SLOTS-1:0] slot_finish,
+    input logic                 cbg_op1_valid,
+    input logic [          1:0] cbg_op1_kind,
+    input logic [          5:0] cbg_op1_index,
+    input logic [          2:0] cbg_term_group,
+    input logic [          7:0] cbg_op2_we,
+    input logic [          5:0] cbg_op2_index,
     input logic                 term_valid,
     input logic                 k0_done,
     input logic [         15:0] k0_value,
@@ -84,6 +91,12 @@ module mz_tbm_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid && job_err == 8'd0 |-> !slot_valid[index_of(job_id)])
   else mz_check_pkg::fail("tbm: a_new_job_free");
+
+  // TBM sees a request a cycle late, so no job may finish in the first cycle of its request.
+  a_cbq_not_finished :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbq_valid |-> !slot_finish[index_of(cbq_job)])
+  else mz_check_pkg::fail("tbm: a_cbq_not_finished");
 
   a_cbq_live :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -481,6 +494,34 @@ module mz_tbm_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
       ctx_valid && !ctx_err && header_matches(desc_of_slot[index_of(ctx_job)], ctx_rec));
 
+  // CBG TABLE HAZARDS
+  // A term or merge in stage 1 read its row in the cycle before. A write of a lane it uses that was
+  // presented in that cycle or is presented now is missing from the row.
+  localparam logic [1:0] CBG_OP_TERM = 2'd0;
+  localparam logic [1:0] CBG_OP_CTX = 2'd1;
+
+  logic [7:0] cbg_prev_we;
+  logic [5:0] cbg_prev_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cbg_prev_we    <= '0;
+      cbg_prev_index <= '0;
+    end else begin
+      cbg_prev_we    <= cbg_op2_we;
+      cbg_prev_index <= cbg_op2_index;
+    end
+  end
+
+  wire       cbg_reads = cbg_op1_valid && cbg_op1_kind != CBG_OP_CTX;
+  wire [7:0] cbg_lanes = (cbg_op1_kind == CBG_OP_TERM) ? (8'd1 << cbg_term_group) : 8'hFF;
+
+  a_cbg_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbg_reads |-> !(cbg_op2_index == cbg_op1_index && |(cbg_op2_we & cbg_lanes)) &&
+      !(cbg_prev_index == cbg_op1_index && |(cbg_prev_we & cbg_lanes)))
+  else mz_check_pkg::fail("tbm: a_cbg_read_after_write");
+
   c_cbg_aborted_waits :
   cover property (@(posedge clk) disable iff (!rst_n) |(slot_cbg & slot_ended & slot_ctx_wait));
 
@@ -535,6 +576,13 @@ bind mz_tbm mz_tbm_checker #(
     .slot_cbg     (slot_cbg),
     .slot_ended   (slot_ended),
     .slot_ctx_wait(slot_ctx_wait),
+    .slot_finish  (slot_finish),
+    .cbg_op1_valid (u_cbg.op1_valid_q),
+    .cbg_op1_kind  (u_cbg.op1_kind_q),
+    .cbg_op1_index (6'(u_cbg.op1_index_q)),
+    .cbg_term_group(u_cbg.term_group),
+    .cbg_op2_we    (u_cbg.op2_we_q),
+    .cbg_op2_index (6'(u_cbg.op2_index_q)),
     .term_valid   (term_valid),
     .k0_done      (k0_done),
     .k0_value     (k0_done_value),
