@@ -627,9 +627,10 @@ the transport-block CRC terms of the group's blocks (low 24 bits) and the
 count of its blocks that passed (high 8 bits), in the layout of a group of the
 context record. It is a 1R1W RAM of 32 slots by eight 32-bit lanes in the
 default build, with a RAM of group ends and one of ``TBS`` and ``CBS_ADDR``
-beside it. One operation a cycle reads all three for a slot, and the table is
-written in the next cycle. A term update goes first, then a context, then a
-merge.
+beside it. One operation a cycle reads all three for a slot. The new lanes
+are worked out in the next cycle and registered, and the table is written in
+the cycle after that, so the write enables and address come straight from
+registers. A term update goes first, then a context, then a merge.
 
 * A term from the CRC unit finds the block's group from the group ends,
   adds the term and the pass flag into that lane and writes it back. The CRC
@@ -640,10 +641,17 @@ merge.
   its C, M and ``TBS`` match the job, the lanes of the groups not carried are
   written from the record. Otherwise nothing is written and the job's
   ``CBG_CTX_ERR`` is set, so those groups count as empty.
-* A merge reads a finished job once no context is out for it, and keeps the
-  result in one holder until JFE takes the completion. The holder drops the
-  result if the job stops being finished or its abort changes, and the merge
-  is then repeated.
+* A merge reads a finished job once no context is out for it. The slot is
+  picked a cycle before the read and registered, so the read address of a
+  merge also comes from a register. The read waits until no table write is
+  pending in the two cycles behind it, because a read of a word written in the
+  same cycle returns the old word. ``mz_tbm_checker`` asserts that no term or
+  merge reads a lane whose write is still pending.
+* The merge result stays in one holder while the job is finished. The holder
+  drops it from the cycle after JFE takes the completion, or when the job's
+  abort changes, and the merge is then repeated. Only one merge is out at a
+  time, from the pick to the release of the holder. A CBG job therefore
+  completes two cycles later than the merge alone would allow.
 
 The merge (``mz_tbm_cbg_merge``) takes each group below M from exactly one
 source: the table when the group is carried, the stored context otherwise.
@@ -771,7 +779,11 @@ aborted, TBM ends the affected jobs itself from ``mz_dsp_closed`` and
 them from its lists and leaves their drain entries. TBM waits until the level
 has held for 7 cycles, because DSP raises ``mz_dsp_cbq_valid`` within 6 cycles
 of accepting a first beat, so a block whose packet has started is always
-counted. ``mz_dsp_drop_*`` marks a block released without entering an engine.
+counted. TBM registers each slot's request before it holds back the job's
+end, which keeps DSP's request register off the completion select. The
+request is then seen at most 7 cycles after the first beat, still in time,
+and ``mz_tbm_checker`` asserts that no job finishes in the first cycle of its
+request. ``mz_dsp_drop_*`` marks a block released without entering an engine.
 A block stopped inside an engine returns through OPK with ``aborted`` set, and
 OPK writes no CB status record for it, so the other fields of that result are
 not used.
