@@ -650,8 +650,9 @@ registers. A term update goes first, then a context, then a merge.
 * The merge result stays in one holder while the job is finished. The holder
   drops it from the cycle after JFE takes the completion, or when the job's
   abort changes, and the merge is then repeated. Only one merge is out at a
-  time, from the pick to the release of the holder. A CBG job therefore
-  completes two cycles later than the merge alone would allow.
+  time, from the pick to the release of the holder. The pick adds a cycle to
+  the completion of a CBG job, and the next merge starts a cycle after the
+  take. Jobs without ``CBG_EN`` do not wait for either.
 
 The merge (``mz_tbm_cbg_merge``) takes each group below M from exactly one
 source: the table when the group is carried, the stored context otherwise.
