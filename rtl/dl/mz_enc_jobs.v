@@ -283,7 +283,6 @@ module mz_enc_jobs (
   reg [FLIGHT-1:0] dead_q;
   reg [FLIGHT-1:0] skip_here_q;
   reg [1:0] flight_head_q;
-  reg [FLIGHT*2-1:0] flight_at_q;  // storage position of each entry from the head
   reg [2:0] flight_count_q;
   reg cmd_dead_q;  // the block in the command register is not to begin
   reg cmd_skip_here_q;
@@ -322,7 +321,6 @@ module mz_enc_jobs (
   reg [2:0] live0_count;  // live entries of slot 0
   reg [FLIGHT-1:0] kept_before;
   integer k;
-  integer place;
   integer j;
 
   always @(*) begin
@@ -342,7 +340,7 @@ module mz_enc_jobs (
     live0_count  = {2'd0, cmd_held};
     kept_before  = {FLIGHT{1'b0}};
     for (k = 0; k < FLIGHT; k = k + 1) begin
-      ord_at[k*2+:2] = flight_at_q[k*2+:2];
+      ord_at[k*2+:2] = flight_head_q + k[1:0];
       ord_valid[k]   = (k < flight_count_q);
       ord_slot[k]    = flight_q[ord_at[k*2+:2]][P_SLOT];
       ord_job[k*6+:6] = flight_q[ord_at[k*2+:2]][P_JOB+:6];
@@ -387,8 +385,8 @@ module mz_enc_jobs (
   assign drop = (state_q == SC_PICK) && waiting[0] && !active_q[1] && !slot0_aborted &&
       (cur0_live || cmd_held);
   assign mz_enc_hold_o = drop;
-  assign mz_enc_head_dead_o = (flight_count_q != 3'd0) && dead_q[flight_at_q[1:0]];
-  assign mz_enc_head_skip_o = skip_here_q[flight_at_q[1:0]];
+  assign mz_enc_head_dead_o = (flight_count_q != 3'd0) && dead_q[flight_head_q];
+  assign mz_enc_head_skip_o = skip_here_q[flight_head_q];
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [POS_W-1:0] resume = cur0_live ? flight_q[cur0_first] : cmd_pos;  // slot and job unused
@@ -412,21 +410,13 @@ module mz_enc_jobs (
     if (!rst_n) begin
       flight_head_q  <= 2'd0;
       flight_count_q <= 3'd0;
-      for (place = 0; place < FLIGHT; place = place + 1) begin
-        flight_at_q[place*2+:2] <= place[1:0];
-      end
       dead_q         <= {FLIGHT{1'b0}};
       skip_here_q    <= {FLIGHT{1'b0}};
       cmd_dead_q      <= 1'b0;
       cmd_skip_here_q <= 1'b0;
     end else begin
-      // The head's position is kept once per entry, because one register driving every entry's
-      // select missed the clock on its fan-out.
       if (mz_enc_load_pop_i) begin
         flight_head_q <= flight_head_q + 2'd1;
-        for (place = 0; place < FLIGHT; place = place + 1) begin
-          flight_at_q[place*2+:2] <= flight_at_q[place*2+:2] + 2'd1;
-        end
       end
       flight_count_q <= flight_count_q + {2'd0, flight_push} - {2'd0, mz_enc_load_pop_i};
       dead_q <= dead_q | kill_abort | (drop ? kill_preempt : {FLIGHT{1'b0}});
