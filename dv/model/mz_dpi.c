@@ -360,8 +360,11 @@ int mz_dpi_job_ctx_word(int w)
 
 int mz_dpi_cbg_group_of(int c, int n, int r)
 {
-    int first[8], size[8], count = mz_cbg_groups(c, n, first, size);
-    if (count < 0 || n > 8 || r < 0 || r >= c)
+    int first[8], size[8], count;
+    if (n > 8 || r < 0 || r >= c)
+        return MZ_ERR_ARG;
+    count = mz_cbg_groups(c, n, first, size);
+    if (count < 0)
         return MZ_ERR_ARG;
     for (int m = 0; m < count; m++)
         if (r < first[m] + size[m])
