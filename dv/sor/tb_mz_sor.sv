@@ -198,6 +198,12 @@ module tb_mz_sor;
     return b;
   endfunction
 
+  // Moves a block to the given byte offset within its beat, with the next block placed past it
+  function automatic void place(block_c b, int unsigned offset);
+    b.addr = (b.addr & ~64'd63) + offset;
+    if (next_addr < ((b.addr + b.e + 64) & ~64'd63)) next_addr = (b.addr + b.e + 64) & ~64'd63;
+  endfunction
+
   function automatic logic [CBP_W-1:0] pack(block_c b);
     logic [CBP_W-1:0] prm = '0;
     for (int i = 0; i < CBP_W; i++) prm[i] = $urandom_range(1);
@@ -286,6 +292,7 @@ module tb_mz_sor;
   int unsigned urgent_gap = 0;
   int unsigned urgent_extra = 0;
   bit          urgent_seen = 0;
+  int unsigned zero_ahead_seen = 0;  // queue-0 blocks taken ahead of an older readout
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -319,6 +326,8 @@ module tb_mz_sor;
                   valid_since[other] < valid_since[eng])
                 fail($sformatf("block %0d taken ahead of block %0d, which became valid earlier",
                                b.id, current[other].id));
+              if (b.job[5:3] == 0 && current[other].job[5:3] != 0 && valid_since[other] < valid_since[eng])
+                zero_ahead_seen++;
             end
           end
         end
@@ -575,6 +584,17 @@ module tb_mz_sor;
     join_none
   endtask
 
+  task automatic case_offset_63();
+    // Blocks that start at the last byte of a beat, one with an odd E and Qm = 1
+    block_c b;
+    b = make_block(0, 1, 16, 1, 0, 0, 301, 0, 1);
+    place(b, 63);
+    plan[0].push_back(b);
+    b = make_block(1, 0, 24, 4, 2, 0, 640, 0, 2);
+    place(b, 63);
+    plan[1].push_back(b);
+  endtask
+
   task automatic case_random(int unsigned count);
     for (int i = 0; i < count; i++) begin
       int unsigned eng = $urandom_range(ENGINES - 1);
@@ -690,6 +710,7 @@ module tb_mz_sor;
           "e_max": case_e_max();
           "two_engines": case_two_engines();
           "urgent": case_urgent();
+          "offset_63": case_offset_63();
           "reset_mid": case_reset_mid();
           "rate": case_rate();
           "directed": begin
@@ -700,6 +721,8 @@ module tb_mz_sor;
             case_two_engines();
             wait_all();
             case_urgent();
+            wait_all();
+            case_offset_63();
             wait_all();
             case_e_max();
           end
@@ -719,6 +742,8 @@ module tb_mz_sor;
     if (rate_check) check_rate();
     if (!idle) fail("not idle after the last block");
     if (test_name inside {"urgent", "directed"} && !urgent_seen) fail("urgent never raised");
+    if (test_name inside {"urgent", "directed"} && zero_ahead_seen == 0)
+      fail("no queue-0 block taken ahead of an older readout");
     if (requests.size() != 0 || beats_in.size() != 0) fail("requests or beats left over");
     if (errors != 0 || mz_check_pkg::failures != 0)
       $fatal(1, "tb_mz_sor: %0d errors, %0d failed assertions", errors, mz_check_pkg::failures);
