@@ -462,6 +462,23 @@ task automatic test_soft_traffic();
   soft_tally();
 endtask
 
+// A two-block BPSK job with an odd G, so that block 1 starts at IN_ADDR + 3903, the last byte of a
+// beat
+task automatic test_soft_offset_63();
+  mz_job job;
+  setup_queue(1);
+  job = load("top_qm1_c2", 0);
+  place(job, 1);
+  soften(job);
+  check(job.cbs() == 2 && (job.in_addr() + job.soft_offset(1)) % 64 == 63,
+        $sformatf("block 1 of %0d starts at byte %0d of its beat", job.cbs(),
+                  (job.in_addr() + job.soft_offset(1)) % 64));
+  run_job(job);
+  wait_all();
+  check(soft_blocks_seen(job) == 2, $sformatf("soft output of %0d of 2 blocks compared", soft_blocks_seen(job)));
+  soft_tally();
+endtask
+
 task automatic run_test_soft(string name, output bit found);
   found = 1;
   case (name)
@@ -470,6 +487,7 @@ task automatic run_test_soft(string name, output bit found);
     "soft_keep": test_soft_keep();
     "soft_abort": test_soft_abort();
     "soft_traffic": test_soft_traffic();
+    "soft_offset_63": test_soft_offset_63();
     default: found = 0;
   endcase
 endtask

@@ -1,5 +1,5 @@
 # Soft output and HARQ_KEEP tests of the block
-TOP_SOFT_TESTS := soft_cases soft_decode soft_keep soft_abort soft_traffic
+TOP_SOFT_TESTS := soft_cases soft_decode soft_keep soft_abort soft_traffic soft_offset_63
 TOP_TESTS += $(TOP_SOFT_TESTS)
 
 # The early-decision cases of soft_decode use the codewords with a wrong CRC
