@@ -745,8 +745,11 @@ top runs and once over the SOR runs. The sum fails when a point is not hit by
 a top run, unless it stands in ``dv/coverage/sor_bench_only.txt`` with its
 reason, and a listed point must then be hit by the SOR bench and not at the
 top. It also fails when a run did not pass or left no data, and when a point
-of ``SOR_COVER_REQUIRED`` is missing from the data. No point is listed as
-hit in the SOR bench alone today.
+of ``SOR_COVER_REQUIRED`` is missing from the data. One point is listed as
+hit in the SOR bench alone (``c_zero_ahead``, a queue-0 block taken ahead of
+an older waiting readout). It needs a third engine whose readout waits while
+SOR holds the blocks of the other two, and the coverage build of the top has
+two engines.
 ``make cover-points`` prints the same sum after the top bench's points, from
 the runs of ``make coverage``, which it makes first.
 
@@ -755,9 +758,20 @@ example ``c_qm_1`` 17 times and ``c_urgent`` 2,351 times over the four). At
 the top, a run of ``top_soft_cases`` in the simulator, with a counter of the
 same 14 conditions bound beside the checker for that run only, hit each of
 them (``c_qm_1``, ``c_qm_6`` and ``c_qm_8`` once, ``c_unaligned_start``
-twice, ``c_urgent`` 445 times). The checker has no point for a queue-0 block
-written ahead of an older block or for a block that starts at byte offset 63
-of a beat, so neither is counted anywhere.
+twice, ``c_urgent`` 445 times). Those counts predate ``c_offset_63`` and
+``c_zero_ahead``.
+
+The SOR bench's ``directed`` test places two blocks at byte 63 of a beat (one
+of them BPSK with an odd E) and requires its urgent case to take a queue-0
+block ahead of an older queue-2 readout. On a Verilator coverage build of the
+bench, its four runs of ``make test`` passed and hit ``c_offset_63`` twice
+(``sor_directed``) and ``c_zero_ahead`` five times (once in ``sor_directed``,
+four times in ``sor_random``). At the top, ``soft_offset_63`` decodes a
+two-block BPSK job with G = 7,807, so block 1 starts at ``IN_ADDR`` + 3,903,
+which is byte 63 of its beat, and compares its 7,807 soft bytes against the
+model. It passed in the simulator and on the Verilator coverage build of the
+top, where it hit ``c_offset_63`` once. A four-engine top test for
+``c_zero_ahead`` has not been written.
 
 On this tree ``make coverage`` passed with the sum: all 14 points were hit
 by the 32 top runs, most of them in ``top_soft_cases``, which alone hit
