@@ -590,8 +590,22 @@ module tb_mz_sor;
     b = make_block(0, 1, 16, 1, 0, 0, 301, 0, 1);
     place(b, 63);
     plan[0].push_back(b);
-    b = make_block(1, 0, 24, 4, 2, 0, 640, 0, 2);
+    b = make_block(0, 0, 24, 4, 2, 0, 640, 0, 2);
     place(b, 63);
+    plan[0].push_back(b);
+  endtask
+
+  task automatic case_same_arrival();
+    // Engine 0 is served alone, then engines 0 and 1 offer their first chunks in the same cycle
+    // while SOR is idle.
+    block_c b;
+    plan[0].push_back(make_block(0, 1, 16, 2, 0, 0, 600, 0, 1));
+    wait_all();
+    b = make_block(0, 0, 24, 4, 2, 0, 640, 0, 2);
+    b.eager = 1;
+    plan[0].push_back(b);
+    b = make_block(1, 1, 16, 1, 0, 0, 301, 0, 3);
+    b.eager = 1;
     plan[1].push_back(b);
   endtask
 
@@ -711,6 +725,7 @@ module tb_mz_sor;
           "two_engines": case_two_engines();
           "urgent": case_urgent();
           "offset_63": case_offset_63();
+          "same_arrival": case_same_arrival();
           "reset_mid": case_reset_mid();
           "rate": case_rate();
           "directed": begin
