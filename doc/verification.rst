@@ -236,9 +236,15 @@ the same byte accounting as concurrent assertions and the cover points
 ``c_both_buffers_busy``, ``c_urgent``, ``c_flush_beat`` and
 ``c_gather_flush``, and asserts that each chunk reaches the gather stage at
 the fill level chosen for its rotation two stages earlier.
-``sor_directed``, ``sor_reset_mid``, ``sor_random`` and ``sor_rate`` are in
-``make test``, and two more random seeds with heavier backpressure are in
-``make regress``.
+``sor_same_arrival`` offers the first chunks of two engines in one cycle
+while SOR is idle, after one engine was last served while the other had no
+readout. It found that both engines then took the choice, because an engine
+that was not waiting when the other arrived kept an entry saying it was
+older, and SOR walked the OR of their parameters. Such an engine now falls
+behind the one that arrives, so the two entries of a pair never both hold.
+``sor_directed``, ``sor_reset_mid``, ``sor_random``, ``sor_rate`` and
+``sor_same_arrival`` are in ``make test``, and two more random seeds with
+heavier backpressure are in ``make regress``.
 
 Top-level testbench
 -------------------

@@ -13,7 +13,7 @@ $(eval $(call SOR_TEST,sor_rate,rate,+stall=0 +wrreq=100 +wr=100))
 # Two first chunks offered in the same cycle after engine 0 was served alone. SOR takes both
 # engines at once and walks the OR of their parameters (see the known issues).
 $(eval $(call SOR_TEST,sor_same_arrival,same_arrival))
-KNOWN_FAILS += sor_same_arrival
+
 
 # Further seeds and heavier backpressure, in make regress only
 $(eval $(call SOR_TEST,sor_random_s2,random,+stall=60 +wr=40))

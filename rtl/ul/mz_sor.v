@@ -57,7 +57,8 @@ module mz_sor #(
 
   // ARRIVAL ORDER
   // before_q[i][j] is set when engine i's readout became valid ahead of engine j's, or in the
-  // same cycle with i < j. Only entries between waiting engines are ever read.
+  // same cycle with i < j. An engine that is not waiting when another arrives falls behind it, so
+  // the two entries of a pair never both hold and a stale pair cannot give two winners.
   reg  [            NUM_ENGINES-1:0] held_q;  // taken by SOR, until its done
   reg  [            NUM_ENGINES-1:0] seen_q;
   // The diagonal is never read, and with one engine nothing is.
@@ -91,7 +92,7 @@ module mz_sor #(
             end else if (arrive[eng]) begin
               before_q[eng*NUM_ENGINES+other] <= !waiting[other];
             end else if (arrive[other]) begin
-              before_q[eng*NUM_ENGINES+other] <= 1'b1;
+              before_q[eng*NUM_ENGINES+other] <= waiting[eng];
             end
           end
         end
