@@ -391,9 +391,11 @@ queue-0 job event, whichever job it belongs to.
        ``CB_PASSED`` = C and the whole transport block in memory
    * - ``cbg_groupings``
      - first transmissions and retransmissions of C < N, C = 1, M1 = 0 and
-       M1 > 0 with N of 2, 4, 6 and 8, two transport blocks at a time on two
-       queues, including the group of the last block carried alone and left
-       out
+       M1 > 0 with N of 2, 4, 6 and 8, one transport block at a time on two
+       queues in turn, including the group of the last block carried alone
+       and left out. Run two at a time in parallel branches of the bench, the
+       test ended on a heap error in the coverage build, whose cause was not
+       found
    * - ``cbg_ctx_errors``
      - a context read SLVERR, headers of another ``TBS`` and another C, a
        context write SLVERR, and a hard-bit SLVERR (review row G1) followed
