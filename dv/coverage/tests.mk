@@ -24,8 +24,10 @@ COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) 
 # Runs that fail under Verilator today. They are listed in the summary and their counts are left out.
 COV_KNOWN_FAILS :=
 
-# Cover points of the top that no top test reaches today, each in the known-issues list of the README
-COV_POINTS_KNOWN :=
+# Cover points of the top that no top test reaches today, each in the known-issues list of the README.
+# N of 6 and 8 are reached only by top_cbg_groupings, which the simulator runs and the coverage build
+# ends on a heap error.
+COV_POINTS_KNOWN := cbg_n6 cbg_n8
 
 # BENCHES
 # A bench is built once at its default parameters, as TOP FILE_LIST [OPTIONS]. Every unit of the default
