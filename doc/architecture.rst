@@ -1127,3 +1127,15 @@ Memories
      - OPK
      - 8 x (320 + 58 + 8 + 1)
      - flops
+   * - CBG table
+     - TBM
+     - 32 x (8 groups x 32), one slot a row
+     - 1R1W
+   * - CBG group ends and job fields
+     - TBM
+     - 32 x 64 and 32 x 88
+     - 1R1W
+   * - completion records with their contexts
+     - JFE
+     - 32 x (104 + 393)
+     - 1R1W
