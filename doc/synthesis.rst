@@ -460,6 +460,30 @@ The worst estimate at 384 lanes runs from ``s4_valid_q`` into the check
 processors' ``release_p1_q``. The top was not synthesized with the soft
 readout, and its estimate slack of +0.7 ps leaves it little room.
 
+Code-block groups
+~~~~~~~~~~~~~~~~~
+
+With code-block groups in, the first ``make synth`` of the top gave
+-378.2 ps of netlist slack (estimate +5.5 ps) on 146 endpoints, all in TBM's
+CBG logic: the write enables of the group table's register files behind an
+x1 cell with 33 loads, the reads of the group-end and job-field arrays from
+DSP's parameter request, and the merge into the context to write. TBM's
+table writes were then taken from registers a cycle later, the slot to merge
+was chosen a cycle ahead of its read, and each slot sees DSP's request a
+cycle late. The cycle counts of jobs without ``CBG_EN`` did not change
+(``top_perf_latency`` 3,660 cycles, ``top_perf_throughput`` 3.559 and
+2.832 Gb/s).
+
+The next build gave -20.4 ps (estimate +19.9 ps) on 29 endpoints, none in
+TBM. They start at the head pointer of the encoder's loader queue in
+``mz_enc_jobs``, an x1 register with 39 loads, and end at the job slots'
+byte and block positions and the reader's reservation. A second attempt kept
+the head position once per queue entry. That build gave -130.6 ps on a path
+from the same queue to the command's bit offset, so the change was taken
+back, and the miss stands at -20.4 ps. The 384-lane engine gave +301.4 ps
+(estimate +17.0 ps) in each build. SOR's last change to its arrival order
+was not synthesized.
+
 Layout
 ------
 
