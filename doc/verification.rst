@@ -1603,7 +1603,14 @@ planted fault also reaches RRC in a full build. M33 left the table when the
 retiming of the rate matcher's walk rewrote its line, and new rows are
 numbered after the highest in the table. M45 was written by hand rather than
 drawn. It makes the group at index C mod M one block longer in the descriptor
-check's C', and ``jfe_check_cbg`` must fail on it. All rows are deliberate test bugs,
+check's C', and ``jfe_check_cbg`` must fail on it. Ten more rows (M46 to
+M55) were then drawn from the units that code-block groups changed (the job
+front end, the dispatcher, the transport-block manager, the output packer,
+the encoder and the rate matcher), five as control and five as data, and
+``mut-dl`` gained ``top_enc_cbg``. Seven were killed by their sets. M48
+survived ``mut-top``, which posts no ``HARQ_KEEP`` job, and is killed by
+``top_soft_keep``. M46 is waived and M49 stands in ``MUTANT_KNOWN``, for the
+reasons in their notes and in the README. All rows are deliberate test bugs,
 planted only in copies of the committed tree by ``make mutants``. A row names
 the make target that must fail on it, the cheapest test of ``make test`` found
 to kill it where one is known, otherwise a short set that stops at its first
