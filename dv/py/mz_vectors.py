@@ -339,23 +339,7 @@ def beat_lines(values):
 
 def write_job(folder, case, seed):
     job = transmissions(case, seed)
-    for t, tx in enumerate(job["tx"]):
-        path = os.path.join(folder, f"tx{t}")
-        os.makedirs(path, exist_ok=True)
-        with open(os.path.join(path, "desc.hex"), "w") as handle:
-            handle.write(tx["descriptor"][::-1].hex() + "\n")
-        lines = []
-        for packet in tx["packets"]:
-            lines += beat_lines(packet)
-        with open(os.path.join(path, "llr.hex"), "w") as handle:
-            handle.write("\n".join(lines) + "\n")
-        with open(os.path.join(path, "tb.hex"), "w") as handle:
-            handle.write("\n".join(f"{b:02x}" for b in tb_bytes(job["tb"])) + "\n")
-        with open(os.path.join(path, "job.txt"), "w") as handle:
-            for name, value in tx["fields"].items():
-                handle.write(f"{name} = {value}\n")
-            handle.write(f"BEATS = {' '.join(str(-(-len(p) // 64)) for p in tx['packets'])}\n")
-            handle.write(f"SEED = {seed}\n")
+    write_tx(folder, job, seed)
     return job
 
 
