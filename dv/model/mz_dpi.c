@@ -373,3 +373,77 @@ int mz_dpi_cbg_group_of(int c, int n, int r)
 }
 
 int mz_dpi_cbg_groups(int c, int n) { return (n < 1 || n > 8) ? MZ_ERR_ARG : mz_cbg_groups(c, n, NULL, NULL); }
+
+/* JOB WITH GIVEN BLOCK RESULTS */
+
+static uint8_t block_given[256];
+static int block_pass[256];
+static int block_iter[256];
+static uint32_t block_partial[256];
+
+int mz_dpi_job_set_block(int r, int pass, int iter, int partial)
+{
+    if (r < 0 || r > 255 || iter < 0 || iter > 255)
+        return MZ_ERR_ARG;
+    block_given[r] = 1;
+    block_pass[r] = pass != 0;
+    block_iter[r] = iter;
+    block_partial[r] = (uint32_t)partial & 0xFFFFFFu;
+    return 0;
+}
+
+int mz_dpi_job_tally(void)
+{
+    int status = mz_job_tally(current_job(), block_given, block_pass, block_iter, block_partial);
+    memset(block_given, 0, sizeof block_given);
+    job_ran = status >= 0;
+    return status;
+}
+
+/* r of scheduled block j of the job that last ran, or -1 */
+static int scheduled_block(int j)
+{
+    for (int r = 0, count = 0; r < job.desc.c && r < 256; r++)
+        if (job.scheduled[r] && count++ == j)
+            return r;
+    return -1;
+}
+
+int mz_dpi_job_block_e(int j)
+{
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    if (scheduled_block(j) < 0)
+        return MZ_ERR_ARG;
+    return j < job.desc.ea_count ? job.desc.ea : job.desc.eb;
+}
+
+int mz_dpi_job_soft_offset(int j)
+{
+    int offset = 0;
+    if (!job_ran)
+        return MZ_ERR_STATE;
+    if (scheduled_block(j) < 0)
+        return MZ_ERR_ARG;
+    for (int before = 0; before < j; before++)
+        offset += before < job.desc.ea_count ? job.desc.ea : job.desc.eb;
+    return offset;
+}
+
+int mz_dpi_cbg_block_of(int c, int n, int cbgti, int j)
+{
+    mz_desc d;
+    uint8_t sched[256];
+    if (c < 1 || c > 255 || n < 0 || n > 8 || j < 0)
+        return MZ_ERR_ARG;
+    memset(&d, 0, sizeof d);
+    d.c = c;
+    d.cbg_en = n != 0;
+    d.cbg_max = n;
+    d.cbgti = cbgti & 0xFF;
+    mz_cbg_schedule(&d, sched, NULL);
+    for (int r = 0, count = 0; r < c; r++)
+        if (sched[r] && count++ == j)
+            return r;
+    return MZ_ERR_ARG;
+}

@@ -1298,3 +1298,105 @@ int mz_job_run(mz_job *job)
     mz_put_field(job->cpl, 128, 32, iter_sum);
     return status;
 }
+
+/* JOB WITH GIVEN BLOCK RESULTS */
+
+int mz_job_tally(mz_job *job, const uint8_t *given, const int *pass, const int *iter, const uint32_t *partial)
+{
+    const mz_desc *d = &job->desc;
+    int first[8], size[8], group_of[256], j_of[256];
+    int group_count[8] = {0};
+    uint32_t group_term[8] = {0};
+    int payload, tb_sel, status;
+    int passed = 0, max_iter = 0, ack = 0, carried = 0;
+    uint32_t iter_sum = 0, tb_rem = 0;
+
+    job_free_outputs(job);
+    mz_desc_parse(job->desc_bytes, &job->desc);
+    job->desc_err = mz_desc_check(d, &job->params, job->tag_in_use);
+    if (job->desc_err) {
+        completion_head(job, MZ_ST_DESC_ERR);
+        return MZ_ST_DESC_ERR;
+    }
+    if (d->op == 1)
+        return MZ_ERR_UNSUPPORTED;
+    job->cprime = mz_cbg_schedule(d, job->scheduled, j_of);
+    for (int r = 0; r < d->c; r++)
+        if (job->scheduled[r] && !job->aborted && !given[r])
+            return MZ_ERR_NODATA;
+    payload = d->kp - (d->c > 1 ? 24 : 0);
+    tb_sel = d->tbs > 3824 ? MZ_CRC24A : MZ_CRC16;
+
+    /* groups and context, as in mz_job_run */
+    if (d->cbg_en) {
+        job->groups = mz_cbg_groups(d->c, d->cbg_max, first, size);
+        for (int m = 0; m < job->groups; m++)
+            for (int r = first[m]; r < first[m] + size[m]; r++)
+                group_of[r] = m;
+        carried = d->cbgti & ((1 << job->groups) - 1);
+        context_merge(job, job->groups, group_term, group_count);
+        job->ctx_addr = d->cbs_addr + 64 * (uint64_t)((d->c + 3) / 4);
+        job->ctx_written = 1;
+    }
+    if (job->aborted) {
+        for (int m = 0; m < job->groups; m++)
+            if ((carried >> m) & 1)
+                group_term[m] = 0, group_count[m] = 0;
+        if (d->cbg_en)
+            context_record(job->ctx_out, d, job->groups, group_term, group_count);
+        completion_head(job, 3);
+        return 3;
+    }
+
+    /* terms of the scheduled blocks */
+    for (int r = 0; r < d->c; r++) {
+        uint32_t term;
+        if (!job->scheduled[r])
+            continue;
+        term = mz_crc_shift(tb_sel, partial[r], (long long)payload * (d->c - 1 - r));
+        if (d->cbg_en) {
+            group_term[group_of[r]] ^= term;
+            group_count[group_of[r]] += pass[r] != 0;
+        } else {
+            tb_rem ^= term;
+        }
+        passed += pass[r] != 0;
+        max_iter = imax(max_iter, iter[r]);
+        iter_sum += (uint32_t)iter[r];
+    }
+
+    /* merge and record, as in mz_job_run */
+    if (d->cbg_en) {
+        tb_rem = 0;
+        passed = 0;
+        for (int m = 0; m < job->groups; m++) {
+            tb_rem ^= group_term[m];
+            passed += group_count[m];
+            if (group_count[m] == size[m])
+                ack |= 1 << m;
+        }
+        status = (ack == (1 << job->groups) - 1 && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
+    } else {
+        status = (passed == d->c && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
+    }
+    if (job->data_wr_err) {
+        status = MZ_ST_WRITE_ERR;
+        ack &= ~carried;
+        for (int m = 0; m < job->groups; m++)
+            if ((carried >> m) & 1)
+                group_term[m] = 0, group_count[m] = 0;
+    }
+    if (d->cbg_en)
+        context_record(job->ctx_out, d, job->groups, group_term, group_count);
+    completion_head(job, status);
+    mz_put_field(job->cpl, 64, 8, d->c);
+    mz_put_field(job->cpl, 72, 8, passed);
+    mz_put_field(job->cpl, 80, 8, max_iter);
+    mz_put_field(job->cpl, 88, 1, tb_rem == 0);
+    mz_put_field(job->cpl, 92, 1, job->data_wr_err != 0);
+    mz_put_field(job->cpl, 94, 1, job->ctx_err);
+    mz_put_field(job->cpl, 96, 24, tb_rem);
+    mz_put_field(job->cpl, 120, 8, (uint64_t)ack);
+    mz_put_field(job->cpl, 128, 32, iter_sum);
+    return status;
+}

@@ -362,6 +362,32 @@ int mz_dpi_job_ctx_word(int w);
 int mz_dpi_cbg_group_of(int c, int n, int r);
 int mz_dpi_cbg_groups(int c, int n);
 
+/* JOB WITH GIVEN BLOCK RESULTS
+ * mz_job_run without rate recovery or decoding, for a bench that drives each block's result
+ * itself: a scheduled block r has given[r] set, its pass flag, its iterations and partial[r], the
+ * remainder of the TB CRC over its K' - L payload bits. Grouping, the context read, the merge,
+ * the context left in memory and the record follow mz_job_run. The record's HARQ and FALLBACK
+ * flags are zero, and no buffer or CB status record is written. Returns STATUS or a negative
+ * error. */
+int mz_job_tally(mz_job *job, const uint8_t *given, const int *pass, const int *iter, const uint32_t *partial);
+
+/* DPI-C, JOB WITH GIVEN BLOCK RESULTS
+ *  mz_dpi_job_set_block(r, pass, iter, partial)  result of scheduled block r
+ *  mz_dpi_job_tally()                      mz_job_tally over the job and the results given since the
+ *                                          last tally; returns STATUS or a negative error. The job's
+ *                                          outputs are then read as after mz_dpi_job_run
+ *  mz_dpi_job_block_e(j)                   E of scheduled block j (after a run or tally)
+ *  mz_dpi_job_soft_offset(j)               byte offset of the soft output of scheduled block j from
+ *                                          IN_ADDR, the sum of E over scheduled blocks 0 to j - 1
+ *  mz_dpi_cbg_block_of(c, n, cbgti, j)     r of the j-th scheduled block, C = c, CBG_MAX n (0 for a
+ *                                          job without CBG_EN), or MZ_ERR_ARG when j is not below C'
+ */
+int mz_dpi_job_set_block(int r, int pass, int iter, int partial);
+int mz_dpi_job_tally(void);
+int mz_dpi_job_block_e(int j);
+int mz_dpi_job_soft_offset(int j);
+int mz_dpi_cbg_block_of(int c, int n, int cbgti, int j);
+
 #ifdef __cplusplus
 }
 #endif
