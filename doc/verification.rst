@@ -186,33 +186,64 @@ Unit testbenches
        queue-1 walk, reset in mid-drain with a readout offered in the first
        cycle after it, random blocks, and the walk and drain cycle counts
        with every ready high
-   * - ``dv/tbm`` (``tbm_cbg``)
-     - the transport-block manager alone with code-block groups, against a
-       reference in the bench (grouping by division, each block's term by
-       one power of x at a time, the merge): a job without ``CBG_EN``, a
-       first transmission, C below N, C = 1, M1 = 0 and M1 > 0, every N, a
-       stored context, a context read error, a header mismatch, an aborted
-       job whose context arrives 300 cycles after the abort, and two jobs
-       at once
-
-The TBM bench asks for every scheduled index and checks the block of each
-answer, sends the blocks' events with random pass flags and partial
-remainders, and checks ``NUM_CB``, ``CB_PASSED``, ``CBG_ACK``, the TB CRC,
-the status, ``CBG_CTX_ERR`` and the whole context to write. The single jobs
-send their events in reverse order. In the last case two jobs get their
-contexts in consecutive cycles while terms are being worked, their blocks
-alternate, and their completions are taken with random ready. The bench sends
-no drop, stop or write error. The checker ``mz_tbm_checker`` counts the passed
-blocks of every group from the written events and keeps the stored context,
-and at completion compares each group of the context to write with that model.
-Its cover points ``c_cbg_*`` count the grouping cases, the three kinds of
-context and an aborted job waiting for its context.
+   * - ``dv/tbm`` (``tbm_cbg``, ``tbm_cbg_over_counts``, ``tbm_tally_check``)
+     - the transport-block manager alone with code-block groups, against the
+       C model over DPI-C: 19 directed jobs (no ``CBG_EN``, a first
+       transmission, C below N, C = 1, M1 = 0 and M1 > 0, every N, a stored
+       context, a read error, a mismatch in each of C, M and ``TBS``, zero
+       remainders with the last group carried or stored, aborted jobs with
+       and without a context), 60 random jobs and 13 pairs of jobs at once
    * - ``dv/jfe`` (``jfe_check_cbg``)
      - the descriptor check's codes 13 to 16, C' and the partial-mask flag
        against group sizes formed by division in the bench: every ``C`` from
        0 to 255 with every ``CBG_MAX`` value, every ``CBGTI`` for ``C`` up to
        8 and every 17th above, ``EA_COUNT`` at C' and one above, and C' = ``C``
        with the CBG fields ignored when ``CBG_EN`` is clear
+
+The TBM bench takes every expected value from the C model. For each job it
+gives the model the descriptor, the context that JFE would hand over and the
+block results it sends to TBM, and ``mz_job_tally`` works out the grouping,
+the context merge, the record and the context to write as ``mz_job_run``
+does, without decoding. The bench compares the whole 512-bit record, the
+context enable, carried groups, address and all eight groups of the context
+with the model. It asks for every scheduled index j and checks that the
+answer names the model's r (``mz_dpi_cbg_block_of``), with E and the
+soft-output address of j from the model, and the HARQ area, output
+position, status record, ``LAST_CB``, K' - L and CRC selects of r from the
+interface specification.
+
+The random jobs draw C from 1 to 40, N from 2, 4, 6 and 8 (one in eight
+without ``CBG_EN``), Zc from eight lifting sizes (so K' - L varies from 152
+to 8,448 bits and both TB CRCs occur), any ``CBGTI`` below M, ``EA_COUNT``,
+``EA`` and ``EB``. Their stored contexts hold random terms, counts from zero
+to the group size and random words in the groups at M and above, and one in
+ten is aborted. Blocks pass with probability 3/4 and give random partial
+remainders and iteration counts. In a third of the jobs every block passes,
+every stored group is full and the last block's remainder (or the last
+stored group's term) is set through the model so that the combined
+remainder is zero, which gives OK records. The single jobs send their events
+in reverse order. In the pairs, two jobs of different queues get their
+contexts in consecutive cycles while terms are being worked, their blocks
+alternate, and their completions are taken with random ready. The bench
+sends no drop, stop, HARQ error, fallback, aborted block or write error, and
+an aborted job requests no block. ``+ROUNDS`` and ``+PAIRS`` set the number
+of random jobs and pairs. ``make sim-tbm_cbg`` passed with seeds 1 to 3, and
+with ``+ROUNDS=500 +PAIRS=60`` added to its arguments (641 jobs each) with
+seeds 4 and 5.
+
+``tbm_cbg_over_counts`` runs the same bench with stored counts above the
+group size, up to 255. Its records and contexts match the model, but
+``a_done_counts`` of ``mz_tbm_checker`` fails (see the known issues in the
+README). ``tbm_tally_check`` runs 18 decode jobs built as in the model's checks
+(C 10 with every kind of context, a data write error, an abort, soft output
+and a job without ``CBG_EN``, then C 7, 3, 1 and 13) through
+``mz_dpi_job_run`` and again through the tally, from the CB status records and
+the decoded bytes, and requires the same record, context, j order, E and
+soft-output offsets. The checker ``mz_tbm_checker`` counts the passed blocks
+of every group from the written events and keeps the stored context, and at
+completion compares each group of the context to write with that model. Its
+cover points ``c_cbg_*`` count the grouping cases, the three kinds of
+context and an aborted job waiting for its context.
 
 The SOR bench drives each engine's readout with random gaps and chunk
 lengths that never cross a column, and keeps the parameters until some cycles
