@@ -636,6 +636,97 @@ def check_cbg_grouping(model, report):
     report.append(f"CBG grouping: {len(known)} hand-worked cases and C 1 to 40 with N 2, 4, 6, 8")
 
 
+CBG_RATE_CASES = [  # (tbs, R, N, CBGTI, qm, G, rv, Ncb or None for N); BG, C and Zc by nrDLSCHInfo
+    (25256, 0.8, 4, 0b1011, 4, 17204, 1, None), (15256, 0.2, 4, 0b0111, 2, 44442, 2, None),
+    (76056, 0.8, 4, 0b1101, 6, 60018, 3, None), (19080, 0.2, 6, 0b101010, 8, 36008, 0, None),
+    (15256, 0.2, 8, 0b10110, 1, 20003, 3, None), (25256, 0.8, 2, 0b01, 4, 30004, 2, 15000),
+    (15256, 0.2, 8, 0b10110, 6, 21006, 3, 9000), (76056, 0.8, 4, 0b0100, 2, 30002, 1, 12000),
+]
+
+
+def cbg_rate_reference(llrs, seg, split, ncb, rv, qm, count):
+    """Sums of the LLRs at each circular-buffer position of the first count blocks, by the bit
+    selection of mz_vectors.py (py3gpp has no Ncb below N)."""
+    columns, start = [], 0
+    for j in range(count):
+        e = vec.e_of(split, j)
+        positions = vec.select_positions(e, vec.k0(seg["bg"], seg["ZC"], ncb, rv), ncb, vec.filler_range(seg))
+        column = np.zeros(seg["N"])
+        np.add.at(column, positions, llrs[start:start + e].reshape(e // qm, qm).T.reshape(-1))
+        low, high = vec.filler_range(seg)
+        column[low:high] = np.inf
+        columns.append(column)
+        start += e
+    return np.array(columns).T
+
+
+def check_cbg_rate(model, rng, report):
+    """Rate recovery of the scheduled blocks of CBG jobs, G split over C', block by block."""
+    compared = lbrm = 0
+    for tbs, rate, n, cbgti, qm, g, rv, ncb in CBG_RATE_CASES:
+        info = nrDLSCHInfo(tbs, rate)
+        bg = int(info["BGN"])
+        seg = vec.segment(tbs, bg)
+        expect(seg["ZC"] == info["Zc"] and seg["C"] == info["C"], f"segmentation of TBS {tbs} differs")
+        spec = {"tbs": tbs, "bg": bg, "N": n, "qm": qm, "ncb": ncb or seg["N"],
+                "tx": [{"CBGTI": cbgti, "g": g, "rv": rv}, {"CBGTI": cbgti, "g": g, "rv": rv, "NEW_DATA": 0}]}
+        job = vec.cbg_transmissions(spec, tbs + cbgti)
+        tx = job["tx"][0]
+        scheduled, fields = tx["scheduled"], tx["fields"]
+        count = len(scheduled)
+        name = f"TBS {tbs} C {seg['C']} N {n} CBGTI {cbgti:#x} Qm {qm} rv {rv} Ncb {fields['NCB']}"
+        expect(count < seg["C"] and scheduled == vec.cbg_scheduled(seg["C"], n, cbgti), f"{name}: schedule")
+        split = (fields["EA"], fields["EB"], fields["EA_COUNT"])
+        expect(sum(vec.e_of(split, j) for j in range(count)) == g, f"{name}: E of the scheduled blocks")
+
+        # small LLRs so that no sum saturates
+        llrs = rng.integers(-12, 13, g)
+        packets, start = [], 0
+        for j in range(count):
+            packets.append(llrs[start:start + vec.e_of(split, j)])
+            start += vec.e_of(split, j)
+        if ncb:
+            reference = cbg_rate_reference(llrs, seg, split, ncb, rv, qm, count)
+            lbrm += 1
+        else:
+            reference = nrRateRecoverLDPC(llrs.astype(float), tbs, rate, rv, vec.MODULATION[qm], 1, count)
+            compared += 1
+        expect(reference.shape == (seg["N"], count), f"{name}: reference shape {reference.shape}")
+
+        # first transmission, then a combined one over stored buffers
+        stride = vec_stride(fields["NCB"])
+        stored = rng.integers(-12, 13, seg["C"] * stride)
+        first = model.job(tx["descriptor"], packets, blocks=scheduled)
+        again = model.job(job["tx"][1]["descriptor"], packets, stored, blocks=scheduled)
+        low, high = vec.filler_range(seg)
+        mask = np.ones(fields["NCB"], dtype=bool)
+        mask[low:high] = False
+        for label, result, base in (("first", first, 0), ("combined", again, stored)):
+            expect(result["desc_err"] == 0 and result["scheduled"] == scheduled,
+                   f"{name} {label}: code {result['desc_err']}, scheduled {result['scheduled']}")
+            expect(len(result["harq"]) == seg["C"] * stride, f"{name} {label}: HARQ image length")
+            for j, r in enumerate(scheduled):
+                image = result["harq"][r * stride:r * stride + fields["NCB"]]
+                expected = reference[:fields["NCB"], j][mask].astype(int)
+                if label == "combined":
+                    expected = expected + base[r * stride:r * stride + fields["NCB"]][mask]
+                expect(np.array_equal(image[mask], expected),
+                       f"{name} {label}: block {r} (j {j}) differs from the reference in "
+                       f"{int((image[mask] != expected).sum())} positions")
+                expect(not image[~mask].any() and np.isinf(reference[low:high, j]).all(),
+                       f"{name} {label}: filler of block {r}")
+                expect(not result["harq"][r * stride + fields["NCB"]:(r + 1) * stride].any(),
+                       f"{name} {label}: padding of block {r}")
+            payload = (seg["KP"] - seg["L"]) // 8
+            for r in sorted(set(range(seg["C"])) - set(scheduled)):
+                expect(not result["harq"][r * stride:(r + 1) * stride].any() and not any(result["cbs"][r]) and
+                       not any(result["out_written"][r * payload:min((r + 1) * payload, len(result["out"]))]),
+                       f"{name} {label}: block {r} is not scheduled but was written")
+    report.append(f"CBG rate recovery: {compared} jobs match nrRateRecoverLDPC on the C' scheduled blocks "
+                  f"(Ncb = N), {lbrm} jobs with Ncb below N match the bit selection of mz_vectors.py, first "
+                  f"and combined transmissions, blocks not scheduled left unwritten")
+
+
 def check_cbg_desc(model, report):
     """Codes 13 to 16 after code 5 and ahead of code 6, for decode and encode jobs."""
     spec = {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF}]}
@@ -867,6 +958,7 @@ def main():
         check_harq_width(model, report)
         check_cbg_grouping(model, report)
         check_cbg_desc(model, report)
+        check_cbg_rate(model, rng, report)
         check_cbg_jobs(model, report)
         check_cbg_rows(model, report)
     except (Mismatch, ValueError, OSError, RuntimeError, KeyError) as error:

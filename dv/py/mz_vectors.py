@@ -442,15 +442,23 @@ def cbg_segment(c, bg=2, zc=16, kp=120):
             "N": (66 if bg == 1 else 50) * zc}
 
 
-def cbg_transmissions(spec, seed):
+def cbg_transmissions(spec, seed, noise=None):
     """Transmissions of one transport block with code-block groups. spec: C, N, and tx, a list of
     dicts with CBGTI, and optionally rv, NEW_DATA, CBG_EN, weak (blocks sent with weak, partly wrong
     LLRs, so that they fail alone and pass once combined with a good copy), SOFT_EN, HARQ_KEEP and
-    further descriptor fields. Packets are those of the scheduled blocks, in r order."""
+    further descriptor fields. Packets are those of the scheduled blocks, in r order.
+
+    With tbs and bg in spec the block is segmented by TS 38.212 section 5.2.2 instead of sized by
+    hand, and with snr every packet goes through AWGN at that Es/N0. The noise is drawn from noise
+    when given, so that several retransmissions of one transport block can be drawn apart."""
     rng = np.random.default_rng(seed)
-    seg = cbg_segment(spec["C"], spec.get("bg", 2), spec.get("zc", 16), spec.get("kp", 120))
+    if "tbs" in spec:
+        seg = segment(spec["tbs"], spec["bg"])
+    else:
+        seg = cbg_segment(spec["C"], spec.get("bg", 2), spec.get("zc", 16), spec.get("kp", 120))
+    noise = noise or rng
     qm, e_block = spec.get("qm", 2), spec.get("e", 240)
-    ncb = seg["N"]
+    ncb = spec.get("ncb", seg["N"])
     tb = rng.integers(0, 2, seg["tbs"])
     blocks = code_blocks(tb, seg)
     coded = ldpc_encode(blocks, seg["bg"], seg["ZC"])
@@ -464,12 +472,12 @@ def cbg_transmissions(spec, seed):
         else:
             sched = list(range(seg["C"])) if not cbg_en else []
         sent = len(tx.get("send", sched))
-        split = e_split(e_block * max(sent, 1), max(sent, 1), qm)
+        split = e_split(tx.get("g", e_block * max(sent, 1)), max(sent, 1), qm)
         rv = tx.get("rv", 0)
         packets, positions = [], []
         for j, r in enumerate(tx.get("send", sched)):
             bits, where = rate_match(coded[:, r], seg, e_of(split, j), rv, qm, ncb)
-            llr = llrs_for(bits, qm, None, rng, 2.0, 32)
+            llr = llrs_for(bits, qm, spec.get("snr"), noise, spec.get("scale", 2.0), 32)
             if r in tx.get("weak", ()):
                 flip = rng.random(len(llr)) < 0.4
                 llr = np.where(flip, -llr, llr) // 16
