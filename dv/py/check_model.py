@@ -13,6 +13,7 @@ from py3gpp.nrDLSCHInfo import nrDLSCHInfo
 
 import mz_schedule
 import mz_vectors as vec
+import top_vectors
 
 CRC_NAMES = {0: "24A", 1: "24B", 2: "16"}
 
@@ -934,6 +935,37 @@ def check_cbg_rows(model, report):
                   "group terms of C < N, C = 1, M1 = 0 and M1 > 0 against the whole remainder")
 
 
+def check_cbg_awgn(model, seed, report):
+    """The case of top_cbg_retx over the seeds 1 to 20 and the seed of this run: the first transmission
+    through AWGN should leave failed and passed groups, and the retransmission of the failed groups must
+    end OK once combined."""
+    spec = top_vectors.CBG_CASES["cbg_retx"]
+    mixed = []
+    for draw in sorted(set(range(1, 21)) | {seed}):
+        job = vec.cbg_transmissions(spec, draw)
+        seg = job["seg"]
+        every = (1 << len(vec.cbg_groups(seg["C"], spec["N"]))) - 1
+        first = cbg_run(model, job, 0)
+        ack = record_field(first["cpl"], 120, 8)
+        if ack in (0, every):
+            continue
+        expect(first["status"] == 1, f"cbg_retx seed {draw}: status {first['status']} with CBG_ACK {ack:#x}")
+        mixed.append(draw)
+        retx = cbg_run(model, vec.cbg_nack_job(spec, draw, every & ~ack), 0, first["harq"], ctx=first["ctx"])
+        cpl = retx["cpl"]
+        written = [i for i, flag in enumerate(retx["out_written"]) if flag]
+        sent = vec.tb_bytes(job["tb"])
+        expect(retx["status"] == 0 and record_field(cpl, 120, 8) == every and record_field(cpl, 72, 8) == seg["C"]
+               and record_field(cpl, 88, 1) and written and all(retx["out"][i] == sent[i] for i in written),
+               f"cbg_retx seed {draw}: retransmission of groups {every & ~ack:#x} gave status {retx['status']}, "
+               f"CBG_ACK {record_field(cpl, 120, 8):#x}")
+    drawn = len(set(range(1, 21)) | {seed})
+    report.append(f"cbg_retx vectors (TBS {spec['tbs']} BG{spec['bg']}, Es/N0 {spec['snr']} dB): {len(mixed)} of "
+                  f"{drawn} seeds leave failed and passed groups after the first transmission, and each of "
+                  f"them ends OK after the retransmission; seed {seed} "
+                  f"{'does' if seed in mixed else 'does not, so top_cbg_retx will fail with it'}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the C reference model against py3gpp and the specification")
     parser.add_argument("--lib", required=True, help="shared library of the model")
@@ -961,6 +993,7 @@ def main():
         check_cbg_rate(model, rng, report)
         check_cbg_jobs(model, report)
         check_cbg_rows(model, report)
+        check_cbg_awgn(model, args.seed, report)
     except (Mismatch, ValueError, OSError, RuntimeError, KeyError) as error:
         print("\n".join(report))
         print(f"model_check FAIL: {type(error).__name__}: {error}")

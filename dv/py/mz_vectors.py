@@ -499,6 +499,13 @@ def cbg_transmissions(spec, seed, noise=None):
     return {"seg": seg, "tb": tb, "blocks": blocks, "coded": coded, "tx": result}
 
 
+def cbg_nack_job(spec, seed, mask):
+    """The retransmission of the groups in mask of a spec with nack, its noise drawn apart from that of
+    the first transmission and of the other masks."""
+    retx = dict(spec, tx=[dict(spec["nack"], CBGTI=mask)])
+    return cbg_transmissions(retx, seed, noise=np.random.default_rng([seed, mask]))
+
+
 def write_cbg_job(folder, spec, seed):
     """The transmissions of a CBG transport block, in the layout of write_job."""
     job = cbg_transmissions(spec, seed)

@@ -112,20 +112,43 @@ CBG_CASES = {
                                         {"CBGTI": 0x6, "NEW_DATA": 1}]},
     "cbg_ctx": {"C": 4, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [0]}, {"CBGTI": 0x1, "NEW_DATA": 0}]},
     "cbg_desc": {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF}]},
+    # TBS 15256 on BG2 segments into five blocks of K' 3080 with Zc 320, in four groups (M1 = 1).
+    # At Es/N0 -2.2 dB and R 0.24 some blocks fail, and the retransmission at rv 2 of the groups
+    # that failed decodes once combined. Noise is drawn from the seed of the command line.
+    "cbg_retx": {"tbs": 15256, "bg": 2, "N": 4, "qm": 2, "e": 12800, "snr": -2.2, "max_iter": 8,
+                 "tx": [{"CBGTI": 0xF}], "nack": {"NEW_DATA": 0, "rv": 2, "COVER_COLS": 52}},
 }
 
 
-def write_cbg(out):
-    for seed, (name, spec) in enumerate(sorted(CBG_CASES.items()), 1):
-        job = mz_vectors.write_cbg_job(os.path.join(out, name), spec, 100 + seed)
+def write_cbg(out, seed):
+    fixed = sorted((name, spec) for name, spec in CBG_CASES.items() if "nack" not in spec)
+    for number, (name, spec) in enumerate(fixed, 1):
+        job = mz_vectors.write_cbg_job(os.path.join(out, name), spec, 100 + number)
         print(f"{name}: {len(job['tx'])} transmissions, C = {job['seg']['C']}, N = {spec['N']}, "
               f"CBGTI {[tx['fields']['CBGTI'] for tx in job['tx']]}")
+    for name, spec in sorted(CBG_CASES.items()):
+        if "nack" in spec:
+            write_cbg_nack(os.path.join(out, name), spec, seed)
+
+
+def write_cbg_nack(folder, spec, seed):
+    """A first transmission in FOLDER/tx0, and in FOLDER/nackM/tx0 the retransmission of each mask M
+    of groups that the first can leave failed, so that the testbench sends the groups that its
+    CBG_ACK asks for. Each retransmission draws its noise apart."""
+    job = mz_vectors.write_cbg_job(folder, spec, seed)
+    seg = job["seg"]
+    every = (1 << len(mz_vectors.cbg_groups(seg["C"], spec["N"]))) - 1
+    for mask in range(1, every):
+        mz_vectors.write_tx(os.path.join(folder, f"nack{mask:x}"), mz_vectors.cbg_nack_job(spec, seed, mask), seed)
+    print(f"{os.path.basename(folder)}: TBS {seg['tbs']}, C = {seg['C']}, Zc = {seg['ZC']}, N = {spec['N']}, "
+          f"Es/N0 {spec['snr']} dB, seed {seed}, retransmissions of masks 1 to {every - 1:x}")
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
     parser.add_argument("--cases", default=CASES)
+    parser.add_argument("--seed", type=int, help="seed of the channel noise of the CBG cases sent through AWGN")
     parser.add_argument("--mix", type=int, help="write the drawn jobs of the random mix of this seed alone")
     parser.add_argument("--mix-count", type=int, default=8)
     parser.add_argument("names", nargs="*", help="cases to write (all when none)")
@@ -141,7 +164,9 @@ def main(argv=None):
     os.makedirs(args.out, exist_ok=True)
     mz_vectors.write_tables(os.path.join(args.out, "bg_tables.txt"))
     if not args.names:
-        write_cbg(args.out)
+        if args.seed is None:
+            parser.error("--seed is needed to write the CBG cases")
+        write_cbg(args.out, args.seed)
     for name in args.names or sorted(cases):
         case = cases[name]
         if "seed" not in case:

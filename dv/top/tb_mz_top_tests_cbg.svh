@@ -139,10 +139,42 @@ endtask
 
 // TESTS
 
-// First transmission with groups 0 and 2 failing, then those two groups combined
+// A transport block through AWGN whose first transmission leaves some groups failed, then the
+// retransmission of the groups that CBG_ACK does not acknowledge, combined with the stored buffers
 task automatic test_cbg_retx();
+  mz_job first;
+  mz_job retx;
+  int every;
+  int ack;
   setup_queue(0);
-  cbg_pair("cbg_c10_n4", 0, MZ_ST_DECODE_FAIL, 8'b1010, 8'hF);
+  first = cbg_load("cbg_retx", 0);
+  place(first, 0);
+  cbg_run(first);
+  every = (1 << first.groups()) - 1;
+  ack = int'(first.seen_cpl[MZ_C_CBG_ACK+:8]);
+  note($sformatf("%s: status %0d, CBG_ACK %h, CB_PASSED %0d of %0d", first.name,
+                 first.seen_cpl[MZ_C_STATUS+:8], 8'(ack), first.seen_cpl[MZ_C_CB_PASSED+:8], first.cbs()));
+
+  // the noise of this seed must leave failed and passed groups, or the case is not tested
+  if (!passed(first.exp_status == MZ_ST_DECODE_FAIL && ack == int'(first.exp_cpl[MZ_C_CBG_ACK+:8]) &&
+              ack != 0 && ack != every)) begin
+    fail($sformatf("%s: CBG_ACK %h seen and %h from the model, status %0d. Case not reached: %s",
+                   first.name, 8'(ack), first.exp_cpl[MZ_C_CBG_ACK+:8], first.exp_status,
+                   "the noise of this vector seed leaves no mix of failed and passed groups"));
+    return;
+  end
+
+  retx = cbg_load($sformatf("cbg_retx/nack%0h", every & ~ack), 0);
+  cbg_follow(retx, first, 0);
+  cbg_run(retx);
+  cbg_expect(retx, MZ_ST_OK, every);
+  check(int'(retx.seen_cpl[MZ_C_CB_PASSED+:8]) == retx.cbs() && retx.seen_cpl[MZ_C_TB_CRC_OK] &&
+        retx.seen_cpl[MZ_C_TB_CRC+:24] == 0, $sformatf("%s: CB_PASSED %0d of %0d, TB_CRC_OK %0b",
+        retx.name, retx.seen_cpl[MZ_C_CB_PASSED+:8], retx.cbs(), retx.seen_cpl[MZ_C_TB_CRC_OK]));
+  note($sformatf("%s: CBGTI %h, status %0d, CBG_ACK %h, CB_PASSED %0d of %0d", retx.name, 8'(retx.cbgti()),
+                 retx.seen_cpl[MZ_C_STATUS+:8], retx.seen_cpl[MZ_C_CBG_ACK+:8],
+                 retx.seen_cpl[MZ_C_CB_PASSED+:8], retx.cbs()));
+  cbg_check_sent(retx);
 endtask
 
 // Every grouping case, one transport block at a time, alternating between two queues. Run two at a

@@ -4,7 +4,7 @@ TOP_MODEL_EXTRA :=
 TOP_ARGS = $(TOP_MODEL) +VEC=$(TOP_VECTORS) +BG_TABLES=$(TOP_VECTORS)/bg_tables.txt
 
 $(TOP_VECTORS)/done: dv/py/top_vectors.py dv/py/mz_vectors.py dv/tests/cases/top_cases.txt | $(BUILD)/vectors
-	python3 dv/py/top_vectors.py --out $(TOP_VECTORS) > $(TOP_VECTORS).log
+	python3 dv/py/top_vectors.py --out $(TOP_VECTORS) --seed $(SEED) > $(TOP_VECTORS).log
 	touch $@
 
 # Models and checker against the loop-back stand-in
