@@ -24,7 +24,10 @@ Checks outside the simulator
        decoder against a NumPy transcription of the Decoding section, its
        schedule against ``mz_schedule.py``, the descriptor checks, and job
        cases decoded back to the transport blocks sent. The self-test also
-       checks the soft output of a hand-worked block (see below)
+       checks the soft output of a hand-worked block (see below). CBG decode
+       jobs are compared block by block with ``nrRateRecoverLDPC`` applied to
+       the scheduled blocks alone, G split over C' (see below), and the
+       vectors of ``top_cbg_retx`` are run through the model for 20 seeds
    * - ``regs_header_check``
      - ``sw/mz_ldpc_regs.h`` against ``mz_defs.vh``
    * - ``model_dl_check``
@@ -38,6 +41,97 @@ Checks outside the simulator
        also covers ``CB_PASSED`` = C', zero ``CBG_ACK`` and ``CBG_CTX_ERR``,
        and 19 descriptors for codes 13 to 16 and their place between codes 5
        and 6
+
+For CBG decode jobs ``model_check`` segments real transport blocks by
+TS 38.212 section 5.2.2 and schedules the groups of TS 38.214 section
+6.1.5.1. It gives the model random LLRs of magnitude 12 or less for the C'
+scheduled blocks, with E of each block taken from its scheduled index j, and
+compares the HARQ bytes of each scheduled block with the column j of
+``nrRateRecoverLDPC`` called with C' blocks. The filler positions must hold
+zero in the model and infinity in py3gpp. Each job is then repeated with
+``NEW_DATA`` clear over a random stored image, and the bytes written must be
+the stored ones plus the same columns. The blocks that are not scheduled
+must have no HARQ byte, CB status record or output byte written. The cases
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - TBS, BG
+     - C, N, groups
+     - CBGTI
+     - Qm, rv
+     - Ncb
+   * - 25,256, BG1
+     - 4, 4, M1 = 0
+     - 0b1011 (a middle group left out)
+     - 4, 1
+     - N
+   * - 15,256, BG2
+     - 5, 4, M1 = 1
+     - 0b0111 (the last group left out)
+     - 2, 2
+     - N
+   * - 76,056, BG1
+     - 10, 4, M1 = 2
+     - 0b1101
+     - 6, 3
+     - N
+   * - 19,080, BG2
+     - 6, 6, M1 = 0
+     - 0b101010
+     - 8, 0
+     - N
+   * - 15,256, BG2
+     - 5, 8, M = C
+     - 0b10110
+     - 1, 3
+     - N
+   * - 25,256, BG1
+     - 4, 2, M1 = 0
+     - 0b01
+     - 4, 2
+     - 15,000
+   * - 15,256, BG2
+     - 5, 8, M = C
+     - 0b10110
+     - 6, 3
+     - 9,000
+   * - 76,056, BG1
+     - 10, 4, M1 = 2
+     - 0b0100
+     - 2, 1
+     - 12,000
+
+``nrRateRecoverLDPC`` of py3gpp 0.6.0 always takes Ncb = N, so the three
+limited-buffer cases are compared with the bit selection of
+``mz_vectors.py`` instead. That bit selection matches ``nrRateMatchLDPC``
+at Ncb = N in the same check, but for Ncb below N it is not an independent
+reference. The model agreed with py3gpp in every case, so no disagreement had
+to be settled from TS 38.212.
+
+The vectors of ``top_cbg_retx`` are written by ``top_vectors.py`` with the
+noise drawn from ``--seed``, which make passes as ``SEED``. Besides the first
+transmission the generator writes a retransmission for every mask of groups
+that the first can leave failed (``nack1`` to ``nacke``), each with its own
+noise, and the bench loads the one that the seen ``CBG_ACK`` asks for.
+
+We could not keep Zc small. The segmentation gives C = 4 or more only for
+K' above about 2,860 on BG2, so the smallest Zc for such a block is 320. The
+Es/N0 of -2.2 dB was chosen with the model in a sweep outside the tests,
+where every block failed at -2.5 dB and nearly every block passed at
+-2.0 dB. ``model_check`` runs the case for seeds 1 to 20 and the seed of the
+run. In the run of ``make check-model_check`` with ``SEED`` = 1, 19 of the 20
+seeds left a mix of failed and passed groups (seed 2 passed every group), and
+every one of them ended OK after the retransmission. A seed that leaves every
+group failed or every group passed makes ``top_cbg_retx`` fail with a message
+that says so, and ``model_check`` names such a seed in its report. The
+vectors are rebuilt when a generator changes, not when ``SEED`` does, so
+``build/vectors/top`` must be removed after a change of ``SEED``.
+
+``make sim-top_cbg_retx`` ran 10,469 cycles in 56 s of wall time with the
+bench's compilation, against 51 s for the 5,035 cycles of
+``make sim-top_cbg_dr22`` on the same shared machine.
 
 The model keeps the final APP values of every decode, with +-A for a bit
 still decided at the end. Two DPI-C functions give the soft output:
@@ -385,10 +479,14 @@ queue-0 job event, whichever job it belongs to.
        and the CB status must show ``FALLBACK``, ``ED_ITER`` = ``ED_LIMIT``,
        ``ITER`` = ``MAX_ITER`` and no pass
    * - ``cbg_retx``
-     - a CBG transport block of C = 10 and N = 4 whose first transmission
-       fails two groups, then a retransmission of those groups combined with
-       the stored buffers, ending OK with every group in ``CBG_ACK``,
-       ``CB_PASSED`` = C and the whole transport block in memory
+     - a transport block of TBS 15,256 on BG2, segmented into C = 5 blocks
+       of K' = 3,080 (Zc = 320) in four groups, sent with Qm = 2 and
+       E = 12,800 through AWGN at Es/N0 = -2.2 dB. The first transmission
+       must end with some groups failed and the others passed. The bench
+       then sends the groups that ``CBG_ACK`` leaves out, at rv 2, and the
+       job must end OK after combining, with every group in ``CBG_ACK``,
+       ``CB_PASSED`` = C, a zero TB CRC and the whole transport block in
+       memory
    * - ``cbg_groupings``
      - first transmissions and retransmissions of C < N, C = 1, M1 = 0 and
        M1 > 0 with N of 2, 4, 6 and 8, one transport block at a time on two
