@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Vectors of the top-level testbench: every case of top_cases.txt (or the ones named)
-written by mz_vectors.py with the seed of its case line, and the base-graph table. With --mix SEED,
-the jobs that a random mix of that seed adds to the named cases, drawn from the seed."""
+written by mz_vectors.py with the seed of its case line, and the base-graph table. When no case is
+named, also the CBG cases, those sent through AWGN with the noise of --seed. With --mix SEED, the
+jobs that a random mix of that seed adds to the named cases, drawn from the seed."""
 import argparse
 import os
 import sys
