@@ -13,6 +13,7 @@ from py3gpp.nrDLSCHInfo import nrDLSCHInfo
 
 import mz_schedule
 import mz_vectors as vec
+import top_vectors
 
 CRC_NAMES = {0: "24A", 1: "24B", 2: "16"}
 
@@ -636,6 +637,97 @@ def check_cbg_grouping(model, report):
     report.append(f"CBG grouping: {len(known)} hand-worked cases and C 1 to 40 with N 2, 4, 6, 8")
 
 
+CBG_RATE_CASES = [  # (tbs, R, N, CBGTI, qm, G, rv, Ncb or None for N); BG, C and Zc by nrDLSCHInfo
+    (25256, 0.8, 4, 0b1011, 4, 17204, 1, None), (15256, 0.2, 4, 0b0111, 2, 44442, 2, None),
+    (76056, 0.8, 4, 0b1101, 6, 60018, 3, None), (19080, 0.2, 6, 0b101010, 8, 36008, 0, None),
+    (15256, 0.2, 8, 0b10110, 1, 20003, 3, None), (25256, 0.8, 2, 0b01, 4, 30004, 2, 15000),
+    (15256, 0.2, 8, 0b10110, 6, 21006, 3, 9000), (76056, 0.8, 4, 0b0100, 2, 30002, 1, 12000),
+]
+
+
+def cbg_rate_reference(llrs, seg, split, ncb, rv, qm, count):
+    """Sums of the LLRs at each circular-buffer position of the first count blocks, by the bit
+    selection of mz_vectors.py (py3gpp has no Ncb below N)."""
+    columns, start = [], 0
+    for j in range(count):
+        e = vec.e_of(split, j)
+        positions = vec.select_positions(e, vec.k0(seg["bg"], seg["ZC"], ncb, rv), ncb, vec.filler_range(seg))
+        column = np.zeros(seg["N"])
+        np.add.at(column, positions, llrs[start:start + e].reshape(e // qm, qm).T.reshape(-1))
+        low, high = vec.filler_range(seg)
+        column[low:high] = np.inf
+        columns.append(column)
+        start += e
+    return np.array(columns).T
+
+
+def check_cbg_rate(model, rng, report):
+    """Rate recovery of the scheduled blocks of CBG jobs, G split over C', block by block."""
+    compared = lbrm = 0
+    for tbs, rate, n, cbgti, qm, g, rv, ncb in CBG_RATE_CASES:
+        info = nrDLSCHInfo(tbs, rate)
+        bg = int(info["BGN"])
+        seg = vec.segment(tbs, bg)
+        expect(seg["ZC"] == info["Zc"] and seg["C"] == info["C"], f"segmentation of TBS {tbs} differs")
+        spec = {"tbs": tbs, "bg": bg, "N": n, "qm": qm, "ncb": ncb or seg["N"],
+                "tx": [{"CBGTI": cbgti, "g": g, "rv": rv}, {"CBGTI": cbgti, "g": g, "rv": rv, "NEW_DATA": 0}]}
+        job = vec.cbg_transmissions(spec, tbs + cbgti)
+        tx = job["tx"][0]
+        scheduled, fields = tx["scheduled"], tx["fields"]
+        count = len(scheduled)
+        name = f"TBS {tbs} C {seg['C']} N {n} CBGTI {cbgti:#x} Qm {qm} rv {rv} Ncb {fields['NCB']}"
+        expect(count < seg["C"] and scheduled == vec.cbg_scheduled(seg["C"], n, cbgti), f"{name}: schedule")
+        split = (fields["EA"], fields["EB"], fields["EA_COUNT"])
+        expect(sum(vec.e_of(split, j) for j in range(count)) == g, f"{name}: E of the scheduled blocks")
+
+        # small LLRs so that no sum saturates
+        llrs = rng.integers(-12, 13, g)
+        packets, start = [], 0
+        for j in range(count):
+            packets.append(llrs[start:start + vec.e_of(split, j)])
+            start += vec.e_of(split, j)
+        if ncb:
+            reference = cbg_rate_reference(llrs, seg, split, ncb, rv, qm, count)
+            lbrm += 1
+        else:
+            reference = nrRateRecoverLDPC(llrs.astype(float), tbs, rate, rv, vec.MODULATION[qm], 1, count)
+            compared += 1
+        expect(reference.shape == (seg["N"], count), f"{name}: reference shape {reference.shape}")
+
+        # first transmission, then a combined one over stored buffers
+        stride = vec_stride(fields["NCB"])
+        stored = rng.integers(-12, 13, seg["C"] * stride)
+        first = model.job(tx["descriptor"], packets, blocks=scheduled)
+        again = model.job(job["tx"][1]["descriptor"], packets, stored, blocks=scheduled)
+        low, high = vec.filler_range(seg)
+        mask = np.ones(fields["NCB"], dtype=bool)
+        mask[low:high] = False
+        for label, result, base in (("first", first, 0), ("combined", again, stored)):
+            expect(result["desc_err"] == 0 and result["scheduled"] == scheduled,
+                   f"{name} {label}: code {result['desc_err']}, scheduled {result['scheduled']}")
+            expect(len(result["harq"]) == seg["C"] * stride, f"{name} {label}: HARQ image length")
+            for j, r in enumerate(scheduled):
+                image = result["harq"][r * stride:r * stride + fields["NCB"]]
+                expected = reference[:fields["NCB"], j][mask].astype(int)
+                if label == "combined":
+                    expected = expected + base[r * stride:r * stride + fields["NCB"]][mask]
+                expect(np.array_equal(image[mask], expected),
+                       f"{name} {label}: block {r} (j {j}) differs from the reference in "
+                       f"{int((image[mask] != expected).sum())} positions")
+                expect(not image[~mask].any() and np.isinf(reference[low:high, j]).all(),
+                       f"{name} {label}: filler of block {r}")
+                expect(not result["harq"][r * stride + fields["NCB"]:(r + 1) * stride].any(),
+                       f"{name} {label}: padding of block {r}")
+            payload = (seg["KP"] - seg["L"]) // 8
+            for r in sorted(set(range(seg["C"])) - set(scheduled)):
+                expect(not result["harq"][r * stride:(r + 1) * stride].any() and not any(result["cbs"][r]) and
+                       not any(result["out_written"][r * payload:min((r + 1) * payload, len(result["out"]))]),
+                       f"{name} {label}: block {r} is not scheduled but was written")
+    report.append(f"CBG rate recovery: {compared} jobs match nrRateRecoverLDPC on the C' scheduled blocks "
+                  f"(Ncb = N), {lbrm} jobs with Ncb below N match the bit selection of mz_vectors.py, first "
+                  f"and combined transmissions, blocks not scheduled left unwritten")
+
+
 def check_cbg_desc(model, report):
     """Codes 13 to 16 after code 5 and ahead of code 6, for decode and encode jobs."""
     spec = {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF}]}
@@ -843,6 +935,37 @@ def check_cbg_rows(model, report):
                   "group terms of C < N, C = 1, M1 = 0 and M1 > 0 against the whole remainder")
 
 
+def check_cbg_awgn(model, seed, report):
+    """The case of top_cbg_retx over the seeds 1 to 20 and the seed of this run: the first transmission
+    through AWGN should leave failed and passed groups, and the retransmission of the failed groups must
+    end OK once combined."""
+    spec = top_vectors.CBG_CASES["cbg_retx"]
+    mixed = []
+    for draw in sorted(set(range(1, 21)) | {seed}):
+        job = vec.cbg_transmissions(spec, draw)
+        seg = job["seg"]
+        every = (1 << len(vec.cbg_groups(seg["C"], spec["N"]))) - 1
+        first = cbg_run(model, job, 0)
+        ack = record_field(first["cpl"], 120, 8)
+        if ack in (0, every):
+            continue
+        expect(first["status"] == 1, f"cbg_retx seed {draw}: status {first['status']} with CBG_ACK {ack:#x}")
+        mixed.append(draw)
+        retx = cbg_run(model, vec.cbg_nack_job(spec, draw, every & ~ack), 0, first["harq"], ctx=first["ctx"])
+        cpl = retx["cpl"]
+        written = [i for i, flag in enumerate(retx["out_written"]) if flag]
+        sent = vec.tb_bytes(job["tb"])
+        expect(retx["status"] == 0 and record_field(cpl, 120, 8) == every and record_field(cpl, 72, 8) == seg["C"]
+               and record_field(cpl, 88, 1) and written and all(retx["out"][i] == sent[i] for i in written),
+               f"cbg_retx seed {draw}: retransmission of groups {every & ~ack:#x} gave status {retx['status']}, "
+               f"CBG_ACK {record_field(cpl, 120, 8):#x}")
+    drawn = len(set(range(1, 21)) | {seed})
+    report.append(f"cbg_retx vectors (TBS {spec['tbs']} BG{spec['bg']}, Es/N0 {spec['snr']} dB): {len(mixed)} of "
+                  f"{drawn} seeds leave failed and passed groups after the first transmission, and each of "
+                  f"them ends OK after the retransmission; seed {seed} "
+                  f"{'does' if seed in mixed else 'does not, so top_cbg_retx will fail with it'}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the C reference model against py3gpp and the specification")
     parser.add_argument("--lib", required=True, help="shared library of the model")
@@ -867,8 +990,10 @@ def main():
         check_harq_width(model, report)
         check_cbg_grouping(model, report)
         check_cbg_desc(model, report)
+        check_cbg_rate(model, rng, report)
         check_cbg_jobs(model, report)
         check_cbg_rows(model, report)
+        check_cbg_awgn(model, args.seed, report)
     except (Mismatch, ValueError, OSError, RuntimeError, KeyError) as error:
         print("\n".join(report))
         print(f"model_check FAIL: {type(error).__name__}: {error}")
