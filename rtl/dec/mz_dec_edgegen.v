@@ -10,45 +10,45 @@ module mz_dec_edgegen #(
     input wire rst_n,
 
     // configuration, stable while running
-    input wire            cfg_bg_i,
-    input wire [     2:0] cfg_set_i,
-    input wire [     8:0] cfg_zc_i,
-    input wire [SH_W-1:0] cfg_zp_i,
-    input wire [     1:0] cfg_log2p_i,
-    input wire [     5:0] cfg_layers_i,
-    input wire [    15:0] cfg_kp_i,
-    input wire [    15:0] cfg_ncb_i,
+    input wire            mz_dec_edgegen_cfg_bg_i,
+    input wire [     2:0] mz_dec_edgegen_cfg_set_i,
+    input wire [     8:0] mz_dec_edgegen_cfg_zc_i,
+    input wire [SH_W-1:0] mz_dec_edgegen_cfg_zp_i,
+    input wire [     1:0] mz_dec_edgegen_cfg_log2p_i,
+    input wire [     5:0] mz_dec_edgegen_cfg_layers_i,
+    input wire [    15:0] mz_dec_edgegen_cfg_kp_i,
+    input wire [    15:0] mz_dec_edgegen_cfg_ncb_i,
 
     // control
-    input wire       start_i,  // drops the queue and starts a new sequence
-    input wire [1:0] mode_i,
-    input wire [7:0] iters_i,
-    input wire       soft_i,   // the readout goes on over the circular buffer
-    input wire       flush_i,
-    input wire       pop_i,
+    input wire       mz_dec_edgegen_start_i,  // drops the queue and starts a new sequence
+    input wire [1:0] mz_dec_edgegen_mode_i,
+    input wire [7:0] mz_dec_edgegen_iters_i,
+    input wire       mz_dec_edgegen_soft_i,  // the readout goes on over the circular buffer
+    input wire       mz_dec_edgegen_flush_i,
+    input wire       mz_dec_edgegen_pop_i,
 
     // queue head
-    output wire              head_valid_o,
-    output wire [APP_AW-1:0] head_addr_o,
-    output wire [  SH_W-1:0] head_rot_o,
-    output wire [       4:0] head_slot_o,         // in-row edge read
-    output wire [       4:0] head_pos_o,          // read position in the sub-layer
-    output wire [       4:0] head_wslot_o,        // in-row edge written at that position
-    output wire [       4:0] head_deg_o,
-    output wire [       1:0] head_bank_o,
-    output wire [ CM_AW-1:0] head_cm_addr_o,
-    output wire [       1:0] head_word_o,
-    output wire              head_first_o,
-    output wire              head_last_o,
-    output wire              head_layer_first_o,
-    output wire              head_iter_first_o,
-    output wire              head_iter_last_o,
-    output wire              head_ipar_o,
-    output wire              head_soft_o,
+    output wire              mz_dec_edgegen_head_valid_o,
+    output wire [APP_AW-1:0] mz_dec_edgegen_head_addr_o,
+    output wire [  SH_W-1:0] mz_dec_edgegen_head_rot_o,
+    output wire [       4:0] mz_dec_edgegen_head_slot_o,        // in-row edge read
+    output wire [       4:0] mz_dec_edgegen_head_pos_o,         // read position in the sub-layer
+    output wire [       4:0] mz_dec_edgegen_head_wslot_o,       // in-row edge written at that position
+    output wire [       4:0] mz_dec_edgegen_head_deg_o,
+    output wire [       1:0] mz_dec_edgegen_head_bank_o,
+    output wire [ CM_AW-1:0] mz_dec_edgegen_head_cm_addr_o,
+    output wire [       1:0] mz_dec_edgegen_head_word_o,
+    output wire              mz_dec_edgegen_head_first_o,
+    output wire              mz_dec_edgegen_head_last_o,
+    output wire              mz_dec_edgegen_head_layer_first_o,
+    output wire              mz_dec_edgegen_head_iter_first_o,
+    output wire              mz_dec_edgegen_head_iter_last_o,
+    output wire              mz_dec_edgegen_head_ipar_o,
+    output wire              mz_dec_edgegen_head_soft_o,
 
     // entry behind the head
-    output wire              next_valid_o,
-    output wire [APP_AW-1:0] next_addr_o
+    output wire              mz_dec_edgegen_next_valid_o,
+    output wire [APP_AW-1:0] mz_dec_edgegen_next_addr_o
 );
 
   // The shared definitions are included whole and only some are used here.
@@ -114,7 +114,7 @@ module mz_dec_edgegen #(
   reg                g4_valid_q;
   reg                g5_valid_q;
 
-  wire [        1:0] pass_max = (cfg_log2p_i == 2'd0) ? 2'd0 : (cfg_log2p_i == 2'd1) ? 2'd1 : 2'd3;
+  wire [        1:0] pass_max = (mz_dec_edgegen_cfg_log2p_i == 2'd0) ? 2'd0 : (mz_dec_edgegen_cfg_log2p_i == 2'd1) ? 2'd1 : 2'd3;
   wire [  COUNT_W:0] booked = count_q + g1_valid_q + g2_valid_q + g3_valid_q + g4_valid_q + g5_valid_q;
   wire               advance = run_q && (booked < DEPTH_LIMIT);
   wire               readout = (mode_q == MODE_READOUT);
@@ -168,11 +168,11 @@ module mz_dec_edgegen #(
   };
 
   // LAYER TABLE
-  wire [        5:0] layer_last = cfg_layers_i - 6'd1;
-  wire [        5:0] layer_next = (start_i || layer_q == layer_last) ? 6'd0 : layer_q + 6'd1;
-  wire [        5:0] row_next = cfg_bg_i ? BG2_LAYER_ROW[layer_next*6+:6] : BG1_LAYER_ROW[layer_next*6+:6];
-  wire [        8:0] base_next = cfg_bg_i ? BG2_ROW_START[row_next*9+:9] : BG1_ROW_START[row_next*9+:9];
-  wire [        4:0] deg_next = cfg_bg_i ? BG2_ROW_DEG[row_next*5+:5] : BG1_ROW_DEG[row_next*5+:5];
+  wire [        5:0] layer_last = mz_dec_edgegen_cfg_layers_i - 6'd1;
+  wire [        5:0] layer_next = (mz_dec_edgegen_start_i || layer_q == layer_last) ? 6'd0 : layer_q + 6'd1;
+  wire [        5:0] row_next = mz_dec_edgegen_cfg_bg_i ? BG2_LAYER_ROW[layer_next*6+:6] : BG1_LAYER_ROW[layer_next*6+:6];
+  wire [        8:0] base_next = mz_dec_edgegen_cfg_bg_i ? BG2_ROW_START[row_next*9+:9] : BG1_ROW_START[row_next*9+:9];
+  wire [        4:0] deg_next = mz_dec_edgegen_cfg_bg_i ? BG2_ROW_DEG[row_next*5+:5] : BG1_ROW_DEG[row_next*5+:5];
 
   // ITEM AT THE COUNTERS
   wire               sub_last = (pos_q == deg_q - 5'd1);
@@ -183,12 +183,12 @@ module mz_dec_edgegen #(
   wire               item_layer_first = (pos_q == 5'd0) && (pass_q == 2'd0);
   wire               item_iter_first = item_layer_first && (layer_q == 6'd0);
   wire               item_iter_last = sub_last && pass_end && layer_end;
-  wire [  CM_AW-1:0] item_cm_addr = ({{(CM_AW - 6) {1'b0}}, layer_q} << cfg_log2p_i) | {{(CM_AW - 2) {1'b0}}, pass_q};
+  wire [  CM_AW-1:0] item_cm_addr = ({{(CM_AW - 6) {1'b0}}, layer_q} << mz_dec_edgegen_cfg_log2p_i) | {{(CM_AW - 2) {1'b0}}, pass_q};
   wire [        8:0] order_index = base_q + {4'd0, pos_q};
 
   // ORDER TABLE
-  wire [        4:0] order_read = cfg_bg_i ? BG2_RD_ORDER[order_index*5+:5] : BG1_RD_ORDER[order_index*5+:5];
-  wire [        4:0] order_write = cfg_bg_i ? BG2_WR_ORDER[order_index*5+:5] : BG1_WR_ORDER[order_index*5+:5];
+  wire [        4:0] order_read = mz_dec_edgegen_cfg_bg_i ? BG2_RD_ORDER[order_index*5+:5] : BG1_RD_ORDER[order_index*5+:5];
+  wire [        4:0] order_write = mz_dec_edgegen_cfg_bg_i ? BG2_WR_ORDER[order_index*5+:5] : BG1_WR_ORDER[order_index*5+:5];
 
   wire [  TAG_W-1:0] item_tag;
   assign item_tag[F_IPAR] = ipar_q;
@@ -224,10 +224,10 @@ module mz_dec_edgegen #(
       remain_q <= 16'd0;
       soft_wanted_q <= 1'b0;
       soft_q <= 1'b0;
-    end else if (start_i) begin
+    end else if (mz_dec_edgegen_start_i) begin
       run_q    <= 1'b1;
-      mode_q   <= mode_i;
-      iters_q  <= iters_i;
+      mode_q   <= mz_dec_edgegen_mode_i;
+      iters_q  <= mz_dec_edgegen_iters_i;
       iter_q   <= 8'd0;
       layer_q  <= 6'd0;
       pass_q   <= 2'd0;
@@ -237,22 +237,22 @@ module mz_dec_edgegen #(
       bank_q   <= 2'd0;
       ipar_q   <= 1'b0;
       col_q    <= {COL_W{1'b0}};
-      remain_q <= cfg_kp_i;
-      soft_wanted_q <= soft_i && (mode_i == MODE_READOUT);
+      remain_q <= mz_dec_edgegen_cfg_kp_i;
+      soft_wanted_q <= mz_dec_edgegen_soft_i && (mz_dec_edgegen_mode_i == MODE_READOUT);
       soft_q <= 1'b0;
-    end else if (flush_i) begin
+    end else if (mz_dec_edgegen_flush_i) begin
       run_q <= 1'b0;
     end else if (advance && readout) begin
       if (pass_end) begin
         pass_q   <= 2'd0;
         col_q    <= col_q + 1'b1;
-        remain_q <= remain_q - {7'd0, cfg_zc_i};
+        remain_q <= remain_q - {7'd0, mz_dec_edgegen_cfg_zc_i};
         // The soft readout follows the hard bits from column 2, code bit k = 0.
-        if (remain_q <= {7'd0, cfg_zc_i} && soft_wanted_q && !soft_q) begin
+        if (remain_q <= {7'd0, mz_dec_edgegen_cfg_zc_i} && soft_wanted_q && !soft_q) begin
           soft_q   <= 1'b1;
           col_q    <= 7'd2;
-          remain_q <= cfg_ncb_i;
-        end else if (remain_q <= {7'd0, cfg_zc_i}) begin
+          remain_q <= mz_dec_edgegen_cfg_ncb_i;
+        end else if (remain_q <= {7'd0, mz_dec_edgegen_cfg_zc_i}) begin
           run_q <= 1'b0;
         end
       end else begin
@@ -331,19 +331,19 @@ module mz_dec_edgegen #(
       g4_valid_q <= 1'b0;
       g5_valid_q <= 1'b0;
     end else begin
-      g1_valid_q <= advance && !start_i && !flush_i;
-      g2_valid_q <= g1_valid_q && !start_i && !flush_i;
-      g3_valid_q <= g2_valid_q && !start_i && !flush_i;
-      g4_valid_q <= g3_valid_q && !start_i && !flush_i;
-      g5_valid_q <= g4_valid_q && !start_i && !flush_i;
+      g1_valid_q <= advance && !mz_dec_edgegen_start_i && !mz_dec_edgegen_flush_i;
+      g2_valid_q <= g1_valid_q && !mz_dec_edgegen_start_i && !mz_dec_edgegen_flush_i;
+      g3_valid_q <= g2_valid_q && !mz_dec_edgegen_start_i && !mz_dec_edgegen_flush_i;
+      g4_valid_q <= g3_valid_q && !mz_dec_edgegen_start_i && !mz_dec_edgegen_flush_i;
+      g5_valid_q <= g4_valid_q && !mz_dec_edgegen_start_i && !mz_dec_edgegen_flush_i;
     end
   end
 
   // EDGE TABLE
   wire [8:0] edge_index = g1_base_q + {4'd0, g1_tag_q[F_SLOT+:5]};
-  wire [COL_W-1:0] table_col = cfg_bg_i ? BG2_EDGE_COL[edge_index*7+:7] : BG1_EDGE_COL[edge_index*7+:7];
-  wire [  V_W-1:0] table_shift = cfg_bg_i ? BG2_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9] :
-      BG1_EDGE_SHIFT[{edge_index, cfg_set_i}*9+:9];
+  wire [COL_W-1:0] table_col = mz_dec_edgegen_cfg_bg_i ? BG2_EDGE_COL[edge_index*7+:7] : BG1_EDGE_COL[edge_index*7+:7];
+  wire [  V_W-1:0] table_shift = mz_dec_edgegen_cfg_bg_i ? BG2_EDGE_SHIFT[{edge_index, mz_dec_edgegen_cfg_set_i}*9+:9] :
+      BG1_EDGE_SHIFT[{edge_index, mz_dec_edgegen_cfg_set_i}*9+:9];
 
   always @(posedge clk) begin
     g1_col_q   <= col_q;
@@ -353,13 +353,13 @@ module mz_dec_edgegen #(
     g2_shift_q <= readout ? {V_W{1'b0}} : table_shift;
     g2_tag_q   <= g1_tag_q;
     g3_col_q   <= g2_col_q;
-    g3_shift_q <= reduce(g2_shift_q, cfg_zc_i, 7, 5);
+    g3_shift_q <= reduce(g2_shift_q, mz_dec_edgegen_cfg_zc_i, 7, 5);
     g3_tag_q   <= g2_tag_q;
     g4_col_q   <= g3_col_q;
-    g4_shift_q <= reduce(g3_shift_q, cfg_zc_i, 4, 2);
+    g4_shift_q <= reduce(g3_shift_q, mz_dec_edgegen_cfg_zc_i, 4, 2);
     g4_tag_q   <= g3_tag_q;
     g5_col_q   <= g4_col_q;
-    g5_shift_q <= reduce(g4_shift_q, cfg_zc_i, 1, 0);
+    g5_shift_q <= reduce(g4_shift_q, mz_dec_edgegen_cfg_zc_i, 1, 0);
     g5_tag_q   <= g4_tag_q;
   end
 
@@ -368,10 +368,10 @@ module mz_dec_edgegen #(
   wire [        1:0] word = pass_shift[1:0] & pass_max;
   // The rotation is below Zc/P, so its top bits are zero below 384 lanes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        8:0] rot_full = pass_shift >> cfg_log2p_i;
+  wire [        8:0] rot_full = pass_shift >> mz_dec_edgegen_cfg_log2p_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   SH_W-1:0] rot = (rot_full[SH_W-1:0] == cfg_zp_i) ? {SH_W{1'b0}} : rot_full[SH_W-1:0];
-  wire [ APP_AW-1:0] addr = ({{(APP_AW - COL_W) {1'b0}}, g5_col_q} << cfg_log2p_i) | {{(APP_AW - 2) {1'b0}}, word};
+  wire [   SH_W-1:0] rot = (rot_full[SH_W-1:0] == mz_dec_edgegen_cfg_zp_i) ? {SH_W{1'b0}} : rot_full[SH_W-1:0];
+  wire [ APP_AW-1:0] addr = ({{(APP_AW - COL_W) {1'b0}}, g5_col_q} << mz_dec_edgegen_cfg_log2p_i) | {{(APP_AW - 2) {1'b0}}, word};
 
   wire [ENTRY_W-1:0] entry;
   assign entry[TAG_W-1:0] = g5_tag_q;
@@ -383,15 +383,15 @@ module mz_dec_edgegen #(
   reg [PTR_W-1:0] rd_q;
   reg [PTR_W-1:0] wr_q;
 
-  wire push = g5_valid_q && !start_i && !flush_i;
-  wire pop = pop_i && (count_q != {COUNT_W{1'b0}});
+  wire push = g5_valid_q && !mz_dec_edgegen_start_i && !mz_dec_edgegen_flush_i;
+  wire pop = mz_dec_edgegen_pop_i && (count_q != {COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_q    <= {PTR_W{1'b0}};
       wr_q    <= {PTR_W{1'b0}};
       count_q <= {COUNT_W{1'b0}};
-    end else if (start_i || flush_i) begin
+    end else if (mz_dec_edgegen_start_i || mz_dec_edgegen_flush_i) begin
       rd_q    <= {PTR_W{1'b0}};
       wr_q    <= {PTR_W{1'b0}};
       count_q <= {COUNT_W{1'b0}};
@@ -422,7 +422,7 @@ module mz_dec_edgegen #(
   wire [ENTRY_W-1:0] head_step = (push && wr_q == rd_next) ? entry : fifo_q[rd_next];
 
   always @(posedge clk) begin
-    if (start_i || flush_i) begin
+    if (mz_dec_edgegen_start_i || mz_dec_edgegen_flush_i) begin
       head_q <= fifo_q[0];
     end else if (pop) begin
       head_q <= head_step;
@@ -431,24 +431,24 @@ module mz_dec_edgegen #(
     end
   end
 
-  assign head_valid_o = (count_q != {COUNT_W{1'b0}});
-  assign head_addr_o = head_q[F_ADDR+:APP_AW];
-  assign head_rot_o = head_q[F_ROT+:SH_W];
-  assign head_slot_o = head_q[F_SLOT+:5];
-  assign head_pos_o = head_q[F_POS+:5];
-  assign head_wslot_o = head_q[F_WSLOT+:5];
-  assign head_deg_o = head_q[F_DEG+:5];
-  assign head_bank_o = head_q[F_BANK+:2];
-  assign head_cm_addr_o = head_q[F_CM+:CM_AW];
-  assign head_word_o = head_q[F_WORD+:2];
-  assign head_first_o = head_q[F_FIRST];
-  assign head_last_o = head_q[F_LAST];
-  assign head_layer_first_o = head_q[F_LAYER_FIRST];
-  assign head_iter_first_o = head_q[F_ITER_FIRST];
-  assign head_iter_last_o = head_q[F_ITER_LAST];
-  assign head_ipar_o = head_q[F_IPAR];
-  assign head_soft_o = head_q[F_SOFT];
-  assign next_valid_o = (count_q > {{(COUNT_W - 1) {1'b0}}, 1'b1});
-  assign next_addr_o = fifo_q[rd_next][F_ADDR+:APP_AW];
+  assign mz_dec_edgegen_head_valid_o = (count_q != {COUNT_W{1'b0}});
+  assign mz_dec_edgegen_head_addr_o = head_q[F_ADDR+:APP_AW];
+  assign mz_dec_edgegen_head_rot_o = head_q[F_ROT+:SH_W];
+  assign mz_dec_edgegen_head_slot_o = head_q[F_SLOT+:5];
+  assign mz_dec_edgegen_head_pos_o = head_q[F_POS+:5];
+  assign mz_dec_edgegen_head_wslot_o = head_q[F_WSLOT+:5];
+  assign mz_dec_edgegen_head_deg_o = head_q[F_DEG+:5];
+  assign mz_dec_edgegen_head_bank_o = head_q[F_BANK+:2];
+  assign mz_dec_edgegen_head_cm_addr_o = head_q[F_CM+:CM_AW];
+  assign mz_dec_edgegen_head_word_o = head_q[F_WORD+:2];
+  assign mz_dec_edgegen_head_first_o = head_q[F_FIRST];
+  assign mz_dec_edgegen_head_last_o = head_q[F_LAST];
+  assign mz_dec_edgegen_head_layer_first_o = head_q[F_LAYER_FIRST];
+  assign mz_dec_edgegen_head_iter_first_o = head_q[F_ITER_FIRST];
+  assign mz_dec_edgegen_head_iter_last_o = head_q[F_ITER_LAST];
+  assign mz_dec_edgegen_head_ipar_o = head_q[F_IPAR];
+  assign mz_dec_edgegen_head_soft_o = head_q[F_SOFT];
+  assign mz_dec_edgegen_next_valid_o = (count_q > {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  assign mz_dec_edgegen_next_addr_o = fifo_q[rd_next][F_ADDR+:APP_AW];
 
 endmodule
