@@ -463,6 +463,67 @@ module mz_opk #(
 
   wire [REC_USED-1:0] follow_record = follow_rewrite_q ? rewrite_record : selected_record;
 
+  // WRITE REQUEST SELECT
+  // Every request kind loads the writer through these fields, and the record that follows a context
+  // beat takes the defaults. That record is loaded while a beat fires, which no pick of the idle
+  // writer can meet.
+  wire         follow_load = beat_fire && mz_opk_wr_last_o && follow_q;
+  wire         load_valid = follow_load || pick_rewrite || pick_record || pick_status || pick_data;
+  reg  [  1:0] load_kind;
+  reg  [ 63:0] load_addr;
+  reg  [ 15:0] load_beats;
+  reg  [  2:0] load_queue;  // DMA ID
+  reg  [  5:0] load_owner;  // job, or queue of a record, in the tag
+  reg  [511:0] load_data;   // single beat, not loaded for hard bits
+  reg  [ 63:0] load_strb;
+
+  always @(*) begin
+    load_kind  = KIND_RECORD;
+    load_addr  = record_addr_q[follow_queue_q];
+    load_beats = 16'd1;
+    load_queue = follow_queue_q;
+    load_owner = {3'd0, follow_queue_q};
+    load_data  = {{(512 - REC_USED) {1'b0}}, follow_record};
+    load_strb  = {64{1'b1}};
+    if (pick_rewrite && kept_valid) begin
+      load_kind  = KIND_CONTEXT;
+      load_addr  = kept_addr;
+      load_queue = rewrite_queue;
+      load_owner = record_job_q[rewrite_queue];
+      load_data  = {{(512 - MZ_X_USED) {1'b0}}, kept_data};
+    end else if (pick_rewrite) begin
+      load_addr  = record_addr_q[rewrite_queue];
+      load_queue = rewrite_queue;
+      load_owner = {3'd0, rewrite_queue};
+      load_data  = {{(512 - REC_USED) {1'b0}}, rewrite_record};
+    end else if (pick_record && context_en) begin
+      load_kind  = KIND_CONTEXT;
+      load_addr  = {context_addr, 6'd0};
+      load_queue = mz_opk_cpl_queue_i;
+      load_owner = mz_opk_cpl_job_i;
+      load_data  = {{(512 - MZ_X_USED) {1'b0}}, context_record};
+    end else if (pick_record) begin
+      load_addr  = {mz_opk_cpl_addr_i[63:6], 6'd0};
+      load_queue = mz_opk_cpl_queue_i;
+      load_owner = {3'd0, mz_opk_cpl_queue_i};
+      load_data  = mz_opk_cpl_rec_i;
+    end else if (pick_status) begin
+      load_kind  = KIND_STATUS;
+      load_addr  = {block_cbs_addr_q[63:6], 6'd0};
+      load_queue = block_queue;
+      load_owner = block_job_q;
+      load_data  = {384'd0, status_record} << {block_cbs_addr_q[5:4], 7'd0};
+      load_strb  = {48'd0, 16'hFFFF} << {block_cbs_addr_q[5:4], 4'd0};
+    end else if (pick_data) begin
+      load_kind  = KIND_DATA;
+      load_addr  = {block_out_addr_q[63:6], 6'd0};
+      load_beats = block_beats_q;
+      load_queue = block_queue;
+      load_owner = block_job_q;
+    end
+  end
+
+  // WRITER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_state_q        <= WS_IDLE;
@@ -479,104 +540,34 @@ module mz_opk #(
       follow_rewrite_q     <= 1'b0;
       follow_queue_q       <= 3'd0;
     end else begin
-      case (write_state_q)
-        WS_IDLE: begin
-          if (pick_rewrite && kept_valid) begin
-            mz_opk_wrreq_valid_o <= 1'b1;
-            mz_opk_wrreq_addr_o  <= kept_addr;
-            mz_opk_wrreq_beats_o <= 16'd1;
-            mz_opk_wrreq_id_o    <= {1'b0, rewrite_queue};
-            mz_opk_wrreq_tag_o   <= {KIND_CONTEXT, 8'd0, record_job_q[rewrite_queue]};
-            beat_data_q          <= {{(512 - MZ_X_USED) {1'b0}}, kept_data};
-            beat_strb_q          <= {64{1'b1}};
-            write_kind_q         <= KIND_CONTEXT;
-            write_next_q         <= WS_BEAT;
-            write_state_q        <= WS_REQUEST;
-            follow_q             <= 1'b1;
-            follow_rewrite_q     <= 1'b1;
-            follow_queue_q       <= rewrite_queue;
-          end else if (pick_rewrite) begin
-            mz_opk_wrreq_valid_o <= 1'b1;
-            mz_opk_wrreq_addr_o  <= record_addr_q[rewrite_queue];
-            mz_opk_wrreq_beats_o <= 16'd1;
-            mz_opk_wrreq_id_o    <= {1'b0, rewrite_queue};
-            mz_opk_wrreq_tag_o   <= {KIND_RECORD, 11'd0, rewrite_queue};
-            beat_data_q          <= {{(512 - REC_USED) {1'b0}}, rewrite_record};
-            beat_strb_q          <= {64{1'b1}};
-            write_kind_q         <= KIND_RECORD;
-            write_next_q         <= WS_BEAT;
-            write_state_q        <= WS_REQUEST;
-          end else if (pick_record && context_en) begin
-            mz_opk_wrreq_valid_o <= 1'b1;
-            mz_opk_wrreq_addr_o  <= {context_addr, 6'd0};
-            mz_opk_wrreq_beats_o <= 16'd1;
-            mz_opk_wrreq_id_o    <= {1'b0, mz_opk_cpl_queue_i};
-            mz_opk_wrreq_tag_o   <= {KIND_CONTEXT, 8'd0, mz_opk_cpl_job_i};
-            beat_data_q          <= {{(512 - MZ_X_USED) {1'b0}}, context_record};
-            beat_strb_q          <= {64{1'b1}};
-            write_kind_q         <= KIND_CONTEXT;
-            write_next_q         <= WS_BEAT;
-            write_state_q        <= WS_REQUEST;
-            follow_q             <= 1'b1;
-            follow_rewrite_q     <= 1'b0;
-            follow_queue_q       <= mz_opk_cpl_queue_i;
-          end else if (pick_record) begin
-            mz_opk_wrreq_valid_o <= 1'b1;
-            mz_opk_wrreq_addr_o  <= {mz_opk_cpl_addr_i[63:6], 6'd0};
-            mz_opk_wrreq_beats_o <= 16'd1;
-            mz_opk_wrreq_id_o    <= {1'b0, mz_opk_cpl_queue_i};
-            mz_opk_wrreq_tag_o   <= {KIND_RECORD, 11'd0, mz_opk_cpl_queue_i};
-            beat_data_q          <= mz_opk_cpl_rec_i;
-            beat_strb_q          <= {64{1'b1}};
-            write_kind_q         <= KIND_RECORD;
-            write_next_q         <= WS_BEAT;
-            write_state_q        <= WS_REQUEST;
-          end else if (pick_status) begin
-            mz_opk_wrreq_valid_o <= 1'b1;
-            mz_opk_wrreq_addr_o  <= {block_cbs_addr_q[63:6], 6'd0};
-            mz_opk_wrreq_beats_o <= 16'd1;
-            mz_opk_wrreq_id_o    <= {1'b0, block_queue};
-            mz_opk_wrreq_tag_o   <= {KIND_STATUS, 8'd0, block_job_q};
-            beat_data_q          <= {384'd0, status_record} << {block_cbs_addr_q[5:4], 7'd0};
-            beat_strb_q          <= {48'd0, 16'hFFFF} << {block_cbs_addr_q[5:4], 4'd0};
-            write_kind_q         <= KIND_STATUS;
-            write_next_q         <= WS_BEAT;
-            write_state_q        <= WS_REQUEST;
-          end else if (pick_data) begin
-            mz_opk_wrreq_valid_o <= 1'b1;
-            mz_opk_wrreq_addr_o  <= {block_out_addr_q[63:6], 6'd0};
-            mz_opk_wrreq_beats_o <= block_beats_q;
-            mz_opk_wrreq_id_o    <= {1'b0, block_queue};
-            mz_opk_wrreq_tag_o   <= {KIND_DATA, 8'd0, block_job_q};
-            write_kind_q         <= KIND_DATA;
-            write_next_q         <= WS_DATA;
-            write_state_q        <= WS_REQUEST;
-          end
+      if (load_valid) begin
+        mz_opk_wrreq_valid_o <= 1'b1;
+        mz_opk_wrreq_addr_o  <= load_addr;
+        mz_opk_wrreq_beats_o <= load_beats;
+        mz_opk_wrreq_id_o    <= {1'b0, load_queue};
+        mz_opk_wrreq_tag_o   <= {load_kind, 8'd0, load_owner};
+        write_kind_q         <= load_kind;
+        write_next_q         <= (load_kind == KIND_DATA) ? WS_DATA : WS_BEAT;
+        write_state_q        <= WS_REQUEST;
+        if (load_kind != KIND_DATA) begin
+          beat_data_q <= load_data;
+          beat_strb_q <= load_strb;
         end
-        WS_REQUEST: begin
-          if (mz_opk_wrreq_ready_i) begin
-            mz_opk_wrreq_valid_o <= 1'b0;
-            write_state_q        <= write_next_q;
-          end
-        end
-        default: begin
-          if (beat_fire && mz_opk_wr_last_o && follow_q) begin
-            mz_opk_wrreq_valid_o <= 1'b1;
-            mz_opk_wrreq_addr_o  <= record_addr_q[follow_queue_q];
-            mz_opk_wrreq_beats_o <= 16'd1;
-            mz_opk_wrreq_id_o    <= {1'b0, follow_queue_q};
-            mz_opk_wrreq_tag_o   <= {KIND_RECORD, 11'd0, follow_queue_q};
-            beat_data_q          <= {{(512 - REC_USED) {1'b0}}, follow_record};
-            beat_strb_q          <= {64{1'b1}};
-            write_kind_q         <= KIND_RECORD;
-            write_next_q         <= WS_BEAT;
-            write_state_q        <= WS_REQUEST;
-            follow_q             <= 1'b0;
-          end else if (beat_fire && mz_opk_wr_last_o) begin
-            write_state_q <= WS_IDLE;
-          end
-        end
-      endcase
+      end else if ((write_state_q == WS_REQUEST) && mz_opk_wrreq_ready_i) begin
+        mz_opk_wrreq_valid_o <= 1'b0;
+        write_state_q        <= write_next_q;
+      end else if (beat_fire && mz_opk_wr_last_o) begin
+        write_state_q <= WS_IDLE;
+      end
+
+      // record behind its context
+      if (load_valid && (load_kind == KIND_CONTEXT)) begin
+        follow_q         <= 1'b1;
+        follow_rewrite_q <= pick_rewrite;
+        follow_queue_q   <= load_queue;
+      end else if (follow_load) begin
+        follow_q <= 1'b0;
+      end
     end
   end
 
