@@ -1039,7 +1039,9 @@ Other bits, and the groups at M and above, are zero. The XOR of the terms of
 all C blocks is the remainder of the transport block CRC. The block writes
 its job's own C, M and ``TBS`` in the header. It ignores a read context's
 groups at M and above, and a group whose ``PASSED`` differs from its size
-counts as failed.
+counts as failed. ``CB_PASSED`` is the sum of the new context's ``PASSED``
+fields modulo 256, so a stored count above its group's size, which the block
+never writes, counts in it as read.
 
 A decode job with ``CBG_EN`` that passes its checks and whose ``CBGTI``
 leaves out a group below M reads the context with one beat on read ID 0, issued

@@ -326,9 +326,10 @@ with ``+ROUNDS=500 +PAIRS=60`` added to its arguments (641 jobs each) with
 seeds 4 and 5.
 
 ``tbm_cbg_over_counts`` runs the same bench with stored counts above the
-group size, up to 255. Its records and contexts match the model, but
-``a_done_counts`` of ``mz_tbm_checker`` fails (see the known issues in the
-README). ``tbm_tally_check`` runs 18 decode jobs built as in the model's checks
+group size, up to 255. Its records and contexts match the model, and the
+checker's ``a_done_cbg_counts`` holds ``CB_PASSED`` to the sum of the new
+context's counts, where jobs without a context keep the bound of ``NUM_CB``
+(``a_done_counts``). ``tbm_tally_check`` runs 18 decode jobs built as in the model's checks
 (C 10 with every kind of context, a data write error, an abort, soft output
 and a job without ``CBG_EN``, then C 7, 3, 1 and 13) through
 ``mz_dpi_job_run`` and again through the tally, from the CB status records and

@@ -7,7 +7,6 @@ tbm_cbg_ARGS := dv/model/mz_model.c dv/model/mz_dpi.c
 TESTS += tbm/tbm_cbg_over_counts
 tbm_cbg_over_counts_BENCH := mz_tbm
 tbm_cbg_over_counts_ARGS := dv/model/mz_model.c dv/model/mz_dpi.c +OVER_COUNTS
-KNOWN_FAILS += tbm_cbg_over_counts
 
 # The model's tally of given block results, which the bench uses, against the model's own job run
 CHECKS += tbm_tally_check

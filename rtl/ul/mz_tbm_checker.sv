@@ -427,11 +427,27 @@ module mz_tbm_checker #(
       done_valid |-> done_rec[511:160] == '0 && done_rec[63:8] == '0)
   else mz_check_pkg::fail("tbm: a_done_reserved_zero");
 
+  // A CBG job sums the counts of its new context, which may hold a stored count above its group size
+  function automatic logic [7:0] context_passed(logic [XW_W-1:0] ctx);
+    logic [7:0] sum;
+    sum = 8'd0;
+    for (int group = 0; group < 8; group++) begin
+      sum = sum + ctx[MZ_XW_REC+MZ_X_GROUP+group*MZ_X_GROUP_W+MZ_X_PASSED+:8];
+    end
+    return sum;
+  endfunction
+
   a_done_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_rec[7:0] != MZ_ST_ABORTED |->
+      done_valid && done_rec[7:0] != MZ_ST_ABORTED && !done_ctx[MZ_XW_EN] |->
       done_rec[MZ_C_CB_PASSED+:8] <= done_rec[MZ_C_NUM_CB+:8] && done_rec[MZ_C_NUM_CB+:8] != 8'd0)
   else mz_check_pkg::fail("tbm: a_done_counts");
+
+  a_done_cbg_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_rec[7:0] != MZ_ST_ABORTED && done_ctx[MZ_XW_EN] |->
+      done_rec[MZ_C_CB_PASSED+:8] == context_passed(done_ctx) && done_rec[MZ_C_NUM_CB+:8] != 8'd0)
+  else mz_check_pkg::fail("tbm: a_done_cbg_counts");
 
   a_done_ok_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
