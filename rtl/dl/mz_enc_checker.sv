@@ -34,6 +34,10 @@ module mz_enc_checker (
     input logic [  1:0] running,
     input logic [  5:0] running_job,
     input logic [  2:0] flight_count,
+    input logic [  1:0] flight_head,
+    input logic [  1:0] flight_tail,
+    input logic [  3:0] flight_first,
+    input logic [  3:0] flight_valid,
     input logic         load_take,
     input logic [225:0] load_cmd,
     input logic         desc_read,
@@ -91,6 +95,21 @@ module mz_enc_checker (
   a_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 3'd4)
   else mz_check_pkg::fail("enc: a_flight_bound");
+
+  // The one-hot head, the tail and the valid entries follow the head pointer and the count
+  logic [3:0] flight_span;
+
+  always_comb begin
+    for (int position = 0; position < 4; position++) begin
+      flight_span[position] = ({1'b0, 2'(position - flight_head)} < flight_count);
+    end
+  end
+
+  a_flight_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flight_first == (4'd1 << flight_head)) && (flight_tail == flight_head + flight_count[1:0]) &&
+      (flight_valid == flight_span))
+  else mz_check_pkg::fail("enc: a_flight_order");
 
   // From a queue-0 job event to the first block of that job, the loader begins at most one
   // scheduled block of queues 1 to 7, of the job in slot 0 or of the one before it, whose blocks
@@ -361,6 +380,10 @@ bind mz_enc mz_enc_checker u_enc_checker (
     .running(u_jobs.active_q),
     .running_job(u_jobs.slot_job_q[0]),
     .flight_count(u_jobs.flight_count_q),
+    .flight_head(u_jobs.flight_head_q),
+    .flight_tail(u_jobs.flight_tail_q),
+    .flight_first(u_jobs.flight_first_q),
+    .flight_valid(u_jobs.flight_valid_q),
     .load_take(u_load.block_take || (u_load.cmd_take && u_load.cmd_skip)),
     .load_cmd(u_load.cmd),
     .desc_read(u_jobs.desc_read),

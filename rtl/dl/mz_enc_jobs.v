@@ -282,7 +282,10 @@ module mz_enc_jobs (
   reg [POS_W-1:0] flight_q[0:FLIGHT-1];
   reg [FLIGHT-1:0] dead_q;
   reg [FLIGHT-1:0] skip_here_q;
+  reg [FLIGHT-1:0] flight_valid_q;  // by storage position
+  reg [FLIGHT-1:0] flight_first_q;  // the head, one-hot
   reg [1:0] flight_head_q;
+  reg [1:0] flight_tail_q;
   reg [2:0] flight_count_q;
   reg cmd_dead_q;  // the block in the command register is not to begin
   reg cmd_skip_here_q;
@@ -301,83 +304,91 @@ module mz_enc_jobs (
     mz_enc_cmd_bit_offset_o
   };
   wire flight_push = fire && !mz_enc_cmd_skip_o;
-  wire [1:0] flight_tail = flight_head_q + flight_count_q[1:0];
 
-  // Entries in order from the head. An entry keeps its job's skip from a later one when it is
+  // Entries by storage position. The preemption decision reads them in place and takes their
+  // order from the one-hot head, because a head pointer that selects the entries first left the
+  // decision too late for the clock. An entry keeps its job's skip from a later one when it is
   // live or carries that skip itself.
-  reg [FLIGHT-1:0] ord_valid;
-  reg [FLIGHT-1:0] ord_live;
-  reg [FLIGHT-1:0] ord_keeps;
-  reg [FLIGHT-1:0] ord_slot;
-  reg [FLIGHT*6-1:0] ord_job;
-  reg [FLIGHT*2-1:0] ord_at;
-  reg [FLIGHT-1:0] kill_abort;  // by storage position
+  reg [FLIGHT-1:0] entry_live;
+  reg [FLIGHT-1:0] entry_keeps;
+  reg [FLIGHT-1:0] entry_slot;
+  reg [FLIGHT*6-1:0] entry_job;
+  reg [FLIGHT*FLIGHT-1:0] ahead;  // [a*FLIGHT+b]: entry a is ahead of entry b
+  reg [FLIGHT-1:0] kill_abort;
   reg [FLIGHT-1:0] kill_skip;
-  reg [FLIGHT-1:0] kill_preempt;
+  reg [FLIGHT-1:0] kill_preempt;  // live entries of the job in slot 0
+  reg [FLIGHT-1:0] cur0_first;  // the first of them, one-hot
   reg push_kept;  // an entry of the pushed block's job keeps its skip
   reg [1:0] slot_kept;  // an entry of the job in each slot keeps its skip
-  reg cur0_live;  // a live entry of the job in slot 0
-  reg [1:0] cur0_first;
   reg [2:0] live0_count;  // live entries of slot 0
   reg [FLIGHT-1:0] kept_before;
-  integer k;
-  integer j;
+  reg [FLIGHT-1:0] first_taken;
+  integer a;
+  integer b;
+  integer step;
 
   always @(*) begin
-    ord_valid    = {FLIGHT{1'b0}};
-    ord_live     = {FLIGHT{1'b0}};
-    ord_keeps    = {FLIGHT{1'b0}};
-    ord_slot     = {FLIGHT{1'b0}};
-    ord_job      = {FLIGHT * 6{1'b0}};
-    ord_at       = {FLIGHT * 2{1'b0}};
-    kill_abort   = {FLIGHT{1'b0}};
-    kill_skip    = {FLIGHT{1'b0}};
-    kill_preempt = {FLIGHT{1'b0}};
-    push_kept    = 1'b0;
-    slot_kept    = 2'b00;
-    cur0_live    = 1'b0;
-    cur0_first   = 2'd0;
-    live0_count  = {2'd0, cmd_held};
-    kept_before  = {FLIGHT{1'b0}};
-    for (k = 0; k < FLIGHT; k = k + 1) begin
-      ord_at[k*2+:2] = flight_head_q + k[1:0];
-      ord_valid[k]   = (k < flight_count_q);
-      ord_slot[k]    = flight_q[ord_at[k*2+:2]][P_SLOT];
-      ord_job[k*6+:6] = flight_q[ord_at[k*2+:2]][P_JOB+:6];
-      ord_live[k]    = ord_valid[k] && !dead_q[ord_at[k*2+:2]];
-      ord_keeps[k]   = ord_live[k] || (ord_valid[k] && skip_here_q[ord_at[k*2+:2]]);
+    for (a = 0; a < FLIGHT; a = a + 1) begin
+      entry_slot[a]      = flight_q[a][P_SLOT];
+      entry_job[a*6+:6]  = flight_q[a][P_JOB+:6];
+      entry_live[a]      = flight_valid_q[a] && !dead_q[a];
+      entry_keeps[a]     = flight_valid_q[a] && (!dead_q[a] || skip_here_q[a]);
+      kill_preempt[a]    = entry_live[a] && !entry_slot[a] && (entry_job[a*6+:6] == slot_job_q[0]);
     end
-    for (k = 0; k < FLIGHT; k = k + 1) begin
-      for (j = 0; j < k; j = j + 1) begin
-        if (ord_keeps[j] && (ord_job[j*6+:6] == ord_job[k*6+:6])) begin
-          kept_before[k] = 1'b1;
+
+    // a is ahead of b when the walk from a to b does not pass the head
+    ahead = {FLIGHT * FLIGHT{1'b0}};
+    for (a = 0; a < FLIGHT; a = a + 1) begin
+      for (b = 0; b < FLIGHT; b = b + 1) begin
+        if (a != b) begin
+          ahead[a*FLIGHT+b] = 1'b1;
+          for (step = 1; step < FLIGHT; step = step + 1) begin
+            if (step <= ((b - a) & (FLIGHT - 1))) begin
+              if (flight_first_q[(a+step)&(FLIGHT-1)]) begin
+                ahead[a*FLIGHT+b] = 1'b0;
+              end
+            end
+          end
         end
       end
-      if (ord_live[k] && mz_jfe_abort_i[ord_job[k*6+3+:3]]) begin
-        kill_abort[ord_at[k*2+:2]] = 1'b1;
-        kill_skip[ord_at[k*2+:2]]  = !kept_before[k];
-      end
-      if (ord_live[k] && !ord_slot[k] && (ord_job[k*6+:6] == slot_job_q[0])) begin
-        kill_preempt[ord_at[k*2+:2]] = 1'b1;
-        if (!cur0_live) begin
-          cur0_first = ord_at[k*2+:2];
+    end
+
+    kept_before = {FLIGHT{1'b0}};
+    first_taken = {FLIGHT{1'b0}};
+    push_kept   = 1'b0;
+    slot_kept   = 2'b00;
+    live0_count = {2'd0, cmd_held};
+    for (b = 0; b < FLIGHT; b = b + 1) begin
+      for (a = 0; a < FLIGHT; a = a + 1) begin
+        if (ahead[a*FLIGHT+b] && entry_keeps[a] && (entry_job[a*6+:6] == entry_job[b*6+:6])) begin
+          kept_before[b] = 1'b1;
         end
-        cur0_live = 1'b1;
+        if (ahead[a*FLIGHT+b] && kill_preempt[a]) begin
+          first_taken[b] = 1'b1;
+        end
       end
-      if (ord_live[k] && !ord_slot[k]) begin
+      if (entry_live[b] && !entry_slot[b]) begin
         live0_count = live0_count + 3'd1;
       end
-      if (ord_keeps[k] && (ord_job[k*6+:6] == mz_enc_cmd_job_o)) begin
+      if (entry_keeps[b] && (entry_job[b*6+:6] == mz_enc_cmd_job_o)) begin
         push_kept = 1'b1;
       end
-      if (ord_keeps[k] && (ord_job[k*6+:6] == slot_job_q[0])) begin
+      if (entry_keeps[b] && (entry_job[b*6+:6] == slot_job_q[0])) begin
         slot_kept[0] = 1'b1;
       end
-      if (ord_keeps[k] && (ord_job[k*6+:6] == slot_job_q[1])) begin
+      if (entry_keeps[b] && (entry_job[b*6+:6] == slot_job_q[1])) begin
         slot_kept[1] = 1'b1;
       end
     end
+
+    for (a = 0; a < FLIGHT; a = a + 1) begin
+      kill_abort[a] = entry_live[a] && mz_jfe_abort_i[entry_job[a*6+3+:3]];
+      kill_skip[a]  = kill_abort[a] && !kept_before[a];
+      cur0_first[a] = kill_preempt[a] && !first_taken[a];
+    end
   end
+
+  wire cur0_live = (kill_preempt != {FLIGHT{1'b0}});  // a live entry of the job in slot 0
 
   // A queue-0 job waits until the job in slot 0 has no live block ahead of it. Those blocks die,
   // and the job is wound back to the first of them. Blocks of the job before it go on.
@@ -385,11 +396,21 @@ module mz_enc_jobs (
   assign drop = (state_q == SC_PICK) && waiting[0] && !active_q[1] && !slot0_aborted &&
       (cur0_live || cmd_held);
   assign mz_enc_hold_o = drop;
-  assign mz_enc_head_dead_o = (flight_count_q != 3'd0) && dead_q[flight_head_q];
-  assign mz_enc_head_skip_o = skip_here_q[flight_head_q];
+  assign mz_enc_head_dead_o = ((flight_first_q & flight_valid_q & dead_q) != {FLIGHT{1'b0}});
+  assign mz_enc_head_skip_o = ((flight_first_q & skip_here_q) != {FLIGHT{1'b0}});
+
+  // Position of the first live block of slot 0, or of the block in the command register
+  reg [POS_W-1:0] first_pos;
+
+  always @(*) begin
+    first_pos = {POS_W{1'b0}};
+    for (a = 0; a < FLIGHT; a = a + 1) begin
+      first_pos = first_pos | (flight_q[a] & {POS_W{cur0_first[a]}});
+    end
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [POS_W-1:0] resume = cur0_live ? flight_q[cur0_first] : cmd_pos;  // slot and job unused
+  wire [POS_W-1:0] resume = cur0_live ? first_pos : cmd_pos;  // slot and job unused
   /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] resume_cb = resume[P_CB+:8];
   wire [23:0] resume_byte = resume[P_BYTE+:24];
@@ -405,25 +426,35 @@ module mz_enc_jobs (
   wire cmd_aborted = cmd_block && mz_jfe_abort_i[mz_enc_cmd_job_o[5:3]];
   wire push_dead = cmd_dead_q || cmd_aborted;
   wire push_skip = cmd_dead_q ? cmd_skip_here_q : (cmd_aborted && !push_kept);
+  wire [FLIGHT-1:0] push_at = {{(FLIGHT - 1) {1'b0}}, flight_push} << flight_tail_q;
+  wire [FLIGHT-1:0] pop_at = mz_enc_load_pop_i ? flight_first_q : {FLIGHT{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight_head_q  <= 2'd0;
-      flight_count_q <= 3'd0;
-      dead_q         <= {FLIGHT{1'b0}};
-      skip_here_q    <= {FLIGHT{1'b0}};
+      flight_head_q   <= 2'd0;
+      flight_tail_q   <= 2'd0;
+      flight_first_q  <= {{(FLIGHT - 1) {1'b0}}, 1'b1};
+      flight_valid_q  <= {FLIGHT{1'b0}};
+      flight_count_q  <= 3'd0;
+      dead_q          <= {FLIGHT{1'b0}};
+      skip_here_q     <= {FLIGHT{1'b0}};
       cmd_dead_q      <= 1'b0;
       cmd_skip_here_q <= 1'b0;
     end else begin
       if (mz_enc_load_pop_i) begin
-        flight_head_q <= flight_head_q + 2'd1;
+        flight_head_q  <= flight_head_q + 2'd1;
+        flight_first_q <= {flight_first_q[FLIGHT-2:0], flight_first_q[FLIGHT-1]};
       end
+      if (flight_push) begin
+        flight_tail_q <= flight_tail_q + 2'd1;
+      end
+      flight_valid_q <= (flight_valid_q & ~pop_at) | push_at;
       flight_count_q <= flight_count_q + {2'd0, flight_push} - {2'd0, mz_enc_load_pop_i};
       dead_q <= dead_q | kill_abort | (drop ? kill_preempt : {FLIGHT{1'b0}});
       skip_here_q <= skip_here_q | kill_skip;
       if (flight_push) begin
-        dead_q[flight_tail]      <= push_dead;
-        skip_here_q[flight_tail] <= push_skip;
+        dead_q[flight_tail_q]      <= push_dead;
+        skip_here_q[flight_tail_q] <= push_skip;
       end
       if (!cmd_block || fire) begin
         cmd_dead_q      <= 1'b0;
@@ -437,11 +468,11 @@ module mz_enc_jobs (
 
   always @(posedge clk) begin
     if (flight_push) begin
-      flight_q[flight_tail] <= cmd_pos;
+      flight_q[flight_tail_q] <= cmd_pos;
     end
   end
 
-  // For the checker and its cover points
+  // Entries in order from the head, for the checker and its cover points
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FLIGHT*8-1:0] flight_jobs;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -449,7 +480,15 @@ module mz_enc_jobs (
 
   generate
     for (entry = 0; entry < FLIGHT; entry = entry + 1) begin : g_flight_jobs
-      assign flight_jobs[entry*8+:8] = {ord_live[entry], ord_slot[entry], ord_job[entry*6+:6]};
+      localparam [1:0] OFFSET = entry;
+      wire [1:0] at = flight_head_q + OFFSET;
+      wire valid = ({1'b0, OFFSET} < flight_count_q);
+
+      assign flight_jobs[entry*8+:8] = {
+        valid && !dead_q[at],
+        flight_q[at][P_SLOT],
+        flight_q[at][P_JOB+:6]
+      };
     end
   endgenerate
 
@@ -676,37 +715,9 @@ module mz_enc_jobs (
   end
 
   // COMMAND REGISTER
+  // Emit and skip never meet, so the late skip decision is the inner select.
   always @(posedge clk) begin
-    if (skip) begin
-      cmd_no_read_q           <= 1'b1;
-      mz_enc_cmd_skip_o       <= 1'b1;
-      mz_enc_cmd_job_o        <= skip_job;
-      mz_enc_cmd_cb_o         <= skip_cb;
-      mz_enc_cmd_first_o      <= (skip_cb == 8'd0);
-      mz_enc_cmd_last_o       <= 1'b1;
-      mz_enc_cmd_slot_o       <= 1'b0;
-      mz_enc_cmd_nosched_o    <= 1'b0;
-      mz_enc_cmd_bg_o         <= 1'b0;
-      mz_enc_cmd_zc_o         <= 9'd0;
-      mz_enc_cmd_kp_o         <= 16'd0;
-      mz_enc_cmd_k_o          <= 16'd0;
-      mz_enc_cmd_ncb_o        <= 16'd0;
-      mz_enc_cmd_e_o          <= 16'd0;
-      mz_enc_cmd_qm_o         <= 4'd0;
-      mz_enc_cmd_rv_o         <= 2'd0;
-      mz_enc_cmd_out_addr_o   <= 64'd0;
-      mz_enc_cmd_bit_offset_o <= 32'd0;
-      mz_enc_cmd_num_cb_o     <= 8'd0;
-      mz_enc_cmd_tb_crc24_o   <= 1'b0;
-      mz_enc_cmd_cb_crc_o     <= 1'b0;
-      mz_enc_cmd_start_byte_o <= 6'd0;
-      mz_enc_cmd_bytes_o      <= 11'd0;
-      mz_enc_cmd_crc_start_o  <= 2'd0;
-      mz_enc_cmd_crc_bytes_o  <= 2'd0;
-      mz_enc_req_base_o       <= 64'd0;
-      mz_enc_req_offset_o     <= 18'd0;
-      mz_enc_req_beats_o      <= 5'd0;
-    end else if (emit) begin
+    if (emit) begin
       cmd_no_read_q           <= (block_bytes == 11'd0);
       mz_enc_cmd_skip_o       <= 1'b0;
       mz_enc_cmd_job_o        <= job;
@@ -735,6 +746,35 @@ module mz_enc_jobs (
       mz_enc_req_base_o       <= in_addr_q;
       mz_enc_req_offset_o     <= byte_offset[23:6];
       mz_enc_req_beats_o      <= block_span[10:6];
+    end else if (skip) begin
+      cmd_no_read_q           <= 1'b1;
+      mz_enc_cmd_skip_o       <= 1'b1;
+      mz_enc_cmd_job_o        <= skip_job;
+      mz_enc_cmd_cb_o         <= skip_cb;
+      mz_enc_cmd_first_o      <= (skip_cb == 8'd0);
+      mz_enc_cmd_last_o       <= 1'b1;
+      mz_enc_cmd_slot_o       <= 1'b0;
+      mz_enc_cmd_nosched_o    <= 1'b0;
+      mz_enc_cmd_bg_o         <= 1'b0;
+      mz_enc_cmd_zc_o         <= 9'd0;
+      mz_enc_cmd_kp_o         <= 16'd0;
+      mz_enc_cmd_k_o          <= 16'd0;
+      mz_enc_cmd_ncb_o        <= 16'd0;
+      mz_enc_cmd_e_o          <= 16'd0;
+      mz_enc_cmd_qm_o         <= 4'd0;
+      mz_enc_cmd_rv_o         <= 2'd0;
+      mz_enc_cmd_out_addr_o   <= 64'd0;
+      mz_enc_cmd_bit_offset_o <= 32'd0;
+      mz_enc_cmd_num_cb_o     <= 8'd0;
+      mz_enc_cmd_tb_crc24_o   <= 1'b0;
+      mz_enc_cmd_cb_crc_o     <= 1'b0;
+      mz_enc_cmd_start_byte_o <= 6'd0;
+      mz_enc_cmd_bytes_o      <= 11'd0;
+      mz_enc_cmd_crc_start_o  <= 2'd0;
+      mz_enc_cmd_crc_bytes_o  <= 2'd0;
+      mz_enc_req_base_o       <= 64'd0;
+      mz_enc_req_offset_o     <= 18'd0;
+      mz_enc_req_beats_o      <= 5'd0;
     end
   end
 
