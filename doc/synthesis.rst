@@ -479,10 +479,66 @@ TBM. They start at the head pointer of the encoder's loader queue in
 ``mz_enc_jobs``, an x1 register with 39 loads, and end at the job slots'
 byte and block positions and the reader's reservation. A second attempt kept
 the head position once per queue entry. That build gave -130.6 ps on a path
-from the same queue to the command's bit offset, so the change was taken
-back, and the miss stands at -20.4 ps. The 384-lane engine gave +301.4 ps
-(estimate +17.0 ps) in each build. SOR's last change to its arrival order
-was not synthesized.
+from the same queue through the preemption decision to the command's bit
+offset, so the change was taken back. The 384-lane engine gave +301.4 ps
+(estimate +17.0 ps) in each build.
+
+A third change to the queue takes the head pointer out of the preemption
+decision:
+
+- Each flight entry has a valid bit of its own, and the head is also kept
+  one-hot. The live entries of the job in slot 0, the first of them, the
+  entries that keep a job's skip and the live count of slot 0 are read from
+  the entries where they are stored, and their order comes from the one-hot
+  head. Only the checker's ordered view of the queue still reads the head
+  pointer, and it is not synthesized.
+- The command register takes an emit as its outer select and a skip as the
+  inner one. Emit and skip never come in the same cycle, and the skip is
+  decided after the drop, so it now drives the last select.
+
+The checker of ``mz_enc`` asserts that the one-hot head, the tail and the
+valid bits agree with the head pointer and the count. No cycle count
+changes. The 17 encoder tests give the same counts as the RTL before
+(``make enc-throughput`` 326 and 1,211 cycles per block), and the top tests
+``enc_preempt``, ``enc_abort``, ``enc_cbg``, ``enc_cbg_preempt_abort``,
+``enc_back_to_back`` and ``reads_max`` pass. This tree also holds SOR's
+change to its arrival order. The top part of ``make synth``
+(``make build/synth/top/summary.txt``) then met the clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design, built at 2,344 ps
+     - Cells
+     - Macros
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - Top, default build
+     - 1,651,462
+     - 783
+     - +101.3
+     - +31.9
+     - 0
+
+The endpoints that failed before now have +461.9 ps (``slot_byte_q``),
++467.4 ps (``slot_cb_q``) and +523.5 ps (``u_rd.reserved_q``), and the worst
+endpoint in ``mz_enc_jobs`` has +231.9 ps (the read's beat count, from
+``sel_q``). The worst netlist path runs from the rate matcher's output
+address (``u_rmt.u_out.out_addr_q``) into its write request's address, and
+the worst estimate through the rate matcher's column walk
+(``u_rmt.u_walk.count_q`` into ``reserved_q``). The run took 6 minutes of
+wall time and reports a peak of 6.0 GB. The engine part of ``make synth``
+(``make build/synth/engine_384/summary.txt``), run on the same tree, gave
++301.4 ps (estimate +17.0 ps) as before, and the check of ``make synth``
+over the two builds passes.
+
+``make gls GLS_SYNTH=build/synth/top`` ran ``single_cb``, ``cbg_retx`` and
+``enc_cbg`` on this netlist, each from unknown registers and macros. All
+three passed against the model (in 69, 130 and 139 s), and none of the 19
+control outputs was unknown in the 1,558, 4,743 and 9,191 cycles read after
+the reset's release. ``cbg_retx`` and ``enc_cbg`` are not in the default
+``GLS_TESTS`` and were named on the command line.
 
 Layout
 ------
