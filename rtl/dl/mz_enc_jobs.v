@@ -329,11 +329,11 @@ module mz_enc_jobs (
 
   always @(*) begin
     for (a = 0; a < FLIGHT; a = a + 1) begin
-      entry_slot[a]      = flight_q[a][P_SLOT];
-      entry_job[a*6+:6]  = flight_q[a][P_JOB+:6];
-      entry_live[a]      = flight_valid_q[a] && !dead_q[a];
-      entry_keeps[a]     = flight_valid_q[a] && (!dead_q[a] || skip_here_q[a]);
-      kill_preempt[a]    = entry_live[a] && !entry_slot[a] && (entry_job[a*6+:6] == slot_job_q[0]);
+      entry_slot[a]     = flight_q[a][P_SLOT];
+      entry_job[a*6+:6] = flight_q[a][P_JOB+:6];
+      entry_live[a]     = flight_valid_q[a] && !dead_q[a];
+      entry_keeps[a]    = flight_valid_q[a] && (!dead_q[a] || skip_here_q[a]);
+      kill_preempt[a]   = entry_live[a] && !entry_slot[a] && (entry_job[a*6+:6] == slot_job_q[0]);
     end
 
     // a is ahead of b when the walk from a to b does not pass the head
@@ -485,9 +485,7 @@ module mz_enc_jobs (
       wire valid = ({1'b0, OFFSET} < flight_count_q);
 
       assign flight_jobs[entry*8+:8] = {
-        valid && !dead_q[at],
-        flight_q[at][P_SLOT],
-        flight_q[at][P_JOB+:6]
+        valid && !dead_q[at], flight_q[at][P_SLOT], flight_q[at][P_JOB+:6]
       };
     end
   endgenerate
