@@ -112,6 +112,10 @@ CBG_CASES = {
                                         {"CBGTI": 0x6, "NEW_DATA": 1}]},
     "cbg_ctx": {"C": 4, "N": 2, "tx": [{"CBGTI": 0x3, "weak": [0]}, {"CBGTI": 0x1, "NEW_DATA": 0}]},
     "cbg_desc": {"C": 10, "N": 4, "tx": [{"CBGTI": 0xF}]},
+    # The second transmission halves CBG_MAX, so the stored header differs from it in M alone. Names
+    # added here sort after the others, which keeps the seeds of the cases above.
+    "cbg_wrong_m": {"C": 4, "N": 4, "tx": [{"CBGTI": 0xF, "weak": [0]}, {"CBGTI": 0x1, "CBG_MAX": 2, "NEW_DATA": 0},
+                                           {"CBGTI": 0x2, "CBG_MAX": 2, "NEW_DATA": 0}]},
 }
 
 
