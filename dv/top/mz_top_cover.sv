@@ -156,6 +156,12 @@ module mz_top_cover (
     P_CBG_DESC_ERR14,
     P_CBG_DESC_ERR15,
     P_CBG_DESC_ERR16,
+    P_CBG_CTX_REWRITE_SLVERR,
+    P_CBG_ABORT_REFUSED,
+    P_CBG_ABORT_BEFORE_CTX_READ,
+    P_CBG_ABORT_COMPLETED,
+    P_CBG_CTX_M_MISMATCH,
+    P_ENC_CBG_WHOLE_BEATS,
     P_COUNT
   } point_t;
 
@@ -351,6 +357,7 @@ module mz_top_cover (
         if (strobe[0] && data[MZ_QCTRL_ABORT] && !queue_ctrl[q][MZ_QCTRL_ABORT]) begin
           if (queue_has_live(q, 0)) hit(P_ABORT_DECODE);
           if (queue_has_live(q, 1)) hit(P_ABORT_ENCODE);
+          note_abort(q);
         end
         if (strobe[0]) queue_ctrl[q] = data[1:0];
       end
@@ -370,6 +377,7 @@ module mz_top_cover (
     job.started = 0;
     job.ctx_read_error = 0;
     if (job.index == 0 && last_sq_index[q] == sq_size[q] - 1) hit(P_SQ_WRAP);
+    note_descriptor(job);
     last_sq_index[q] = job.index;
 
     // Queue 0 arriving behind a running job of a lower queue
@@ -495,6 +503,7 @@ module mz_top_cover (
     endcase
     if (found && (status == 0 || status == 1)) count_job(job);
     if (found && cbg_of(job)) count_cbg(job, burst.record);
+    if (found) count_cbg_rules(job, burst.record);
     if (slot == 0 && last_cq_index[q] == cq_size[q] - 1) hit(P_CQ_WRAP);
     last_cq_index[q] = slot;
     if (cq_size[q] > 1) begin
@@ -705,10 +714,147 @@ module mz_top_cover (
     w_lasts.delete();
     harq_writes.delete();
     harq_requests.delete();
+    clear_rule_state();
     w_beat = 0;
     in_packet = 0;
     reads_out = 0;
     writes_out = 0;
+  endfunction
+
+  // CBG CONTEXT RULES
+  // Kept by queue and ring index, and the context writes by address, because a rewritten context
+  // follows the first record's response, when the job is no longer live.
+  bit rule_abort_first[int];  // ABORT written before the job's context read
+  bit rule_ctx_read[int];
+  bit rule_m_alone[int];  // the context read differs from the job in M alone
+  bit rule_blocks_done[int];  // every scheduled block had its CB status issued at the ABORT write
+  int rule_statuses[int];
+  int rule_output_beats[int];
+  int rule_ctx_key[longint unsigned];
+  int rule_ctx_writes[int];
+  int rule_ctx_write_of[16][$];  // context write number of each burst of an ID, 0 for others
+
+  function automatic int key_of(job_t job);
+    return job.queue * 65536 + job.index;
+  endfunction
+
+  function automatic void clear_rule_state();
+    rule_abort_first.delete();
+    rule_ctx_read.delete();
+    rule_m_alone.delete();
+    rule_blocks_done.delete();
+    rule_statuses.delete();
+    rule_output_beats.delete();
+    rule_ctx_key.delete();
+    rule_ctx_writes.delete();
+    foreach (rule_ctx_write_of[id]) rule_ctx_write_of[id].delete();
+  endfunction
+
+  function automatic void note_descriptor(job_t job);
+    int key = key_of(job);
+    rule_abort_first[key] = queue_ctrl[job.queue][MZ_QCTRL_ABORT];
+    rule_ctx_read[key] = 0;
+    rule_m_alone[key] = 0;
+    rule_blocks_done[key] = 0;
+    rule_statuses[key] = 0;
+    rule_output_beats[key] = 0;
+    if (cbg_of(job)) begin
+      rule_ctx_key[context_of(job)] = key;
+      rule_ctx_writes[key] = 0;
+    end
+  endfunction
+
+  function automatic void note_abort(int q);
+    foreach (live[i]) begin
+      int key = key_of(live[i]);
+      if (live[i].queue != q || !cbg_of(live[i])) continue;
+      if (!rule_ctx_read[key]) rule_abort_first[key] = 1;
+      if (rule_statuses[key] >= packets_of(live[i])) rule_blocks_done[key] = 1;
+    end
+  endfunction
+
+  function automatic void note_context_read();
+    if (m_axi_arid != DESC_READ_ID) return;
+    foreach (live[i]) begin
+      int key = key_of(live[i]);
+      if (!cbg_of(live[i]) || m_axi_araddr != context_of(live[i])) continue;
+      if (rule_abort_first[key] && !rule_ctx_read[key]) hit(P_CBG_ABORT_BEFORE_CTX_READ);
+      rule_ctx_read[key] = 1;
+    end
+  endfunction
+
+  function automatic void note_context_beat();
+    if (m_axi_rid != DESC_READ_ID || r_due[m_axi_rid].size() == 0 || m_axi_rresp != 2'b00) return;
+    foreach (live[i]) begin
+      if (cbg_of(live[i]) && r_due[m_axi_rid][0].addr == context_of(live[i]))
+        rule_m_alone[key_of(live[i])] =
+            field(m_axi_rdata, MZ_X_C, 8) == field(live[i].desc, MZ_D_C, 8) &&
+            field(m_axi_rdata, MZ_X_TBS, 24) == field(live[i].desc, MZ_D_TBS, 24) &&
+            field(m_axi_rdata, MZ_X_M, 4) != longint'(groups_of(live[i]));
+    end
+  endfunction
+
+  function automatic int groups_of(job_t job);
+    int n = int'(field(job.desc, MZ_D_CBG_MAX, 4));
+    return n < blocks_of(job) ? n : blocks_of(job);
+  endfunction
+
+  // Scheduled blocks and G of an encode job, whose CBG fields apply to encode jobs too
+  function automatic int scheduled_of(job_t job, int r);
+    int m;
+    if (field(job.desc, MZ_D_CBG_EN, 1) == 0) return 1;
+    m = mz_dpi_cbg_group_of(blocks_of(job), int'(field(job.desc, MZ_D_CBG_MAX, 4)), r);
+    return m >= 0 && field(job.desc, MZ_D_CBGTI, 8) >> m & 1;
+  endfunction
+
+  function automatic longint unsigned cbg_output_bits(job_t job);
+    longint unsigned bits = 0;
+    int j = 0;
+    for (int r = 0; r < blocks_of(job); r++) begin
+      if (!scheduled_of(job, r)) continue;
+      bits += j < field(job.desc, MZ_D_EA_COUNT, 8) ? field(job.desc, MZ_D_EA, 16) : field(job.desc, MZ_D_EB, 16);
+      j++;
+    end
+    return bits;
+  endfunction
+
+  function automatic void note_rule_write();
+    int id = m_axi_awid;
+    longint unsigned addr = m_axi_awaddr;
+    int number = 0;
+    if (id < 8 && rule_ctx_key.exists(addr)) number = ++rule_ctx_writes[rule_ctx_key[addr]];
+    rule_ctx_write_of[id].push_back(number);
+    foreach (live[i]) begin
+      int key = key_of(live[i]);
+      if (live[i].queue != id) continue;
+      if (cbg_of(live[i]) && inside_area(addr, field(live[i].desc, MZ_D_CBS_ADDR, 64), 16 * blocks_of(live[i])))
+        rule_statuses[key]++;
+      // A tail beat would start right after the beats of G
+      if (op_of(live[i]) == 1 && field(live[i].desc, MZ_D_CBG_EN, 1) != 0 &&
+          inside_area(addr, field(live[i].desc, MZ_D_OUT_ADDR, 64), (cbg_output_bits(live[i]) + 7) / 8 + 64))
+        rule_output_beats[key] += m_axi_awlen + 1;
+    end
+  endfunction
+
+  function automatic void note_rule_response();
+    int number;
+    if (rule_ctx_write_of[m_axi_bid].size() == 0) return;
+    number = rule_ctx_write_of[m_axi_bid].pop_front();
+    if (number == 2 && m_axi_bresp == RESP_SLVERR) hit(P_CBG_CTX_REWRITE_SLVERR);
+  endfunction
+
+  // Taken at the record's response
+  function automatic void count_cbg_rules(job_t job, logic [127:0] record);
+    int key = key_of(job);
+    int status = int'(record[MZ_C_STATUS+:8]);
+    longint unsigned bits;
+    if (cbg_of(job) && status == 3 && field(job.desc, MZ_D_CBS_ADDR, 6) != 0) hit(P_CBG_ABORT_REFUSED);
+    if (cbg_of(job) && status == 3 && rule_blocks_done[key]) hit(P_CBG_ABORT_COMPLETED);
+    if (cbg_of(job) && record[MZ_C_CBG_CTX_ERR] && rule_m_alone[key]) hit(P_CBG_CTX_M_MISMATCH);
+    if (op_of(job) != 1 || field(job.desc, MZ_D_CBG_EN, 1) == 0 || status != 0) return;
+    bits = cbg_output_bits(job);
+    if (bits % 512 == 0 && !scheduled_of(job, blocks_of(job) - 1) && rule_output_beats[key] == bits / 512)
+      hit(P_ENC_CBG_WHOLE_BEATS);
   endfunction
 
   // PORT ACTIVITY
@@ -738,10 +884,12 @@ module mz_top_cover (
 
       // Reads
       if (m_axi_rvalid && m_axi_rready) begin
+        note_context_beat();
         accept_read_beat();
         if (m_axi_rlast) reads_out--;
       end
       if (m_axi_arvalid && m_axi_arready) begin
+        note_context_read();
         accept_read_address();
         reads_out++;
         if (reads_out == MAX_READS_OUT) hit(P_READS_AT_MAX);
@@ -757,6 +905,7 @@ module mz_top_cover (
 
       // Writes
       if (m_axi_awvalid && m_axi_awready) begin
+        note_rule_write();
         accept_write_address();
         writes_out++;
         if (writes_out == MAX_WRITES_OUT) hit(P_WRITES_AT_MAX);
@@ -768,6 +917,7 @@ module mz_top_cover (
       end
       match_write_beats();
       if (m_axi_bvalid && m_axi_bready) begin
+        note_rule_response();
         accept_write_response();
         writes_out--;
       end
@@ -862,6 +1012,12 @@ module mz_top_cover (
   c_cbg_desc_err14 : cover property (@(posedge clk) hit_now[P_CBG_DESC_ERR14]);
   c_cbg_desc_err15 : cover property (@(posedge clk) hit_now[P_CBG_DESC_ERR15]);
   c_cbg_desc_err16 : cover property (@(posedge clk) hit_now[P_CBG_DESC_ERR16]);
+  c_cbg_ctx_rewrite_slverr : cover property (@(posedge clk) hit_now[P_CBG_CTX_REWRITE_SLVERR]);
+  c_cbg_abort_refused : cover property (@(posedge clk) hit_now[P_CBG_ABORT_REFUSED]);
+  c_cbg_abort_before_ctx_read : cover property (@(posedge clk) hit_now[P_CBG_ABORT_BEFORE_CTX_READ]);
+  c_cbg_abort_completed : cover property (@(posedge clk) hit_now[P_CBG_ABORT_COMPLETED]);
+  c_cbg_ctx_m_mismatch : cover property (@(posedge clk) hit_now[P_CBG_CTX_M_MISMATCH]);
+  c_enc_cbg_whole_beats : cover property (@(posedge clk) hit_now[P_ENC_CBG_WHOLE_BEATS]);
 
   // REPORT
   final begin
