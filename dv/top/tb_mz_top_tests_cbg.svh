@@ -299,6 +299,9 @@ task automatic test_cbg_soft_keep();
   mz_job flush;
   mz_job long_job;
   mz_job urgent;
+  longint unsigned urgent_status;
+  int ended_before;
+  int ended_ahead;
   setup_queue(0);
   setup_queue(1);
 
@@ -329,10 +332,12 @@ task automatic test_cbg_soft_keep();
   cbg_follow(flush, first, 0);
   cbg_run(flush);
 
-  // queue 0 behind a queue-1 CBG job that still has packets to come
+  // queue 0 behind a queue-1 CBG job that still has packets to come. Without early termination
+  // every queue-1 block runs 20 iterations and the queue-0 block at most 6.
   long_job = cbg_load("cbg_c10_n4", 0);
   place(long_job, 1);
   long_job.set_field(MZ_D_MAX_ITER, 8, 20);
+  long_job.set_field(MZ_D_TERM_EN, 1, 0);
   urgent = cbg_load("cbg_c1_n2", 0);
   place(urgent, 0);
   host.submit(long_job);
@@ -345,6 +350,20 @@ task automatic test_cbg_soft_keep();
   wait_done(long_job);
   cbg_check_seen(urgent);
   cbg_check_seen(long_job);
+
+  // Order at the memory port. The source sends queue-1 packets 0 to 3 ahead of the queue-0 packet,
+  // so with no more than one of them ended at its first beat every engine was busy and a queue-1
+  // block waited. Only the blocks then decoding may end ahead of the queue-0 block.
+  urgent_status = ddr.granule_written[urgent.cbs_addr() >> 4];
+  ended_before = status_writes_between(1, 0, urgent.first_beat_cycle);
+  ended_ahead = status_writes_between(1, urgent.first_beat_cycle, urgent_status);
+  $display("CBG QUEUE 0: queue-0 first beat at %0d, its status at %0d; %0d queue-1 blocks ended before the beat, %0d between",
+           urgent.first_beat_cycle, urgent_status, ended_before, ended_ahead);
+  check(4 - ended_before > NUM_ENGINES, "case not reached: no queue-1 block waited at the queue-0 packet");
+  check(ended_ahead <= NUM_ENGINES, $sformatf(
+        "%0d queue-1 blocks ended between the queue-0 first beat and its status, at most %0d were decoding",
+        ended_ahead, NUM_ENGINES));
+  check(urgent.done_cycle < long_job.done_cycle, "the queue-1 record came before the queue-0 record");
 endtask
 
 // Checks 13 to 16 alone and together with check 6, each job's packets drained (DR24). The
