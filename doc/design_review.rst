@@ -740,8 +740,12 @@ before the units were merged.
      - The context and the record are rewritten once, and an error on the
        rewritten context is not acted on again. The area to reserve is
        stated.
-     - ``opk_ctx`` (random errors on first and rewritten contexts)
-     - passes in the unit bench. No top test makes the rewritten context fail
+     - ``opk_ctx`` (random errors on first and rewritten contexts),
+       ``top_cbg_ctx_rules`` (every context write of a retransmission
+       refused)
+     - passes. At the top the first context and one rewrite are written,
+       each ahead of its record, both are refused and nothing follows. The
+       record has status 4 and ``CBG_ACK`` without the carried group
    * - G10
      - A CBG job that failed check 8 (unaligned ``CBS_ADDR``) is completed
        as aborted. The abort rule would write its context at an unaligned
@@ -749,8 +753,10 @@ before the units were merged.
      - medium
      - A job that failed its checks never reads or writes a context, also
        when aborted.
-     - ``top_cbg_desc_checks``
-     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode0
+     - ``top_cbg_ctx_rules`` (a job refused by check 8 waits behind a job
+       that has packets to come when the queue is aborted)
+     - passes. The refused job completes with status 3, and no read or write
+       touches its status area or context
    * - G11
      - A CBG job is aborted before its context read is issued. The rule
        waited only for a read that is out, then wrote the other groups "as
@@ -758,8 +764,11 @@ before the units were merged.
      - medium
      - The context read is issued right after the job's checks whatever
        aborts follow, so an aborted job always waits for it.
-     - ``top_cbg_abort``
-     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode1
+     - ``top_cbg_ctx_rules`` (``ABORT`` written while the job's descriptor
+       read is out, and at its descriptor beat with AR held low)
+     - passes. In both cases the context is read once, with one beat on ID
+       0, after the ``ABORT`` write, and then written with the carried group
+       emptied and the other as read
    * - G12
      - C = 2, N = 2, both groups pass, then SLVERR on a hard-bit burst. Only
        ``CBG_ACK`` was stated for the rewritten record.
@@ -767,7 +776,9 @@ before the units were merged.
      - The rewritten record keeps the other fields of the first record,
        apart from ``STATUS`` and ``DATA_WR_ERR``.
      - ``top_cbg_ctx_errors``, ``opk_ctx``
-     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode2
+     - passes. ``top_cbg_ctx_errors`` compares every field of the rewritten
+       record with the model after a hard-bit SLVERR, in a job whose group 1
+       fails rather than one where both groups pass
    * - G13
      - Encode, C = 2, N = 2, ``CBGTI`` = 0b01, Qm = 2, ``EB`` = 4,096, so G
        fills exactly eight beats and the last block is not scheduled. The
@@ -776,8 +787,11 @@ before the units were merged.
      - low
      - The rate matcher writes a tail beat only when it holds a partial
        beat.
-     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode3_TEST
-     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode3
+     - ``top_cbg_ctx_rules`` (this job, and C = 3, N = 4, ``CBGTI`` = 0b011,
+       Qm = 4, G = 2,048)
+     - passes. Each job writes exactly G/512 beats and none past them, its
+       output matches the model, and the 192 bytes after it keep their
+       values
    * - G14
      - A CBG decode job with valid group fields and ``EA_COUNT`` > C' leaves
        a drain entry of 0xFFFF, which never frees by itself.
@@ -792,8 +806,11 @@ before the units were merged.
      - low
      - Read ID 0 under the descriptor client's cap of 4, counted in
        ``CNT_AXI_ERR``, no ``ERR`` bit, never a queue halt.
-     - top checker (read caps in every top test), ``top_cbg_ctx_errors``
-     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode5
+     - top checker (read caps in every top test), ``top_cbg_ctx_errors``,
+       ``top_cbg_ctx_rules``
+     - passes. A context read SLVERR adds one to ``CNT_AXI_ERR``, sets no
+       ``ERR`` bit and the queue goes on. The context reads of
+       ``top_cbg_ctx_rules`` are one beat on ID 0
    * - G16
      - The rules for a read context's groups at M and above, a ``PASSED``
        above the group size, the header written, a reset between
@@ -804,5 +821,16 @@ before the units were merged.
        size fails, the job's own header is written, software retransmits
        every group after a reset, and a completed job aborted before its
        record writes a completed job's context.
-     - ``check-model_check`` known answers, ``formal_tbm_cbg_merge``
-     - passes. The rewritten context and record are compared with the model, and the retransmission reports a failed decode6
+     - ``check-model_check`` known answers, ``formal_tbm_cbg_merge``,
+       ``top_cbg_ctx_rules``, ``top_cbg_abort_late``
+     - ``check-model_check`` and ``formal_tbm_cbg_merge`` pass, and a header
+       that differs in M alone fails the groups not carried at the top. The
+       abort rule is open. With its record held by a full ring, a job whose
+       blocks had all completed writes a completed job's context, but with
+       ``ABORT`` written a few cycles after its last CB status request the
+       context has the carried group emptied, and ``top_cbg_abort_late``
+       fails (known issue). With ``ABORT`` written 4 cycles after the
+       last CB status request, the context has the carried groups emptied
+       and ``top_cbg_abort_late`` fails (known issue). A header that differs
+       in M alone fails the groups not carried at the top
+       (``top_cbg_ctx_rules``)

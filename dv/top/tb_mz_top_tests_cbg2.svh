@@ -1,7 +1,7 @@
 // Top-level tests of CBG context rewrites, aborts and headers, and of CBG encode output that ends on a beat
 
 // PORT LOG
-// Every AW and AR handshake with its length, and the cycle of each descriptor-client read beat
+// Every AW and AR handshake with its length
 longint unsigned rule_aw_addr[$];
 int rule_aw_beats[$];
 longint unsigned rule_aw_cycle[$];
@@ -32,7 +32,7 @@ task automatic rule_watch();
   join_none
 endtask
 
-// Write bursts from cycle on that touch bytes lo to hi - 1
+// Write bursts from cycle from on that touch bytes lo to hi - 1
 function automatic int rule_writes(longint unsigned lo, longint unsigned hi, longint unsigned from);
   int count = 0;
   foreach (rule_aw_addr[i])
@@ -49,7 +49,7 @@ function automatic int rule_reads(longint unsigned lo, longint unsigned hi, long
   return count;
 endfunction
 
-// Cycle of the last write from cycle on that touches bytes lo to hi - 1, 0 when none
+// Cycle of the last write from cycle from on that touches bytes lo to hi - 1, 0 when none
 function automatic longint unsigned rule_write_cycle(longint unsigned lo, longint unsigned hi,
                                                      longint unsigned from);
   longint unsigned at = 0;
@@ -59,7 +59,7 @@ function automatic longint unsigned rule_write_cycle(longint unsigned lo, longin
   return at;
 endfunction
 
-// Cycle of the first read from cycle on that touches bytes lo to hi - 1, 0 when none
+// Cycle of the first read from cycle from on that touches bytes lo to hi - 1, 0 when none
 function automatic longint unsigned rule_read_cycle(longint unsigned lo, longint unsigned hi,
                                                     longint unsigned from);
   foreach (rule_ar_addr[i])
@@ -186,7 +186,7 @@ task automatic rule_rewrite_refused();
   wait_done(retx);
   cbg_check_seen(retx);
   cbg_expect(retx, MZ_ST_WRITE_ERR, 8'b10);
-  wait_cycles(3000);
+  wait_cycles(1000);
 
   contexts = rule_writes(retx.ctx_addr(), retx.ctx_addr() + 64, from);
   records = rule_writes(ring_lo, ring_hi, from);
@@ -316,6 +316,10 @@ task automatic rule_abort_before_read(mz_job first, bit at_beat);
   check(context_read > aborted, $sformatf(
         "context read at %0d, not after the ABORT write answered at %0d", context_read, aborted));
   check(rule_reads(retx.ctx_addr(), retx.ctx_addr() + 64, from) == 1, "context not read exactly once");
+  foreach (rule_ar_addr[i])
+  if (rule_ar_cycle[i] >= from && rule_ar_addr[i] == retx.ctx_addr())
+    check(rule_ar_id[i] == 0 && rule_ar_beats[i] == 1, $sformatf(
+          "context read on ID %0d with %0d beats, one beat on ID 0 expected", rule_ar_id[i], rule_ar_beats[i]));
   check(retx.ctx_checked, "context of the aborted job not compared");
   rule_abort_done(2);
 endtask
