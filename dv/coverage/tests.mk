@@ -72,7 +72,7 @@ COV_TOP_TESTS := top_registers top_single_cb top_unaligned_cb top_qm_all top_rv_
   top_harq_slow_writes top_ed_queues top_ed_crc_fallback top_enc_graphs top_enc_qm_rv top_enc_preempt \
   top_enc_abort top_enc_slverr_in top_enc_slverr_out top_ring_base top_soft_cases top_soft_keep \
   top_soft_traffic top_soft_offset_63 top_cbg_retx top_cbg_ctx_errors top_cbg_dr22 top_cbg_abort \
-  top_cbg_soft_keep top_cbg_desc_checks top_enc_cbg top_enc_cbg_preempt_abort
+  top_cbg_soft_keep top_cbg_desc_checks top_enc_cbg top_enc_cbg_preempt_abort top_cbg_ctx_rules
 
 COV_ENC_TESTS = $(foreach test,$(ENC_TESTS),$(if $(filter 384,$(call enc_field,$(test),2)),$(call enc_field,$(test),1)))
 
