@@ -118,6 +118,10 @@ CBG_CASES = {
     # that failed decodes once combined. Noise is drawn from the seed of the command line.
     "cbg_retx": {"tbs": 15256, "bg": 2, "N": 4, "qm": 2, "e": 12800, "snr": -2.2, "max_iter": 8,
                  "tx": [{"CBGTI": 0xF}], "nack": {"NEW_DATA": 0, "rv": 2, "COVER_COLS": 52}},
+    # The second transmission halves CBG_MAX, so the stored header differs from it in M alone. Names
+    # added here sort after the others, which keeps the seeds of the cases above.
+    "cbg_wrong_m": {"C": 4, "N": 4, "tx": [{"CBGTI": 0xF, "weak": [0]}, {"CBGTI": 0x1, "CBG_MAX": 2, "NEW_DATA": 0},
+                                           {"CBGTI": 0x2, "CBG_MAX": 2, "NEW_DATA": 0}]},
 }
 
 
