@@ -648,8 +648,12 @@ registers. A term update goes first, then a context, then a merge.
   same cycle returns the old word. ``mz_tbm_checker`` asserts that no term or
   merge reads a lane whose write is still pending.
 * The merge result stays in one holder while the job is finished. The holder
-  drops it from the cycle after JFE takes the completion, or when the job's
-  abort changes, and the merge is then repeated. Only one merge is out at a
+  drops it from the cycle after JFE takes the completion, or when the job
+  becomes one that an abort ended early, and the merge is then repeated. A
+  job counts as ended early when its queue's abort or close ended it and a
+  block was dropped, a block ended by the abort, or a scheduled block never
+  started. An abort that finds every block completed leaves the completed
+  job's merge. Only one merge is out at a
   time, from the pick to the release of the holder. The pick adds a cycle to
   the completion of a CBG job, and the next merge starts a cycle after the
   take. Jobs without ``CBG_EN`` do not wait for either.
@@ -667,9 +671,9 @@ the merge for every input.
 
 ``mz_tbm_done_ctx`` is set for every CBG job that reaches TBM, aborted ones
 included. It has ``MZ_XW_EN``, ``CBGTI`` as the carried groups, the address
-``CBS_ADDR`` + 64 ceil(C/4), the header and the eight merged groups. An
-aborted job returns its carried groups empty and the others as stored or
-empty. The record of an aborted job is unchanged (status 3 and no other
+``CBS_ADDR`` + 64 ceil(C/4), the header and the eight merged groups. A job
+that an abort ended early returns its carried groups empty and the others as
+stored or empty. The record of an aborted job is unchanged (status 3 and no other
 field). A CBG job does not complete while its context read is out, whether
 or not it was aborted.
 

@@ -824,13 +824,11 @@ before the units were merged.
      - ``check-model_check`` known answers, ``formal_tbm_cbg_merge``,
        ``top_cbg_ctx_rules``, ``top_cbg_abort_late``
      - ``check-model_check`` and ``formal_tbm_cbg_merge`` pass, and a header
-       that differs in M alone fails the groups not carried at the top. The
-       abort rule is open. With its record held by a full ring, a job whose
-       blocks had all completed writes a completed job's context, but with
-       ``ABORT`` written a few cycles after its last CB status request the
-       context has the carried group emptied, and ``top_cbg_abort_late``
-       fails (known issue). With ``ABORT`` written 4 cycles after the
-       last CB status request, the context has the carried groups emptied
-       and ``top_cbg_abort_late`` fails (known issue). A header that differs
-       in M alone fails the groups not carried at the top
-       (``top_cbg_ctx_rules``)
+       that differs in M alone fails the groups not carried at the top
+       (``top_cbg_ctx_rules``). A job whose blocks had all completed writes
+       a completed job's context when ``ABORT`` comes with its record held
+       by a full ring (``top_cbg_ctx_rules``) and when it comes 4 cycles
+       after its last CB status request (``top_cbg_abort_late``). The later
+       case first found TBM repeating the merge as for a job aborted
+       mid-way, and TBM now empties the carried groups only when a block
+       was dropped or ended by the abort, or not every block completed

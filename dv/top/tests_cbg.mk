@@ -5,7 +5,3 @@ TOP_TESTS += $(TOP_CBG_TESTS)
 # Context rewrites, aborts and headers that the tests above do not make, and CBG encode output that
 # ends on a beat
 TOP_TESTS += cbg_ctx_rules cbg_abort_late
-
-# The context written after an ABORT that follows the last CB status record is that of an aborted job
-# (see the known-issues list)
-TOP_KNOWN_FAILS += top_cbg_abort_late

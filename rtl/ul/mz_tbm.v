@@ -195,6 +195,7 @@ module mz_tbm #(
   wire [     NUM_SLOTS-1:0] select_onehot;
   wire [     NUM_SLOTS-1:0] slot_finish;
   wire [     NUM_SLOTS-1:0] slot_ended;
+  wire [     NUM_SLOTS-1:0] slot_incomplete;  // ended before every block completed
   wire [     NUM_SLOTS-1:0] slot_cbg;
   wire [     NUM_SLOTS-1:0] slot_merged;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -239,6 +240,7 @@ module mz_tbm #(
         reg         fallback_q;
         reg         data_err_q;
         reg  [23:0] crc_q;
+        reg         block_aborted_q;
 
         wire        init = job_new && (mz_tbm_job_id_i == JOB);
         wire        hit_cbq = cbq_fire && (mz_tbm_cbq_job_i == JOB);
@@ -254,6 +256,9 @@ module mz_tbm #(
             (terms_q == written_q) && !asking_q && k0_valid_q;
         wire        ended = abort_settled[QUEUE] || (closed_settled && (started_q != target_q));
         wire        finish = valid_q && drained && ((started_q == target_q) || ended);
+
+        // An abort that finds every block of the job completed leaves its context as completed
+        wire        whole = (started_q == target_q) && (dropped_q == 8'd0) && !block_aborted_q;
 
         // The request is taken a cycle late to keep DSP's request register off the completion
         // select. A request starts at most a cycle after an abort, well before the abort settles,
@@ -288,6 +293,7 @@ module mz_tbm #(
             fallback_q <= 1'b0;
             data_err_q <= 1'b0;
             crc_q      <= 24'd0;
+            block_aborted_q <= 1'b0;
           end else if (init) begin
             valid_q    <= 1'b1;
             c_q        <= new_c;
@@ -309,6 +315,7 @@ module mz_tbm #(
             fallback_q <= 1'b0;
             data_err_q <= 1'b0;
             crc_q      <= 24'd0;
+            block_aborted_q <= 1'b0;
           end else begin
             if (select_onehot[index]) begin
               valid_q <= 1'b0;
@@ -334,6 +341,7 @@ module mz_tbm #(
               max_iter_q <= (mz_tbm_cbw_iter_i > max_iter_q) ? mz_tbm_cbw_iter_i : max_iter_q;
               iter_sum_q <= iter_sum_q + {8'd0, mz_tbm_cbw_iter_i};
               fallback_q <= fallback_q | mz_tbm_cbw_fallback_i;
+              block_aborted_q <= block_aborted_q | mz_tbm_cbw_aborted_i;
             end
             if (hit_werr) begin
               data_err_q <= 1'b1;
@@ -348,6 +356,7 @@ module mz_tbm #(
         assign slot_valid[index] = valid_q;
         assign slot_finish[index] = finish;
         assign slot_ended[index] = ended;
+        assign slot_incomplete[index] = ended && !whole;
         assign slot_complete[index] = finish && (!slot_cbg[index] || slot_merged[index]);
         assign slot_k0_valid[index] = k0_valid_q;
         assign slot_k0[index*16+:16] = k0_q;
@@ -370,6 +379,7 @@ module mz_tbm #(
         assign slot_valid[index] = 1'b0;
         assign slot_finish[index] = 1'b0;
         assign slot_ended[index] = 1'b0;
+        assign slot_incomplete[index] = 1'b0;
         assign slot_complete[index] = 1'b0;
         assign slot_k0_valid[index] = 1'b0;
         assign slot_k0[index*16+:16] = 16'd0;
@@ -481,7 +491,7 @@ module mz_tbm #(
       .mz_tbm_cbg_ctx_rec_i          (mz_tbm_ctx_rec_i),
       .mz_tbm_cbg_ctx_room_o         (cbg_ctx_room),
       .mz_tbm_cbg_finish_i           (slot_finish),
-      .mz_tbm_cbg_aborted_i          (slot_ended),
+      .mz_tbm_cbg_aborted_i          (slot_incomplete),
       .mz_tbm_cbg_merged_o           (slot_merged),
       .mz_tbm_cbg_ctx_wait_o         (slot_ctx_wait),
       .mz_tbm_cbg_result_ack_o       (cbg_ack),

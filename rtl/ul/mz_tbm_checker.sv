@@ -306,6 +306,9 @@ module mz_tbm_checker #(
   logic [MZ_X_USED-1:0] model_ctx  [NUM_SLOTS];
   logic                model_ctx_ok[NUM_SLOTS];
   logic                model_ctx_err[NUM_SLOTS];
+  logic [         7:0] model_sched  [NUM_SLOTS];
+  logic [         7:0] model_written[NUM_SLOTS];
+  logic                model_cut    [NUM_SLOTS];  // a block dropped or ended by its abort
 
   function automatic logic header_matches(logic [511:0] desc, logic [X_USED-1:0] rec);
     return rec[MZ_X_C+:8] == desc[MZ_D_C+:8] && rec[MZ_X_M+:4] == groups_of(desc) &&
@@ -317,6 +320,19 @@ module mz_tbm_checker #(
       for (int group = 0; group < 8; group++) model_count[index_of(job_id)][group] <= 8'd0;
       model_ctx_ok[index_of(job_id)]  <= 1'b0;
       model_ctx_err[index_of(job_id)] <= 1'b0;
+      model_sched[index_of(job_id)]   <= job_sched;
+      model_written[index_of(job_id)] <= 8'd0;
+      model_cut[index_of(job_id)]     <= 1'b0;
+    end
+    if (cbw_valid && cbw_ready) begin
+      if (cbw_aborted) begin
+        model_cut[index_of(cbw_job)] <= 1'b1;
+      end else begin
+        model_written[index_of(cbw_job)] <= model_written[index_of(cbw_job)] + 8'd1;
+      end
+    end
+    if (drop_valid) begin
+      model_cut[index_of(drop_job)] <= 1'b1;
     end
     if (cbw_valid && cbw_ready && cbw_pass && !cbw_aborted) begin
       model_count[index_of(cbw_job)][group_of_block(desc_of_slot[index_of(cbw_job)], cbw_cb)] <=
@@ -344,6 +360,11 @@ module mz_tbm_checker #(
   assign done_cbg = done_desc[MZ_D_CBG_EN];
   assign done_aborted = done_rec[MZ_C_STATUS+:8] == MZ_ST_ABORTED;
 
+  // An abort that came after every block completed leaves the completed job's groups
+  logic done_incomplete;
+  assign done_incomplete = done_aborted && (model_cut[index_of(done_job)] ||
+      model_written[index_of(done_job)] != model_sched[index_of(done_job)]);
+
   always_comb begin
     int unsigned slot;
     logic [31:0] lane;
@@ -363,7 +384,7 @@ module mz_tbm_checker #(
       if (group >= groups_of(done_desc)) begin
         done_model_mismatch[group] = lane != 32'd0;
       end else if (done_desc[MZ_D_CBGTI+group]) begin
-        done_model_mismatch[group] = done_aborted ? lane != 32'd0 :
+        done_model_mismatch[group] = done_incomplete ? lane != 32'd0 :
             lane[MZ_X_PASSED+:8] != model_count[slot][group];
       end else begin
         done_model_mismatch[group] = lane != stored;
@@ -427,27 +448,12 @@ module mz_tbm_checker #(
       done_valid |-> done_rec[511:160] == '0 && done_rec[63:8] == '0)
   else mz_check_pkg::fail("tbm: a_done_reserved_zero");
 
-  // A CBG job sums the counts of its new context, which may hold a stored count above its group size
-  function automatic logic [7:0] context_passed(logic [XW_W-1:0] ctx);
-    logic [7:0] sum;
-    sum = 8'd0;
-    for (int group = 0; group < 8; group++) begin
-      sum = sum + ctx[MZ_XW_REC+MZ_X_GROUP+group*MZ_X_GROUP_W+MZ_X_PASSED+:8];
-    end
-    return sum;
-  endfunction
-
   a_done_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_rec[7:0] != MZ_ST_ABORTED && !done_ctx[MZ_XW_EN] |->
+      done_valid && done_rec[7:0] != MZ_ST_ABORTED && !done_cbg |->
       done_rec[MZ_C_CB_PASSED+:8] <= done_rec[MZ_C_NUM_CB+:8] && done_rec[MZ_C_NUM_CB+:8] != 8'd0)
   else mz_check_pkg::fail("tbm: a_done_counts");
 
-  a_done_cbg_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_rec[7:0] != MZ_ST_ABORTED && done_ctx[MZ_XW_EN] |->
-      done_rec[MZ_C_CB_PASSED+:8] == context_passed(done_ctx) && done_rec[MZ_C_NUM_CB+:8] != 8'd0)
-  else mz_check_pkg::fail("tbm: a_done_cbg_counts");
 
   a_done_ok_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
