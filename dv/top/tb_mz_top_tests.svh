@@ -1919,7 +1919,7 @@ task automatic test_read_stall();
   string names[4] = '{"top_small", "top_qm2", "top_qm4", "top_c2_bg2"};
   int burst_queues[6] = '{0, 3, 4, 5, 6, 7};
   int harq_queues[2] = '{1, 2};
-  int rounds = 2;
+  int rounds = 1;
   int per_burst = 4;
   bit watching;
   int reads_out;

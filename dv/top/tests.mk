@@ -26,7 +26,8 @@ TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM
   random_mix random_mix:s2:+ROUNDS=24 unaligned_cb qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
   reset_mid bad_desc_drain unknown_tag dup_tag slverr_data slverr_cbs slverr_cpl slverr_harq_wr \
   slverr_harq_rd stop_idle drain_reuse abort_ingress abort_walk abort_decode perf_latency \
-  perf_latency_soft perf_latency_soft_dr18 perf_throughput perf_throughput_soft q0_preempt stop_pending desc_checks desc_tiny_tbs desc_ed_limit read_stall
+  perf_latency_soft perf_latency_soft_dr18 perf_throughput perf_throughput_soft q0_preempt stop_pending desc_checks desc_tiny_tbs desc_ed_limit read_stall \
+  read_stall:r2:+ROUNDS=2
 
 # Tests of the block that fail today (see the known-issues list); they still run
 TOP_KNOWN_FAILS :=
@@ -34,6 +35,9 @@ TOP_KNOWN_FAILS :=
 # Random mixes, and the further seeds that run in make regress alone
 TOP_MIX_TESTS := top_random_mix top_random_mix_s2
 REGRESS_TESTS += top_random_mix_s2
+
+# A second round of read_stall repeats the first with other blocks drawn
+REGRESS_TESTS += top_read_stall_r2
 
 # Further tests of the block by area, each adding to TOP_TESTS, TOP_KNOWN_FAILS and TOP_MODEL
 include $(sort $(wildcard dv/top/tests_*.mk))
