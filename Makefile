@@ -131,11 +131,18 @@ check-%: $(BUILD)/check/%.rc
 	else tail -n 30 $(BUILD)/check/$*.log; echo "FAIL $* (log $(BUILD)/check/$*.log)"; exit 1; fi
 
 # The longest runs start first, so that the last jobs to finish are short ones. The list is in order of
-# the run times of make test on eight cores.
-SLOW_FIRST := vl_top_single_cb vl_eng_corner top_perf_throughput top_perf_throughput_soft top_read_stall top_outstanding_limits \
-  formal_faults eng_ed_sizes top_q0_preempt top_random_mix top_multi_cb_w6 top_multi_cb eng_ed_directed \
-  ed_sample_ci macros_top_multi_cb top_desc_checks top_multi_cb_e1 eng_sizes formal_dma_wr_responses \
-  top_multi_cb_l192 top_ed_random_mix top_lbrm_rv3 top_single_cb_e4
+# the processor times of the two-core CI run.
+SLOW_FIRST := vl_top_single_cb vl_eng_corner top_outstanding_limits top_read_stall top_desc_checks formal_faults \
+  top_perf_throughput_soft top_perf_throughput top_perf_latency_soft_dr18 top_ed_random_mix formal_dma_wr_responses \
+  top_random_mix eng_sizes eng_ed_sizes top_q0_preempt top_cbg_groupings top_ed_random_mix_e4 top_harq_slow_writes \
+  top_soft_cases top_lbrm_rv3 top_soft_abort top_multi_cb_w6 top_multi_cb_e1 top_ed_random_mix_e3 \
+  top_ed_random_mix_w7 top_multi_cb top_harq_hazard_hold top_ed_random_mix_w6 top_soft_decode formal_dma_wr_reach \
+  top_abort_ingress eng_ed_directed top_ed_queues
+
+# make -j starts a target whose prerequisite is still being made only on its next pass over the goals,
+# after every other test has started. Inputs that a test makes through a chain of targets are therefore
+# listed ahead of the tests, so that they are made before make reaches the test.
+TEST_INPUTS = $(FER_BUILD)/ed_sample_ci/run.txt
 test_rc = $(if $(filter $(1),$(CHECKS)),$(BUILD)/check/$(1).rc,$(BUILD)/sim/$(1).rc)
 slow_first = $(foreach name,$(SLOW_FIRST),$(filter $(name),$(1))) $(filter-out $(SLOW_FIRST),$(1))
 ci_names = $(filter-out $(REGRESS_TESTS),$(CHECKS) $(test_names))
@@ -157,7 +164,7 @@ test $$failed = 0 -a $$passed -gt 0
 endef
 
 .PHONY: regress
-test: $(FIRST_BUILDS) check-tools $(foreach name,$(call slow_first,$(ci_names)),$(call test_rc,$(name)))
+test: $(FIRST_BUILDS) check-tools $(TEST_INPUTS) $(foreach name,$(call slow_first,$(ci_names)),$(call test_rc,$(name)))
 	$(call test_summary,$(ci_names))
 
 regress: check-tools $(foreach name,$(call slow_first,$(REGRESS_TESTS)),$(call test_rc,$(name)))

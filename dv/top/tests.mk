@@ -3,9 +3,19 @@ TOP_MODEL = dv/model/mz_model.c dv/model/mz_dpi.c $(TOP_MODEL_EXTRA)
 TOP_MODEL_EXTRA :=
 TOP_ARGS = $(TOP_MODEL) +VEC=$(TOP_VECTORS) +BG_TABLES=$(TOP_VECTORS)/bg_tables.txt
 
-$(TOP_VECTORS)/done: dv/py/top_vectors.py dv/py/mz_vectors.py dv/tests/cases/top_cases.txt | $(BUILD)/vectors
+# One job writes the vectors of every top test of make test, the mixes and the codewords with a wrong
+# CRC included. make -j starts a test whose prerequisite is still being made only on its next pass over
+# the goals, after every other test has started, so no top test of CI may wait on a second vector job.
+# The mix and CRC markers are touched after done, so that their own rules find them up to date.
+top_ci_mix_seeds = $(sort $(foreach test,$(filter-out $(REGRESS_TESTS),$(TOP_MIX_TESTS)),$(call top_mix_seed,$(test))))
+top_mix_vectors = python3 dv/py/top_vectors.py --out $(TOP_VECTORS) --mix $(1) > $(TOP_VECTORS)/mix_seed$(1).log
+
+$(TOP_VECTORS)/done: dv/py/top_vectors.py dv/py/mz_vectors.py dv/py/top_ed_vectors.py dv/tests/cases/top_cases.txt \
+  | $(BUILD)/vectors
 	python3 dv/py/top_vectors.py --out $(TOP_VECTORS) > $(TOP_VECTORS).log
+	$(foreach seed,$(top_ci_mix_seeds),$(call top_mix_vectors,$(seed)) && )$(top_ed_vectors)
 	touch $@
+	touch $(TOP_ED_VECTORS) $(foreach seed,$(top_ci_mix_seeds),$(TOP_VECTORS)/mix_seed$(seed).done)
 
 # Models and checker against the loop-back stand-in
 TESTS += top/top_loopback
@@ -67,5 +77,5 @@ $(foreach test,$(TOP_MIX_TESTS),$(eval $(test)_ARGS += +MIX=mix_seed$(call top_m
 endif
 
 $(TOP_VECTORS)/mix_seed%.done: $(TOP_VECTORS)/done
-	python3 dv/py/top_vectors.py --out $(TOP_VECTORS) --mix $* > $(TOP_VECTORS)/mix_seed$*.log
+	$(call top_mix_vectors,$*)
 	touch $@

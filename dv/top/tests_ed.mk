@@ -10,8 +10,10 @@ TOP_TESTS += $(TOP_ED_TESTS)
 # Codewords with a wrong CRC, written next to the other vectors
 TOP_ED_VECTORS := $(TOP_VECTORS)/crcbad.done
 
+top_ed_vectors = python3 dv/py/top_ed_vectors.py --out $(TOP_VECTORS) > $(TOP_VECTORS)/crcbad.log
+
 $(TOP_ED_VECTORS): $(TOP_VECTORS)/done dv/py/top_ed_vectors.py dv/tests/cases/top_cases.txt
-	python3 dv/py/top_ed_vectors.py --out $(TOP_VECTORS) > $(TOP_VECTORS)/crcbad.log
+	$(top_ed_vectors)
 	touch $@
 
 top_ed_word = $(subst :, ,$(1))
