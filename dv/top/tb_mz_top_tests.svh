@@ -586,7 +586,7 @@ task automatic test_random_mix();
                       "top_lbrm_odd", "top_zc2_bg1", "top_zc2_bg2", "top_repeat", "top_harq_retx",
                       "top_crc16", "top_z208_c2"};
   int transmissions[$] = '{1, 2, 1, 1, 1, 4, 2, 2, 1, 2, 3, 1, 2};
-  int rounds = 16;
+  int rounds = 12;
   void'($value$plusargs("ROUNDS=%d", rounds));
   add_drawn_jobs(names, transmissions);
   cbg_mix_names(names, transmissions);

@@ -33,7 +33,7 @@ top_model_vectors_ARGS = $(TOP_ARGS) +TEST=model_vectors
 TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM_ENGINES=4 \
   multi_cb multi_cb:e1:-GNUM_ENGINES=1 multi_cb:l96:-GLANES=96 multi_cb:l192:-GLANES=192 \
   multi_cb:w6:-GLLR_W=6,-GHARQ_W=6 rv_all:w7:-GLLR_W=7,-GHARQ_W=7 mixed_queues:j2:-GJOBS_PER_QUEUE=2 \
-  random_mix random_mix:s2:+ROUNDS=24 unaligned_cb qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
+  random_mix random_mix:r16:+ROUNDS=16 random_mix:s2:+ROUNDS=24 unaligned_cb qm_all rv_all lbrm_rv3 zc2_filler repetition harq_new_data crc_types mixed_queues cq_full \
   reset_mid bad_desc_drain unknown_tag dup_tag slverr_data slverr_cbs slverr_cpl slverr_harq_wr \
   slverr_harq_rd stop_idle drain_reuse abort_ingress abort_walk abort_decode perf_latency \
   perf_latency_soft perf_latency_soft_dr18 perf_throughput perf_throughput_soft q0_preempt stop_pending desc_checks desc_tiny_tbs desc_ed_limit read_stall \
@@ -42,11 +42,11 @@ TOP_TESTS := registers single_cb single_cb:e1:-GNUM_ENGINES=1 single_cb:e4:-GNUM
 # Tests of the block that fail today (see the known-issues list); they still run
 TOP_KNOWN_FAILS :=
 
-# Random mixes, and the further seeds that run in make regress alone
-TOP_MIX_TESTS := top_random_mix top_random_mix_s2
-REGRESS_TESTS += top_random_mix_s2
+# Random mixes, and the further seeds and rounds that run in make regress alone
+TOP_MIX_TESTS := top_random_mix top_random_mix_r16 top_random_mix_s2
+REGRESS_TESTS += top_random_mix_r16 top_random_mix_s2
 
-# A second round of read_stall repeats the first with other blocks drawn
+# read_stall with a second round of newly drawn blocks
 REGRESS_TESTS += top_read_stall_r2
 
 # Further tests of the block by area, each adding to TOP_TESTS, TOP_KNOWN_FAILS and TOP_MODEL
@@ -68,6 +68,7 @@ $(foreach test,$(TOP_TESTS),$(eval $(call TOP_TEST_RULES,$(test))))
 TESTS += $(addprefix top/,$(foreach test,$(TOP_TESTS),$(call top_test_name,$(test))))
 KNOWN_FAILS += $(TOP_KNOWN_FAILS)
 top_random_mix_SEED := 3
+top_random_mix_r16_SEED := 3
 top_random_mix_s2_SEED := 7
 
 # Each random mix adds jobs drawn from its own seed to its named cases
