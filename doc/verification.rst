@@ -568,8 +568,9 @@ the noisy and the unterminated blocks of ``multi_cb`` (6 and 4), and the
 first two transmissions of the rv chain in ``rv_all`` (3), which do not
 decode within the chain's own cap. Their records and data are compared with
 the model like any others. ``enc_loop`` posts its six decode jobs together.
-``read_stall`` keeps both of its rounds. With one round and its
-retransmissions at 2 iterations, mutant M10 survived it.
+``read_stall`` runs one round in ``make test`` and both rounds in
+``top_read_stall_r2`` of ``make regress``. ``random_mix`` runs 12 rounds in
+``make test`` and 16 in ``top_random_mix_r16`` (see Test time).
 
 ``multi_cb``, ``rv_all`` and ``q0_preempt`` print every CB status record.
 We ran ``multi_cb`` and ``rv_all`` before and after their caps were
@@ -1500,62 +1501,178 @@ builds the bench and runs 237 cycles, took 5 processor seconds, against 43
 for ``top_harq_hazard_hold`` and 84 for ``top_q0_preempt``, so sharing the
 build would save about 4 s a top test, some 450 s over the top tests of CI.
 
-The processor times below were measured on this tree by ``make sim-NAME``
-and ``make check-NAME`` (``NAME.cpu``), and for the builds by
-``/usr/bin/time`` around the make target, on a shared machine at a load
-average of 4 to 95 on eight cores. Under heavy load a processor second buys
-less work than on an idle machine, so the figures are on the high side.
+The two-core CI run of commit bdb2607 (``taskset -c 0,1 bash .ci/run`` on a
+clean clone, with nothing else on the machine) took 4,527 s, about 3,540 s for
+``make -j2 lint test elab coverage`` and about 990 s for ``make mutants``. The
+simulator runs on one thread, so there a test's processor time is close to
+its wall time. The simulations and checks of the first call took 5,511
+processor seconds and its coverage runs 383 s of wall time, and the builds,
+lint, elaboration and vectors, which record no processor time, come on top.
+The first call is therefore bound by processor time, and a shorter test saves
+about half its processor time on two cores. The longest runs of that build are below.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Processor time (s)
-   * - Coverage build of the top (``make cov-build-top``), from the
-       measurement under Coverage
-     - 889
-   * - Verilator lint of the top (``make
-       lint-verilator.rtl.mz_ldpc_top.f.mz_ldpc_top``), run for two builds
-     - 104
-   * - Coverage build of the SOR bench (``make cov-build-sor``)
-     - 107
-   * - ``top_perf_latency_soft_dr18``
-     - 143
-   * - ``formal_faults``
-     - 136
+   * - Coverage build of the top (``make cov-build-top``)
+     - 435 s of wall time on two threads
+   * - ``top_read_stall``
+     - 317
    * - ``top_random_mix``
-     - 116
-   * - ``top_harq_slow_writes``
-     - 114
-   * - ``formal_dma_wr_responses``
-     - 109
-   * - ``top_ed_random_mix``
-     - 105
-   * - ``top_q0_preempt``, ``top_perf_throughput``
-     - 84 each
-   * - ``top_ed_random_mix_w6``, ``_e1``, ``_l96`` (now in ``make regress``)
-     - 48, 20 and 12
-   * - ``top_enc_loop``, ``top_mixed_queues``, ``top_ed_abort_fallback``
-     - 42, 40 and 38
-   * - Slang lint and elaboration check of the top
-     - 2 and 4
+     - 185
+   * - ``top_outstanding_limits``
+     - 166
+   * - ``formal_faults``, ``top_desc_checks``
+     - 152 each
+   * - ``top_perf_throughput_soft``, ``top_perf_throughput``
+     - 139 and 138
+   * - ``top_perf_latency_soft_dr18``
+     - 123
+   * - ``top_ed_random_mix``, ``formal_dma_wr_responses``
+     - 107 and 104
+   * - ``eng_sizes``, ``eng_ed_sizes``
+     - 90 and 83
+   * - ``top_q0_preempt``
+     - 82
 
-Of the 169 tests and checks of ``make test``, 42 were measured this way, in
-1,971 processor seconds. For the others we take their wall times in an
-eight-job ``make test`` of the same tree on the loaded machine (2,835 s in
-all) and scale them by the ratio of processor time to that wall time over a
-random sample of 17 of them, which was 0.38 (196 s against 518 s). Per test
-the ratio ran from 0.13 to 1.2, so the sum is an estimate. With about 150 s
-for four tests that the eight-job run did not finish, the tests and checks of
-``make test`` take about 3,200 processor seconds. ``make coverage`` without
-the top's coverage build took 458 s (the encoder, rate-matcher, DMA and SOR
-coverage builds and all 50 runs), and the top's coverage build, the two lint
-runs of the top, the engine's Verilator build, elaboration and the vectors add
-about 1,350 s, of which the engine's build and the vectors were not measured.
-On two idle cores that is about 42 minutes of processor work for ``make lint
-test elab coverage``, so we expect about 45 minutes for it and 50 with ``make
-mutants``. This is an estimate, and the two-core run of ``.ci/run`` was not
-repeated on this tree.
+A top test's cost follows the work of its 384-lane engines more than its
+cycles. ``top_multi_cb`` ran 8,446 cycles in 61 s and its 96-lane build
+22,278 cycles in 23 s.
+
+Schedule
+~~~~~~~~
+
+``make -j`` walks the prerequisites of its goals in order and starts each job
+when a slot is free. A target whose prerequisite is still being made is passed
+over, and it is started only on make's next pass over the goals, after every
+other test and coverage run has started. In the run of bdb2607 each mix of the
+top had a vector job of its own after the top's vectors, and the early-decision
+sample's vectors came after the FER library. These jobs were still running
+when make reached their tests, so ``top_random_mix``, ``ed_sample_ci`` and the
+eight early-decision mixes started from 3,226 s on, after the last coverage
+run. Three changes fix this:
+
+- The top's vector job (``build/vectors/top/done``) also writes the mixes of
+  ``make test`` and the codewords with a wrong CRC. It touches their markers
+  after its own, so that their rules, which ``make regress`` still uses, find
+  them up to date.
+- ``make test`` lists the sample's vectors (``TEST_INPUTS``) ahead of the tests.
+- ``SLOW_FIRST`` follows the processor times of the run of bdb2607.
+
+With the first call bound by processor time, the order saves little by itself
+(the last 14 s of that call ran a single job), but no long test can now start
+last. We checked the new rules with ``make -n`` on an empty build folder and
+made the vector job once in a build folder of its own, after which ``make
+-q`` found the markers of the mixes and of the codewords up to date. Its
+files were the same as those that the separate rules had made. The schedule
+of a full two-core run was not measured.
+
+Shortened tests and mutant rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below were changed, and the cycle counts are the measure, because
+our runs shared the machine with other work at a load average of 20 to 35 on
+eight cores. The processor time after a change is estimated from the run of
+bdb2607 in proportion to the cycles. Each changed test was run by ``make
+sim-NAME`` and passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Before
+     - After
+     - How
+   * - ``top_read_stall``
+     - 104,191 cycles, 317 s
+     - 54,665 cycles, about 166 s (207 s measured at load 25)
+     - one round in ``make test``, both rounds in ``top_read_stall_r2`` of
+       ``make regress``
+   * - ``top_random_mix``
+     - 43,284 cycles, 185 s
+     - 33,491 cycles, about 143 s (178 s measured at load 35)
+     - 12 rounds in ``make test``, the 16-round run of the same seed in
+       ``top_random_mix_r16`` of ``make regress``
+
+The first round of ``read_stall`` posts all 24 descriptors of its bursts and
+its four full-size retransmissions, and it reached the same depths as the two
+rounds (17 reads outstanding, 4 of descriptor fetches, 13 of HARQ prefetch),
+with 26 of its 28 descriptor fetches waiting behind another queue's. Its
+second round had drawn other blocks for the same bursts.
+
+The first 12 rounds of ``random_mix`` draw the same jobs as before. They
+still compare soft output (20 blocks), keep a ``HARQ_KEEP`` area unchanged
+and take the ``cbg_c10_n4`` and ``cbg_c7_n6`` groups through the mix. The
+rounds left to ``make regress`` drew ``top_repeat``, ``mix_seed3/job06``,
+``top_z208_c2`` and ``top_qm8``, so the mix of ``make test`` no longer shows
+a soft repetition lap, which ``soft_cases`` still covers. They also wrapped
+a submission queue (``sq_wrap``), which ``desc_checks`` and ``ring_base``
+still hit, so ``make cover-points`` reaches the same points.
+
+M47, M50 and M55 ran a short set in which earlier tests passed before the
+one that failed. M10 ran the whole of ``read_stall``, and M19 and M54 failed
+``top_multi_cb``, which is longer than ``top_single_cb``. Each row now names
+one test of ``make test`` that fails on it, the failing test of the set in
+the CI log of bdb2607 for M47, M50 and M55, and a shorter test tried here for
+the others. ``python3 scripts/mutants.py run --ids`` killed each row with its
+new test. The new row times are those runs on the loaded machine. M19 and M54 were
+also run with their old tests minutes later, and took 103 s and 108 s against
+44 s and 29 s with the new ones. Both runs of that pair remade the top's
+vectors in the copy, because the committed sources were newer than the
+vectors in ``build``. In copies with the vectors up to date,
+``top_single_cb`` failed on M19 after 34 s and on M54 after 10 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Old test, row time in CI
+     - New test, row time here
+     - Failure
+   * - M10
+     - ``top_read_stall``, 229 s
+     - ``top_reads_max``, 7 s
+     - ``a_rdreq_held`` of the job front end's checker
+   * - M47
+     - ``mut-top``, 192 s
+     - ``top_desc_checks``, 24 s
+     - not kept, because a row's log holds only the end of the test's log
+   * - M50
+     - ``mut-top``, 210 s
+     - ``top_slverr_cpl``, 82 s
+     - not kept
+   * - M55
+     - ``mut-dl``, 104 s
+     - ``top_enc_cbg``, 7 s
+     - not kept
+   * - M19
+     - ``top_multi_cb``, 90 s
+     - ``top_single_cb``, 44 s
+     - the first job does not complete in 100,000 cycles
+   * - M54
+     - ``mut-top``, 46 s
+     - ``top_single_cb``, 29 s
+     - ``a_known_beat`` of the CRC checker
+
+The six rows took 871 s in CI and 193 s here. With the rows run two at a
+time, ``make mutants`` should take about 650 s instead of 990 s, because the
+other rows are unchanged and their times add up to 1,054 s.
+
+Estimate
+~~~~~~~~
+
+From the run of bdb2607, the shortened tests save about 190 processor
+seconds, about 95 s of the first call, and the mutant rows about 340 s.
+We therefore expect about 4,100 s (68 minutes) for ``.ci/run`` on two cores,
+against 4,527 s before. This is an estimate, and the two-core run of
+``.ci/run`` was not repeated after these changes. It leaves about 7 minutes
+of the aim of 75 for the tests being added. The runs with the most processor
+time left are cases of their own (the outstanding
+limits on all eight queues, the descriptor checks, the throughput and latency
+figures, the lifting sizes of the engine), and ``make latency`` and ``make
+throughput`` report figures that a shorter run would change.
 
 ``top_soft_cases`` took 71 and 76 processor seconds on this tree and 64 and 61
 on the tree before RRC and SOR shared ``mz_lane_buf``, in two pairs of runs of
@@ -1564,8 +1681,8 @@ module may therefore cost the top tests some processor time in the simulator,
 but two pairs on a loaded machine do not settle it.
 
 ``make regress`` holds the runs that repeat a case of ``make test`` with
-another seed. The early-decision mixes of the builds other than the default
-stay in CI, because with code-block groups they are the only runs that take
+another seed or more rounds. The early-decision mixes of the builds other
+than the default stay in CI, because with code-block groups they are the only runs that take
 CBG jobs through those builds.
 
 .. list-table::
@@ -1575,6 +1692,11 @@ CBG jobs through those builds.
      - Why it is outside CI
    * - ``top_random_mix_s2``
      - a second seed of the default build's decode mix, with 24 rounds
+   * - ``top_random_mix_r16``
+     - the default build's decode mix with the seed of ``make test`` and 16
+       rounds, as ``make test`` ran it before
+   * - ``top_read_stall_r2``
+     - ``read_stall`` with a second round of newly drawn blocks
    * - ``sor_random_s2``, ``sor_random_s3``
      - further seeds of ``sor_random`` with heavier backpressure
 
@@ -1850,7 +1972,8 @@ few seconds carries noise of its own size.
 Cheaper tests that kill M14, M16 and M18 were found (``top_desc_tiny_tbs``
 and ``top_single_cb``), but they were no faster than ``top_multi_cb`` in the
 same pair of runs, so those rows keep it. M19 fails ``top_desc_tiny_tbs``
-only at the bench's wait limit, later than ``top_multi_cb``. No shorter test
+only at the bench's wait limit, later than ``top_multi_cb``, and now names
+``top_single_cb`` (see Test time). No shorter test
 was found for M04 and M09, whose checks only ``top_desc_checks`` reaches
 (NCB above N for base graph 1, and E equal to QM). M04 was killed only by
 the watchdog until a checker of ``mz_jfe_check`` was added, which works out
@@ -1858,7 +1981,7 @@ codes 3, 6 and 10 again from the descriptor and compares them with the unit's
 result. On a planted copy ``top_desc_checks`` with ``FIRST_ERROR=1`` then
 stopped at that checker's code-10 assertion (NCB 11,617 against N = 11,616 for
 Zc = 176) after 145 s of wall time and 203 s of processor time, on the same
-shared machine. M10 was not tried against a shorter test. M34, M36 and M38
+shared machine. M34, M36 and M38
 also fail ``rmt_small`` or ``enc_basic``, but their rows took under 40 s and
 were not measured again, so they keep ``top_enc_graphs``.
 
