@@ -1741,6 +1741,37 @@ task automatic test_desc_checks();
   setup_queue(1);
   setup_queue(2);
 
+  // The NCB and E limits come first, because they alone fail two of the mutant rows, and a mutant
+  // run ends at its first error
+
+  // NCB (code 10), N = 50 ZC and K - 2 ZC = 320 for BG2, 66 ZC and 3520 for BG1
+  post(edit(load("top_small", 0), MZ_D_NCB, 16, 2000), 0, "NCB N, BG2");
+  post(edit(load("top_small", 0), MZ_D_NCB, 16, 2001), 10, "NCB N + 1, BG2");
+  post(edit(load("top_small", 0), MZ_D_NCB, 16, 320), 0, "NCB K - 2 ZC, BG2");
+  post(edit(load("top_small", 0), MZ_D_NCB, 16, 319), 10, "NCB K - 2 ZC - 1, BG2");
+  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 11616), 0, "NCB N, BG1");
+  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 11617), 10, "NCB N + 1, BG1");
+  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 3520), 0, "NCB K - 2 ZC, BG1");
+  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 3519), 10, "NCB K - 2 ZC - 1, BG1");
+
+  // EA, EB AND EA_COUNT (code 6)
+  post(edit(load("top_small", 0), MZ_D_EA, 16, 6), 0, "EA QM");
+  post(edit(load("top_small", 0), MZ_D_EA, 16, 0), 6, "EA 0");
+  post(edit(load("top_small", 0), MZ_D_EA, 16, 331), 6, "EA 331");
+  job = edit(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 6);
+  post(job, 0, "EB QM, EA_COUNT 0");
+  job = edit(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 0);
+  post(job, 6, "EB 0, EA_COUNT 0");
+  post(edit(load("top_small", 0), MZ_D_EB, 16, 335), 6, "EB 335");
+  post(edit(load("top_qm8", 0), MZ_D_EA, 16, 32768), 0, "EA 32768");
+  post(edit(load("top_qm8", 0), MZ_D_EA, 16, 32776), 6, "EA 32768 + QM");
+  job = edit(edit(load("top_qm8", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 32768);
+  post(job, 0, "EB 32768, EA_COUNT 0");
+  post(edit(load("top_qm8", 0), MZ_D_EB, 16, 32776), 6, "EB 32768 + QM");
+  post(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 2), 6, "EA_COUNT C + 1, C 1");
+  post(load("top_c2_bg2", 0), 0, "EA_COUNT C, C 2");
+  post(edit(load("top_c2_bg2", 0), MZ_D_EA_COUNT, 8, 3), 6, "EA_COUNT C + 1, C 2");
+
   // OP (code 1)
   post(load("top_small", 0), 0, "OP 0");
   post(edit(load("top_small", 0), MZ_D_OP, 2, 2), 1, "OP 2");
@@ -1788,24 +1819,6 @@ task automatic test_desc_checks();
   post(edit(job, MZ_D_TBS, 24, 3832), 0, "TBS 3832 with CRC24");
   job = edit(edit(load("top_crc16_c1_bg1", 0), MZ_D_KP, 16, 3848), MZ_D_F, 16, 24);
   post(edit(job, MZ_D_TBS, 24, 3832), 5, "TBS 3832 with CRC16");
-
-  // EA, EB AND EA_COUNT (code 6)
-  post(edit(load("top_small", 0), MZ_D_EA, 16, 6), 0, "EA QM");
-  post(edit(load("top_small", 0), MZ_D_EA, 16, 0), 6, "EA 0");
-  post(edit(load("top_small", 0), MZ_D_EA, 16, 331), 6, "EA 331");
-  job = edit(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 6);
-  post(job, 0, "EB QM, EA_COUNT 0");
-  job = edit(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 0);
-  post(job, 6, "EB 0, EA_COUNT 0");
-  post(edit(load("top_small", 0), MZ_D_EB, 16, 335), 6, "EB 335");
-  post(edit(load("top_qm8", 0), MZ_D_EA, 16, 32768), 0, "EA 32768");
-  post(edit(load("top_qm8", 0), MZ_D_EA, 16, 32776), 6, "EA 32768 + QM");
-  job = edit(edit(load("top_qm8", 0), MZ_D_EA_COUNT, 8, 0), MZ_D_EB, 16, 32768);
-  post(job, 0, "EB 32768, EA_COUNT 0");
-  post(edit(load("top_qm8", 0), MZ_D_EB, 16, 32776), 6, "EB 32768 + QM");
-  post(edit(load("top_small", 0), MZ_D_EA_COUNT, 8, 2), 6, "EA_COUNT C + 1, C 1");
-  post(load("top_c2_bg2", 0), 0, "EA_COUNT C, C 2");
-  post(edit(load("top_c2_bg2", 0), MZ_D_EA_COUNT, 8, 3), 6, "EA_COUNT C + 1, C 2");
 
   // QM (code 7)
   post(load("top_qm1", 0), 0, "QM 1");
@@ -1869,16 +1882,6 @@ task automatic test_desc_checks();
   job = load("top_small", 0);
   place(job, 0);
   desc_case(edit(job, MZ_D_TAG, 8, bad.tag()), 0, "tag after DRAIN_CLEAR");
-
-  // NCB (code 10), N = 50 ZC and K - 2 ZC = 320 for BG2, 66 ZC and 3520 for BG1
-  post(edit(load("top_small", 0), MZ_D_NCB, 16, 2000), 0, "NCB N, BG2");
-  post(edit(load("top_small", 0), MZ_D_NCB, 16, 2001), 10, "NCB N + 1, BG2");
-  post(edit(load("top_small", 0), MZ_D_NCB, 16, 320), 0, "NCB K - 2 ZC, BG2");
-  post(edit(load("top_small", 0), MZ_D_NCB, 16, 319), 10, "NCB K - 2 ZC - 1, BG2");
-  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 11616), 0, "NCB N, BG1");
-  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 11617), 10, "NCB N + 1, BG1");
-  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 3520), 0, "NCB K - 2 ZC, BG1");
-  post(edit(load("top_crc16_c1_bg1", 0), MZ_D_NCB, 16, 3519), 10, "NCB K - 2 ZC - 1, BG1");
 
   // MAX_ITER AND ED_LIMIT (code 11)
   post(edit(load("top_small", 0), MZ_D_MAX_ITER, 8, 0), 11, "MAX_ITER 0");
