@@ -1595,6 +1595,10 @@ sim-NAME`` and passed.
      - 33,491 cycles, about 143 s (178 s measured at load 35)
      - 12 rounds in ``make test``, the 16-round run of the same seed in
        ``top_random_mix_r16`` of ``make regress``
+   * - ``top_desc_checks``
+     - 48,953 cycles, 152 s
+     - 48,199 cycles, about 150 s (177 s measured at load 10)
+     - its NCB and E cases first, for M04 and M09 below
 
 The first round of ``read_stall`` posts all 24 descriptors of its bursts and
 its four full-size retransmissions, and it reached the same depths as the two
@@ -1616,8 +1620,10 @@ one that failed. M10 ran the whole of ``read_stall``, and M19 and M54 failed
 ``top_multi_cb``, which is longer than ``top_single_cb``. Each row now names
 one test of ``make test`` that fails on it, the failing test of the set in
 the CI log of bdb2607 for M47, M50 and M55, and a shorter test tried here for
-the others. ``python3 scripts/mutants.py run --ids`` killed each row with its
-new test. The new row times are those runs on the loaded machine. M19 and M54 were
+the others. M04 and M09 fail only on the NCB and E cases of
+``desc_checks``, which came after about half of its jobs and now open it.
+``python3 scripts/mutants.py run --ids`` killed each row with its test, M04,
+M09 and M47 after the change of ``desc_checks``. The new row times are those runs on the loaded machine. M19 and M54 were
 also run with their old tests minutes later, and took 103 s and 108 s against
 44 s and 29 s with the new ones. Both runs of that pair remade the top's
 vectors in the copy, because the committed sources were newer than the
@@ -1631,13 +1637,21 @@ vectors in ``build``. In copies with the vectors up to date,
      - Old test, row time in CI
      - New test, row time here
      - Failure
+   * - M04
+     - ``top_desc_checks``, 70 s
+     - ``top_desc_checks``, 30 s
+     - code 10 of the descriptor-check checker (NCB 11,617 for BG1)
+   * - M09
+     - ``top_desc_checks``, 62 s
+     - ``top_desc_checks``, 41 s
+     - code 6 of the descriptor-check checker (EA 6 with QM 6)
    * - M10
      - ``top_read_stall``, 229 s
      - ``top_reads_max``, 7 s
      - ``a_rdreq_held`` of the job front end's checker
    * - M47
      - ``mut-top``, 192 s
-     - ``top_desc_checks``, 24 s
+     - ``top_desc_checks``, 36 s
      - not kept, because a row's log holds only the end of the test's log
    * - M50
      - ``mut-top``, 210 s
@@ -1656,16 +1670,16 @@ vectors in ``build``. In copies with the vectors up to date,
      - ``top_single_cb``, 29 s
      - ``a_known_beat`` of the CRC checker
 
-The six rows took 871 s in CI and 193 s here. With the rows run two at a
-time, ``make mutants`` should take about 650 s instead of 990 s, because the
-other rows are unchanged and their times add up to 1,054 s.
+The eight rows took 1,003 s in CI and 276 s here. With the rows run two at
+a time, ``make mutants`` should take about 630 s instead of 990 s, because
+the other rows are unchanged and their times add up to 922 s.
 
 Estimate
 ~~~~~~~~
 
 From the run of bdb2607, the shortened tests save about 190 processor
-seconds, about 95 s of the first call, and the mutant rows about 340 s.
-We therefore expect about 4,100 s (68 minutes) for ``.ci/run`` on two cores,
+seconds, about 95 s of the first call, and the mutant rows about 360 s.
+We therefore expect about 4,080 s (68 minutes) for ``.ci/run`` on two cores,
 against 4,527 s before. This is an estimate, and the two-core run of
 ``.ci/run`` was not repeated after these changes. It leaves about 7 minutes
 of the aim of 75 for the tests being added. The runs with the most processor
@@ -1975,7 +1989,8 @@ same pair of runs, so those rows keep it. M19 fails ``top_desc_tiny_tbs``
 only at the bench's wait limit, later than ``top_multi_cb``, and now names
 ``top_single_cb`` (see Test time). No shorter test
 was found for M04 and M09, whose checks only ``top_desc_checks`` reaches
-(NCB above N for base graph 1, and E equal to QM). M04 was killed only by
+(NCB above N for base graph 1, and E equal to QM), and those cases now open
+that test (see Test time). M04 was killed only by
 the watchdog until a checker of ``mz_jfe_check`` was added, which works out
 codes 3, 6 and 10 again from the descriptor and compares them with the unit's
 result. On a planted copy ``top_desc_checks`` with ``FIRST_ERROR=1`` then
