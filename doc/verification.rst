@@ -1573,7 +1573,7 @@ Shortened tests and mutant rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests below were changed, and the cycle counts are the measure, because
-our runs shared the machine with other work at a load average of 20 to 35 on
+our runs shared the machine with other work at a load average of 10 to 35 on
 eight cores. The processor time after a change is estimated from the run of
 bdb2607 in proportion to the cycles. Each changed test was run by ``make
 sim-NAME`` and passed.
@@ -1621,10 +1621,11 @@ one that failed. M10 ran the whole of ``read_stall``, and M19 and M54 failed
 one test of ``make test`` that fails on it, the failing test of the set in
 the CI log of bdb2607 for M47, M50 and M55, and a shorter test tried here for
 the others. M04 and M09 fail only on the NCB and E cases of
-``desc_checks``, which came after about half of its jobs and now open it.
-``python3 scripts/mutants.py run --ids`` killed each row with its test, M04,
-M09 and M47 after the change of ``desc_checks``. The new row times are those runs on the loaded machine. M19 and M54 were
-also run with their old tests minutes later, and took 103 s and 108 s against
+``desc_checks``, which came late in it and now open it. ``python3
+scripts/mutants.py run --ids`` killed each row with its test, M04, M09 and
+M47 after the change of ``desc_checks``. The new row times are those runs on
+the loaded machine. M19 and M54 were also run with their old tests minutes
+later, and took 103 s and 108 s against
 44 s and 29 s with the new ones. Both runs of that pair remade the top's
 vectors in the copy, because the committed sources were newer than the
 vectors in ``build``. In copies with the vectors up to date,
@@ -1683,10 +1684,10 @@ We therefore expect about 4,080 s (68 minutes) for ``.ci/run`` on two cores,
 against 4,527 s before. This is an estimate, and the two-core run of
 ``.ci/run`` was not repeated after these changes. It leaves about 7 minutes
 of the aim of 75 for the tests being added. The runs with the most processor
-time left are cases of their own (the outstanding
-limits on all eight queues, the descriptor checks, the throughput and latency
-figures, the lifting sizes of the engine), and ``make latency`` and ``make
-throughput`` report figures that a shorter run would change.
+time left are cases of their own (the outstanding limits on all eight queues,
+the descriptor checks, the throughput and latency figures, the lifting sizes
+of the engine), and ``make latency`` and ``make throughput`` report figures
+that a shorter run would change.
 
 ``top_soft_cases`` took 71 and 76 processor seconds on this tree and 64 and 61
 on the tree before RRC and SOR shared ``mz_lane_buf``, in two pairs of runs of
