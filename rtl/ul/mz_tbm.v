@@ -195,7 +195,7 @@ module mz_tbm #(
   wire [     NUM_SLOTS-1:0] select_onehot;
   wire [     NUM_SLOTS-1:0] slot_finish;
   wire [     NUM_SLOTS-1:0] slot_ended;
-  wire [     NUM_SLOTS-1:0] slot_incomplete;  // ended before every block completed
+  wire [     NUM_SLOTS-1:0] slot_whole;  // every block started and completed
   wire [     NUM_SLOTS-1:0] slot_cbg;
   wire [     NUM_SLOTS-1:0] slot_merged;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -356,7 +356,7 @@ module mz_tbm #(
         assign slot_valid[index] = valid_q;
         assign slot_finish[index] = finish;
         assign slot_ended[index] = ended;
-        assign slot_incomplete[index] = ended && !whole;
+        assign slot_whole[index] = whole;
         assign slot_complete[index] = finish && (!slot_cbg[index] || slot_merged[index]);
         assign slot_k0_valid[index] = k0_valid_q;
         assign slot_k0[index*16+:16] = k0_q;
@@ -379,7 +379,7 @@ module mz_tbm #(
         assign slot_valid[index] = 1'b0;
         assign slot_finish[index] = 1'b0;
         assign slot_ended[index] = 1'b0;
-        assign slot_incomplete[index] = 1'b0;
+        assign slot_whole[index] = 1'b0;
         assign slot_complete[index] = 1'b0;
         assign slot_k0_valid[index] = 1'b0;
         assign slot_k0[index*16+:16] = 16'd0;
@@ -491,7 +491,7 @@ module mz_tbm #(
       .mz_tbm_cbg_ctx_rec_i          (mz_tbm_ctx_rec_i),
       .mz_tbm_cbg_ctx_room_o         (cbg_ctx_room),
       .mz_tbm_cbg_finish_i           (slot_finish),
-      .mz_tbm_cbg_aborted_i          (slot_incomplete),
+      .mz_tbm_cbg_aborted_i          (slot_ended & ~slot_whole),
       .mz_tbm_cbg_merged_o           (slot_merged),
       .mz_tbm_cbg_ctx_wait_o         (slot_ctx_wait),
       .mz_tbm_cbg_result_ack_o       (cbg_ack),
