@@ -26,6 +26,7 @@ REGRESS_TESTS :=
 
 # Shipped builds as FILE_LIST:TOP. Each is linted and elaborated with that top.
 LINT_BUILDS := rtl/common.f:mz_ram_sp rtl/common.f:mz_ram_1r1w rtl/common.f:mz_fifo rtl/common.f:mz_crc \
+  rtl/common.f:mz_cbg_divide \
   rtl/mz_dec_engine.f:mz_dec_engine rtl/mz_ldpc_top.f:mz_ldpc_top rtl/mz_ldpc_top.f:mz_ldpc_top:NUM_ENGINES=1 \
   rtl/mz_ldpc_top.f:mz_ldpc_top:NUM_ENGINES=3
 

@@ -1,4 +1,5 @@
-TESTS += common/mz_ram common/mz_ram_macros common/mz_fifo common/mz_fifo_macros common/mz_crc
+TESTS += common/mz_ram common/mz_ram_macros common/mz_fifo common/mz_fifo_macros common/mz_crc \
+  common/mz_cbg_divide
 
 mz_ram_macros_BENCH := mz_ram
 mz_ram_macros_ARGS := +define+MZ_ASAP7_MACROS
