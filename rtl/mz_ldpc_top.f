@@ -4,6 +4,7 @@
 rtl/common/mz_fifo.v
 rtl/ul/mz_jfe.v
 rtl/ul/mz_jfe_regs.v
+rtl/common/mz_cbg_divide.v
 rtl/ul/mz_jfe_check.v
 rtl/ul/mz_tbm.v
 rtl/ul/mz_tbm_cbp.v

@@ -7,7 +7,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_verilog -formal -I. mz_fifo.v mz_jfe_check.v mz_jfe_regs.v mz_jfe.v mz_ram_1r1w_formal.v
+read_verilog -formal -I. mz_fifo.v mz_cbg_divide.v mz_jfe_check.v mz_jfe_regs.v mz_jfe.v mz_ram_1r1w_formal.v
 read_verilog -sv -formal mz_jfe_formal.sv
 hierarchy -top mz_jfe_formal
 proc
@@ -88,6 +88,7 @@ setundef -anyseq
 [files]
 rtl/include/mz_defs.vh
 rtl/common/mz_fifo.v
+rtl/common/mz_cbg_divide.v
 rtl/ul/mz_jfe_check.v
 rtl/ul/mz_jfe_regs.v
 rtl/ul/mz_jfe.v

@@ -64,10 +64,6 @@ module mz_jfe_check (
   reg           cbg_en_q;
   reg  [   3:0] cbg_max_q;
   reg  [   7:0] cbgti_q;
-  reg  [   3:0] groups_q;      // M = min(N, C)
-  reg  [   7:0] c_shift_q;     // dividend bits of C not yet taken
-  reg  [   3:0] group_rem_q;   // C mod M once the division ends
-  reg  [   7:0] group_size_q;  // floor(C / M) once the division ends
   reg  [   7:0] carried_q;     // CBGTI bits of groups not yet summed
   reg  [   3:0] group_q;       // first group of the pair summed in this step
   reg  [   7:0] sched_q;
@@ -93,23 +89,27 @@ module mz_jfe_check (
   wire [ 3:0] eb_next = reduce({eb_half, eb_bits[0]}, qm_q);
 
   // GROUP SIZES
-  // Steps 0 to 3 divide C by M two quotient bits a step, steps 4 to 7 sum two groups a step.
-  function [4:0] subtract_step;  // {quotient bit, remainder}
-    input [4:0] value;
-    input [3:0] divisor;
-    begin
-      if (value >= {1'b0, divisor}) begin
-        subtract_step = {1'b1, value[3:0] - divisor};
-      end else begin
-        subtract_step = {1'b0, value[3:0]};
-      end
-    end
-  endfunction
-
-  wire [1:0] c_bits = c_shift_q[7:6];
-  wire [4:0] div_half = subtract_step({group_rem_q, c_bits[1]}, groups_q);
-  wire [4:0] div_full = subtract_step({div_half[3:0], c_bits[0]}, groups_q);
+  // The divider runs in steps 0 to 3 and holds its result from step 4, where the sum of two groups
+  // a step begins.
+  wire [3:0] group_count;  // M = min(N, C)
+  wire [7:0] group_size;   // floor(C / M)
+  wire [3:0] group_rem;    // C mod M
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       divide_done;  // always in step 4
+  /* verilator lint_on UNUSEDSIGNAL */
   wire       summing = step_q[2];
+
+  mz_cbg_divide u_divide (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mz_cbg_divide_start_i(mz_jfe_check_start_i),
+      .mz_cbg_divide_c_i    (d[MZ_D_C+:8]),
+      .mz_cbg_divide_n_i    (d[MZ_D_CBG_MAX+:4]),
+      .mz_cbg_divide_done_o (divide_done),
+      .mz_cbg_divide_m_o    (group_count),
+      .mz_cbg_divide_k2_o   (group_size),
+      .mz_cbg_divide_m1_o   (group_rem)
+  );
 
   function [7:0] group_blocks;
     input carried;
@@ -126,9 +126,9 @@ module mz_jfe_check (
     end
   endfunction
 
-  wire [7:0] pair_even = group_blocks(carried_q[0], group_q, groups_q, group_rem_q, group_size_q);
-  wire [7:0] pair_odd = group_blocks(carried_q[1], group_q + 4'd1, groups_q, group_rem_q,
-                                     group_size_q);
+  wire [7:0] pair_even = group_blocks(carried_q[0], group_q, group_count, group_rem, group_size);
+  wire [7:0] pair_odd = group_blocks(carried_q[1], group_q + 4'd1, group_count, group_rem,
+                                     group_size);
 
   // C (K' - L), with K' - L taken as signed
   // The segment is registered in every busy step before the product, because C also sets its offset.
@@ -165,10 +165,6 @@ module mz_jfe_check (
       cbg_en_q            <= 1'b0;
       cbg_max_q           <= 4'd0;
       cbgti_q             <= 8'd0;
-      groups_q            <= 4'd0;
-      c_shift_q           <= 8'd0;
-      group_rem_q         <= 4'd0;
-      group_size_q        <= 8'd0;
       carried_q           <= 8'd0;
       group_q             <= 4'd0;
       sched_q             <= 8'd0;
@@ -203,11 +199,6 @@ module mz_jfe_check (
         cbg_en_q    <= d[MZ_D_CBG_EN];
         cbg_max_q   <= d[MZ_D_CBG_MAX+:4];
         cbgti_q     <= d[MZ_D_CBGTI+:8];
-        groups_q    <= ({4'd0, d[MZ_D_CBG_MAX+:4]} < d[MZ_D_C+:8]) ? d[MZ_D_CBG_MAX+:4] :
-            d[MZ_D_C+:4];
-        c_shift_q   <= d[MZ_D_C+:8];
-        group_rem_q <= 4'd0;
-        group_size_q <= 8'd0;
         carried_q   <= d[MZ_D_CBGTI+:8];
         group_q     <= 4'd0;
         sched_q     <= 8'd0;
@@ -216,10 +207,6 @@ module mz_jfe_check (
           sched_q   <= sched_q + pair_even + pair_odd;
           carried_q <= carried_q >> 2;
           group_q   <= group_q + 4'd2;
-        end else begin
-          c_shift_q    <= c_shift_q << 2;
-          group_rem_q  <= div_full[3:0];
-          group_size_q <= {group_size_q[5:0], div_half[4], div_full[4]};
         end
         ea_rem_q   <= ea_next;
         ea_shift_q <= ea_shift_q << 2;
@@ -268,7 +255,7 @@ module mz_jfe_check (
   assign mz_jfe_check_fail_o[5] = (c_q == 8'd0) || (tbs_q == 24'd0) || (tbs_q[2:0] != 3'd0) ||
       segment[16] || (segment[2:0] != 3'd0) || (product_q != tbs_total);
   // CBG checks
-  wire [7:0] below_groups = (groups_q >= 4'd8) ? 8'hFF : ((8'd1 << groups_q) - 8'd1);
+  wire [7:0] below_groups = (group_count >= 4'd8) ? 8'hFF : ((8'd1 << group_count) - 8'd1);
   wire       cbg_max_bad = !((cbg_max_q == 4'd2) || (cbg_max_q == 4'd4) || (cbg_max_q == 4'd6) ||
                              (cbg_max_q == 4'd8));
   wire [7:0] sched = cbg_en_q ? sched_q : c_q;
