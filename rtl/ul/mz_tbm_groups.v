@@ -1,4 +1,4 @@
-// Code-block group boundaries of a job, with K2 = floor(C/M) by shift-subtract steps.
+// Code-block group boundaries of a job from the shared group divider.
 module mz_tbm_groups (
     input  wire        clk,
     input  wire        rst_n,
@@ -20,39 +20,39 @@ module mz_tbm_groups (
     output wire        mz_tbm_groups_idle_o
 );
 
-  localparam QUOTIENT_W = 8;
-  localparam REMAINDER_W = 12;  // M << 7 fits
-  localparam STEP_W = 3;
-
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_DIVIDE = 2'd1;
   localparam [1:0] ST_WALK = 2'd2;
   localparam [1:0] ST_DONE = 2'd3;
 
-  reg  [           1:0] state_q;
-  reg  [           5:0] job_q;
-  reg  [           3:0] m_q;
-  reg  [           7:0] carried_q;
-  reg  [REMAINDER_W-1:0] remainder_q;
-  reg  [QUOTIENT_W-1:0] quotient_q;
-  reg  [      STEP_W-1:0] step_q;
-  reg  [           2:0] group_q;
-  reg  [           7:0] start_q;
-  reg  [           7:0] sched_q;
+  reg  [1:0] state_q;
+  reg  [5:0] job_q;
+  reg  [7:0] carried_q;
+  reg  [2:0] group_q;
+  reg  [7:0] start_q;
+  reg  [7:0] sched_q;
 
-  // M = min(N, C)
-  wire [3:0] new_m = (mz_tbm_groups_in_c_i < {4'd0, mz_tbm_groups_in_n_i}) ?
-      mz_tbm_groups_in_c_i[3:0] : mz_tbm_groups_in_n_i;
+  // GROUP DIVISION
+  wire       accept = (state_q == ST_IDLE) && mz_tbm_groups_in_valid_i;
+  wire       divide_done;
+  wire [3:0] m;  // min(N, C)
+  wire [7:0] k2;  // floor(C / M)
+  wire [3:0] m1;  // C mod M
 
-  // RESTORING STEP
-  wire [REMAINDER_W-1:0] divisor_shifted = {{(REMAINDER_W - 4) {1'b0}}, m_q} << step_q;
-  wire                   take = (remainder_q >= divisor_shifted);
+  mz_cbg_divide u_divide (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mz_cbg_divide_start_i(accept),
+      .mz_cbg_divide_c_i    (mz_tbm_groups_in_c_i),
+      .mz_cbg_divide_n_i    (mz_tbm_groups_in_n_i),
+      .mz_cbg_divide_done_o (divide_done),
+      .mz_cbg_divide_m_o    (m),
+      .mz_cbg_divide_k2_o   (k2),
+      .mz_cbg_divide_m1_o   (m1)
+  );
 
   // GROUP SIZE
-  // After the division the quotient is K2 and the remainder is M1.
-  wire [3:0] m1 = remainder_q[3:0];
-  wire [7:0] size = ({1'b0, group_q} >= m_q) ? 8'd0 :
-      ({1'b0, group_q} < m1) ? (quotient_q + 8'd1) : quotient_q;
+  wire [7:0] size = ({1'b0, group_q} >= m) ? 8'd0 : ({1'b0, group_q} < m1) ? (k2 + 8'd1) : k2;
   wire [7:0] end_block = start_q + size;
   wire [7:0] sched_end = carried_q[group_q] ? (sched_q + size) : sched_q;
 
@@ -62,11 +62,7 @@ module mz_tbm_groups (
     if (!rst_n) begin
       state_q                        <= ST_IDLE;
       job_q                          <= 6'd0;
-      m_q                            <= 4'd0;
       carried_q                      <= 8'd0;
-      remainder_q                    <= {REMAINDER_W{1'b0}};
-      quotient_q                     <= {QUOTIENT_W{1'b0}};
-      step_q                         <= {STEP_W{1'b0}};
       group_q                        <= 3'd0;
       start_q                        <= 8'd0;
       sched_q                        <= 8'd0;
@@ -80,25 +76,16 @@ module mz_tbm_groups (
       case (state_q)
         ST_IDLE: begin
           if (mz_tbm_groups_in_valid_i) begin
-            job_q       <= mz_tbm_groups_in_job_i;
-            m_q         <= new_m;
-            carried_q   <= mz_tbm_groups_in_carried_i;
-            remainder_q <= {4'd0, mz_tbm_groups_in_c_i};
-            quotient_q  <= {QUOTIENT_W{1'b0}};
-            step_q      <= QUOTIENT_W[STEP_W-1:0] - 1'b1;
-            state_q     <= ST_DIVIDE;
+            job_q     <= mz_tbm_groups_in_job_i;
+            carried_q <= mz_tbm_groups_in_carried_i;
+            state_q   <= ST_DIVIDE;
           end
         end
         ST_DIVIDE: begin
-          if (take) begin
-            remainder_q <= remainder_q - divisor_shifted;
-          end
-          quotient_q[step_q] <= take;
-          step_q             <= step_q - 1'b1;
-          group_q            <= 3'd0;
-          start_q            <= 8'd0;
-          sched_q            <= 8'd0;
-          if (step_q == {STEP_W{1'b0}}) begin
+          group_q <= 3'd0;
+          start_q <= 8'd0;
+          sched_q <= 8'd0;
+          if (divide_done) begin
             state_q <= ST_WALK;
           end
         end
