@@ -239,16 +239,12 @@ module mz_enc_jobs (
   reg cbg_en_q;
   reg [7:0] cbgti_q;
 
-  // K2 by shift and subtract, one quotient bit a cycle, with M1 the remainder
-  reg [3:0] div_n_q;  // M, 1 to 8
-  reg [7:0] div_c_q;
-  reg [2:0] div_rem_q;  // below N
-  reg [7:1] div_quot_q;  // bit 0 is taken straight into K2
-  reg [2:0] div_step_q;
-  wire [3:0] div_shifted = {div_rem_q, div_c_q[div_step_q]};
-  wire div_take = (div_shifted >= div_n_q);
+  // K2 and M1 of a CBG job from the shared group divider
+  wire divide_done;
+  wire [7:0] divide_k2;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] div_rem_next = div_take ? (div_shifted - div_n_q) : div_shifted;  // below 8
+  wire [3:0] divide_m;  // the groups are followed by their sizes alone
+  wire [3:0] divide_m1;  // below M, so at most 7
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A skip reads nothing, and neither does a last block whose payload is all transport-block CRC.
@@ -569,6 +565,7 @@ module mz_enc_jobs (
   wire [3:0] load_cbg_max = desc_out[F_CBG_MAX+:4];
   // A CBG job forms K2 and M1 when its first block is loaded, and only then
   wire load_divide = load_cbg_en && (slot_cb_q[sel_q] == 8'd0);
+  wire divide_start = (state_q == SC_LOAD) && load_divide;
   // K' is at most 8,448 and K' - L a multiple of 8 by the descriptor checks.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [13:0] load_payload = load_kp[13:0] - ((load_c > 8'd1) ? 14'd24 : 14'd0);
@@ -634,9 +631,9 @@ module mz_enc_jobs (
           loaded_slot_q <= sel_q;
         end
         SC_DIV: begin
-          if (div_step_q == 3'd0) begin
-            slot_k2_q[sel_q] <= {div_quot_q[7:1], div_take};
-            slot_m1_q[sel_q] <= div_rem_next[2:0];
+          if (divide_done) begin
+            slot_k2_q[sel_q] <= divide_k2;
+            slot_m1_q[sel_q] <= divide_m1[2:0];
             state_q          <= SC_EMIT;
           end
         end
@@ -699,18 +696,20 @@ module mz_enc_jobs (
       seg_bytes_q <= load_payload[13:3];
       cbg_en_q    <= load_cbg_en;
       cbgti_q     <= desc_out[F_CBGTI+:8];
-      div_c_q     <= load_c;
-      div_n_q     <= ({4'd0, load_cbg_max} > load_c) ? load_c[3:0] : load_cbg_max;
-      div_rem_q   <= 3'd0;
-      div_step_q  <= 3'd7;
-    end else if (state_q == SC_DIV) begin
-      div_rem_q  <= div_rem_next[2:0];
-      div_step_q <= div_step_q - 3'd1;
-      if (div_step_q != 3'd0) begin
-        div_quot_q[div_step_q] <= div_take;
-      end
     end
   end
+
+  mz_cbg_divide u_divide (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mz_cbg_divide_start_i(divide_start),
+      .mz_cbg_divide_c_i    (load_c),
+      .mz_cbg_divide_n_i    (load_cbg_max),
+      .mz_cbg_divide_done_o (divide_done),
+      .mz_cbg_divide_m_o    (divide_m),
+      .mz_cbg_divide_k2_o   (divide_k2),
+      .mz_cbg_divide_m1_o   (divide_m1)
+  );
 
   // COMMAND REGISTER
   // Emit and skip never meet, so the late skip decision is the inner select.
