@@ -54,7 +54,8 @@ Units and files
      - Top module
      - Files
    * - Shared
-     - ``mz_ram_sp``, ``mz_ram_1r1w``, ``mz_fifo``, ``mz_crc``, ``mz_lane_buf``, ``mz_run_rot``
+     - ``mz_ram_sp``, ``mz_ram_1r1w``, ``mz_fifo``, ``mz_crc``, ``mz_lane_buf``, ``mz_run_rot``,
+       ``mz_cbg_divide``
      - ``rtl/common``
    * - Decoder engine
      - ``mz_dec_engine`` (``mz_dct`` + ``mz_ddp``)
@@ -92,6 +93,22 @@ Units and files
    * - Top level
      - ``mz_ldpc_top``
      - ``rtl/top``
+
+The grouping of code blocks is computed in one place, ``mz_cbg_divide``, which
+JFE, TBM and ENC each instantiate. A start pulse takes C and N, and five
+cycles later a done pulse gives M = min(N, C), K2 = floor(C/M) and
+M1 = C mod M, which hold until the next start. It divides by restoring steps,
+two quotient bits a cycle over the four cycles after the start, so a cycle
+holds two 5-bit compare-and-subtract steps in series. Each unit keeps its own
+use of the result:
+
+- JFE sums the sizes of the carried groups into C'.
+- TBM walks the group boundaries by adds.
+- ENC follows each slot's group, index in the group and j.
+
+The divider's bench (``mz_cbg_divide``) compares every C from 1 to 255 with
+N of 2, 4, 6 and 8 against groups filled one block at a time, and its bound
+checker asserts the five-cycle latency and C = M K2 + M1 with M1 below M.
 
 Decoder engine
 --------------
@@ -398,10 +415,9 @@ builds drain entries. TBM keeps the descriptor of every valid job in its own
 job RAM. JFE keeps only what the completion record needs (tag, cookie, ring
 index) and the per-queue order.
 
-The descriptor check runs in eight steps. For a CBG job it divides ``C`` by M
-two quotient bits a step in the first four and adds the sizes of two carried
-groups a step in the last four, so C' is ready with the other results and no
-divider is needed.
+The descriptor check runs in eight steps. The group divider starts with the
+check and has M, K2 and M1 ready for step 4, and the last four steps add the
+sizes of two carried groups a step, so C' is ready with the other results.
 
 CBG context read (JFE to TBM)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -611,13 +627,12 @@ exactly once for every read, also when the queue is aborted.
      - ``MZ_X_USED``
      - the low bits of the record (header and eight groups)
 
-TBM works out the groups of a job after its job event. M = min(N, C), and
-K2 = floor(C/M) and M1 = C mod M come from an 8-step shift-subtract division
-in ``mz_tbm_groups``, which then walks the eight groups in eight cycles. It
-writes the end of every group, the scheduled blocks up to the end of every
-group, and the offset r - j inside every carried group. A CBG job's requests
-wait for this result, about 18 cycles after the job leaves the queue in front
-of the unit. Jobs without ``CBG_EN`` bypass it, so their timing is unchanged.
+TBM works out the groups of a job after its job event. ``mz_tbm_groups``
+starts the group divider when it takes the job, and walks the eight groups in
+eight cycles once M, K2 and M1 are ready. It writes the end of every group,
+the scheduled blocks up to the end of every group, and the offset r - j
+inside every carried group. A CBG job's requests wait for this result, which
+comes about 15 cycles after the job leaves the queue in front of the unit. Jobs without ``CBG_EN`` bypass it, so their timing is unchanged.
 The parameter server finds the first group whose scheduled blocks end after
 j, adds that group's offset to j in stage B, and forms ``LAST_CB`` and the
 payload from r in stage C.
@@ -1001,10 +1016,9 @@ skip has gone out.
 
 A job with ``CBG_EN`` reads its whole transport block and forms every CRC,
 but encodes and writes only the blocks of the groups that CBGTI carries. When
-its first block is loaded, the scheduler forms the group size K2 = floor(C/M),
-with M = min(``CBG_MAX``, C), by eight shift-subtract steps, one a cycle,
-whose remainder is M1 = C - M K2. A job without ``CBG_EN`` takes no such
-step. The scheduler then follows each slot's group, the block's index in the
+its first block is loaded, the scheduler starts the group divider with C and
+``CBG_MAX`` and waits five cycles for K2 and M1, which it keeps per slot. A
+job without ``CBG_EN`` takes no such step. The scheduler then follows each slot's group, the block's index in the
 group and j, the blocks carried before it, by adds and compares: the first M1
 groups hold K2 + 1 blocks and the others K2. A block carried takes E = ``EA``
 when j < ``EA_COUNT`` and ``EB`` otherwise, and its bit offset is the sum of

@@ -247,7 +247,11 @@ Unit testbenches
      - Cover
    * - ``dv/common``
      - RAM wrappers (behavioural and on the macro models), FIFO, CRC against
-       known answers
+       known answers, and the code-block group divider (``mz_cbg_divide``)
+       for every C from 1 to 255 with N of 2, 4, 6 and 8 against groups
+       filled one block at a time in the bench, with the done pulse exactly
+       five cycles after the start, the result held until the next start,
+       and starts in the cycle after a done
    * - ``dv/enc`` (``enc_*``)
      - the encoder against py3gpp code words: every lifting size of both base
        graphs at 96, 192 and 384 lanes, Zc = 2 with filler, C = 1 with CRC16,
