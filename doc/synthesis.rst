@@ -540,6 +540,39 @@ control outputs was unknown in the 1,558, 4,743 and 9,191 cycles read after
 the reset's release. ``cbg_retx`` and ``enc_cbg`` are not in the default
 ``GLS_TESTS`` and were named on the command line.
 
+The grouping of code blocks then moved into one shared divider
+(``mz_cbg_divide``), which JFE, TBM and ENC instantiate in place of their
+own divisions. It takes two 5-bit compare-and-subtract steps a cycle. ``make
+synth`` on that tree gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design, built at 2,344 ps
+     - Cells
+     - Macros
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - Top, default build
+     - 1,654,577
+     - 783
+     - +129.3
+     - +29.8
+     - 0
+   * - Engine, 384 lanes
+     - 556,295
+     - 195
+     - +301.4
+     - +17.0
+     - 0
+
+No endpoint of the three dividers is among the 5,000 worst of the top, the
+last of which has +616.4 ps. The worst netlist path is still the rate
+matcher's output address, and the worst estimate runs from ``u_rrc.prm_q``
+into ``u_rrc.row_len_q``. The top reports a peak of 5.8 GB. The netlist
+simulations above were not repeated on this netlist.
+
 Layout
 ------
 

@@ -129,9 +129,9 @@ that says so, and ``model_check`` names such a seed in its report. The
 vectors are rebuilt when a generator changes, not when ``SEED`` does, so
 ``build/vectors/top`` must be removed after a change of ``SEED``.
 
-``make sim-top_cbg_retx`` ran 10,469 cycles in 56 s of wall time with the
-bench's compilation, against 51 s for the 5,035 cycles of
-``make sim-top_cbg_dr22`` on the same shared machine.
+``make sim-top_cbg_retx`` ran 10,462 cycles in 54 s of wall time, against
+26 s for the 5,024 cycles of ``make sim-top_cbg_dr22`` run beside it on the
+same shared machine.
 
 The model keeps the final APP values of every decode, with +-A for a bit
 still decided at the end. Two DPI-C functions give the soft output:
