@@ -243,7 +243,7 @@ module mz_enc_jobs (
   wire divide_done;
   wire [7:0] divide_k2;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] divide_m;  // the groups are followed by their sizes alone
+  wire [3:0] divide_m;  // not needed, the last group ends with the last block
   wire [3:0] divide_m1;  // below M, so at most 7
   /* verilator lint_on UNUSEDSIGNAL */
 
