@@ -129,9 +129,9 @@ that says so, and ``model_check`` names such a seed in its report. The
 vectors are rebuilt when a generator changes, not when ``SEED`` does, so
 ``build/vectors/top`` must be removed after a change of ``SEED``.
 
-``make sim-top_cbg_retx`` ran 10,469 cycles in 56 s of wall time with the
-bench's compilation, against 51 s for the 5,035 cycles of
-``make sim-top_cbg_dr22`` on the same shared machine.
+``make sim-top_cbg_retx`` ran 10,462 cycles in 54 s of wall time, against
+26 s for the 5,024 cycles of ``make sim-top_cbg_dr22`` run beside it on the
+same shared machine.
 
 The model keeps the final APP values of every decode, with +-A for a bit
 still decided at the end. Two DPI-C functions give the soft output:
@@ -247,7 +247,11 @@ Unit testbenches
      - Cover
    * - ``dv/common``
      - RAM wrappers (behavioural and on the macro models), FIFO, CRC against
-       known answers
+       known answers, and the code-block group divider (``mz_cbg_divide``)
+       for every C from 1 to 255 with N of 2, 4, 6 and 8 against groups
+       filled one block at a time in the bench, with the done pulse exactly
+       five cycles after the start, the result held until the next start,
+       and starts in the cycle after a done
    * - ``dv/enc`` (``enc_*``)
      - the encoder against py3gpp code words: every lifting size of both base
        graphs at 96, 192 and 384 lanes, Zc = 2 with filler, C = 1 with CRC16,
