@@ -250,7 +250,7 @@ throughput: $(addprefix sim-,$(THROUGHPUT_TESTS))
 # Each row of dv/mutants.tsv whose unit is in MUTANT_UNITS is planted in a copy and must fail its test.
 # A copy that does not compile is a build error, never a kill.
 # Rows in MUTANT_KNOWN survive today and stand in the known-issues list of the README.
-MUTANT_UNITS := dct ddp fifo crc jfe dsp tbm dma rrc hcb opk enc rmt sor
+MUTANT_UNITS := dct ddp fifo crc cbg jfe dsp tbm dma rrc hcb opk enc rmt sor
 MUTANT_KNOWN := M49
 mutants: check-tools
 	python3 scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS) --known $(MUTANT_KNOWN)

@@ -31,6 +31,7 @@ UNITS = [
     ("ddp", "data", r"rtl/dec/mz_(ddp|dec_shifter|dec_cnu|dec_hbpack)\.v$", "mut-engine"),
     ("fifo", "control", r"rtl/common/mz_fifo\.v$", "sim-mz_fifo"),
     ("crc", "data", r"rtl/common/mz_crc\.v$", "sim-mz_crc"),
+    ("cbg", "control", r"rtl/common/mz_cbg_divide\.v$", "sim-mz_cbg_divide"),
     ("jfe", "control", r"rtl/ul/mz_jfe.*\.v$", "mut-top"),
     ("dsp", "control", r"rtl/ul/mz_dsp.*\.v$", "mut-top"),
     ("tbm", "control", r"rtl/ul/mz_tbm.*\.v$", "mut-top"),
