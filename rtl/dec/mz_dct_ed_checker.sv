@@ -6,16 +6,16 @@ module mz_dct_ed_checker #(
     input wire rst_n,
 
     // command and decode events
-    input wire       clear_i,
-    input wire       restart_i,
+    input wire       mz_dct_ed_clear_i,
+    input wire       mz_dct_ed_restart_i,
     input wire       cmd_ed_q,
     input wire [7:0] cmd_ed_limit_q,
-    input wire [7:0] cmd_max_iter_i,
+    input wire [7:0] mz_dct_ed_cmd_max_iter_i,
 
     // early-decision pass
     input wire       ed_switch,
     input wire       check_restart,
-    input wire       write_i,
+    input wire       mz_dct_ed_write_i,
     input wire       ed_pass_q,
     input wire       fallback_q,
     input wire [7:0] ed_iter_q,
@@ -23,23 +23,25 @@ module mz_dct_ed_checker #(
 
     // decided bits
     input wire            count_valid,
-    input wire [SH_W-1:0] decide_count_i,
-    input wire [SH_W-1:0] reenable_count_i,
+    input wire [SH_W-1:0] mz_dct_ed_decide_count_i,
+    input wire [SH_W-1:0] mz_dct_ed_reenable_count_i,
     input wire [    15:0] decided
 );
 
   // FALLBACK
   a_fallback_room :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> iter_finished_q < cmd_max_iter_i)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_dct_ed_restart_i |-> iter_finished_q < mz_dct_ed_cmd_max_iter_i)
   else mz_check_pkg::fail($sformatf("dct_ed: fallback started with %0d of %0d iterations done",
-                                    iter_finished_q, cmd_max_iter_i));
+                   iter_finished_q,
+                   mz_dct_ed_cmd_max_iter_i
+                   ));
 
   a_fallback_once :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_i || ed_switch |-> cmd_ed_q && !fallback_q && ed_pass_q)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_dct_ed_restart_i || ed_switch |-> cmd_ed_q && !fallback_q && ed_pass_q)
   else mz_check_pkg::fail("dct_ed: fallback without an early-decision pass to end");
 
   a_reload_after_crc :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_i |-> $past(check_restart))
+  assert property (@(posedge clk) disable iff (!rst_n) mz_dct_ed_restart_i |-> $past(check_restart))
   else mz_check_pkg::fail("dct_ed: decoder input reloaded without a CRC mismatch at the end of the pass");
 
   a_fallback_pass_off :
@@ -50,7 +52,7 @@ module mz_dct_ed_checker #(
   // The command registers take a new block a cycle before the clear, so that cycle is left out.
   a_ed_iter_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !clear_i |-> ed_iter_q <= iter_finished_q && (!cmd_ed_q || ed_iter_q <= cmd_ed_limit_q))
+      !mz_dct_ed_clear_i |-> ed_iter_q <= iter_finished_q && (!cmd_ed_q || ed_iter_q <= cmd_ed_limit_q))
   else
     mz_check_pkg::fail($sformatf(
         "dct_ed: %0d early-decision iterations, %0d finished, limit %0d", ed_iter_q, iter_finished_q, cmd_ed_limit_q
@@ -58,22 +60,24 @@ module mz_dct_ed_checker #(
 
   a_ed_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !clear_i && !cmd_ed_q |-> !ed_pass_q && !fallback_q && ed_iter_q == 8'd0)
+      !mz_dct_ed_clear_i && !cmd_ed_q |-> !ed_pass_q && !fallback_q && ed_iter_q == 8'd0)
   else mz_check_pkg::fail("dct_ed: early-decision state with early decision off");
 
   // DECIDED BITS
   a_decided_total :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_valid |-> {1'b0, decided} + {{(17 - SH_W) {1'b0}}, decide_count_i} >= {{(17 - SH_W) {1'b0}}, reenable_count_i})
+      count_valid |-> {1'b0, decided} + {{(17 - SH_W) {1'b0}}, mz_dct_ed_decide_count_i} >= {{(17 - SH_W) {1'b0}}, mz_dct_ed_reenable_count_i})
   else mz_check_pkg::fail("dct_ed: more bits re-enabled than decided");
 
   // The lane counts of a write come two cycles after it.
   a_no_decisions_off :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(write_i && !ed_pass_q, 2) |-> decide_count_i == '0)
-  else mz_check_pkg::fail($sformatf("dct_ed: %0d bits decided with early decision off", decide_count_i));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      mz_dct_ed_write_i && !ed_pass_q, 2
+  ) |-> mz_dct_ed_decide_count_i == '0)
+  else mz_check_pkg::fail($sformatf("dct_ed: %0d bits decided with early decision off", mz_dct_ed_decide_count_i));
 
   a_reload_clears_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(restart_i) |-> decided == 16'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(mz_dct_ed_restart_i) |-> decided == 16'd0)
   else mz_check_pkg::fail("dct_ed: decided bits after the reload of the decoder input");
 
 endmodule
@@ -81,22 +85,22 @@ endmodule
 bind mz_dct_ed mz_dct_ed_checker #(
     .SH_W(SH_W)
 ) u_dct_ed_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .clear_i         (clear_i),
-    .restart_i       (restart_i),
-    .cmd_ed_q        (cmd_ed_q),
-    .cmd_ed_limit_q  (cmd_ed_limit_q),
-    .cmd_max_iter_i  (cmd_max_iter_i),
-    .ed_switch       (ed_switch),
-    .check_restart   (check_restart),
-    .write_i         (write_i),
-    .ed_pass_q       (ed_pass_q),
-    .fallback_q      (fallback_q),
-    .ed_iter_q       (ed_iter_q),
-    .iter_finished_q (iter_finished_q),
-    .count_valid     (count_valid),
-    .decide_count_i  (decide_count_i),
-    .reenable_count_i(reenable_count_i),
-    .decided         (decided)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .mz_dct_ed_clear_i         (mz_dct_ed_clear_i),
+    .mz_dct_ed_restart_i       (mz_dct_ed_restart_i),
+    .cmd_ed_q                  (cmd_ed_q),
+    .cmd_ed_limit_q            (cmd_ed_limit_q),
+    .mz_dct_ed_cmd_max_iter_i  (mz_dct_ed_cmd_max_iter_i),
+    .ed_switch                 (ed_switch),
+    .check_restart             (check_restart),
+    .mz_dct_ed_write_i         (mz_dct_ed_write_i),
+    .ed_pass_q                 (ed_pass_q),
+    .fallback_q                (fallback_q),
+    .ed_iter_q                 (ed_iter_q),
+    .iter_finished_q           (iter_finished_q),
+    .count_valid               (count_valid),
+    .mz_dct_ed_decide_count_i  (mz_dct_ed_decide_count_i),
+    .mz_dct_ed_reenable_count_i(mz_dct_ed_reenable_count_i),
+    .decided                   (decided)
 );

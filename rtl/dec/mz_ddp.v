@@ -319,12 +319,12 @@ module mz_ddp #(
       .LANES(LANES),
       .WIDTH(LANE_W)
   ) u_shifter (
-      .clk       (clk),
-      .data_s1_i (app_rdata),
-      .window_i  (window_q),
-      .right_s1_i(s1_right_q),
-      .left_s1_i (s1_left_q),
-      .data_s3_o (app_s3)
+      .clk                      (clk),
+      .mz_dec_shifter_data_s1_i (app_rdata),
+      .mz_dec_shifter_window_i  (window_q),
+      .mz_dec_shifter_right_s1_i(s1_right_q),
+      .mz_dec_shifter_left_s1_i (s1_left_q),
+      .mz_dec_shifter_data_s3_o (app_s3)
   );
 
   // CHECK MESSAGE MEMORY
@@ -501,37 +501,37 @@ module mz_ddp #(
           .MAG_W  (MAG_W),
           .SLOT_W (SLOT_W)
       ) u_cnu (
-          .clk          (clk),
-          .load_old_s2_i(s2_decode && s2_first_q),
-          .old_msg_s2_i (old_msg),
-          .slot_s2_i    (s2_slot_q),
-          .app_s3_i     (app_s3[lane*LANE_W+:APP_W]),
-          .decided_s3_i (app_s3[lane*LANE_W+APP_W]),
-          .update_s4_i  (s4_update),
-          .first_s4_i   (s4_first_q),
-          .last_s4_i    (s4_last_q),
-          .slot_s4_i    (s4_slot_q),
-          .bank_s4_i    (s4_bank_q),
-          .q_entry_s4_o (q_wdata[lane*QE_W+:QE_W]),
-          .parity_s5_o  (parity[lane]),
-          .offset_i     (mz_dct_cfg_offset_i),
-          .cm_bank_i    (cm_wbank_q[(lane/GROUP_LANES)*2+:2]),
-          .cm_msg_o     (cm_wdata[lane*MSG_W+:MSG_W]),
-          .decide_en_i  (ed_decide_en_q[lane/GROUP_LANES]),
-          .release_i    (ed_release_q[lane/GROUP_LANES]),
-          .threshold_i  (ed_thr_q[(lane/GROUP_LANES)*APP_W+:APP_W]),
-          .t0_i         (ed_t0_q[(lane/GROUP_LANES)*APP_W+:APP_W]),
-          .bank_t_i     (mz_dct_q_rd_bank_i),
-          .slot_t_i     (mz_dct_q_rd_slot_i),
-          .bypass_t_i   (mz_dct_q_bypass_i),
-          .update_p1_i  (p1_valid_q),
-          .q_entry_p1_i (q_rdata[lane*QE_W+:QE_W]),
-          .app_p2_o     (app_p2[lane*LANE_W+:APP_W]),
-          .decided_p2_o (app_p2[lane*LANE_W+APP_W]),
-          .changed_p2_o (changed[lane]),
-          .kept_p2_o    (kept_p2[lane]),
-          .decide_p2_o  (decide_p2[lane]),
-          .reenable_p2_o(reenable_p2[lane])
+          .clk                     (clk),
+          .mz_dec_cnu_load_old_s2_i(s2_decode && s2_first_q),
+          .mz_dec_cnu_old_msg_s2_i (old_msg),
+          .mz_dec_cnu_slot_s2_i    (s2_slot_q),
+          .mz_dec_cnu_app_s3_i     (app_s3[lane*LANE_W+:APP_W]),
+          .mz_dec_cnu_decided_s3_i (app_s3[lane*LANE_W+APP_W]),
+          .mz_dec_cnu_update_s4_i  (s4_update),
+          .mz_dec_cnu_first_s4_i   (s4_first_q),
+          .mz_dec_cnu_last_s4_i    (s4_last_q),
+          .mz_dec_cnu_slot_s4_i    (s4_slot_q),
+          .mz_dec_cnu_bank_s4_i    (s4_bank_q),
+          .mz_dec_cnu_q_entry_s4_o (q_wdata[lane*QE_W+:QE_W]),
+          .mz_dec_cnu_parity_s5_o  (parity[lane]),
+          .mz_dec_cnu_offset_i     (mz_dct_cfg_offset_i),
+          .mz_dec_cnu_cm_bank_i    (cm_wbank_q[(lane/GROUP_LANES)*2+:2]),
+          .mz_dec_cnu_cm_msg_o     (cm_wdata[lane*MSG_W+:MSG_W]),
+          .mz_dec_cnu_decide_en_i  (ed_decide_en_q[lane/GROUP_LANES]),
+          .mz_dec_cnu_release_i    (ed_release_q[lane/GROUP_LANES]),
+          .mz_dec_cnu_threshold_i  (ed_thr_q[(lane/GROUP_LANES)*APP_W+:APP_W]),
+          .mz_dec_cnu_t0_i         (ed_t0_q[(lane/GROUP_LANES)*APP_W+:APP_W]),
+          .mz_dec_cnu_bank_t_i     (mz_dct_q_rd_bank_i),
+          .mz_dec_cnu_slot_t_i     (mz_dct_q_rd_slot_i),
+          .mz_dec_cnu_bypass_t_i   (mz_dct_q_bypass_i),
+          .mz_dec_cnu_update_p1_i  (p1_valid_q),
+          .mz_dec_cnu_q_entry_p1_i (q_rdata[lane*QE_W+:QE_W]),
+          .mz_dec_cnu_app_p2_o     (app_p2[lane*LANE_W+:APP_W]),
+          .mz_dec_cnu_decided_p2_o (app_p2[lane*LANE_W+APP_W]),
+          .mz_dec_cnu_changed_p2_o (changed[lane]),
+          .mz_dec_cnu_kept_p2_o    (kept_p2[lane]),
+          .mz_dec_cnu_decide_p2_o  (decide_p2[lane]),
+          .mz_dec_cnu_reenable_p2_o(reenable_p2[lane])
       );
     end
   endgenerate
@@ -545,25 +545,25 @@ module mz_ddp #(
   mz_dec_popcount #(
       .WIDTH(LANES)
   ) u_kept_count (
-      .clk    (clk),
-      .bits_i (kept_p2 & write_window),
-      .count_o(mz_ddp_kept_count_o)
+      .clk                    (clk),
+      .mz_dec_popcount_bits_i (kept_p2 & write_window),
+      .mz_dec_popcount_count_o(mz_ddp_kept_count_o)
   );
 
   mz_dec_popcount #(
       .WIDTH(LANES)
   ) u_decide_count (
-      .clk    (clk),
-      .bits_i (decide_p2 & write_window),
-      .count_o(mz_ddp_decide_count_o)
+      .clk                    (clk),
+      .mz_dec_popcount_bits_i (decide_p2 & write_window),
+      .mz_dec_popcount_count_o(mz_ddp_decide_count_o)
   );
 
   mz_dec_popcount #(
       .WIDTH(LANES)
   ) u_reenable_count (
-      .clk    (clk),
-      .bits_i (reenable_p2 & write_window),
-      .count_o(mz_ddp_reenable_count_o)
+      .clk                    (clk),
+      .mz_dec_popcount_bits_i (reenable_p2 & write_window),
+      .mz_dec_popcount_count_o(mz_ddp_reenable_count_o)
   );
 
   // HARD-BIT READOUT
@@ -578,22 +578,22 @@ module mz_ddp #(
   mz_dec_hbpack #(
       .LANES(LANES)
   ) u_hbpack (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start_i     (mz_dct_ro_start_i),
-      .zc_i        (mz_dct_cfg_zc_i),
-      .log2p_i     (mz_dct_cfg_log2p_i),
-      .kp_i        (mz_dct_cfg_kp_i),
-      .issue_i     (mz_dct_rd_en_i && mz_dct_rd_first_i && (mz_dct_rd_mode_i == MODE_READOUT)),
-      .credit_o    (mz_ddp_ro_credit_o),
-      .word_valid_i(s3_readout),
-      .word_i      (s3_word_q),
-      .word_bits_i (hard_s3),
-      .hb_valid_o  (hb_valid),
-      .hb_ready_i  (hb_ready),
-      .hb_data_o   (mz_ddp_hb_data_o),
-      .hb_nbits_o  (mz_ddp_hb_nbits_o),
-      .hb_last_o   (mz_ddp_hb_last_o)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .mz_dec_hbpack_start_i     (mz_dct_ro_start_i),
+      .mz_dec_hbpack_zc_i        (mz_dct_cfg_zc_i),
+      .mz_dec_hbpack_log2p_i     (mz_dct_cfg_log2p_i),
+      .mz_dec_hbpack_kp_i        (mz_dct_cfg_kp_i),
+      .mz_dec_hbpack_issue_i     (mz_dct_rd_en_i && mz_dct_rd_first_i && (mz_dct_rd_mode_i == MODE_READOUT)),
+      .mz_dec_hbpack_credit_o    (mz_ddp_ro_credit_o),
+      .mz_dec_hbpack_word_valid_i(s3_readout),
+      .mz_dec_hbpack_word_i      (s3_word_q),
+      .mz_dec_hbpack_word_bits_i (hard_s3),
+      .mz_dec_hbpack_hb_valid_o  (hb_valid),
+      .mz_dec_hbpack_hb_ready_i  (hb_ready),
+      .mz_dec_hbpack_hb_data_o   (mz_ddp_hb_data_o),
+      .mz_dec_hbpack_hb_nbits_o  (mz_ddp_hb_nbits_o),
+      .mz_dec_hbpack_hb_last_o   (mz_ddp_hb_last_o)
   );
 
   // SOFT READOUT

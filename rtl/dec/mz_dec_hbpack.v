@@ -7,24 +7,24 @@ module mz_dec_hbpack #(
     input wire rst_n,
 
     // readout setup
-    input wire        start_i,
-    input wire [ 8:0] zc_i,
-    input wire [ 1:0] log2p_i,
-    input wire [15:0] kp_i,
+    input wire        mz_dec_hbpack_start_i,
+    input wire [ 8:0] mz_dec_hbpack_zc_i,
+    input wire [ 1:0] mz_dec_hbpack_log2p_i,
+    input wire [15:0] mz_dec_hbpack_kp_i,
 
     // words from the shifter, in column order and word order
-    input  wire             issue_i,       // first word of a column issued
-    output wire             credit_o,
-    input  wire             word_valid_i,
-    input  wire [      1:0] word_i,
-    input  wire [LANES-1:0] word_bits_i,
+    input  wire             mz_dec_hbpack_issue_i,       // first word of a column issued
+    output wire             mz_dec_hbpack_credit_o,
+    input  wire             mz_dec_hbpack_word_valid_i,
+    input  wire [      1:0] mz_dec_hbpack_word_i,
+    input  wire [LANES-1:0] mz_dec_hbpack_word_bits_i,
 
     // beats
-    output wire         hb_valid_o,
-    input  wire         hb_ready_i,
-    output wire [127:0] hb_data_o,
-    output wire [  7:0] hb_nbits_o,
-    output wire         hb_last_o
+    output wire         mz_dec_hbpack_hb_valid_o,
+    input  wire         mz_dec_hbpack_hb_ready_i,
+    output wire [127:0] mz_dec_hbpack_hb_data_o,
+    output wire [  7:0] mz_dec_hbpack_hb_nbits_o,
+    output wire         mz_dec_hbpack_hb_last_o
 );
 
   localparam integer BEAT = 128;
@@ -41,15 +41,15 @@ module mz_dec_hbpack #(
   genvar word_index;
 
   // GATHER
-  wire [      1:0] last_word = (log2p_i == 2'd0) ? 2'd0 : (log2p_i == 2'd1) ? 2'd1 : 2'd3;
+  wire [      1:0] last_word = (mz_dec_hbpack_log2p_i == 2'd0) ? 2'd0 : (mz_dec_hbpack_log2p_i == 2'd1) ? 2'd1 : 2'd3;
   reg  [LANES-1:0] gather_q                                                               [0:MAXP-1];
   reg              column_ready_q;
 
   generate
     for (word_index = 0; word_index < MAXP; word_index = word_index + 1) begin : g_gather
       always @(posedge clk) begin
-        if (word_valid_i && word_i == word_index) begin
-          gather_q[word_index] <= word_bits_i;
+        if (mz_dec_hbpack_word_valid_i && mz_dec_hbpack_word_i == word_index) begin
+          gather_q[word_index] <= mz_dec_hbpack_word_bits_i;
         end
       end
     end
@@ -59,7 +59,7 @@ module mz_dec_hbpack #(
     if (!rst_n) begin
       column_ready_q <= 1'b0;
     end else begin
-      column_ready_q <= word_valid_i && (word_i == last_word);
+      column_ready_q <= mz_dec_hbpack_word_valid_i && (mz_dec_hbpack_word_i == last_word);
     end
   end
 
@@ -87,7 +87,7 @@ module mz_dec_hbpack #(
       end else begin : g_p4_none
         assign four_pass = 1'b0;
       end
-      assign column[bit_index] = (log2p_i == 2'd0) ? one_pass : (log2p_i == 2'd1) ? two_pass : four_pass;
+      assign column[bit_index] = (mz_dec_hbpack_log2p_i == 2'd0) ? one_pass : (mz_dec_hbpack_log2p_i == 2'd1) ? two_pass : four_pass;
     end
   endgenerate
 
@@ -100,7 +100,7 @@ module mz_dec_hbpack #(
   reg  [CQ_COUNT_W-1:0] colq_count_q;
   reg  [CQ_COUNT_W-1:0] credit_q;
 
-  wire [           8:0] push_bits = (push_remain_q > {7'd0, zc_i}) ? zc_i : push_remain_q[8:0];
+  wire [           8:0] push_bits = (push_remain_q > {7'd0, mz_dec_hbpack_zc_i}) ? mz_dec_hbpack_zc_i : push_remain_q[8:0];
   wire [     COL_W-1:0] push_mask = ~({COL_W{1'b1}} << push_bits);
 
   always @(posedge clk) begin
@@ -120,7 +120,7 @@ module mz_dec_hbpack #(
   reg [7:0] out_nbits_q[0:1];
   reg out_last_q[0:1];
 
-  wire out_pop = (out_count_q != 2'd0) && hb_ready_i;
+  wire out_pop = (out_count_q != 2'd0) && mz_dec_hbpack_hb_ready_i;
   wire out_room = (out_count_q != 2'd2);
   wire fill_full = (fill_q >= BEAT_FILL);
   wire can_emit = (fill_q != {FILL_W{1'b0}}) && (fill_full || {{(16 - FILL_W) {1'b0}}, fill_q} == emit_remain_q);
@@ -146,14 +146,14 @@ module mz_dec_hbpack #(
       fill_q        <= {FILL_W{1'b0}};
       emit_remain_q <= 16'd0;
       out_count_q   <= 2'd0;
-    end else if (start_i) begin
-      push_remain_q <= kp_i;
+    end else if (mz_dec_hbpack_start_i) begin
+      push_remain_q <= mz_dec_hbpack_kp_i;
       colq_rd_q     <= {CQ_PTR_W{1'b0}};
       colq_wr_q     <= {CQ_PTR_W{1'b0}};
       colq_count_q  <= {CQ_COUNT_W{1'b0}};
       credit_q      <= COLQ[CQ_COUNT_W-1:0];
       fill_q        <= {FILL_W{1'b0}};
-      emit_remain_q <= kp_i;
+      emit_remain_q <= mz_dec_hbpack_kp_i;
       out_count_q   <= 2'd0;
     end else begin
       if (column_ready_q) begin
@@ -164,7 +164,7 @@ module mz_dec_hbpack #(
         colq_rd_q <= colq_rd_q + 1'b1;
       end
       colq_count_q <= colq_count_q + column_ready_q - append;
-      credit_q <= credit_q + append - issue_i;
+      credit_q <= credit_q + append - mz_dec_hbpack_issue_i;
       fill_q <= fill_q - (emit ? {{(FILL_W - 8) {1'b0}}, emit_bits} : {FILL_W{1'b0}}) +
           (append ? {{(FILL_W - 9) {1'b0}}, append_bits} : {FILL_W{1'b0}});
       if (emit) begin
@@ -175,7 +175,7 @@ module mz_dec_hbpack #(
   end
 
   always @(posedge clk) begin
-    if (start_i) begin
+    if (mz_dec_hbpack_start_i) begin
       acc_q <= {ACC_W{1'b0}};
     end else if (emit || append) begin
       acc_q <= acc_kept | (append ? column_placed : {ACC_W{1'b0}});
@@ -200,10 +200,10 @@ module mz_dec_hbpack #(
     end
   end
 
-  assign credit_o   = (credit_q != {CQ_COUNT_W{1'b0}});
-  assign hb_valid_o = (out_count_q != 2'd0);
-  assign hb_data_o  = out_data_q[0];
-  assign hb_nbits_o = out_nbits_q[0];
-  assign hb_last_o  = out_last_q[0];
+  assign mz_dec_hbpack_credit_o   = (credit_q != {CQ_COUNT_W{1'b0}});
+  assign mz_dec_hbpack_hb_valid_o = (out_count_q != 2'd0);
+  assign mz_dec_hbpack_hb_data_o  = out_data_q[0];
+  assign mz_dec_hbpack_hb_nbits_o = out_nbits_q[0];
+  assign mz_dec_hbpack_hb_last_o  = out_last_q[0];
 
 endmodule

@@ -7,8 +7,8 @@ module mz_dec_popcount #(
     parameter integer PART_W = $clog2(GROUP + 1)  // derived, never overridden
 ) (
     input  wire               clk,
-    input  wire [  WIDTH-1:0] bits_i,
-    output wire [COUNT_W-1:0] count_o  // two cycles after bits_i
+    input  wire [  WIDTH-1:0] mz_dec_popcount_bits_i,
+    output wire [COUNT_W-1:0] mz_dec_popcount_count_o  // two cycles after mz_dec_popcount_bits_i
 );
 
   localparam integer PAD_W = GROUPS * GROUP;
@@ -17,9 +17,9 @@ module mz_dec_popcount #(
 
   generate
     if (PAD_W > WIDTH) begin : g_pad
-      assign padded = {{(PAD_W - WIDTH) {1'b0}}, bits_i};
+      assign padded = {{(PAD_W - WIDTH) {1'b0}}, mz_dec_popcount_bits_i};
     end else begin : g_no_pad
-      assign padded = bits_i;
+      assign padded = mz_dec_popcount_bits_i;
     end
   endgenerate
 
@@ -62,6 +62,6 @@ module mz_dec_popcount #(
     count_q <= total;
   end
 
-  assign count_o = count_q;
+  assign mz_dec_popcount_count_o = count_q;
 
 endmodule

@@ -8,31 +8,31 @@ module mz_dec_sboard #(
     input wire clk,
     input wire rst_n,
 
-    input wire            clear_i,  // every word idle and in rotation 0
-    input wire [SH_W-1:0] zp_i,
+    input wire            mz_dec_sboard_clear_i,  // every word idle and in rotation 0
+    input wire [SH_W-1:0] mz_dec_sboard_zp_i,
 
     // edge queue
-    input wire              start_i,
-    input wire              head_valid_i,
-    input wire [APP_AW-1:0] head_addr_i,
-    input wire [  SH_W-1:0] head_rot_i,
-    input wire              next_valid_i,
-    input wire [APP_AW-1:0] next_addr_i,
+    input wire              mz_dec_sboard_start_i,
+    input wire              mz_dec_sboard_head_valid_i,
+    input wire [APP_AW-1:0] mz_dec_sboard_head_addr_i,
+    input wire [  SH_W-1:0] mz_dec_sboard_head_rot_i,
+    input wire              mz_dec_sboard_next_valid_i,
+    input wire [APP_AW-1:0] mz_dec_sboard_next_addr_i,
 
     // issues
-    input wire              pop_i,         // any read issue
-    input wire              read_i,        // decode read issue
-    input wire              write_i,
-    input wire [APP_AW-1:0] write_addr_i,
-    input wire [  SH_W-1:0] write_rot_i,
+    input wire              mz_dec_sboard_pop_i,         // any read issue
+    input wire              mz_dec_sboard_read_i,        // decode read issue
+    input wire              mz_dec_sboard_write_i,
+    input wire [APP_AW-1:0] mz_dec_sboard_write_addr_i,
+    input wire [  SH_W-1:0] mz_dec_sboard_write_rot_i,
 
     // head
-    output wire               head_ok_o,    // lookups valid for the head
-    output wire               head_pend_o,
-    output wire               head_same_o,  // the head word is stored in the head's rotation
-    output wire [   SH_W-1:0] right_o,
-    output wire [   SH_W-1:0] left_o,
-    output wire [68*MAXP-1:0] pend_o
+    output wire               mz_dec_sboard_head_ok_o,    // lookups valid for the head
+    output wire               mz_dec_sboard_head_pend_o,
+    output wire               mz_dec_sboard_head_same_o,  // the head word is stored in the head's rotation
+    output wire [   SH_W-1:0] mz_dec_sboard_right_o,
+    output wire [   SH_W-1:0] mz_dec_sboard_left_o,
+    output wire [68*MAXP-1:0] mz_dec_sboard_pend_o
 );
 
   localparam integer APP_DEPTH = 68 * MAXP;
@@ -51,18 +51,18 @@ module mz_dec_sboard #(
       for (i = 0; i < APP_DEPTH; i = i + 1) begin
         rot_store_q[i] <= {SH_W{1'b0}};
       end
-    end else if (clear_i) begin
+    end else if (mz_dec_sboard_clear_i) begin
       pend_q <= {APP_DEPTH{1'b0}};
       for (i = 0; i < APP_DEPTH; i = i + 1) begin
         rot_store_q[i] <= {SH_W{1'b0}};
       end
     end else begin
-      if (read_i) begin
-        pend_q[head_addr_i] <= 1'b1;
+      if (mz_dec_sboard_read_i) begin
+        pend_q[mz_dec_sboard_head_addr_i] <= 1'b1;
       end
-      if (write_i) begin
-        pend_q[write_addr_i] <= 1'b0;
-        rot_store_q[write_addr_i] <= write_rot_i;
+      if (mz_dec_sboard_write_i) begin
+        pend_q[mz_dec_sboard_write_addr_i] <= 1'b0;
+        rot_store_q[mz_dec_sboard_write_addr_i] <= mz_dec_sboard_write_rot_i;
       end
     end
   end
@@ -116,35 +116,35 @@ module mz_dec_sboard #(
       write_prev_q      <= 1'b0;
       write_prev_addr_q <= {APP_AW{1'b0}};
     end else begin
-      look_head_q       <= pend_all[head_addr_i];
-      look_head_rot_q   <= rot_all[head_addr_i];
-      look_next_rot_q   <= rot_all[next_addr_i];
-      write_prev_rot_q  <= write_rot_i;
-      look_next_q       <= pend_all[next_addr_i];
-      look_head_ok_q    <= head_valid_i && !start_i;
-      look_next_ok_q    <= next_valid_i && !start_i;
-      popped_q          <= pop_i;
-      read_prev_q       <= read_i;
-      read_prev_addr_q  <= head_addr_i;
-      write_prev_q      <= write_i;
-      write_prev_addr_q <= write_addr_i;
+      look_head_q       <= pend_all[mz_dec_sboard_head_addr_i];
+      look_head_rot_q   <= rot_all[mz_dec_sboard_head_addr_i];
+      look_next_rot_q   <= rot_all[mz_dec_sboard_next_addr_i];
+      write_prev_rot_q  <= mz_dec_sboard_write_rot_i;
+      look_next_q       <= pend_all[mz_dec_sboard_next_addr_i];
+      look_head_ok_q    <= mz_dec_sboard_head_valid_i && !mz_dec_sboard_start_i;
+      look_next_ok_q    <= mz_dec_sboard_next_valid_i && !mz_dec_sboard_start_i;
+      popped_q          <= mz_dec_sboard_pop_i;
+      read_prev_q       <= mz_dec_sboard_read_i;
+      read_prev_addr_q  <= mz_dec_sboard_head_addr_i;
+      write_prev_q      <= mz_dec_sboard_write_i;
+      write_prev_addr_q <= mz_dec_sboard_write_addr_i;
     end
   end
 
-  wire write_prev_head = write_prev_q && (write_prev_addr_q == head_addr_i);
+  wire write_prev_head = write_prev_q && (write_prev_addr_q == mz_dec_sboard_head_addr_i);
   wire look_pend = popped_q ? look_next_q : look_head_q;
   wire [SH_W-1:0] look_rot = popped_q ? look_next_rot_q : look_head_rot_q;
   wire [SH_W-1:0] head_stored = write_prev_head ? write_prev_rot_q : look_rot;
 
   // SHIFT AMOUNTS
-  wire [SH_W:0] right_diff = {1'b0, head_rot_i} - {1'b0, head_stored};
-  wire [SH_W:0] left_diff = {1'b0, head_stored} - {1'b0, head_rot_i};
+  wire [SH_W:0] right_diff = {1'b0, mz_dec_sboard_head_rot_i} - {1'b0, head_stored};
+  wire [SH_W:0] left_diff = {1'b0, head_stored} - {1'b0, mz_dec_sboard_head_rot_i};
 
-  assign head_ok_o = popped_q ? look_next_ok_q : look_head_ok_q;
-  assign head_pend_o = (look_pend && !write_prev_head) || (read_prev_q && read_prev_addr_q == head_addr_i);
-  assign head_same_o = (head_rot_i == head_stored);
-  assign right_o = right_diff[SH_W] ? right_diff[SH_W-1:0] + zp_i : right_diff[SH_W-1:0];
-  assign left_o = left_diff[SH_W] ? left_diff[SH_W-1:0] + zp_i : left_diff[SH_W-1:0];
-  assign pend_o = pend_q;
+  assign mz_dec_sboard_head_ok_o = popped_q ? look_next_ok_q : look_head_ok_q;
+  assign mz_dec_sboard_head_pend_o = (look_pend && !write_prev_head) || (read_prev_q && read_prev_addr_q == mz_dec_sboard_head_addr_i);
+  assign mz_dec_sboard_head_same_o = (mz_dec_sboard_head_rot_i == head_stored);
+  assign mz_dec_sboard_right_o = right_diff[SH_W] ? right_diff[SH_W-1:0] + mz_dec_sboard_zp_i : right_diff[SH_W-1:0];
+  assign mz_dec_sboard_left_o = left_diff[SH_W] ? left_diff[SH_W-1:0] + mz_dec_sboard_zp_i : left_diff[SH_W-1:0];
+  assign mz_dec_sboard_pend_o = pend_q;
 
 endmodule

@@ -8,29 +8,29 @@ module mz_dec_setup #(
     input wire rst_n,
 
     // command
-    input wire       cmd_bg_i,
-    input wire [8:0] cmd_zc_i,
-    input wire [6:0] cmd_cover_i,
+    input wire       mz_dec_setup_cmd_bg_i,
+    input wire [8:0] mz_dec_setup_cmd_zc_i,
+    input wire [6:0] mz_dec_setup_cmd_cover_i,
 
     // control
-    input wire setup_i,  // takes the configuration from the command
-    input wire clear_i,  // rewinds the load
-    input wire load_i,   // load state
+    input wire mz_dec_setup_setup_i,  // takes the configuration from the command
+    input wire mz_dec_setup_clear_i,  // rewinds the load
+    input wire mz_dec_setup_load_i,   // load state
 
     // configuration
-    output wire [SH_W-1:0] cfg_zp_o,
-    output wire [     1:0] cfg_log2p_o,
-    output wire [     2:0] cfg_set_o,
-    output wire [     5:0] cfg_layers_o,
+    output wire [SH_W-1:0] mz_dec_setup_cfg_zp_o,
+    output wire [     1:0] mz_dec_setup_cfg_log2p_o,
+    output wire [     2:0] mz_dec_setup_cfg_set_o,
+    output wire [     5:0] mz_dec_setup_cfg_layers_o,
 
     // input buffer and APP load
-    output wire              ib_rd_en_o,
-    output wire [       8:0] ib_rd_addr_o,
-    output wire              ld_capture_o,
-    output wire              ld_en_o,
-    output wire [APP_AW-1:0] ld_next_addr_o,  // address of the next cycle's load
-    output wire              ld_zero_o,
-    output wire              load_done_o
+    output wire              mz_dec_setup_ib_rd_en_o,
+    output wire [       8:0] mz_dec_setup_ib_rd_addr_o,
+    output wire              mz_dec_setup_ld_capture_o,
+    output wire              mz_dec_setup_ld_en_o,
+    output wire [APP_AW-1:0] mz_dec_setup_ld_next_addr_o,  // address of the next cycle's load
+    output wire              mz_dec_setup_ld_zero_o,
+    output wire              mz_dec_setup_load_done_o
 );
 
   localparam [9:0] ONE_PASS_MAX = LANES[9:0];
@@ -45,7 +45,7 @@ module mz_dec_setup #(
   reg  [ 3:0] zc_zeros;
 
   always @(*) begin
-    casez (cmd_zc_i)
+    casez (mz_dec_setup_cmd_zc_i)
       9'b????????1: zc_zeros = 4'd0;
       9'b???????10: zc_zeros = 4'd1;
       9'b??????100: zc_zeros = 4'd2;
@@ -60,19 +60,19 @@ module mz_dec_setup #(
 
   // A shift and not a part-select, because a select past the end of Zc would read x.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] zc_odd = cmd_zc_i >> zc_zeros;
+  wire [8:0] zc_odd = mz_dec_setup_cmd_zc_i >> zc_zeros;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0] setup_set = zc_odd[3:1];
 
-  wire [1:0] setup_log2p = ({1'b0, cmd_zc_i} <= ONE_PASS_MAX) ? 2'd0 : ({1'b0, cmd_zc_i} <= TWO_PASS_MAX) ? 2'd1 : 2'd2;
+  wire [1:0] setup_log2p = ({1'b0, mz_dec_setup_cmd_zc_i} <= ONE_PASS_MAX) ? 2'd0 : ({1'b0, mz_dec_setup_cmd_zc_i} <= TWO_PASS_MAX) ? 2'd1 : 2'd2;
   // Zc / P is at most LANES, so the top bits are zero below 384 lanes.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] setup_zp = cmd_zc_i >> setup_log2p;
+  wire [8:0] setup_zp = mz_dec_setup_cmd_zc_i >> setup_log2p;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [6:0] setup_kb = cmd_bg_i ? BG2_KB : BG1_KB;
-  wire [6:0] setup_ext_max = cmd_bg_i ? (BG2_ROWS - 7'd4) : (BG1_ROWS - 7'd4);
+  wire [6:0] setup_kb = mz_dec_setup_cmd_bg_i ? BG2_KB : BG1_KB;
+  wire [6:0] setup_ext_max = mz_dec_setup_cmd_bg_i ? (BG2_ROWS - 7'd4) : (BG1_ROWS - 7'd4);
   wire [6:0] setup_core = setup_kb + 7'd4;
-  wire [6:0] setup_ext = (cmd_cover_i > setup_core) ? cmd_cover_i - setup_core : 7'd0;
+  wire [6:0] setup_ext = (mz_dec_setup_cmd_cover_i > setup_core) ? mz_dec_setup_cmd_cover_i - setup_core : 7'd0;
   wire [6:0] setup_layers = 7'd4 + ((setup_ext > setup_ext_max) ? setup_ext_max : setup_ext);
   wire [8:0] setup_load = {2'd0, setup_kb + setup_layers} << setup_log2p;
 
@@ -91,7 +91,7 @@ module mz_dec_setup #(
       cfg_layers_q <= 6'd0;
       cfg_load_q   <= 9'd0;
       cfg_punct_q  <= 9'd0;
-    end else if (setup_i) begin
+    end else if (mz_dec_setup_setup_i) begin
       cfg_zp_q     <= setup_zp[SH_W-1:0];
       cfg_log2p_q  <= setup_log2p;
       cfg_set_q    <= setup_set;
@@ -107,7 +107,7 @@ module mz_dec_setup #(
   reg [3:1] load_zero_q;
   reg [APP_AW-1:0] load_addr_q[1:3];
 
-  wire load_issue = load_i && (load_next_q < cfg_load_q);
+  wire load_issue = mz_dec_setup_load_i && (load_next_q < cfg_load_q);
   wire load_zero = (load_next_q < cfg_punct_q);
 
   always @(posedge clk or negedge rst_n) begin
@@ -116,7 +116,7 @@ module mz_dec_setup #(
       load_valid_q <= 3'd0;
       load_zero_q  <= 3'd0;
     end else begin
-      if (clear_i) begin
+      if (mz_dec_setup_clear_i) begin
         load_next_q <= 9'd0;
       end else if (load_issue) begin
         load_next_q <= load_next_q + 9'd1;
@@ -132,16 +132,16 @@ module mz_dec_setup #(
     load_addr_q[3] <= load_addr_q[2];
   end
 
-  assign cfg_zp_o = cfg_zp_q;
-  assign cfg_log2p_o = cfg_log2p_q;
-  assign cfg_set_o = cfg_set_q;
-  assign cfg_layers_o = cfg_layers_q;
-  assign ib_rd_en_o = load_issue && !load_zero;
-  assign ib_rd_addr_o = load_next_q;
-  assign ld_capture_o = load_valid_q[2] && !load_zero_q[2];
-  assign ld_en_o = load_valid_q[3];
-  assign ld_next_addr_o = load_addr_q[2];
-  assign ld_zero_o = load_zero_q[3];
-  assign load_done_o = load_valid_q[3] && ({{(9 - APP_AW) {1'b0}}, load_addr_q[3]} == cfg_load_q - 9'd1);
+  assign mz_dec_setup_cfg_zp_o = cfg_zp_q;
+  assign mz_dec_setup_cfg_log2p_o = cfg_log2p_q;
+  assign mz_dec_setup_cfg_set_o = cfg_set_q;
+  assign mz_dec_setup_cfg_layers_o = cfg_layers_q;
+  assign mz_dec_setup_ib_rd_en_o = load_issue && !load_zero;
+  assign mz_dec_setup_ib_rd_addr_o = load_next_q;
+  assign mz_dec_setup_ld_capture_o = load_valid_q[2] && !load_zero_q[2];
+  assign mz_dec_setup_ld_en_o = load_valid_q[3];
+  assign mz_dec_setup_ld_next_addr_o = load_addr_q[2];
+  assign mz_dec_setup_ld_zero_o = load_zero_q[3];
+  assign mz_dec_setup_load_done_o = load_valid_q[3] && ({{(9 - APP_AW) {1'b0}}, load_addr_q[3]} == cfg_load_q - 9'd1);
 
 endmodule

@@ -6,11 +6,11 @@ module mz_dec_shifter #(
     parameter integer SPLIT = 4  // amount bits below SPLIT are applied in the second stage
 ) (
     input  wire                   clk,
-    input  wire [LANES*WIDTH-1:0] data_s1_i,   // lanes at or above the window are ignored
-    input  wire [      LANES-1:0] window_i,
-    input  wire [       SH_W-1:0] right_s1_i,  // lane i takes lane i + right
-    input  wire [       SH_W-1:0] left_s1_i,   // lane i takes lane i - left, left = window - right
-    output wire [LANES*WIDTH-1:0] data_s3_o
+    input  wire [LANES*WIDTH-1:0] mz_dec_shifter_data_s1_i,   // lanes at or above the window are ignored
+    input  wire [      LANES-1:0] mz_dec_shifter_window_i,
+    input  wire [       SH_W-1:0] mz_dec_shifter_right_s1_i,  // lane i takes lane i + right
+    input  wire [       SH_W-1:0] mz_dec_shifter_left_s1_i,   // lane i takes lane i - left, left = window - right
+    output wire [LANES*WIDTH-1:0] mz_dec_shifter_data_s3_o
 );
 
   localparam integer WORD_W = LANES * WIDTH;
@@ -23,7 +23,7 @@ module mz_dec_shifter #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_mask
-      assign masked[lane*WIDTH+:WIDTH] = data_s1_i[lane*WIDTH+:WIDTH] & {WIDTH{window_i[lane]}};
+      assign masked[lane*WIDTH+:WIDTH] = mz_dec_shifter_data_s1_i[lane*WIDTH+:WIDTH] & {WIDTH{mz_dec_shifter_window_i[lane]}};
     end
   endgenerate
 
@@ -38,19 +38,19 @@ module mz_dec_shifter #(
     for (level = SPLIT; level < SH_W; level = level + 1) begin : g_high
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         if (lane + (1 << level) < LANES) begin : g_right
-          assign right_high[level][lane*WIDTH+:WIDTH] = right_s1_i[level] ?
+          assign right_high[level][lane*WIDTH+:WIDTH] = mz_dec_shifter_right_s1_i[level] ?
               right_high[level+1][(lane+(1<<level))*WIDTH+:WIDTH] :
               right_high[level+1][lane*WIDTH+:WIDTH];
         end else begin : g_right_edge
-          assign right_high[level][lane*WIDTH+:WIDTH] = right_s1_i[level] ?
+          assign right_high[level][lane*WIDTH+:WIDTH] = mz_dec_shifter_right_s1_i[level] ?
               {WIDTH{1'b0}} : right_high[level+1][lane*WIDTH+:WIDTH];
         end
         if (lane >= (1 << level)) begin : g_left
-          assign left_high[level][lane*WIDTH+:WIDTH] = left_s1_i[level] ?
+          assign left_high[level][lane*WIDTH+:WIDTH] = mz_dec_shifter_left_s1_i[level] ?
               left_high[level+1][(lane-(1<<level))*WIDTH+:WIDTH] :
               left_high[level+1][lane*WIDTH+:WIDTH];
         end else begin : g_left_edge
-          assign left_high[level][lane*WIDTH+:WIDTH] = left_s1_i[level] ?
+          assign left_high[level][lane*WIDTH+:WIDTH] = mz_dec_shifter_left_s1_i[level] ?
               {WIDTH{1'b0}} : left_high[level+1][lane*WIDTH+:WIDTH];
         end
       end
@@ -65,8 +65,8 @@ module mz_dec_shifter #(
   always @(posedge clk) begin
     right_s2_q     <= right_high[SPLIT];
     left_s2_q      <= left_high[SPLIT];
-    right_low_s2_q <= right_s1_i[SPLIT-1:0];
-    left_low_s2_q  <= left_s1_i[SPLIT-1:0];
+    right_low_s2_q <= mz_dec_shifter_right_s1_i[SPLIT-1:0];
+    left_low_s2_q  <= mz_dec_shifter_left_s1_i[SPLIT-1:0];
   end
 
   // STAGE 2, LOW AMOUNT BITS
@@ -105,6 +105,6 @@ module mz_dec_shifter #(
     data_s3_q <= right_low[0] | left_low[0];
   end
 
-  assign data_s3_o = data_s3_q;
+  assign mz_dec_shifter_data_s3_o = data_s3_q;
 
 endmodule

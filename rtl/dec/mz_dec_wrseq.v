@@ -11,35 +11,35 @@ module mz_dec_wrseq #(
     input wire rst_n,
 
     // read issue of a decode edge
-    input wire              issue_i,
-    input wire [APP_AW-1:0] issue_addr_i,
-    input wire [  SH_W-1:0] issue_rot_i,
-    input wire              issue_same_i,      // the word keeps its stored rotation
-    input wire [       4:0] issue_slot_i,      // in-row edge read
-    input wire [       4:0] issue_pos_i,       // read position in the sub-layer
-    input wire [       4:0] issue_wslot_i,     // in-row edge written at that position
-    input wire [       4:0] issue_deg_i,
-    input wire [       1:0] issue_bank_i,
-    input wire              issue_last_i,
-    input wire              issue_ipar_i,
-    input wire              issue_iter_last_i,
+    input wire              mz_dec_wrseq_issue_i,
+    input wire [APP_AW-1:0] mz_dec_wrseq_issue_addr_i,
+    input wire [  SH_W-1:0] mz_dec_wrseq_issue_rot_i,
+    input wire              mz_dec_wrseq_issue_same_i,      // the word keeps its stored rotation
+    input wire [       4:0] mz_dec_wrseq_issue_slot_i,      // in-row edge read
+    input wire [       4:0] mz_dec_wrseq_issue_pos_i,       // read position in the sub-layer
+    input wire [       4:0] mz_dec_wrseq_issue_wslot_i,     // in-row edge written at that position
+    input wire [       4:0] mz_dec_wrseq_issue_deg_i,
+    input wire [       1:0] mz_dec_wrseq_issue_bank_i,
+    input wire              mz_dec_wrseq_issue_last_i,
+    input wire              mz_dec_wrseq_issue_ipar_i,
+    input wire              mz_dec_wrseq_issue_iter_last_i,
 
     // Q read
-    output wire       q_rd_en_o,
-    output wire [1:0] q_rd_bank_o,
-    output wire [4:0] q_rd_slot_o,
-    output wire       q_bypass_o,   // the slot is written by phase 1 in this cycle
+    output wire       mz_dec_wrseq_q_rd_en_o,
+    output wire [1:0] mz_dec_wrseq_q_rd_bank_o,
+    output wire [4:0] mz_dec_wrseq_q_rd_slot_o,
+    output wire       mz_dec_wrseq_q_bypass_o,   // the slot is written by phase 1 in this cycle
 
     // APP write, two cycles after its Q read
-    output wire              wr_en_o,
-    output wire [APP_AW-1:0] wr_addr_o,
-    output wire              wr_next_en_o,    // write of the next cycle
-    output wire [APP_AW-1:0] wr_next_addr_o,
-    output wire [  SH_W-1:0] wr_rot_o,
-    output wire              wr_same_o,
-    output wire              wr_last_o,       // last write of a sub-layer
-    output wire              wr_iter_last_o,  // last write of an iteration
-    output wire              wr_ipar_o
+    output wire              mz_dec_wrseq_wr_en_o,
+    output wire [APP_AW-1:0] mz_dec_wrseq_wr_addr_o,
+    output wire              mz_dec_wrseq_wr_next_en_o,    // write of the next cycle
+    output wire [APP_AW-1:0] mz_dec_wrseq_wr_next_addr_o,
+    output wire [  SH_W-1:0] mz_dec_wrseq_wr_rot_o,
+    output wire              mz_dec_wrseq_wr_same_o,
+    output wire              mz_dec_wrseq_wr_last_o,       // last write of a sub-layer
+    output wire              mz_dec_wrseq_wr_iter_last_o,  // last write of an iteration
+    output wire              mz_dec_wrseq_wr_ipar_o
 );
 
   localparam integer SINFO_W = 1 + APP_AW + SH_W;
@@ -82,9 +82,11 @@ module mz_dec_wrseq #(
       wire [        4:0] order_all[0:SLOT_SPAN-1];
 
       always @(posedge clk) begin
-        if (issue_i && issue_bank_i == BANK) begin
-          sinfo_q[issue_slot_i] <= {issue_same_i, issue_addr_i, issue_rot_i};
-          order_q[issue_pos_i]  <= issue_wslot_i;
+        if (mz_dec_wrseq_issue_i && mz_dec_wrseq_issue_bank_i == BANK) begin
+          sinfo_q[mz_dec_wrseq_issue_slot_i] <= {
+            mz_dec_wrseq_issue_same_i, mz_dec_wrseq_issue_addr_i, mz_dec_wrseq_issue_rot_i
+          };
+          order_q[mz_dec_wrseq_issue_pos_i] <= mz_dec_wrseq_issue_wslot_i;
         end
       end
 
@@ -118,7 +120,7 @@ module mz_dec_wrseq #(
     if (!rst_n) begin
       elig_valid_q <= {ELIG_DELAY{1'b0}};
     end else begin
-      elig_valid_q[1] <= issue_i && issue_last_i;
+      elig_valid_q[1] <= mz_dec_wrseq_issue_i && mz_dec_wrseq_issue_last_i;
       for (i = 2; i <= ELIG_DELAY; i = i + 1) begin
         elig_valid_q[i] <= elig_valid_q[i-1];
       end
@@ -126,11 +128,18 @@ module mz_dec_wrseq #(
   end
 
   // Every row has at least two edges, so position 0 of the order is in place by the last read.
-  wire [4:0] issue_first = order_first[issue_bank_i];
-  wire       issue_same = (issue_slot_i == issue_first);
+  wire [4:0] issue_first = order_first[mz_dec_wrseq_issue_bank_i];
+  wire       issue_same = (mz_dec_wrseq_issue_slot_i == issue_first);
 
   always @(posedge clk) begin
-    elig_q[1] <= {issue_bank_i, issue_deg_i, issue_first, issue_same, issue_ipar_i, issue_iter_last_i};
+    elig_q[1] <= {
+      mz_dec_wrseq_issue_bank_i,
+      mz_dec_wrseq_issue_deg_i,
+      issue_first,
+      issue_same,
+      mz_dec_wrseq_issue_ipar_i,
+      mz_dec_wrseq_issue_iter_last_i
+    };
     for (i = 2; i <= ELIG_DELAY; i = i + 1) begin
       elig_q[i] <= elig_q[i-1];
     end
@@ -243,18 +252,18 @@ module mz_dec_wrseq #(
     p2_ipar_q      <= p1_ipar_q;
   end
 
-  assign q_rd_en_o = sel_valid;
-  assign q_rd_bank_o = sel_bank;
-  assign q_rd_slot_o = sel_slot;
-  assign q_bypass_o = bypass_q;
-  assign wr_en_o = p2_valid_q;
-  assign wr_addr_o = p2_info_q[SINFO_W-2:SH_W];
-  assign wr_next_en_o = p1_valid_q;
-  assign wr_next_addr_o = p1_info_q[SINFO_W-2:SH_W];
-  assign wr_rot_o = p2_info_q[SH_W-1:0];
-  assign wr_same_o = p2_info_q[SINFO_W-1];
-  assign wr_last_o = p2_last_q;
-  assign wr_iter_last_o = p2_iter_last_q;
-  assign wr_ipar_o = p2_ipar_q;
+  assign mz_dec_wrseq_q_rd_en_o = sel_valid;
+  assign mz_dec_wrseq_q_rd_bank_o = sel_bank;
+  assign mz_dec_wrseq_q_rd_slot_o = sel_slot;
+  assign mz_dec_wrseq_q_bypass_o = bypass_q;
+  assign mz_dec_wrseq_wr_en_o = p2_valid_q;
+  assign mz_dec_wrseq_wr_addr_o = p2_info_q[SINFO_W-2:SH_W];
+  assign mz_dec_wrseq_wr_next_en_o = p1_valid_q;
+  assign mz_dec_wrseq_wr_next_addr_o = p1_info_q[SINFO_W-2:SH_W];
+  assign mz_dec_wrseq_wr_rot_o = p2_info_q[SH_W-1:0];
+  assign mz_dec_wrseq_wr_same_o = p2_info_q[SINFO_W-1];
+  assign mz_dec_wrseq_wr_last_o = p2_last_q;
+  assign mz_dec_wrseq_wr_iter_last_o = p2_iter_last_q;
+  assign mz_dec_wrseq_wr_ipar_o = p2_ipar_q;
 
 endmodule
