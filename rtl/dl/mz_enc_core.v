@@ -422,11 +422,11 @@ module mz_enc_core #(
       .LANES   (LANES),
       .AMOUNT_W(9)
   ) u_rot (
-      .clk        (clk),
-      .data_s1_i  (rdata_s6),
-      .width_s1_i (zp_q),
-      .amount_s1_i(rotate_s6_q),
-      .data_s3_o  (result_s8)
+      .clk                   (clk),
+      .mz_enc_rot_data_s1_i  (rdata_s6),
+      .mz_enc_rot_width_s1_i (zp_q),
+      .mz_enc_rot_amount_s1_i(rotate_s6_q),
+      .mz_enc_rot_data_s3_o  (result_s8)
   );
 
   // ROW SUMS
