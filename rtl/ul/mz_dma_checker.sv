@@ -1,85 +1,85 @@
 // Handshake, AXI burst and HARQ ordering assertions for mz_dma.
 module mz_dma_checker (
-    input logic          clk,
-    input logic          rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // READ CLIENTS
-    input logic [   2:0] rdreq_valid,
-    input logic [   2:0] rdreq_ready,
-    input logic [ 191:0] rdreq_addr,
-    input logic [  47:0] rdreq_beats,
-    input logic [   2:0] rdreq_first,
-    input logic [  15:0] rdreq_area,
-    input logic [   2:0] rd_valid,
-    input logic [   2:0] rd_ready,
-    input logic [ 511:0] rd_data,
-    input logic          rd_err,
-    input logic          rd_last,
+    input logic [  2:0] mz_dma_rdreq_valid_i,
+    input logic [  2:0] mz_dma_rdreq_ready_o,
+    input logic [191:0] mz_dma_rdreq_addr_i,
+    input logic [ 47:0] mz_dma_rdreq_beats_i,
+    input logic [  2:0] mz_dma_rdreq_first_i,
+    input logic [ 15:0] mz_dma_rdreq_area_i,
+    input logic [  2:0] mz_dma_rd_valid_o,
+    input logic [  2:0] mz_dma_rd_ready_i,
+    input logic [511:0] mz_dma_rd_data_o,
+    input logic         mz_dma_rd_err_o,
+    input logic         mz_dma_rd_last_o,
 
     // WRITE CLIENTS
-    input logic [   3:0] wrreq_valid,
-    input logic [   3:0] wrreq_ready,
-    input logic [ 255:0] wrreq_addr,
-    input logic [  63:0] wrreq_beats,
-    input logic [  15:0] wrreq_id,
-    input logic [  63:0] wrreq_tag,
-    input logic [   3:0] wrreq_last,
-    input logic [   3:0] wrreq_issued,
-    input logic [   3:0] wr_valid,
-    input logic [   3:0] wr_ready,
-    input logic [2047:0] wr_data,
-    input logic [ 255:0] wr_strb,
-    input logic [   3:0] wrrsp_valid,
-    input logic [  15:0] wrrsp_tag,
-    input logic          wrrsp_err,
-    input logic          wr_urgent,
-    input logic [   3:0] wr_candidate,  // bursts that could go to AW in this cycle
+    input logic [   3:0] mz_dma_wrreq_valid_i,
+    input logic [   3:0] mz_dma_wrreq_ready_o,
+    input logic [ 255:0] mz_dma_wrreq_addr_i,
+    input logic [  63:0] mz_dma_wrreq_beats_i,
+    input logic [  15:0] mz_dma_wrreq_id_i,
+    input logic [  63:0] mz_dma_wrreq_tag_i,
+    input logic [   3:0] mz_dma_wrreq_last_i,
+    input logic [   3:0] mz_dma_wrreq_issued_o,
+    input logic [   3:0] mz_dma_wr_valid_i,
+    input logic [   3:0] mz_dma_wr_ready_o,
+    input logic [2047:0] mz_dma_wr_data_i,
+    input logic [ 255:0] mz_dma_wr_strb_i,
+    input logic [   3:0] mz_dma_wrrsp_valid_o,
+    input logic [  15:0] mz_dma_wrrsp_tag_o,
+    input logic          mz_dma_wrrsp_err_o,
+    input logic          mz_dma_wr_urgent_i,
+    input logic [   3:0] wr_candidate,           // bursts that could go to AW in this cycle
     input logic [   3:0] wr_take,
 
     // HAZARD ENTRIES
-    input logic          hz_valid,
-    input logic          hz_ready,
-    input logic [  63:0] hz_addr,
-    input logic [  15:0] hz_bytes,
-    input logic [  15:0] hz_tag,
+    input logic        mz_dma_hz_valid_i,
+    input logic        mz_dma_hz_ready_o,
+    input logic [63:0] mz_dma_hz_addr_i,
+    input logic [15:0] mz_dma_hz_bytes_i,
+    input logic [15:0] mz_dma_hz_tag_i,
 
     // AXI4 MASTER
-    input logic          awvalid,
-    input logic          awready,
-    input logic [   3:0] awid,
-    input logic [  63:0] awaddr,
-    input logic [   7:0] awlen,
-    input logic [   2:0] awsize,
-    input logic [   1:0] awburst,
-    input logic [   3:0] awcache,
-    input logic [   2:0] awprot,
-    input logic          wvalid,
-    input logic          wready,
-    input logic [ 511:0] wdata,
-    input logic [  63:0] wstrb,
-    input logic          wlast,
-    input logic          bvalid,
-    input logic          bready,
-    input logic [   3:0] bid,
-    input logic          arvalid,
-    input logic          arready,
-    input logic [   3:0] arid,
-    input logic [  63:0] araddr,
-    input logic [   7:0] arlen,
-    input logic [   2:0] arsize,
-    input logic [   1:0] arburst,
-    input logic [   3:0] arcache,
-    input logic [   2:0] arprot,
-    input logic          rvalid,
-    input logic          rready,
-    input logic [   3:0] rid,
-    input logic          rlast,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 63:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic [  3:0] m_axi_awcache,
+    input logic [  2:0] m_axi_awprot,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [511:0] m_axi_wdata,
+    input logic [ 63:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  3:0] m_axi_bid,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [  3:0] m_axi_arid,
+    input logic [ 63:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
+    input logic [  3:0] m_axi_arcache,
+    input logic [  2:0] m_axi_arprot,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic [  3:0] m_axi_rid,
+    input logic         m_axi_rlast,
     // READ SPLITTERS AND LAST FLAGS
-    input logic [   2:0] rd_pend_valid,
-    input logic [  47:0] rd_pend_beats,
-    input logic [   2:0] rd_act_valid,
-    input logic [  17:0] rd_last_count,
-    input logic [   2:0] rd_last_newest
+    input logic [  2:0] rd_pend_valid,
+    input logic [ 47:0] rd_pend_beats,
+    input logic [  2:0] rd_act_valid,
+    input logic [ 17:0] rd_last_count,
+    input logic [  2:0] rd_last_newest
 );
 
   localparam int RD_CLIENTS = 3;
@@ -90,63 +90,78 @@ module mz_dma_checker (
   localparam int MAX_WRITES = 16;
   localparam logic [3:0] HARQ_WRITE_ID = 4'd8;
 
-  wire ar_fire = arvalid && arready;
-  wire aw_fire = awvalid && awready;
-  wire w_fire = wvalid && wready;
-  wire r_fire = rvalid && rready;
-  wire b_fire = bvalid && bready;
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire b_fire = m_axi_bvalid && m_axi_bready;
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready)
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
   else mz_check_pkg::fail("dma: a_quiet_in_reset");
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({arvalid, awvalid, wvalid, rready, bready, rdreq_ready, rd_valid, wrreq_ready,
-                   wr_ready, wrrsp_valid, hz_ready}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        m_axi_arvalid,
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_rready,
+        m_axi_bready,
+        mz_dma_rdreq_ready_o,
+        mz_dma_rd_valid_o,
+        mz_dma_wrreq_ready_o,
+        mz_dma_wr_ready_o,
+        mz_dma_wrrsp_valid_o,
+        mz_dma_hz_ready_o
+      }
+  ))
   else mz_check_pkg::fail("dma: a_known_controls");
 
   // AXI BURST FORM
   a_ar_form :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arvalid |-> arsize == 3'd6 && arburst == 2'b01 && arcache == 4'b0011 && arprot == 3'd0 &&
-                  araddr[5:0] == 6'd0 && arlen < 8'd64 && {1'b0, araddr[11:6]} + arlen < 8'd64)
+      m_axi_arvalid |-> m_axi_arsize == 3'd6 && m_axi_arburst == 2'b01 && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'd0 &&
+                  m_axi_araddr[5:0] == 6'd0 && m_axi_arlen < 8'd64 && {1'b0, m_axi_araddr[11:6]} + m_axi_arlen < 8'd64)
   else mz_check_pkg::fail("dma: a_ar_form");
 
   a_aw_form :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid |-> awsize == 3'd6 && awburst == 2'b01 && awcache == 4'b0011 && awprot == 3'd0 &&
-                  awaddr[5:0] == 6'd0 && awlen < 8'd64 && {1'b0, awaddr[11:6]} + awlen < 8'd64)
+      m_axi_awvalid |-> m_axi_awsize == 3'd6 && m_axi_awburst == 2'b01 && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0 &&
+                  m_axi_awaddr[5:0] == 6'd0 && m_axi_awlen < 8'd64 && {1'b0, m_axi_awaddr[11:6]} + m_axi_awlen < 8'd64)
   else mz_check_pkg::fail("dma: a_aw_form");
 
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arid < 4'd3)
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid < 4'd3)
   else mz_check_pkg::fail("dma: a_ar_id");
 
   a_aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awid <= HARQ_WRITE_ID)
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid <= HARQ_WRITE_ID)
   else mz_check_pkg::fail("dma: a_aw_id");
 
   // AXI HANDSHAKES
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arvalid && !arready |=> arvalid && $stable({arid, araddr, arlen}))
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ))
   else mz_check_pkg::fail("dma: a_ar_held");
 
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid && !awready |=> awvalid && $stable({awid, awaddr, awlen}))
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ))
   else mz_check_pkg::fail("dma: a_aw_held");
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ))
   else mz_check_pkg::fail("dma: a_w_held");
 
   // Write staging: once a burst has started on W its beats follow back to back.
   a_w_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !wlast |=> wvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && !m_axi_wlast |=> m_axi_wvalid)
   else mz_check_pkg::fail("dma: a_w_no_gap");
 
   // OUTSTANDING BURSTS
@@ -158,7 +173,7 @@ module mz_dma_checker (
       reads_open  <= 0;
       writes_open <= 0;
     end else begin
-      reads_open  <= reads_open + int'(ar_fire) - int'(r_fire && rlast);
+      reads_open  <= reads_open + int'(ar_fire) - int'(r_fire && m_axi_rlast);
       writes_open <= writes_open + int'(aw_fire) - int'(b_fire);
     end
   end
@@ -190,9 +205,9 @@ module mz_dma_checker (
       w_len_bad <= 1'b0;
     end else begin
       w_len_bad <= 1'b0;
-      if (aw_fire) aw_lens.push_back(int'(awlen) + 1);
+      if (aw_fire) aw_lens.push_back(int'(m_axi_awlen) + 1);
       if (w_fire) begin
-        if (wlast) begin
+        if (m_axi_wlast) begin
           w_lens.push_back(w_beats + 1);
           w_beats <= 0;
         end else begin
@@ -221,20 +236,24 @@ module mz_dma_checker (
     for (client = 0; client < RD_CLIENTS; client++) begin : g_rd
       a_rdreq_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rdreq_valid[client] && !rdreq_ready[client] |=> rdreq_valid[client] &&
-          $stable({rdreq_addr[client*64+:64], rdreq_beats[client*16+:16], rdreq_first[client]}))
+          mz_dma_rdreq_valid_i[client] && !mz_dma_rdreq_ready_o[client] |=> mz_dma_rdreq_valid_i[client] &&
+          $stable(
+          {mz_dma_rdreq_addr_i[client*64+:64], mz_dma_rdreq_beats_i[client*16+:16], mz_dma_rdreq_first_i[client]}
+      ))
       else mz_check_pkg::fail("dma: a_rdreq_held");
 
       a_rdreq_form :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rdreq_valid[client] |-> rdreq_addr[client*64+:6] == 6'd0 &&
-                                  rdreq_beats[client*16+:16] != 16'd0)
+          mz_dma_rdreq_valid_i[client] |-> mz_dma_rdreq_addr_i[client*64+:6] == 6'd0 &&
+                                  mz_dma_rdreq_beats_i[client*16+:16] != 16'd0)
       else mz_check_pkg::fail("dma: a_rdreq_form");
 
       a_rd_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          rd_valid[client] && !rd_ready[client] |=> rd_valid[client] &&
-          $stable({rd_data, rd_err, rd_last}))
+          mz_dma_rd_valid_o[client] && !mz_dma_rd_ready_i[client] |=> mz_dma_rd_valid_o[client] &&
+          $stable(
+          {mz_dma_rd_data_o, mz_dma_rd_err_o, mz_dma_rd_last_o}
+      ))
       else mz_check_pkg::fail("dma: a_rd_held");
 
       // The last flag closes each request after exactly its beats.
@@ -249,18 +268,18 @@ module mz_dma_checker (
           last_bad   <= 1'b0;
         end else begin
           last_bad <= 1'b0;
-          if (rdreq_valid[client] && rdreq_ready[client]) begin
-            req_beats.push_back(int'(rdreq_beats[client*16+:16]));
+          if (mz_dma_rdreq_valid_i[client] && mz_dma_rdreq_ready_o[client]) begin
+            req_beats.push_back(int'(mz_dma_rdreq_beats_i[client*16+:16]));
           end
-          if (rd_valid[client] && rd_ready[client]) begin
+          if (mz_dma_rd_valid_o[client] && mz_dma_rd_ready_i[client]) begin
             if (req_beats.size() == 0) begin
               last_bad <= 1'b1;
             end else if (beats_seen + 1 == req_beats[0]) begin
-              last_bad <= !rd_last;
+              last_bad <= !mz_dma_rd_last_o;
               beats_seen <= 0;
               void'(req_beats.pop_front());
             end else begin
-              last_bad <= rd_last;
+              last_bad <= mz_dma_rd_last_o;
               beats_seen <= beats_seen + 1;
             end
           end
@@ -275,21 +294,25 @@ module mz_dma_checker (
     for (client = 0; client < WR_CLIENTS; client++) begin : g_wr
       a_wrreq_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          wrreq_valid[client] && !wrreq_ready[client] |=> wrreq_valid[client] &&
-          $stable({wrreq_addr[client*64+:64], wrreq_beats[client*16+:16], wrreq_id[client*4+:4],
-                   wrreq_tag[client*16+:16], wrreq_last[client]}))
+          mz_dma_wrreq_valid_i[client] && !mz_dma_wrreq_ready_o[client] |=> mz_dma_wrreq_valid_i[client] &&
+          $stable(
+          {mz_dma_wrreq_addr_i[client*64+:64], mz_dma_wrreq_beats_i[client*16+:16], mz_dma_wrreq_id_i[client*4+:4],
+                   mz_dma_wrreq_tag_i[client*16+:16], mz_dma_wrreq_last_i[client]}
+      ))
       else mz_check_pkg::fail("dma: a_wrreq_held");
 
       a_wrreq_form :
       assert property (@(posedge clk) disable iff (!rst_n)
-          wrreq_valid[client] |-> wrreq_addr[client*64+:6] == 6'd0 &&
-                                  wrreq_beats[client*16+:16] != 16'd0)
+          mz_dma_wrreq_valid_i[client] |-> mz_dma_wrreq_addr_i[client*64+:6] == 6'd0 &&
+                                  mz_dma_wrreq_beats_i[client*16+:16] != 16'd0)
       else mz_check_pkg::fail("dma: a_wrreq_form");
 
       a_wr_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          wr_valid[client] && !wr_ready[client] |=> wr_valid[client] &&
-          $stable({wr_data[client*512+:512], wr_strb[client*64+:64]}))
+          mz_dma_wr_valid_i[client] && !mz_dma_wr_ready_o[client] |=> mz_dma_wr_valid_i[client] &&
+          $stable(
+          {mz_dma_wr_data_i[client*512+:512], mz_dma_wr_strb_i[client*64+:64]}
+      ))
       else mz_check_pkg::fail("dma: a_wr_held");
 
       // Every response names a request of its client that has none yet.
@@ -302,12 +325,12 @@ module mz_dma_checker (
           rsp_bad <= 1'b0;
         end else begin
           rsp_bad <= 1'b0;
-          if (wrreq_valid[client] && wrreq_ready[client]) begin
-            open_tags.push_back(int'(wrreq_tag[client*16+:16]));
+          if (mz_dma_wrreq_valid_i[client] && mz_dma_wrreq_ready_o[client]) begin
+            open_tags.push_back(int'(mz_dma_wrreq_tag_i[client*16+:16]));
           end
-          if (wrrsp_valid[client]) begin
+          if (mz_dma_wrrsp_valid_o[client]) begin
             int found[$];
-            found = open_tags.find_first_index(x) with (x == int'(wrrsp_tag));
+            found = open_tags.find_first_index(x) with (x == int'(mz_dma_wrrsp_tag_o));
             if (found.size() == 0) rsp_bad <= 1'b1;
             else open_tags.delete(found[0]);
           end
@@ -325,62 +348,66 @@ module mz_dma_checker (
         if (!rst_n) begin
           unissued <= 0;
         end else begin
-          unissued <= unissued + int'(wrreq_valid[client] && wrreq_ready[client]) -
-              int'(wrreq_issued[client]);
+          unissued <= unissued + int'(mz_dma_wrreq_valid_i[client] && mz_dma_wrreq_ready_o[client]) -
+              int'(mz_dma_wrreq_issued_o[client]);
         end
       end
 
       a_issued_after_request :
-      assert property (@(posedge clk) disable iff (!rst_n) wrreq_issued[client] |-> unissued > 0)
+      assert property (@(posedge clk) disable iff (!rst_n) mz_dma_wrreq_issued_o[client] |-> unissued > 0)
       else mz_check_pkg::fail("dma: a_issued_after_request");
     end
   endgenerate
 
   a_wrreq_harq_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid[0] |-> wrreq_id[3:0] == HARQ_WRITE_ID)
+      mz_dma_wrreq_valid_i[0] |-> mz_dma_wrreq_id_i[3:0] == HARQ_WRITE_ID)
   else mz_check_pkg::fail("dma: a_wrreq_harq_id");
 
   a_wrreq_queue_id :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[1] |-> wrreq_id[7:4] < 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_dma_wrreq_valid_i[1] |-> mz_dma_wrreq_id_i[7:4] < 4'd8)
   else mz_check_pkg::fail("dma: a_wrreq_queue_id");
 
   a_wrreq_output_id :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid[2] |-> wrreq_id[11:8] < 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_dma_wrreq_valid_i[2] |-> mz_dma_wrreq_id_i[11:8] < 4'd8)
   else mz_check_pkg::fail("dma: a_wrreq_output_id");
 
   // An issued pulse follows the AW push of the request's last burst, and that burst leaves AW
   // before any burst pushed later, so a write taken after the pulse cannot overtake it.
   a_issued_in_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) |wrreq_issued |-> awvalid || $past(aw_fire))
+  assert property (@(posedge clk) disable iff (!rst_n) |mz_dma_wrreq_issued_o |-> m_axi_awvalid || $past(aw_fire))
   else mz_check_pkg::fail("dma: a_issued_in_aw");
 
   a_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wrrsp_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mz_dma_wrrsp_valid_o))
   else mz_check_pkg::fail("dma: a_one_response");
 
   a_one_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mz_dma_rd_valid_o))
   else mz_check_pkg::fail("dma: a_one_reader");
 
   a_hz_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}))
+      mz_dma_hz_valid_i && !mz_dma_hz_ready_o |=> mz_dma_hz_valid_i && $stable(
+      {mz_dma_hz_addr_i, mz_dma_hz_bytes_i, mz_dma_hz_tag_i}
+  ))
   else mz_check_pkg::fail("dma: a_hz_held");
 
   a_rdreq_area_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid[HARQ_CLIENT] && !rdreq_ready[HARQ_CLIENT] |=> $stable(rdreq_area))
+      mz_dma_rdreq_valid_i[HARQ_CLIENT] && !mz_dma_rdreq_ready_o[HARQ_CLIENT] |=> $stable(
+      mz_dma_rdreq_area_i
+  ))
   else mz_check_pkg::fail("dma: a_rdreq_area_held");
 
   a_rdreq_area_form :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid[HARQ_CLIENT] && rdreq_first[HARQ_CLIENT] |->
-      rdreq_area >= rdreq_beats[HARQ_CLIENT*16+:16])
+      mz_dma_rdreq_valid_i[HARQ_CLIENT] && mz_dma_rdreq_first_i[HARQ_CLIENT] |->
+      mz_dma_rdreq_area_i >= mz_dma_rdreq_beats_i[HARQ_CLIENT*16+:16])
   else mz_check_pkg::fail("dma: a_rdreq_area_form");
 
   // HARQ ORDERING
-  // A shadow of the hazard entries by serial number. A HARQ read request with rdreq_first takes a
+  // A shadow of the hazard entries by serial number. A HARQ read request with mz_dma_rdreq_first_i takes a
   // snapshot of the entries that overlap its area, and the first burst of that request and of every
   // later request up to the next snapshot must find each of them closed.
   typedef struct {
@@ -420,27 +447,27 @@ module mz_dma_checker (
       order_bad <= 1'b0;
 
       // burst issue against the state before this cycle
-      if (ar_fire && arid == 4'(HARQ_CLIENT) && reads.size() > 0) begin
+      if (ar_fire && m_axi_arid == 4'(HARQ_CLIENT) && reads.size() > 0) begin
         if (read_beats_done == 0) begin
           foreach (reads[0].held[i]) if (area_open(reads[0].held[i])) order_bad <= 1'b1;
         end
-        if (read_beats_done + int'(arlen) + 1 >= reads[0].beats) begin
+        if (read_beats_done + int'(m_axi_arlen) + 1 >= reads[0].beats) begin
           read_beats_done <= 0;
           void'(reads.pop_front());
         end else begin
-          read_beats_done <= read_beats_done + int'(arlen) + 1;
+          read_beats_done <= read_beats_done + int'(m_axi_arlen) + 1;
         end
       end
 
       // snapshot of the entries open before this cycle
-      if (rdreq_valid[HARQ_CLIENT] && rdreq_ready[HARQ_CLIENT]) begin
+      if (mz_dma_rdreq_valid_i[HARQ_CLIENT] && mz_dma_rdreq_ready_o[HARQ_CLIENT]) begin
         read_t request;
         longint unsigned first;
         longint unsigned last;
-        first = rdreq_addr[HARQ_CLIENT*64+:64] >> 6;
-        last = first + rdreq_area;
-        request.beats = int'(rdreq_beats[HARQ_CLIENT*16+:16]);
-        if (rdreq_first[HARQ_CLIENT]) begin
+        first = mz_dma_rdreq_addr_i[HARQ_CLIENT*64+:64] >> 6;
+        last = first + mz_dma_rdreq_area_i;
+        request.beats = int'(mz_dma_rdreq_beats_i[HARQ_CLIENT*16+:16]);
+        if (mz_dma_rdreq_first_i[HARQ_CLIENT]) begin
           block_held.delete();
           foreach (areas[i]) begin
             if (areas[i].first < last && first < areas[i].last) begin
@@ -452,25 +479,25 @@ module mz_dma_checker (
         reads.push_back(request);
       end
 
-      if (hz_valid && hz_ready) begin
+      if (mz_dma_hz_valid_i && mz_dma_hz_ready_o) begin
         area_t area;
         area.serial = serial_next;
-        area.tag = int'(hz_tag);
-        area.first = hz_addr >> 6;
-        area.last = area.first + ((int'(hz_bytes) + 63) >> 6);
+        area.tag = int'(mz_dma_hz_tag_i);
+        area.first = mz_dma_hz_addr_i >> 6;
+        area.last = area.first + ((int'(mz_dma_hz_bytes_i) + 63) >> 6);
         areas.push_back(area);
         serial_next <= serial_next + 1;
       end
 
-      if (wrreq_valid[0] && wrreq_ready[0] && wrreq_last[0]) begin
-        closing_tags.push_back(int'(wrreq_tag[15:0]));
+      if (mz_dma_wrreq_valid_i[0] && mz_dma_wrreq_ready_o[0] && mz_dma_wrreq_last_i[0]) begin
+        closing_tags.push_back(int'(mz_dma_wrreq_tag_i[15:0]));
       end
-      if (wrrsp_valid[0]) begin
+      if (mz_dma_wrrsp_valid_o[0]) begin
         int found[$];
-        found = closing_tags.find_first_index(x) with (x == int'(wrrsp_tag));
+        found = closing_tags.find_first_index(x) with (x == int'(mz_dma_wrrsp_tag_o));
         if (found.size() > 0) begin
           closing_tags.delete(found[0]);
-          areas = areas.find(x) with (x.tag != int'(wrrsp_tag));
+          areas = areas.find(x) with (x.tag != int'(mz_dma_wrrsp_tag_o));
         end
       end
     end
@@ -494,7 +521,7 @@ module mz_dma_checker (
   // SOFT OUTPUT PRIORITY
   a_urgent_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_urgent && wr_candidate[SOFT_CLIENT] |-> wr_take == 4'(1 << SOFT_CLIENT))
+      mz_dma_wr_urgent_i && wr_candidate[SOFT_CLIENT] |-> wr_take == 4'(1 << SOFT_CLIENT))
   else mz_check_pkg::fail("dma: a_urgent_first");
 
   a_one_burst_taken :
@@ -504,7 +531,7 @@ module mz_dma_checker (
 
   c_urgent_over_other :
   cover property (@(posedge clk) disable iff (!rst_n)
-      wr_urgent && wr_candidate[SOFT_CLIENT] && (wr_candidate & 4'b0111) != 4'd0);
+      mz_dma_wr_urgent_i && wr_candidate[SOFT_CLIENT] && (wr_candidate & 4'b0111) != 4'd0);
 
   a_harq_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
@@ -513,83 +540,89 @@ module mz_dma_checker (
 endmodule
 
 bind mz_dma mz_dma_checker u_dma_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rdreq_valid(mz_dma_rdreq_valid_i),
-    .rdreq_ready(mz_dma_rdreq_ready_o),
-    .rdreq_addr (mz_dma_rdreq_addr_i),
-    .rdreq_beats(mz_dma_rdreq_beats_i),
-    .rdreq_first(mz_dma_rdreq_first_i),
-    .rdreq_area (mz_dma_rdreq_area_i),
-    .rd_valid   (mz_dma_rd_valid_o),
-    .rd_ready   (mz_dma_rd_ready_i),
-    .rd_data    (mz_dma_rd_data_o),
-    .rd_err     (mz_dma_rd_err_o),
-    .rd_last    (mz_dma_rd_last_o),
-    .wrreq_valid(mz_dma_wrreq_valid_i),
-    .wrreq_ready(mz_dma_wrreq_ready_o),
-    .wrreq_addr (mz_dma_wrreq_addr_i),
-    .wrreq_beats(mz_dma_wrreq_beats_i),
-    .wrreq_id   (mz_dma_wrreq_id_i),
-    .wrreq_tag  (mz_dma_wrreq_tag_i),
-    .wrreq_last (mz_dma_wrreq_last_i),
-    .wrreq_issued(mz_dma_wrreq_issued_o),
-    .wr_valid   (mz_dma_wr_valid_i),
-    .wr_ready   (mz_dma_wr_ready_o),
-    .wr_data    (mz_dma_wr_data_i),
-    .wr_strb    (mz_dma_wr_strb_i),
-    .wrrsp_valid(mz_dma_wrrsp_valid_o),
-    .wrrsp_tag  (mz_dma_wrrsp_tag_o),
-    .wrrsp_err  (mz_dma_wrrsp_err_o),
-    .wr_urgent  (mz_dma_wr_urgent_i),
+    .clk(clk),
+    .rst_n(rst_n),
+    .mz_dma_rdreq_valid_i(mz_dma_rdreq_valid_i),
+    .mz_dma_rdreq_ready_o(mz_dma_rdreq_ready_o),
+    .mz_dma_rdreq_addr_i(mz_dma_rdreq_addr_i),
+    .mz_dma_rdreq_beats_i(mz_dma_rdreq_beats_i),
+    .mz_dma_rdreq_first_i(mz_dma_rdreq_first_i),
+    .mz_dma_rdreq_area_i(mz_dma_rdreq_area_i),
+    .mz_dma_rd_valid_o(mz_dma_rd_valid_o),
+    .mz_dma_rd_ready_i(mz_dma_rd_ready_i),
+    .mz_dma_rd_data_o(mz_dma_rd_data_o),
+    .mz_dma_rd_err_o(mz_dma_rd_err_o),
+    .mz_dma_rd_last_o(mz_dma_rd_last_o),
+    .mz_dma_wrreq_valid_i(mz_dma_wrreq_valid_i),
+    .mz_dma_wrreq_ready_o(mz_dma_wrreq_ready_o),
+    .mz_dma_wrreq_addr_i(mz_dma_wrreq_addr_i),
+    .mz_dma_wrreq_beats_i(mz_dma_wrreq_beats_i),
+    .mz_dma_wrreq_id_i(mz_dma_wrreq_id_i),
+    .mz_dma_wrreq_tag_i(mz_dma_wrreq_tag_i),
+    .mz_dma_wrreq_last_i(mz_dma_wrreq_last_i),
+    .mz_dma_wrreq_issued_o(mz_dma_wrreq_issued_o),
+    .mz_dma_wr_valid_i(mz_dma_wr_valid_i),
+    .mz_dma_wr_ready_o(mz_dma_wr_ready_o),
+    .mz_dma_wr_data_i(mz_dma_wr_data_i),
+    .mz_dma_wr_strb_i(mz_dma_wr_strb_i),
+    .mz_dma_wrrsp_valid_o(mz_dma_wrrsp_valid_o),
+    .mz_dma_wrrsp_tag_o(mz_dma_wrrsp_tag_o),
+    .mz_dma_wrrsp_err_o(mz_dma_wrrsp_err_o),
+    .mz_dma_wr_urgent_i(mz_dma_wr_urgent_i),
     .wr_candidate(u_wr.candidate),
-    .wr_take    (u_wr.burst_take),
-    .hz_valid   (mz_dma_hz_valid_i),
-    .hz_ready   (mz_dma_hz_ready_o),
-    .hz_addr    (mz_dma_hz_addr_i),
-    .hz_bytes   (mz_dma_hz_bytes_i),
-    .hz_tag     (mz_dma_hz_tag_i),
-    .awvalid    (m_axi_awvalid),
-    .awready    (m_axi_awready),
-    .awid       (m_axi_awid),
-    .awaddr     (m_axi_awaddr),
-    .awlen      (m_axi_awlen),
-    .awsize     (m_axi_awsize),
-    .awburst    (m_axi_awburst),
-    .awcache    (m_axi_awcache),
-    .awprot     (m_axi_awprot),
-    .wvalid     (m_axi_wvalid),
-    .wready     (m_axi_wready),
-    .wdata      (m_axi_wdata),
-    .wstrb      (m_axi_wstrb),
-    .wlast      (m_axi_wlast),
-    .bvalid     (m_axi_bvalid),
-    .bready     (m_axi_bready),
-    .bid        (m_axi_bid),
-    .arvalid    (m_axi_arvalid),
-    .arready    (m_axi_arready),
-    .arid       (m_axi_arid),
-    .araddr     (m_axi_araddr),
-    .arlen      (m_axi_arlen),
-    .arsize     (m_axi_arsize),
-    .arburst    (m_axi_arburst),
-    .arcache    (m_axi_arcache),
-    .arprot     (m_axi_arprot),
-    .rvalid     (m_axi_rvalid),
-    .rready     (m_axi_rready),
-    .rid        (m_axi_rid),
-    .rlast      (m_axi_rlast),
-    .rd_pend_valid({u_rd.g_client[2].u_split.pend_valid_q, u_rd.g_client[1].u_split.pend_valid_q,
-                    u_rd.g_client[0].u_split.pend_valid_q}),
-    .rd_pend_beats({u_rd.g_client[2].u_split.pend_beats_q, u_rd.g_client[1].u_split.pend_beats_q,
-                    u_rd.g_client[0].u_split.pend_beats_q}),
-    .rd_act_valid({u_rd.g_client[2].u_split.act_valid_q, u_rd.g_client[1].u_split.act_valid_q,
-                   u_rd.g_client[0].u_split.act_valid_q}),
-    .rd_last_count({u_rd.g_client[2].u_last.count_q, u_rd.g_client[1].u_last.count_q,
-                    u_rd.g_client[0].u_last.count_q}),
+    .wr_take(u_wr.burst_take),
+    .mz_dma_hz_valid_i(mz_dma_hz_valid_i),
+    .mz_dma_hz_ready_o(mz_dma_hz_ready_o),
+    .mz_dma_hz_addr_i(mz_dma_hz_addr_i),
+    .mz_dma_hz_bytes_i(mz_dma_hz_bytes_i),
+    .mz_dma_hz_tag_i(mz_dma_hz_tag_i),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot(m_axi_awprot),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot(m_axi_arprot),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast),
+    .rd_pend_valid({
+      u_rd.g_client[2].u_split.pend_valid_q,
+      u_rd.g_client[1].u_split.pend_valid_q,
+      u_rd.g_client[0].u_split.pend_valid_q
+    }),
+    .rd_pend_beats({
+      u_rd.g_client[2].u_split.pend_beats_q,
+      u_rd.g_client[1].u_split.pend_beats_q,
+      u_rd.g_client[0].u_split.pend_beats_q
+    }),
+    .rd_act_valid({
+      u_rd.g_client[2].u_split.act_valid_q, u_rd.g_client[1].u_split.act_valid_q, u_rd.g_client[0].u_split.act_valid_q
+    }),
+    .rd_last_count({u_rd.g_client[2].u_last.count_q, u_rd.g_client[1].u_last.count_q, u_rd.g_client[0].u_last.count_q}),
     .rd_last_newest({
-      u_rd.g_client[2].u_last.g_flops.mem[u_rd.g_client[2].u_last.wr_ptr_q - 5'd1],
-      u_rd.g_client[1].u_last.g_flops.mem[u_rd.g_client[1].u_last.wr_ptr_q - 5'd1],
-      u_rd.g_client[0].u_last.g_flops.mem[u_rd.g_client[0].u_last.wr_ptr_q - 5'd1]
+      u_rd.g_client[2].u_last.g_flops.mem[u_rd.g_client[2].u_last.wr_ptr_q-5'd1],
+      u_rd.g_client[1].u_last.g_flops.mem[u_rd.g_client[1].u_last.wr_ptr_q-5'd1],
+      u_rd.g_client[0].u_last.g_flops.mem[u_rd.g_client[0].u_last.wr_ptr_q-5'd1]
     })
 );
