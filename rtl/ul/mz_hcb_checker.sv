@@ -3,46 +3,46 @@ module mz_hcb_checker (
     input logic        clk,
     input logic        rst_n,
     // DMA CLIENTS
-    input logic        rdreq_valid,
-    input logic        rdreq_ready,
-    input logic [63:0] rdreq_addr,
-    input logic [15:0] rdreq_beats,
-    input logic        rdreq_first,
-    input logic [15:0] rdreq_area,
-    input logic        rd_valid,
-    input logic        rd_ready,
-    input logic        wrreq_valid,
-    input logic        wrreq_ready,
-    input logic [63:0] wrreq_addr,
-    input logic [15:0] wrreq_beats,
-    input logic [15:0] wrreq_tag,
-    input logic        wrreq_last,
-    input logic        wr_valid,
-    input logic        wr_ready,
-    input logic        wrrsp_valid,
-    input logic [15:0] wrrsp_tag,
-    input logic        hz_valid,
-    input logic        hz_ready,
-    input logic [63:0] hz_addr,
-    input logic [15:0] hz_bytes,
-    input logic [15:0] hz_tag,
+    input logic        mz_hcb_rdreq_valid_o,
+    input logic        mz_hcb_rdreq_ready_i,
+    input logic [63:0] mz_hcb_rdreq_addr_o,
+    input logic [15:0] mz_hcb_rdreq_beats_o,
+    input logic        mz_hcb_rdreq_first_o,
+    input logic [15:0] mz_hcb_rdreq_area_o,
+    input logic        mz_hcb_rd_valid_i,
+    input logic        mz_hcb_rd_ready_o,
+    input logic        mz_hcb_wrreq_valid_o,
+    input logic        mz_hcb_wrreq_ready_i,
+    input logic [63:0] mz_hcb_wrreq_addr_o,
+    input logic [15:0] mz_hcb_wrreq_beats_o,
+    input logic [15:0] mz_hcb_wrreq_tag_o,
+    input logic        mz_hcb_wrreq_last_o,
+    input logic        mz_hcb_wr_valid_o,
+    input logic        mz_hcb_wr_ready_i,
+    input logic        mz_hcb_wrrsp_valid_i,
+    input logic [15:0] mz_hcb_wrrsp_tag_i,
+    input logic        mz_hcb_hz_valid_o,
+    input logic        mz_hcb_hz_ready_i,
+    input logic [63:0] mz_hcb_hz_addr_o,
+    input logic [15:0] mz_hcb_hz_bytes_o,
+    input logic [15:0] mz_hcb_hz_tag_o,
     // RATE RECOVERY SIDE
-    input logic        pf_valid,
-    input logic        pf_ready,
-    input logic        walk_valid,
-    input logic        walk_ready,
+    input logic        mz_hcb_pf_valid_i,
+    input logic        mz_hcb_pf_ready_o,
+    input logic        mz_hcb_walk_valid_i,
+    input logic        mz_hcb_walk_ready_o,
     input logic        walk_keep,
     input logic [15:0] walk_tag,
-    input logic        chk_valid,
-    input logic        chk_ready,
-    input logic        chk_read,
-    input logic        chk_stride,
-    input logic        dec_valid,
-    input logic        dec_ready,
-    input logic        verdict_valid,
-    input logic        wb_valid,
+    input logic        mz_hcb_chk_valid_i,
+    input logic        mz_hcb_chk_ready_o,
+    input logic        mz_hcb_chk_read_i,
+    input logic        mz_hcb_chk_stride_i,
+    input logic        mz_hcb_dec_valid_o,
+    input logic        mz_hcb_dec_ready_i,
+    input logic        mz_hcb_verdict_valid_o,
+    input logic        mz_hcb_wb_valid_o,
     input logic [15:0] wb_tag,
-    input logic        wb_wr_err,
+    input logic        mz_hcb_wb_wr_err_o,
     // INTERNALS
     input logic        st_valid,
     input logic        st_pop,
@@ -60,60 +60,76 @@ module mz_hcb_checker (
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !rdreq_valid && !wrreq_valid && !hz_valid && !wr_valid && !dec_valid && !wb_valid)
+      !mz_hcb_rdreq_valid_o && !mz_hcb_wrreq_valid_o && !mz_hcb_hz_valid_o && !mz_hcb_wr_valid_o && !mz_hcb_dec_valid_o && !mz_hcb_wb_valid_o)
   else mz_check_pkg::fail("hcb: a_quiet_in_reset");
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({rdreq_valid, rd_ready, wrreq_valid, wr_valid, hz_valid, pf_ready,
-                   walk_ready, chk_ready, dec_valid, verdict_valid, wb_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        mz_hcb_rdreq_valid_o,
+        mz_hcb_rd_ready_o,
+        mz_hcb_wrreq_valid_o,
+        mz_hcb_wr_valid_o,
+        mz_hcb_hz_valid_o,
+        mz_hcb_pf_ready_o,
+        mz_hcb_walk_ready_o,
+        mz_hcb_chk_ready_o,
+        mz_hcb_dec_valid_o,
+        mz_hcb_verdict_valid_o,
+        mz_hcb_wb_valid_o
+      }
+  ))
   else mz_check_pkg::fail("hcb: a_known_controls");
 
   // REQUEST HANDSHAKES
   a_rdreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable({rdreq_addr, rdreq_beats,
-                                                                 rdreq_first, rdreq_area}))
+      mz_hcb_rdreq_valid_o && !mz_hcb_rdreq_ready_i |=> mz_hcb_rdreq_valid_o && $stable(
+      {mz_hcb_rdreq_addr_o, mz_hcb_rdreq_beats_o,
+                                                                 mz_hcb_rdreq_first_o, mz_hcb_rdreq_area_o}))
   else mz_check_pkg::fail("hcb: a_rdreq_held");
 
   a_wrreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_tag,
-                                                                 wrreq_last}))
+      mz_hcb_wrreq_valid_o && !mz_hcb_wrreq_ready_i |=> mz_hcb_wrreq_valid_o && $stable(
+      {mz_hcb_wrreq_addr_o, mz_hcb_wrreq_beats_o, mz_hcb_wrreq_tag_o,
+                                                                 mz_hcb_wrreq_last_o}))
   else mz_check_pkg::fail("hcb: a_wrreq_held");
 
   a_hz_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hz_valid && !hz_ready |=> hz_valid && $stable({hz_addr, hz_bytes, hz_tag}))
+      mz_hcb_hz_valid_o && !mz_hcb_hz_ready_i |=> mz_hcb_hz_valid_o && $stable(
+      {mz_hcb_hz_addr_o, mz_hcb_hz_bytes_o, mz_hcb_hz_tag_o}
+  ))
   else mz_check_pkg::fail("hcb: a_hz_held");
 
   a_wr_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_hcb_wr_valid_o && !mz_hcb_wr_ready_i |=> mz_hcb_wr_valid_o)
   else mz_check_pkg::fail("hcb: a_wr_held");
 
   a_dec_held :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_hcb_dec_valid_o && !mz_hcb_dec_ready_i |=> mz_hcb_dec_valid_o)
   else mz_check_pkg::fail("hcb: a_dec_held");
 
   a_read_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid |-> rdreq_beats >= 16'd1 && rdreq_beats <= 16'd32 && rdreq_addr[5:0] == 6'd0)
+      mz_hcb_rdreq_valid_o |-> mz_hcb_rdreq_beats_o >= 16'd1 && mz_hcb_rdreq_beats_o <= 16'd32 && mz_hcb_rdreq_addr_o[5:0] == 6'd0)
   else mz_check_pkg::fail("hcb: a_read_shape");
 
   // The first request of a block gives the whole area, which its own beats never exceed
   a_read_area :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && rdreq_first |-> rdreq_area >= rdreq_beats && rdreq_area <= 16'd1024)
+      mz_hcb_rdreq_valid_o && mz_hcb_rdreq_first_o |-> mz_hcb_rdreq_area_o >= mz_hcb_rdreq_beats_o && mz_hcb_rdreq_area_o <= 16'd1024)
   else mz_check_pkg::fail("hcb: a_read_area");
 
   a_write_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid |-> wrreq_beats >= 16'd1 && wrreq_beats <= 16'd32 && wrreq_addr[5:0] == 6'd0)
+      mz_hcb_wrreq_valid_o |-> mz_hcb_wrreq_beats_o >= 16'd1 && mz_hcb_wrreq_beats_o <= 16'd32 && mz_hcb_wrreq_addr_o[5:0] == 6'd0)
   else mz_check_pkg::fail("hcb: a_write_shape");
 
   a_hazard_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hz_valid |-> hz_addr[5:0] == 6'd0 && hz_bytes[5:0] == 6'd0 && hz_bytes != 16'd0)
+      mz_hcb_hz_valid_o |-> mz_hcb_hz_addr_o[5:0] == 6'd0 && mz_hcb_hz_bytes_o[5:0] == 6'd0 && mz_hcb_hz_bytes_o != 16'd0)
   else mz_check_pkg::fail("hcb: a_hazard_shape");
 
   // PREFETCH
@@ -123,7 +139,7 @@ module mz_hcb_checker (
   else mz_check_pkg::fail("hcb: a_prefetch_space");
 
   a_read_data_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_hcb_rd_valid_i |-> mz_hcb_rd_ready_o)
   else mz_check_pkg::fail("hcb: a_read_data_taken");
 
   a_stored_when_popped :
@@ -132,18 +148,18 @@ module mz_hcb_checker (
 
   a_stored_only_when_combining :
   assert property (@(posedge clk) disable iff (!rst_n)
-      st_pop |-> chk_valid && chk_ready && chk_read && chk_stride)
+      st_pop |-> mz_hcb_chk_valid_i && mz_hcb_chk_ready_o && mz_hcb_chk_read_i && mz_hcb_chk_stride_i)
   else mz_check_pkg::fail("hcb: a_stored_only_when_combining");
 
   // WRITE-BACK
   // Write-backs share ID 8, so responses return in request order and belong to the oldest block.
   a_response_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrrsp_valid && !wb_head_done |-> wb_used != 3'd0 && wrrsp_tag == wb_head_tag)
+      mz_hcb_wrrsp_valid_i && !wb_head_done |-> wb_used != 3'd0 && mz_hcb_wrrsp_tag_i == wb_head_tag)
   else mz_check_pkg::fail("hcb: a_response_in_order");
 
   a_response_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) wrrsp_valid |-> wrrsp_tag == wb_rsp_tag)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_hcb_wrrsp_valid_i |-> mz_hcb_wrrsp_tag_i == wb_rsp_tag)
   else mz_check_pkg::fail("hcb: a_response_owner");
 
   // KEPT BLOCKS
@@ -155,29 +171,30 @@ module mz_hcb_checker (
     if (!rst_n) begin
       kept.delete();
     end else begin
-      if (walk_valid && walk_ready && walk_keep) begin
+      if (mz_hcb_walk_valid_i && mz_hcb_walk_ready_o && walk_keep) begin
         kept[walk_tag] = 1'b1;
       end
-      if (wb_valid && kept.exists(wb_tag)) begin
+      if (mz_hcb_wb_valid_o && kept.exists(wb_tag)) begin
         kept.delete(wb_tag);
       end
     end
   end
 
   a_keep_no_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid && walk_keep |-> !hz_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_hcb_walk_valid_i && walk_keep |-> !mz_hcb_hz_valid_o)
   else mz_check_pkg::fail("hcb: a_keep_no_entry");
 
   a_keep_no_request :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid |-> !kept.exists(wrreq_tag))
-  else mz_check_pkg::fail($sformatf("hcb: a_keep_no_request, tag %h", wrreq_tag));
+  assert property (@(posedge clk) disable iff (!rst_n) mz_hcb_wrreq_valid_o |-> !kept.exists(mz_hcb_wrreq_tag_o))
+  else mz_check_pkg::fail($sformatf("hcb: a_keep_no_request, tag %h", mz_hcb_wrreq_tag_o));
 
   a_keep_no_write_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb_valid && kept.exists(wb_tag) |-> !wb_wr_err)
+      mz_hcb_wb_valid_o && kept.exists(wb_tag) |-> !mz_hcb_wb_wr_err_o)
   else mz_check_pkg::fail("hcb: a_keep_no_write_error");
 
-  c_keep_event : cover property (@(posedge clk) disable iff (!rst_n) wb_valid && kept.exists(wb_tag));
+  c_keep_event :
+  cover property (@(posedge clk) disable iff (!rst_n) mz_hcb_wb_valid_o && kept.exists(wb_tag));
 
   a_block_queue_range :
   assert property (@(posedge clk) disable iff (!rst_n) wb_used <= 3'd4)
@@ -195,69 +212,70 @@ module mz_hcb_checker (
 
   a_walk_open_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hz_valid && hz_ready |-> walk_valid && walk_ready && wb_used < 3'd4)
+      mz_hcb_hz_valid_o && mz_hcb_hz_ready_i |-> mz_hcb_walk_valid_i && mz_hcb_walk_ready_o && wb_used < 3'd4)
   else mz_check_pkg::fail("hcb: a_walk_open_needs_room");
 
   // COVER
   c_refill : cover property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && rdreq_ready && !rdreq_first);
+      mz_hcb_rdreq_valid_o && mz_hcb_rdreq_ready_i && !mz_hcb_rdreq_first_o);
   c_staging_full : cover property (@(posedge clk) disable iff (!rst_n) wb_staged == 7'd64);
-  c_verdict : cover property (@(posedge clk) disable iff (!rst_n) verdict_valid);
-  c_prefetch_start : cover property (@(posedge clk) disable iff (!rst_n) pf_valid && pf_ready);
+  c_verdict :
+  cover property (@(posedge clk) disable iff (!rst_n) mz_hcb_verdict_valid_o);
+  c_prefetch_start : cover property (@(posedge clk) disable iff (!rst_n) mz_hcb_pf_valid_i && mz_hcb_pf_ready_o);
 
 endmodule
 
 bind mz_hcb mz_hcb_checker u_hcb_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rdreq_valid  (mz_hcb_rdreq_valid_o),
-    .rdreq_ready  (mz_hcb_rdreq_ready_i),
-    .rdreq_addr   (mz_hcb_rdreq_addr_o),
-    .rdreq_beats  (mz_hcb_rdreq_beats_o),
-    .rdreq_first  (mz_hcb_rdreq_first_o),
-    .rdreq_area   (mz_hcb_rdreq_area_o),
-    .rd_valid     (mz_hcb_rd_valid_i),
-    .rd_ready     (mz_hcb_rd_ready_o),
-    .wrreq_valid  (mz_hcb_wrreq_valid_o),
-    .wrreq_ready  (mz_hcb_wrreq_ready_i),
-    .wrreq_addr   (mz_hcb_wrreq_addr_o),
-    .wrreq_beats  (mz_hcb_wrreq_beats_o),
-    .wrreq_tag    (mz_hcb_wrreq_tag_o),
-    .wrreq_last   (mz_hcb_wrreq_last_o),
-    .wr_valid     (mz_hcb_wr_valid_o),
-    .wr_ready     (mz_hcb_wr_ready_i),
-    .wrrsp_valid  (mz_hcb_wrrsp_valid_i),
-    .wrrsp_tag    (mz_hcb_wrrsp_tag_i),
-    .hz_valid     (mz_hcb_hz_valid_o),
-    .hz_ready     (mz_hcb_hz_ready_i),
-    .hz_addr      (mz_hcb_hz_addr_o),
-    .hz_bytes     (mz_hcb_hz_bytes_o),
-    .hz_tag       (mz_hcb_hz_tag_o),
-    .pf_valid     (mz_hcb_pf_valid_i),
-    .pf_ready     (mz_hcb_pf_ready_o),
-    .walk_valid   (mz_hcb_walk_valid_i),
-    .walk_ready   (mz_hcb_walk_ready_o),
-    .walk_keep    (mz_hcb_walk_prm_i[MZ_P_HARQ_EN] && mz_hcb_walk_prm_i[MZ_P_HARQ_KEEP]),
-    .walk_tag     ({2'b00, mz_hcb_walk_prm_i[MZ_P_JOB+:6], mz_hcb_walk_prm_i[MZ_P_CB+:8]}),
-    .chk_valid    (mz_hcb_chk_valid_i),
-    .chk_ready    (mz_hcb_chk_ready_o),
-    .chk_read     (mz_hcb_chk_read_i),
-    .chk_stride   (mz_hcb_chk_stride_i),
-    .dec_valid    (mz_hcb_dec_valid_o),
-    .dec_ready    (mz_hcb_dec_ready_i),
-    .verdict_valid(mz_hcb_verdict_valid_o),
-    .wb_valid     (mz_hcb_wb_valid_o),
-    .wb_tag       ({2'b00, mz_hcb_wb_job_o, mz_hcb_wb_cb_o}),
-    .wb_wr_err    (mz_hcb_wb_wr_err_o),
-    .st_valid     (st_valid),
-    .st_pop       (st_pop),
-    .pf_inflight  (u_pf.inflight_q),
-    .pf_count     (u_pf.fifo_count),
-    .wb_used      (u_wb.used_q),
-    .wb_head_done (u_wb.head_done),
-    .wb_head_tag  ({2'b00, u_wb.job_q[u_wb.head_ptr_q], u_wb.cb_q[u_wb.head_ptr_q]}),
-    .wb_rsp_tag   ({2'b00, u_wb.job_q[u_wb.rsp_ptr], u_wb.cb_q[u_wb.rsp_ptr]}),
-    .wb_unreq     (u_wb.unreq_q),
-    .wb_staged    (u_wb.stage_count),
-    .wb_settle    (u_wb.settle_q)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .mz_hcb_rdreq_valid_o  (mz_hcb_rdreq_valid_o),
+    .mz_hcb_rdreq_ready_i  (mz_hcb_rdreq_ready_i),
+    .mz_hcb_rdreq_addr_o   (mz_hcb_rdreq_addr_o),
+    .mz_hcb_rdreq_beats_o  (mz_hcb_rdreq_beats_o),
+    .mz_hcb_rdreq_first_o  (mz_hcb_rdreq_first_o),
+    .mz_hcb_rdreq_area_o   (mz_hcb_rdreq_area_o),
+    .mz_hcb_rd_valid_i     (mz_hcb_rd_valid_i),
+    .mz_hcb_rd_ready_o     (mz_hcb_rd_ready_o),
+    .mz_hcb_wrreq_valid_o  (mz_hcb_wrreq_valid_o),
+    .mz_hcb_wrreq_ready_i  (mz_hcb_wrreq_ready_i),
+    .mz_hcb_wrreq_addr_o   (mz_hcb_wrreq_addr_o),
+    .mz_hcb_wrreq_beats_o  (mz_hcb_wrreq_beats_o),
+    .mz_hcb_wrreq_tag_o    (mz_hcb_wrreq_tag_o),
+    .mz_hcb_wrreq_last_o   (mz_hcb_wrreq_last_o),
+    .mz_hcb_wr_valid_o     (mz_hcb_wr_valid_o),
+    .mz_hcb_wr_ready_i     (mz_hcb_wr_ready_i),
+    .mz_hcb_wrrsp_valid_i  (mz_hcb_wrrsp_valid_i),
+    .mz_hcb_wrrsp_tag_i    (mz_hcb_wrrsp_tag_i),
+    .mz_hcb_hz_valid_o     (mz_hcb_hz_valid_o),
+    .mz_hcb_hz_ready_i     (mz_hcb_hz_ready_i),
+    .mz_hcb_hz_addr_o      (mz_hcb_hz_addr_o),
+    .mz_hcb_hz_bytes_o     (mz_hcb_hz_bytes_o),
+    .mz_hcb_hz_tag_o       (mz_hcb_hz_tag_o),
+    .mz_hcb_pf_valid_i     (mz_hcb_pf_valid_i),
+    .mz_hcb_pf_ready_o     (mz_hcb_pf_ready_o),
+    .mz_hcb_walk_valid_i   (mz_hcb_walk_valid_i),
+    .mz_hcb_walk_ready_o   (mz_hcb_walk_ready_o),
+    .walk_keep             (mz_hcb_walk_prm_i[MZ_P_HARQ_EN] && mz_hcb_walk_prm_i[MZ_P_HARQ_KEEP]),
+    .walk_tag              ({2'b00, mz_hcb_walk_prm_i[MZ_P_JOB+:6], mz_hcb_walk_prm_i[MZ_P_CB+:8]}),
+    .mz_hcb_chk_valid_i    (mz_hcb_chk_valid_i),
+    .mz_hcb_chk_ready_o    (mz_hcb_chk_ready_o),
+    .mz_hcb_chk_read_i     (mz_hcb_chk_read_i),
+    .mz_hcb_chk_stride_i   (mz_hcb_chk_stride_i),
+    .mz_hcb_dec_valid_o    (mz_hcb_dec_valid_o),
+    .mz_hcb_dec_ready_i    (mz_hcb_dec_ready_i),
+    .mz_hcb_verdict_valid_o(mz_hcb_verdict_valid_o),
+    .mz_hcb_wb_valid_o     (mz_hcb_wb_valid_o),
+    .wb_tag                ({2'b00, mz_hcb_wb_job_o, mz_hcb_wb_cb_o}),
+    .mz_hcb_wb_wr_err_o    (mz_hcb_wb_wr_err_o),
+    .st_valid              (st_valid),
+    .st_pop                (st_pop),
+    .pf_inflight           (u_pf.inflight_q),
+    .pf_count              (u_pf.fifo_count),
+    .wb_used               (u_wb.used_q),
+    .wb_head_done          (u_wb.head_done),
+    .wb_head_tag           ({2'b00, u_wb.job_q[u_wb.head_ptr_q], u_wb.cb_q[u_wb.head_ptr_q]}),
+    .wb_rsp_tag            ({2'b00, u_wb.job_q[u_wb.rsp_ptr], u_wb.cb_q[u_wb.rsp_ptr]}),
+    .wb_unreq              (u_wb.unreq_q),
+    .wb_staged             (u_wb.stage_count),
+    .wb_settle             (u_wb.settle_q)
 );
