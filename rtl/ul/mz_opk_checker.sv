@@ -4,84 +4,84 @@ module mz_opk_checker #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic [NUM_ENGINES-1:0] hb_valid,
-    input logic [NUM_ENGINES-1:0] hb_ready,
-    input logic [NUM_ENGINES-1:0] res_valid,
-    input logic [NUM_ENGINES-1:0] res_ready,
-    input logic                   wb_valid,
-    input logic                   wb_full,
-    input logic                   cbw_valid,
-    input logic                   cbw_ready,
+    input logic [NUM_ENGINES-1:0] mz_opk_hb_valid_i,
+    input logic [NUM_ENGINES-1:0] mz_opk_hb_ready_o,
+    input logic [NUM_ENGINES-1:0] mz_opk_res_valid_i,
+    input logic [NUM_ENGINES-1:0] mz_opk_res_ready_o,
+    input logic                   mz_opk_wb_valid_i,
+    input logic                   mz_opk_wbt_full_o,
+    input logic                   mz_opk_cbw_valid_o,
+    input logic                   mz_opk_cbw_ready_i,
     input logic [           48:0] cbw_fields,
-    input logic                   cpl_valid,
-    input logic                   cpl_ready,
-    input logic [            2:0] cpl_queue,
-    input logic [            7:0] record_valid,
-    input logic                   cpl_done_valid,
-    input logic [            2:0] cpl_done_queue,
-    input logic                   wrreq_valid,
-    input logic                   wrreq_ready,
-    input logic [           63:0] wrreq_addr,
-    input logic [           15:0] wrreq_beats,
-    input logic [            3:0] wrreq_id,
-    input logic [           15:0] wrreq_tag,
-    input logic                   wr_valid,
-    input logic                   wr_ready,
-    input logic [          511:0] wr_data,
-    input logic [           63:0] wr_strb,
-    input logic                   wr_last,
-    input logic                   wrrsp_valid,
-    input logic [           15:0] wrrsp_tag,
-    input logic                   wrrsp_err,
-    input logic [            7:0] context_kept,      // per queue
-    input logic [            7:0] record_rewritten,  // per queue
+    input logic                   mz_opk_cpl_valid_i,
+    input logic                   mz_opk_cpl_ready_o,
+    input logic [            2:0] mz_opk_cpl_queue_i,
+    input logic [            7:0] record_valid_q,
+    input logic                   mz_opk_cpl_done_valid_o,
+    input logic [            2:0] mz_opk_cpl_done_queue_o,
+    input logic                   mz_opk_wrreq_valid_o,
+    input logic                   mz_opk_wrreq_ready_i,
+    input logic [           63:0] mz_opk_wrreq_addr_o,
+    input logic [           15:0] mz_opk_wrreq_beats_o,
+    input logic [            3:0] mz_opk_wrreq_id_o,
+    input logic [           15:0] mz_opk_wrreq_tag_o,
+    input logic                   mz_opk_wr_valid_o,
+    input logic                   mz_opk_wr_ready_i,
+    input logic [          511:0] mz_opk_wr_data_o,
+    input logic [           63:0] mz_opk_wr_strb_o,
+    input logic                   mz_opk_wr_last_o,
+    input logic                   mz_opk_wrrsp_valid_i,
+    input logic [           15:0] mz_opk_wrrsp_tag_i,
+    input logic                   mz_opk_wrrsp_err_i,
+    input logic [            7:0] context_kept,             // per queue
+    input logic [            7:0] record_rewritten_q,       // per queue
     input logic                   pack_push,
     input logic [            3:0] pack_count,
-    input logic [NUM_ENGINES-1:0] sor_done,
+    input logic [NUM_ENGINES-1:0] mz_opk_sor_done_i,
     input logic                   block_locked,
-    input logic [NUM_ENGINES-1:0] block_engine,  // one-hot
-    input logic                   block_soft,
+    input logic [NUM_ENGINES-1:0] block_engine,             // one-hot
+    input logic                   block_soft_q,
     input logic                   soft_done,
-    input logic [NUM_ENGINES-1:0] soft_pending
+    input logic [NUM_ENGINES-1:0] soft_pending_q
 );
 
-  wire wrreq_fire = wrreq_valid && wrreq_ready;
-  wire wr_fire = wr_valid && wr_ready;
+  wire wrreq_fire = mz_opk_wrreq_valid_o && mz_opk_wrreq_ready_i;
+  wire wr_fire = mz_opk_wr_valid_o && mz_opk_wr_ready_i;
 
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      hb_ready == '0 && res_ready == '0 && !cbw_valid && !cpl_ready && !cpl_done_valid &&
-      !wrreq_valid && !wr_valid)
+      mz_opk_hb_ready_o == '0 && mz_opk_res_ready_o == '0 && !mz_opk_cbw_valid_o && !mz_opk_cpl_ready_o && !mz_opk_cpl_done_valid_o &&
+      !mz_opk_wrreq_valid_o && !mz_opk_wr_valid_o)
   else mz_check_pkg::fail("opk: a_quiet_in_reset");
 
   // ENGINES
   a_one_engine_streams :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hb_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mz_opk_hb_ready_o))
   else mz_check_pkg::fail("opk: a_one_engine_streams");
 
   a_result_taken_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(res_ready) && ((res_ready & ~res_valid) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mz_opk_res_ready_o) && ((mz_opk_res_ready_o & ~mz_opk_res_valid_i) == '0))
   else mz_check_pkg::fail("opk: a_result_taken_once");
 
   // WRITE REQUESTS
   a_wrreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && !wrreq_ready |=> wrreq_valid && $stable({wrreq_addr, wrreq_beats, wrreq_id, wrreq_tag}))
+      mz_opk_wrreq_valid_o && !mz_opk_wrreq_ready_i |=> mz_opk_wrreq_valid_o && $stable({mz_opk_wrreq_addr_o, mz_opk_wrreq_beats_o, mz_opk_wrreq_id_o, mz_opk_wrreq_tag_o}))
   else mz_check_pkg::fail("opk: a_wrreq_held");
 
   a_wrreq_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid |-> wrreq_addr[5:0] == 6'd0 && wrreq_beats != 16'd0 && wrreq_id < 4'd8)
+      mz_opk_wrreq_valid_o |-> mz_opk_wrreq_addr_o[5:0] == 6'd0 && mz_opk_wrreq_beats_o != 16'd0 && mz_opk_wrreq_id_o < 4'd8)
   else mz_check_pkg::fail("opk: a_wrreq_shape");
 
   a_wr_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable({wr_data, wr_strb, wr_last}))
+      mz_opk_wr_valid_o && !mz_opk_wr_ready_i |=> mz_opk_wr_valid_o && $stable({mz_opk_wr_data_o, mz_opk_wr_strb_o, mz_opk_wr_last_o}))
   else mz_check_pkg::fail("opk: a_wr_held");
 
   a_wr_strobed :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_strb != 64'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_opk_wr_valid_o |-> mz_opk_wr_strb_o != 64'd0)
   else mz_check_pkg::fail("opk: a_wr_strobed");
 
   // Beats of a request follow its acceptance, and the last one is the request's beat count.
@@ -94,7 +94,7 @@ module mz_opk_checker #(
       beats_sent <= 0;
     end else begin
       if (wrreq_fire) begin
-        beats_due  <= wrreq_beats;
+        beats_due  <= mz_opk_wrreq_beats_o;
         beats_sent <= 0;
       end else if (wr_fire) begin
         beats_sent <= beats_sent + 1;
@@ -103,43 +103,43 @@ module mz_opk_checker #(
   end
 
   a_beat_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> beats_sent < beats_due)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_opk_wr_valid_o |-> beats_sent < beats_due)
   else mz_check_pkg::fail("opk: a_beat_after_request");
 
   a_last_on_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid |-> wr_last == (beats_sent + 1 == beats_due))
+      mz_opk_wr_valid_o |-> mz_opk_wr_last_o == (beats_sent + 1 == beats_due))
   else mz_check_pkg::fail("opk: a_last_on_count");
 
   a_no_request_mid_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) wrreq_valid |-> beats_sent == beats_due)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_opk_wrreq_valid_o |-> beats_sent == beats_due)
   else mz_check_pkg::fail("opk: a_no_request_mid_burst");
 
   // EVENTS AND RECORDS
   a_cbw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbw_valid && !cbw_ready |=> cbw_valid && $stable(cbw_fields))
+      mz_opk_cbw_valid_o && !mz_opk_cbw_ready_i |=> mz_opk_cbw_valid_o && $stable(cbw_fields))
   else mz_check_pkg::fail("opk: a_cbw_held");
 
   a_wb_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> !wb_full)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_opk_wb_valid_i |-> !mz_opk_wbt_full_o)
   else mz_check_pkg::fail("opk: a_wb_entry_free");
 
   a_one_record_per_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && cpl_ready |-> !record_valid[cpl_queue])
+      mz_opk_cpl_valid_i && mz_opk_cpl_ready_o |-> !record_valid_q[mz_opk_cpl_queue_i])
   else mz_check_pkg::fail("opk: a_one_record_per_queue");
 
   a_done_for_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_done_valid |-> $past(record_valid) [cpl_done_queue])
+      mz_opk_cpl_done_valid_o |-> $past(record_valid_q) [mz_opk_cpl_done_queue_o])
   else mz_check_pkg::fail("opk: a_done_for_record");
 
   // A record write, first or rewrite, belongs to a queue whose record is in flight.
   a_record_write_of_open_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_tag[15:14] == 2'd2 |->
-      record_valid[wrreq_tag[2:0]] && wrreq_tag[13:3] == 11'd0)
+      mz_opk_wrreq_valid_o && mz_opk_wrreq_tag_o[15:14] == 2'd2 |->
+      record_valid_q[mz_opk_wrreq_tag_o[2:0]] && mz_opk_wrreq_tag_o[13:3] == 11'd0)
   else mz_check_pkg::fail("opk: a_record_write_of_open_queue");
 
   // CBG CONTEXTS
@@ -148,8 +148,8 @@ module mz_opk_checker #(
   logic       last_context_q;
   logic [2:0] last_queue_q;
 
-  wire        context_request = wrreq_fire && wrreq_tag[15:14] == 2'd3;
-  wire        record_request = wrreq_fire && wrreq_tag[15:14] == 2'd2;
+  wire        context_request = wrreq_fire && mz_opk_wrreq_tag_o[15:14] == 2'd3;
+  wire        record_request = wrreq_fire && mz_opk_wrreq_tag_o[15:14] == 2'd2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,35 +157,35 @@ module mz_opk_checker #(
       last_queue_q   <= 3'd0;
     end else if (wrreq_fire) begin
       last_context_q <= context_request;
-      last_queue_q   <= wrreq_id[2:0];
+      last_queue_q   <= mz_opk_wrreq_id_o[2:0];
     end
   end
 
   a_record_follows_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_fire && last_context_q |-> record_request && wrreq_id[2:0] == last_queue_q &&
-      wrreq_tag[2:0] == last_queue_q)
+      wrreq_fire && last_context_q |-> record_request && mz_opk_wrreq_id_o[2:0] == last_queue_q &&
+      mz_opk_wrreq_tag_o[2:0] == last_queue_q)
   else mz_check_pkg::fail("opk: a_record_follows_context");
 
   a_context_before_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      record_request && context_kept[wrreq_tag[2:0]] |-> last_context_q && last_queue_q == wrreq_tag[2:0])
+      record_request && context_kept[mz_opk_wrreq_tag_o[2:0]] |-> last_context_q && last_queue_q == mz_opk_wrreq_tag_o[2:0])
   else mz_check_pkg::fail("opk: a_context_before_record");
 
   a_context_of_open_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_tag[15:14] == 2'd3 |->
-      record_valid[wrreq_id[2:0]] && wrreq_tag[5:3] == wrreq_id[2:0] && wrreq_tag[13:6] == 8'd0)
+      mz_opk_wrreq_valid_o && mz_opk_wrreq_tag_o[15:14] == 2'd3 |->
+      record_valid_q[mz_opk_wrreq_id_o[2:0]] && mz_opk_wrreq_tag_o[5:3] == mz_opk_wrreq_id_o[2:0] && mz_opk_wrreq_tag_o[13:6] == 8'd0)
   else mz_check_pkg::fail("opk: a_context_of_open_queue");
 
   c_context_write :
   cover property (@(posedge clk) disable iff (!rst_n) context_request);
 
   c_context_rewrite :
-  cover property (@(posedge clk) disable iff (!rst_n) context_request && record_rewritten[wrreq_id[2:0]]);
+  cover property (@(posedge clk) disable iff (!rst_n) context_request && record_rewritten_q[mz_opk_wrreq_id_o[2:0]]);
 
   c_context_write_error :
-  cover property (@(posedge clk) disable iff (!rst_n) wrrsp_valid && wrrsp_err && wrrsp_tag[15:14] == 2'd3);
+  cover property (@(posedge clk) disable iff (!rst_n) mz_opk_wrrsp_valid_i && mz_opk_wrrsp_err_i && mz_opk_wrrsp_tag_i[15:14] == 2'd3);
 
   // SOFT OUTPUT
   // The status record of a block with SOFT_EN is requested only after SOR has issued the block's
@@ -193,16 +193,16 @@ module mz_opk_checker #(
   // so the engine is the locked one or has its block pending.
   a_status_after_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wrreq_valid && wrreq_tag[15:14] == 2'd1 && block_soft |-> soft_done)
+      mz_opk_wrreq_valid_o && mz_opk_wrreq_tag_o[15:14] == 2'd1 && block_soft_q |-> soft_done)
   else mz_check_pkg::fail("opk: a_status_after_soft");
 
   a_soft_done_after_hard_bits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sor_done & ~soft_pending & ~(block_locked ? block_engine : '0)) == '0)
-  else mz_check_pkg::fail($sformatf("opk: a_soft_done_after_hard_bits, done %b", sor_done));
+      (mz_opk_sor_done_i & ~soft_pending_q & ~(block_locked ? block_engine : '0)) == '0)
+  else mz_check_pkg::fail($sformatf("opk: a_soft_done_after_hard_bits, done %b", mz_opk_sor_done_i));
 
   c_soft_block_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) soft_pending != '0 && hb_ready != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) soft_pending_q != '0 && mz_opk_hb_ready_o != '0);
 
   a_pack_room :
   assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> pack_count < 4'd4)
@@ -210,27 +210,27 @@ module mz_opk_checker #(
 
   // COVER
   c_data_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready && !wr_last);
+  cover property (@(posedge clk) disable iff (!rst_n) mz_opk_wr_valid_o && !mz_opk_wr_ready_i && !mz_opk_wr_last_o);
 
   c_two_records :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(record_valid) >= 2);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(record_valid_q) >= 2);
 
 endmodule
 
 bind mz_opk mz_opk_checker #(
     .NUM_ENGINES(NUM_ENGINES)
 ) u_opk_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .hb_valid      (mz_opk_hb_valid_i),
-    .hb_ready      (mz_opk_hb_ready_o),
-    .res_valid     (mz_opk_res_valid_i),
-    .res_ready     (mz_opk_res_ready_o),
-    .wb_valid      (mz_opk_wb_valid_i),
-    .wb_full       (u_wbt.mz_opk_wbt_full_o),
-    .cbw_valid     (mz_opk_cbw_valid_o),
-    .cbw_ready     (mz_opk_cbw_ready_i),
-    .cbw_fields    ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .mz_opk_hb_valid_i(mz_opk_hb_valid_i),
+    .mz_opk_hb_ready_o(mz_opk_hb_ready_o),
+    .mz_opk_res_valid_i(mz_opk_res_valid_i),
+    .mz_opk_res_ready_o(mz_opk_res_ready_o),
+    .mz_opk_wb_valid_i(mz_opk_wb_valid_i),
+    .mz_opk_wbt_full_o(u_wbt.mz_opk_wbt_full_o),
+    .mz_opk_cbw_valid_o(mz_opk_cbw_valid_o),
+    .mz_opk_cbw_ready_i(mz_opk_cbw_ready_i),
+    .cbw_fields({
       mz_opk_cbw_job_o,
       mz_opk_cbw_cb_o,
       mz_opk_cbw_pass_o,
@@ -239,34 +239,34 @@ bind mz_opk mz_opk_checker #(
       mz_opk_cbw_aborted_o,
       mz_opk_cbw_tbcrc_o
     }),
-    .cpl_valid     (mz_opk_cpl_valid_i),
-    .cpl_ready     (mz_opk_cpl_ready_o),
-    .cpl_queue     (mz_opk_cpl_queue_i),
-    .record_valid  (record_valid_q),
-    .cpl_done_valid(mz_opk_cpl_done_valid_o),
-    .cpl_done_queue(mz_opk_cpl_done_queue_o),
-    .sor_done      (mz_opk_sor_done_i),
-    .block_locked  (block_state_q != BP_IDLE),
-    .block_engine  (NUM_ENGINES'(1) << block_engine_q),
-    .block_soft    (block_soft_q),
-    .soft_done     (soft_done),
-    .soft_pending  (soft_pending_q),
-    .wrreq_valid   (mz_opk_wrreq_valid_o),
-    .wrreq_ready   (mz_opk_wrreq_ready_i),
-    .wrreq_addr    (mz_opk_wrreq_addr_o),
-    .wrreq_beats   (mz_opk_wrreq_beats_o),
-    .wrreq_id      (mz_opk_wrreq_id_o),
-    .wrreq_tag     (mz_opk_wrreq_tag_o),
-    .wr_valid      (mz_opk_wr_valid_o),
-    .wr_ready      (mz_opk_wr_ready_i),
-    .wr_data       (mz_opk_wr_data_o),
-    .wr_strb       (mz_opk_wr_strb_o),
-    .wr_last       (mz_opk_wr_last_o),
-    .wrrsp_valid   (mz_opk_wrrsp_valid_i),
-    .wrrsp_tag     (mz_opk_wrrsp_tag_i),
-    .wrrsp_err     (mz_opk_wrrsp_err_i),
-    .context_kept  (u_ctx.valid_q),
-    .record_rewritten(record_rewritten_q),
-    .pack_push     (u_pack.beat_push),
-    .pack_count    ({1'b0, u_pack.fifo_count})
+    .mz_opk_cpl_valid_i(mz_opk_cpl_valid_i),
+    .mz_opk_cpl_ready_o(mz_opk_cpl_ready_o),
+    .mz_opk_cpl_queue_i(mz_opk_cpl_queue_i),
+    .record_valid_q(record_valid_q),
+    .mz_opk_cpl_done_valid_o(mz_opk_cpl_done_valid_o),
+    .mz_opk_cpl_done_queue_o(mz_opk_cpl_done_queue_o),
+    .mz_opk_sor_done_i(mz_opk_sor_done_i),
+    .block_locked(block_state_q != BP_IDLE),
+    .block_engine(NUM_ENGINES'(1) << block_engine_q),
+    .block_soft_q(block_soft_q),
+    .soft_done(soft_done),
+    .soft_pending_q(soft_pending_q),
+    .mz_opk_wrreq_valid_o(mz_opk_wrreq_valid_o),
+    .mz_opk_wrreq_ready_i(mz_opk_wrreq_ready_i),
+    .mz_opk_wrreq_addr_o(mz_opk_wrreq_addr_o),
+    .mz_opk_wrreq_beats_o(mz_opk_wrreq_beats_o),
+    .mz_opk_wrreq_id_o(mz_opk_wrreq_id_o),
+    .mz_opk_wrreq_tag_o(mz_opk_wrreq_tag_o),
+    .mz_opk_wr_valid_o(mz_opk_wr_valid_o),
+    .mz_opk_wr_ready_i(mz_opk_wr_ready_i),
+    .mz_opk_wr_data_o(mz_opk_wr_data_o),
+    .mz_opk_wr_strb_o(mz_opk_wr_strb_o),
+    .mz_opk_wr_last_o(mz_opk_wr_last_o),
+    .mz_opk_wrrsp_valid_i(mz_opk_wrrsp_valid_i),
+    .mz_opk_wrrsp_tag_i(mz_opk_wrrsp_tag_i),
+    .mz_opk_wrrsp_err_i(mz_opk_wrrsp_err_i),
+    .context_kept(u_ctx.valid_q),
+    .record_rewritten_q(record_rewritten_q),
+    .pack_push(u_pack.beat_push),
+    .pack_count({1'b0, u_pack.fifo_count})
 );
