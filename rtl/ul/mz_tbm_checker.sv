@@ -7,39 +7,39 @@ module mz_tbm_checker #(
 ) (
     input logic                 clk,
     input logic                 rst_n,
-    input logic                 job_valid,
-    input logic [          5:0] job_id,
-    input logic [          7:0] job_err,
-    input logic [        511:0] job_desc,
-    input logic [          7:0] job_sched,
-    input logic                 ctx_valid,
-    input logic [          5:0] ctx_job,
-    input logic                 ctx_err,
-    input logic [   X_USED-1:0] ctx_rec,
-    input logic                 ctx_room,
-    input logic                 cbq_valid,
-    input logic                 cbq_ready,
-    input logic [          5:0] cbq_job,
-    input logic [          7:0] cbq_cb,
-    input logic                 cbp_valid,
-    input logic                 cbp_ready,
-    input logic [    CBP_W-1:0] cbp_prm,
-    input logic                 wb_valid,
-    input logic [          5:0] wb_job,
-    input logic                 drop_valid,
-    input logic [          5:0] drop_job,
-    input logic                 cbw_valid,
-    input logic                 cbw_ready,
-    input logic [          5:0] cbw_job,
-    input logic [          7:0] cbw_cb,
-    input logic                 cbw_pass,
-    input logic                 cbw_aborted,
-    input logic [         23:0] cbw_tbcrc,
-    input logic                 done_valid,
-    input logic                 done_ready,
-    input logic [          5:0] done_job,
-    input logic [        511:0] done_rec,
-    input logic [     XW_W-1:0] done_ctx,
+    input logic                 mz_tbm_job_valid_i,
+    input logic [          5:0] mz_tbm_job_id_i,
+    input logic [          7:0] mz_tbm_job_err_i,
+    input logic [        511:0] mz_tbm_job_desc_i,
+    input logic [          7:0] mz_tbm_job_sched_i,
+    input logic                 mz_tbm_ctx_valid_i,
+    input logic [          5:0] mz_tbm_ctx_job_i,
+    input logic                 mz_tbm_ctx_err_i,
+    input logic [   X_USED-1:0] mz_tbm_ctx_rec_i,
+    input logic                 cbg_ctx_room,
+    input logic                 mz_tbm_cbq_valid_i,
+    input logic                 mz_tbm_cbq_ready_o,
+    input logic [          5:0] mz_tbm_cbq_job_i,
+    input logic [          7:0] mz_tbm_cbq_cb_i,
+    input logic                 mz_tbm_cbp_valid_o,
+    input logic                 mz_tbm_cbp_ready_i,
+    input logic [    CBP_W-1:0] mz_tbm_cbp_prm_o,
+    input logic                 mz_tbm_wb_valid_i,
+    input logic [          5:0] mz_tbm_wb_job_i,
+    input logic                 mz_tbm_drop_valid_i,
+    input logic [          5:0] mz_tbm_drop_job_i,
+    input logic                 mz_tbm_cbw_valid_i,
+    input logic                 mz_tbm_cbw_ready_o,
+    input logic [          5:0] mz_tbm_cbw_job_i,
+    input logic [          7:0] mz_tbm_cbw_cb_i,
+    input logic                 mz_tbm_cbw_pass_i,
+    input logic                 mz_tbm_cbw_aborted_i,
+    input logic [         23:0] mz_tbm_cbw_tbcrc_i,
+    input logic                 mz_tbm_done_valid_o,
+    input logic                 mz_tbm_done_ready_i,
+    input logic [          5:0] mz_tbm_done_job_o,
+    input logic [        511:0] mz_tbm_done_rec_o,
+    input logic [     XW_W-1:0] mz_tbm_done_ctx_o,
     input logic [NUM_SLOTS-1:0] slot_valid,
     input logic [NUM_SLOTS-1:0] select_onehot,
     input logic [NUM_SLOTS-1:0] slot_cbg,
@@ -54,9 +54,9 @@ module mz_tbm_checker #(
     input logic [          5:0] cbg_op2_index,
     input logic                 term_valid,
     input logic                 k0_done,
-    input logic [         15:0] k0_value,
-    input logic [          5:0] k0_job,
-    input logic [          5:0] slot_bits  // job id bits kept in a slot index
+    input logic [         15:0] k0_done_value,
+    input logic [          5:0] k0_done_job,
+    input logic [          5:0] slot_bits              // job id bits kept in a slot index
 );
 
   `include "mz_defs.vh"
@@ -67,81 +67,90 @@ module mz_tbm_checker #(
 
   // RESET
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !cbq_ready && !cbp_valid && !cbw_ready && !done_valid)
+  assert property (@(posedge clk) !rst_n |-> !mz_tbm_cbq_ready_o && !mz_tbm_cbp_valid_o && !mz_tbm_cbw_ready_o && !mz_tbm_done_valid_o)
   else mz_check_pkg::fail("tbm: a_quiet_in_reset");
 
   // HANDSHAKES
   a_cbp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid && !cbp_ready |=> cbp_valid && $stable(cbp_prm))
+      mz_tbm_cbp_valid_o && !mz_tbm_cbp_ready_i |=> mz_tbm_cbp_valid_o && $stable(
+      mz_tbm_cbp_prm_o
+  ))
   else mz_check_pkg::fail("tbm: a_cbp_held");
 
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_ready |=> done_valid && $stable({done_job, done_rec, done_ctx}))
+      mz_tbm_done_valid_o && !mz_tbm_done_ready_i |=> mz_tbm_done_valid_o && $stable(
+      {mz_tbm_done_job_o, mz_tbm_done_rec_o, mz_tbm_done_ctx_o}
+  ))
   else mz_check_pkg::fail("tbm: a_done_held");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({cbq_ready, cbp_valid, cbw_ready, done_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mz_tbm_cbq_ready_o, mz_tbm_cbp_valid_o, mz_tbm_cbw_ready_o, mz_tbm_done_valid_o}
+  ))
   else mz_check_pkg::fail("tbm: a_known");
 
   // EVENTS NAME LIVE JOBS
   a_new_job_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && job_err == 8'd0 |-> !slot_valid[index_of(job_id)])
+      mz_tbm_job_valid_i && mz_tbm_job_err_i == 8'd0 |-> !slot_valid[index_of(
+      mz_tbm_job_id_i
+  )])
   else mz_check_pkg::fail("tbm: a_new_job_free");
 
   // TBM sees a request a cycle late, so no job may finish in the first cycle of its request.
   a_cbq_not_finished :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbq_valid |-> !slot_finish[index_of(cbq_job)])
+      mz_tbm_cbq_valid_i |-> !slot_finish[index_of(mz_tbm_cbq_job_i)])
   else mz_check_pkg::fail("tbm: a_cbq_not_finished");
 
   a_cbq_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cbq_valid && cbq_ready |-> slot_valid[index_of(cbq_job)])
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_cbq_valid_i && mz_tbm_cbq_ready_o |-> slot_valid[index_of(
+      mz_tbm_cbq_job_i
+  )])
   else mz_check_pkg::fail("tbm: a_cbq_live");
 
   a_wb_live :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> slot_valid[index_of(wb_job)])
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_wb_valid_i |-> slot_valid[index_of(mz_tbm_wb_job_i)])
   else mz_check_pkg::fail("tbm: a_wb_live");
 
   a_drop_live :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> slot_valid[index_of(drop_job)])
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_drop_valid_i |-> slot_valid[index_of(mz_tbm_drop_job_i)])
   else mz_check_pkg::fail("tbm: a_drop_live");
 
   a_cbw_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cbw_valid && cbw_ready |-> slot_valid[index_of(cbw_job)])
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_cbw_valid_i && mz_tbm_cbw_ready_o |-> slot_valid[index_of(
+      mz_tbm_cbw_job_i
+  )])
   else mz_check_pkg::fail("tbm: a_cbw_live");
 
   a_job_id_in_table :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> (job_id[2:0] & ~slot_bits[2:0]) == 3'd0)
+      mz_tbm_job_valid_i |-> (mz_tbm_job_id_i[2:0] & ~slot_bits[2:0]) == 3'd0)
   else mz_check_pkg::fail("tbm: a_job_id_in_table");
 
   // PARAMETERS
   a_cbp_block_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> cbp_prm[MZ_P_CB+:8] < cbp_prm[MZ_P_C+:8] &&
-      cbp_prm[MZ_P_LAST_CB] == (cbp_prm[MZ_P_CB+:8] == cbp_prm[MZ_P_C+:8] - 8'd1))
+      mz_tbm_cbp_valid_o |-> mz_tbm_cbp_prm_o[MZ_P_CB+:8] < mz_tbm_cbp_prm_o[MZ_P_C+:8] &&
+      mz_tbm_cbp_prm_o[MZ_P_LAST_CB] == (mz_tbm_cbp_prm_o[MZ_P_CB+:8] == mz_tbm_cbp_prm_o[MZ_P_C+:8] - 8'd1))
   else mz_check_pkg::fail("tbm: a_cbp_block_in_job");
 
   a_cbp_k0_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> cbp_prm[MZ_P_K0+:16] < cbp_prm[MZ_P_NCB+:16])
+      mz_tbm_cbp_valid_o |-> mz_tbm_cbp_prm_o[MZ_P_K0+:16] < mz_tbm_cbp_prm_o[MZ_P_NCB+:16])
   else mz_check_pkg::fail("tbm: a_cbp_k0_in_buffer");
 
   a_cbp_harq_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> cbp_prm[MZ_P_HARQ_ADDR+:6] == 6'd0 && cbp_prm[MZ_P_CBS_ADDR+:4] == 4'd0)
+      mz_tbm_cbp_valid_o |-> mz_tbm_cbp_prm_o[MZ_P_HARQ_ADDR+:6] == 6'd0 && mz_tbm_cbp_prm_o[MZ_P_CBS_ADDR+:4] == 4'd0)
   else mz_check_pkg::fail("tbm: a_cbp_harq_aligned");
 
   a_cbp_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> cbp_prm[MZ_P_PAYLOAD_BITS+:16] <= cbp_prm[MZ_P_SEG_BITS+:16] &&
-      cbp_prm[MZ_P_SEG_BITS+:16] <= cbp_prm[MZ_P_KP+:16])
+      mz_tbm_cbp_valid_o |-> mz_tbm_cbp_prm_o[MZ_P_PAYLOAD_BITS+:16] <= mz_tbm_cbp_prm_o[MZ_P_SEG_BITS+:16] &&
+      mz_tbm_cbp_prm_o[MZ_P_SEG_BITS+:16] <= mz_tbm_cbp_prm_o[MZ_P_KP+:16])
   else mz_check_pkg::fail("tbm: a_cbp_payload");
 
   // SOFT OUTPUT FIELDS
@@ -149,8 +158,8 @@ module mz_tbm_checker #(
   logic [511:0] desc_of_slot[NUM_SLOTS];
 
   always_ff @(posedge clk) begin
-    if (job_valid) begin
-      desc_of_slot[index_of(job_id)] <= job_desc;
+    if (mz_tbm_job_valid_i) begin
+      desc_of_slot[index_of(mz_tbm_job_id_i)] <= mz_tbm_job_desc_i;
     end
   end
 
@@ -163,7 +172,7 @@ module mz_tbm_checker #(
   endfunction
 
   logic [511:0] cbp_desc;
-  assign cbp_desc = desc_of_slot[index_of(cbp_prm[MZ_P_JOB+:6])];
+  assign cbp_desc = desc_of_slot[index_of(mz_tbm_cbp_prm_o[MZ_P_JOB+:6])];
 
   // Answers come in request order, so the oldest request names the scheduled index j.
   logic [13:0] asked[$];
@@ -173,11 +182,11 @@ module mz_tbm_checker #(
     if (!rst_n) begin
       asked.delete();
     end else begin
-      if (cbp_valid && cbp_ready && asked.size() != 0) begin
+      if (mz_tbm_cbp_valid_o && mz_tbm_cbp_ready_i && asked.size() != 0) begin
         void'(asked.pop_front());
       end
-      if (cbq_valid && cbq_ready) begin
-        asked.push_back({cbq_job, cbq_cb});
+      if (mz_tbm_cbq_valid_i && mz_tbm_cbq_ready_o) begin
+        asked.push_back({mz_tbm_cbq_job_i, mz_tbm_cbq_cb_i});
       end
     end
   end
@@ -188,16 +197,18 @@ module mz_tbm_checker #(
 
   a_cbp_asked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> asked.size() != 0 && asked[0][13:8] == cbp_prm[MZ_P_JOB+:6])
+      mz_tbm_cbp_valid_o |-> asked.size() != 0 && asked[0][13:8] == mz_tbm_cbp_prm_o[MZ_P_JOB+:6])
   else mz_check_pkg::fail("tbm: a_cbp_asked");
 
   a_cbp_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> cbp_prm[MZ_P_SOFT_EN] == cbp_desc[MZ_D_SOFT_EN] &&
-      cbp_prm[MZ_P_HARQ_KEEP] == cbp_desc[MZ_D_HARQ_KEEP] &&
-      cbp_prm[MZ_P_SOFT_ADDR+:64] == soft_address(cbp_desc, asked_j))
+      mz_tbm_cbp_valid_o |-> mz_tbm_cbp_prm_o[MZ_P_SOFT_EN] == cbp_desc[MZ_D_SOFT_EN] &&
+      mz_tbm_cbp_prm_o[MZ_P_HARQ_KEEP] == cbp_desc[MZ_D_HARQ_KEEP] &&
+      mz_tbm_cbp_prm_o[MZ_P_SOFT_ADDR+:64] == soft_address(cbp_desc, asked_j))
   else mz_check_pkg::fail($sformatf("tbm: a_cbp_soft, index %0d address %h",
-                                    asked_j, cbp_prm[MZ_P_SOFT_ADDR+:64]));
+    asked_j,
+    mz_tbm_cbp_prm_o[MZ_P_SOFT_ADDR+:64]
+    ));
 
   // CODE-BLOCK GROUPS
   // The grouping is worked out here with divisions, as written in the specification.
@@ -260,34 +271,45 @@ module mz_tbm_checker #(
   endfunction
 
   a_cbp_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid |-> cbp_prm[MZ_P_CB+:8] == block_of(cbp_desc, asked_j) &&
-      cbp_prm[MZ_P_E+:16] == ((asked_j < cbp_desc[MZ_D_EA_COUNT+:8]) ?
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_cbp_valid_o |-> mz_tbm_cbp_prm_o[MZ_P_CB+:8] == block_of(
+      cbp_desc, asked_j
+  ) &&
+      mz_tbm_cbp_prm_o[MZ_P_E+:16] == ((asked_j < cbp_desc[MZ_D_EA_COUNT+:8]) ?
       cbp_desc[MZ_D_EA+:16] : cbp_desc[MZ_D_EB+:16]))
   else mz_check_pkg::fail($sformatf("tbm: a_cbp_block, index %0d block %0d",
-                                    asked_j, cbp_prm[MZ_P_CB+:8]));
+    asked_j,
+    mz_tbm_cbp_prm_o[MZ_P_CB+:8]
+    ));
 
   logic job_decode;
-  assign job_decode = job_valid && job_err == 8'd0 && job_desc[MZ_D_OP+:2] == MZ_OP_DECODE;
+  assign job_decode = mz_tbm_job_valid_i && mz_tbm_job_err_i == 8'd0 && mz_tbm_job_desc_i[MZ_D_OP+:2] == MZ_OP_DECODE;
 
   a_job_sched :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_decode && job_desc[MZ_D_CBG_EN] |-> job_sched == scheduled(job_desc))
-  else mz_check_pkg::fail($sformatf("tbm: a_job_sched, C' %0d", job_sched));
+      job_decode && mz_tbm_job_desc_i[MZ_D_CBG_EN] |-> mz_tbm_job_sched_i == scheduled(
+      mz_tbm_job_desc_i
+  ))
+  else mz_check_pkg::fail($sformatf("tbm: a_job_sched, C' %0d", mz_tbm_job_sched_i));
 
   // CONTEXT PULSES
   a_ctx_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_valid |-> ctx_room)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_ctx_valid_i |-> cbg_ctx_room)
   else mz_check_pkg::fail("tbm: a_ctx_room");
 
   a_ctx_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_valid |-> slot_valid[index_of(ctx_job)] && slot_ctx_wait[index_of(ctx_job)])
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_ctx_valid_i |-> slot_valid[index_of(
+      mz_tbm_ctx_job_i
+  )] && slot_ctx_wait[index_of(
+      mz_tbm_ctx_job_i
+  )])
   else mz_check_pkg::fail("tbm: a_ctx_expected");
 
   a_ctx_wait_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_decode |=> slot_ctx_wait[index_of($past(job_id))] == reads_context($past(job_desc)))
+  assert property (@(posedge clk) disable iff (!rst_n) job_decode |=> slot_ctx_wait[index_of(
+      $past(mz_tbm_job_id_i)
+  )] == reads_context(
+      $past(mz_tbm_job_desc_i)
+  ))
   else mz_check_pkg::fail("tbm: a_ctx_wait_set");
 
   a_done_after_ctx :
@@ -314,21 +336,28 @@ module mz_tbm_checker #(
 
   always_ff @(posedge clk) begin
     if (job_decode) begin
-      for (int group = 0; group < 8; group++) model_count[index_of(job_id)][group] <= 8'd0;
-      model_ctx_ok[index_of(job_id)]  <= 1'b0;
-      model_ctx_err[index_of(job_id)] <= 1'b0;
+      for (int group = 0; group < 8; group++) model_count[index_of(mz_tbm_job_id_i)][group] <= 8'd0;
+      model_ctx_ok[index_of(mz_tbm_job_id_i)]  <= 1'b0;
+      model_ctx_err[index_of(mz_tbm_job_id_i)] <= 1'b0;
     end
-    if (cbw_valid && cbw_ready && cbw_pass && !cbw_aborted) begin
-      model_count[index_of(cbw_job)][group_of_block(desc_of_slot[index_of(cbw_job)], cbw_cb)] <=
-          model_count[index_of(cbw_job)][group_of_block(desc_of_slot[index_of(cbw_job)], cbw_cb)] +
+    if (mz_tbm_cbw_valid_i && mz_tbm_cbw_ready_o && mz_tbm_cbw_pass_i && !mz_tbm_cbw_aborted_i) begin
+      model_count[index_of(
+          mz_tbm_cbw_job_i
+      )][group_of_block(
+          desc_of_slot[index_of(mz_tbm_cbw_job_i)], mz_tbm_cbw_cb_i
+      )] <= model_count[index_of(
+          mz_tbm_cbw_job_i
+      )][group_of_block(
+          desc_of_slot[index_of(mz_tbm_cbw_job_i)], mz_tbm_cbw_cb_i
+      )] +
           8'd1;
     end
-    if (ctx_valid) begin
-      model_ctx[index_of(ctx_job)] <= ctx_rec;
-      model_ctx_ok[index_of(ctx_job)] <= !ctx_err && header_matches(desc_of_slot[index_of(ctx_job)],
-                                                                    ctx_rec);
-      model_ctx_err[index_of(ctx_job)] <= ctx_err || !header_matches(desc_of_slot[index_of(ctx_job)],
-                                                                     ctx_rec);
+    if (mz_tbm_ctx_valid_i) begin
+      model_ctx[index_of(mz_tbm_ctx_job_i)] <= mz_tbm_ctx_rec_i;
+      model_ctx_ok[index_of(mz_tbm_ctx_job_i)] <= !mz_tbm_ctx_err_i && header_matches(desc_of_slot[index_of(mz_tbm_ctx_job_i)],
+                                                                    mz_tbm_ctx_rec_i);
+      model_ctx_err[index_of(mz_tbm_ctx_job_i)] <= mz_tbm_ctx_err_i || !header_matches(desc_of_slot[index_of(mz_tbm_ctx_job_i)],
+                                                                     mz_tbm_ctx_rec_i);
     end
   end
 
@@ -340,9 +369,9 @@ module mz_tbm_checker #(
   logic [ 23:0] done_crc_rule;
   logic [  7:0] done_model_mismatch;
 
-  assign done_desc = desc_of_slot[index_of(done_job)];
+  assign done_desc = desc_of_slot[index_of(mz_tbm_done_job_o)];
   assign done_cbg = done_desc[MZ_D_CBG_EN];
-  assign done_aborted = done_rec[MZ_C_STATUS+:8] == MZ_ST_ABORTED;
+  assign done_aborted = mz_tbm_done_rec_o[MZ_C_STATUS+:8] == MZ_ST_ABORTED;
 
   always_comb begin
     int unsigned slot;
@@ -352,9 +381,9 @@ module mz_tbm_checker #(
     done_passed_rule    = '0;
     done_crc_rule       = '0;
     done_model_mismatch = '0;
-    slot                = index_of(done_job);
+    slot                = index_of(mz_tbm_done_job_o);
     for (int unsigned group = 0; group < 8; group++) begin
-      lane = done_ctx[MZ_XW_REC+MZ_X_GROUP+group*32+:32];
+      lane = mz_tbm_done_ctx_o[MZ_XW_REC+MZ_X_GROUP+group*32+:32];
       stored = model_ctx_ok[slot] ? model_ctx[slot][MZ_X_GROUP+group*32+:32] : 32'd0;
       done_passed_rule += lane[MZ_X_PASSED+:8];
       done_crc_rule ^= lane[MZ_X_TERM+:24];
@@ -373,43 +402,43 @@ module mz_tbm_checker #(
 
   a_done_ctx_plain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_cbg |-> done_ctx == '0 && done_rec[MZ_C_CBG_ACK+:8] == 8'd0 &&
-      !done_rec[MZ_C_CBG_CTX_ERR])
+      mz_tbm_done_valid_o && !done_cbg |-> mz_tbm_done_ctx_o == '0 && mz_tbm_done_rec_o[MZ_C_CBG_ACK+:8] == 8'd0 &&
+      !mz_tbm_done_rec_o[MZ_C_CBG_CTX_ERR])
   else mz_check_pkg::fail("tbm: a_done_ctx_plain");
 
   a_done_ctx_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_cbg |-> done_ctx[MZ_XW_EN] &&
-      done_ctx[MZ_XW_CARRIED+:8] == done_desc[MZ_D_CBGTI+:8] &&
-      done_ctx[MZ_XW_ADDR+:64] == done_desc[MZ_D_CBS_ADDR+:64] +
+      mz_tbm_done_valid_o && done_cbg |-> mz_tbm_done_ctx_o[MZ_XW_EN] &&
+      mz_tbm_done_ctx_o[MZ_XW_CARRIED+:8] == done_desc[MZ_D_CBGTI+:8] &&
+      mz_tbm_done_ctx_o[MZ_XW_ADDR+:64] == done_desc[MZ_D_CBS_ADDR+:64] +
       64'(((done_desc[MZ_D_C+:8] + 3) / 4) * 64) &&
-      done_ctx[MZ_XW_REC+MZ_X_C+:8] == done_desc[MZ_D_C+:8] &&
-      done_ctx[MZ_XW_REC+MZ_X_M+:4] == groups_of(done_desc) &&
-      done_ctx[MZ_XW_REC+MZ_X_TBS+:24] == done_desc[MZ_D_TBS+:24] &&
-      done_ctx[MZ_XW_REC+12+:20] == '0 && done_ctx[MZ_XW_REC+56+:8] == '0)
+      mz_tbm_done_ctx_o[MZ_XW_REC+MZ_X_C+:8] == done_desc[MZ_D_C+:8] &&
+      mz_tbm_done_ctx_o[MZ_XW_REC+MZ_X_M+:4] == groups_of(done_desc) &&
+      mz_tbm_done_ctx_o[MZ_XW_REC+MZ_X_TBS+:24] == done_desc[MZ_D_TBS+:24] &&
+      mz_tbm_done_ctx_o[MZ_XW_REC+12+:20] == '0 && mz_tbm_done_ctx_o[MZ_XW_REC+56+:8] == '0)
   else mz_check_pkg::fail("tbm: a_done_ctx_fields");
 
   a_done_groups_model :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_cbg |-> done_model_mismatch == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_done_valid_o && done_cbg |-> done_model_mismatch == '0)
   else mz_check_pkg::fail($sformatf("tbm: a_done_groups_model, groups %b", done_model_mismatch));
 
   a_done_cbg_rules :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_cbg && !done_aborted |->
-      done_rec[MZ_C_NUM_CB+:8] == done_desc[MZ_D_C+:8] &&
-      done_rec[MZ_C_CB_PASSED+:8] == done_passed_rule &&
-      done_rec[MZ_C_CBG_ACK+:8] == done_ack_rule &&
-      done_rec[MZ_C_TB_CRC+:24] == done_crc_rule &&
-      done_rec[MZ_C_TB_CRC_OK] == (done_crc_rule == 24'd0) &&
-      done_rec[MZ_C_CBG_CTX_ERR] == model_ctx_err[index_of(done_job)] &&
-      (done_rec[MZ_C_STATUS+:8] == MZ_ST_OK) == (!done_rec[MZ_C_DATA_WR_ERR] &&
+      mz_tbm_done_valid_o && done_cbg && !done_aborted |->
+      mz_tbm_done_rec_o[MZ_C_NUM_CB+:8] == done_desc[MZ_D_C+:8] &&
+      mz_tbm_done_rec_o[MZ_C_CB_PASSED+:8] == done_passed_rule &&
+      mz_tbm_done_rec_o[MZ_C_CBG_ACK+:8] == done_ack_rule &&
+      mz_tbm_done_rec_o[MZ_C_TB_CRC+:24] == done_crc_rule &&
+      mz_tbm_done_rec_o[MZ_C_TB_CRC_OK] == (done_crc_rule == 24'd0) &&
+      mz_tbm_done_rec_o[MZ_C_CBG_CTX_ERR] == model_ctx_err[index_of(mz_tbm_done_job_o)] &&
+      (mz_tbm_done_rec_o[MZ_C_STATUS+:8] == MZ_ST_OK) == (!mz_tbm_done_rec_o[MZ_C_DATA_WR_ERR] &&
       done_ack_rule == below_mask(done_desc) && done_crc_rule == 24'd0))
   else mz_check_pkg::fail("tbm: a_done_cbg_rules");
 
   a_cbw_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cbw_valid |-> cbw_cb != 8'hFF && !$isunknown(cbw_tbcrc))
+  assert property (@(posedge clk) disable iff (!rst_n) mz_tbm_cbw_valid_i |-> mz_tbm_cbw_cb_i != 8'hFF && !$isunknown(
+      mz_tbm_cbw_tbcrc_i
+  ))
   else mz_check_pkg::fail("tbm: a_cbw_known");
 
   // COMPLETION
@@ -419,12 +448,12 @@ module mz_tbm_checker #(
 
   a_done_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> done_rec[7:0] inside {MZ_ST_OK, MZ_ST_DECODE_FAIL, MZ_ST_ABORTED, MZ_ST_WRITE_ERR})
+      mz_tbm_done_valid_o |-> mz_tbm_done_rec_o[7:0] inside {MZ_ST_OK, MZ_ST_DECODE_FAIL, MZ_ST_ABORTED, MZ_ST_WRITE_ERR})
   else mz_check_pkg::fail("tbm: a_done_status");
 
   a_done_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> done_rec[511:160] == '0 && done_rec[63:8] == '0)
+      mz_tbm_done_valid_o |-> mz_tbm_done_rec_o[511:160] == '0 && mz_tbm_done_rec_o[63:8] == '0)
   else mz_check_pkg::fail("tbm: a_done_reserved_zero");
 
   // A CBG job sums the counts of its new context, which may hold a stored count above its group size
@@ -439,39 +468,41 @@ module mz_tbm_checker #(
 
   a_done_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_rec[7:0] != MZ_ST_ABORTED && !done_ctx[MZ_XW_EN] |->
-      done_rec[MZ_C_CB_PASSED+:8] <= done_rec[MZ_C_NUM_CB+:8] && done_rec[MZ_C_NUM_CB+:8] != 8'd0)
+      mz_tbm_done_valid_o && mz_tbm_done_rec_o[7:0] != MZ_ST_ABORTED && !mz_tbm_done_ctx_o[MZ_XW_EN] |->
+      mz_tbm_done_rec_o[MZ_C_CB_PASSED+:8] <= mz_tbm_done_rec_o[MZ_C_NUM_CB+:8] && mz_tbm_done_rec_o[MZ_C_NUM_CB+:8] != 8'd0)
   else mz_check_pkg::fail("tbm: a_done_counts");
 
   a_done_cbg_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_rec[7:0] != MZ_ST_ABORTED && done_ctx[MZ_XW_EN] |->
-      done_rec[MZ_C_CB_PASSED+:8] == context_passed(done_ctx) && done_rec[MZ_C_NUM_CB+:8] != 8'd0)
+      mz_tbm_done_valid_o && mz_tbm_done_rec_o[7:0] != MZ_ST_ABORTED && mz_tbm_done_ctx_o[MZ_XW_EN] |->
+      mz_tbm_done_rec_o[MZ_C_CB_PASSED+:8] == context_passed(
+      mz_tbm_done_ctx_o
+  ) && mz_tbm_done_rec_o[MZ_C_NUM_CB+:8] != 8'd0)
   else mz_check_pkg::fail("tbm: a_done_cbg_counts");
 
   a_done_ok_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_rec[7:0] == MZ_ST_OK |->
-      done_rec[MZ_C_TB_CRC_OK] && done_rec[MZ_C_CB_PASSED+:8] == done_rec[MZ_C_NUM_CB+:8])
+      mz_tbm_done_valid_o && mz_tbm_done_rec_o[7:0] == MZ_ST_OK |->
+      mz_tbm_done_rec_o[MZ_C_TB_CRC_OK] && mz_tbm_done_rec_o[MZ_C_CB_PASSED+:8] == mz_tbm_done_rec_o[MZ_C_NUM_CB+:8])
   else mz_check_pkg::fail("tbm: a_done_ok_rule");
 
   a_k0_known :
-  assert property (@(posedge clk) disable iff (!rst_n) k0_done |-> !$isunknown({k0_value, k0_job}))
+  assert property (@(posedge clk) disable iff (!rst_n) k0_done |-> !$isunknown({k0_done_value, k0_done_job}))
   else mz_check_pkg::fail("tbm: a_k0_known");
 
   // COVER
   c_two_jobs_ready :
-  cover property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) >= 2 && done_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(slot_valid) >= 2 && mz_tbm_done_valid_o);
 
   c_cbw_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n) cbw_valid && !cbw_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) mz_tbm_cbw_valid_i && !mz_tbm_cbw_ready_o);
 
   logic job_cbg;
   int unsigned job_c;
   int unsigned job_n;
-  assign job_cbg = job_decode && job_desc[MZ_D_CBG_EN];
-  assign job_c = job_desc[MZ_D_C+:8];
-  assign job_n = job_desc[MZ_D_CBG_MAX+:4];
+  assign job_cbg = job_decode && mz_tbm_job_desc_i[MZ_D_CBG_EN];
+  assign job_c = mz_tbm_job_desc_i[MZ_D_C+:8];
+  assign job_n = mz_tbm_job_desc_i[MZ_D_CBG_MAX+:4];
 
   c_cbg_c_below_n :
   cover property (@(posedge clk) disable iff (!rst_n) job_cbg && job_c < job_n);
@@ -500,15 +531,17 @@ module mz_tbm_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) job_cbg && job_n == 8);
 
   c_cbg_ctx_read_error :
-  cover property (@(posedge clk) disable iff (!rst_n) ctx_valid && ctx_err);
+  cover property (@(posedge clk) disable iff (!rst_n) mz_tbm_ctx_valid_i && mz_tbm_ctx_err_i);
 
   c_cbg_ctx_mismatch :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ctx_valid && !ctx_err && !header_matches(desc_of_slot[index_of(ctx_job)], ctx_rec));
+  cover property (@(posedge clk) disable iff (!rst_n) mz_tbm_ctx_valid_i && !mz_tbm_ctx_err_i && !header_matches(
+      desc_of_slot[index_of(mz_tbm_ctx_job_i)], mz_tbm_ctx_rec_i
+  ));
 
   c_cbg_ctx_stored :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ctx_valid && !ctx_err && header_matches(desc_of_slot[index_of(ctx_job)], ctx_rec));
+  cover property (@(posedge clk) disable iff (!rst_n) mz_tbm_ctx_valid_i && !mz_tbm_ctx_err_i && header_matches(
+      desc_of_slot[index_of(mz_tbm_ctx_job_i)], mz_tbm_ctx_rec_i
+  ));
 
   // CBG TABLE HAZARDS
   // A term or merge in stage 1 read its row in the cycle before. A write of a lane it uses that was
@@ -542,7 +575,7 @@ module mz_tbm_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) |(slot_cbg & slot_ended & slot_ctx_wait));
 
   c_cbg_aborted_done :
-  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done_cbg && done_aborted);
+  cover property (@(posedge clk) disable iff (!rst_n) mz_tbm_done_valid_o && done_cbg && done_aborted);
 
 endmodule
 
@@ -552,56 +585,56 @@ bind mz_tbm mz_tbm_checker #(
     .X_USED   (X_USED),
     .XW_W     (XW_W)
 ) u_tbm_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_valid    (mz_tbm_job_valid_i),
-    .job_id       (mz_tbm_job_id_i),
-    .job_err      (mz_tbm_job_err_i),
-    .job_desc     (mz_tbm_job_desc_i),
-    .job_sched    (mz_tbm_job_sched_i),
-    .ctx_valid    (mz_tbm_ctx_valid_i),
-    .ctx_job      (mz_tbm_ctx_job_i),
-    .ctx_err      (mz_tbm_ctx_err_i),
-    .ctx_rec      (mz_tbm_ctx_rec_i),
-    .ctx_room     (cbg_ctx_room),
-    .cbq_valid    (mz_tbm_cbq_valid_i),
-    .cbq_ready    (mz_tbm_cbq_ready_o),
-    .cbq_job      (mz_tbm_cbq_job_i),
-    .cbq_cb       (mz_tbm_cbq_cb_i),
-    .cbp_valid    (mz_tbm_cbp_valid_o),
-    .cbp_ready    (mz_tbm_cbp_ready_i),
-    .cbp_prm      (mz_tbm_cbp_prm_o),
-    .wb_valid     (mz_tbm_wb_valid_i),
-    .wb_job       (mz_tbm_wb_job_i),
-    .drop_valid   (mz_tbm_drop_valid_i),
-    .drop_job     (mz_tbm_drop_job_i),
-    .cbw_valid    (mz_tbm_cbw_valid_i),
-    .cbw_ready    (mz_tbm_cbw_ready_o),
-    .cbw_job      (mz_tbm_cbw_job_i),
-    .cbw_cb       (mz_tbm_cbw_cb_i),
-    .cbw_pass     (mz_tbm_cbw_pass_i),
-    .cbw_aborted  (mz_tbm_cbw_aborted_i),
-    .cbw_tbcrc    (mz_tbm_cbw_tbcrc_i),
-    .done_valid   (mz_tbm_done_valid_o),
-    .done_ready   (mz_tbm_done_ready_i),
-    .done_job     (mz_tbm_done_job_o),
-    .done_rec     (mz_tbm_done_rec_o),
-    .done_ctx     (mz_tbm_done_ctx_o),
-    .slot_valid   (slot_valid),
-    .select_onehot(select_onehot),
-    .slot_cbg     (slot_cbg),
-    .slot_ended   (slot_ended),
-    .slot_ctx_wait(slot_ctx_wait),
-    .slot_finish  (slot_finish),
-    .cbg_op1_valid (u_cbg.op1_valid_q),
-    .cbg_op1_kind  (u_cbg.op1_kind_q),
-    .cbg_op1_index (6'(u_cbg.op1_index_q)),
-    .cbg_term_group(u_cbg.term_group),
-    .cbg_op2_we    (u_cbg.op2_we_q),
-    .cbg_op2_index (6'(u_cbg.op2_index_q)),
-    .term_valid   (term_valid),
-    .k0_done      (k0_done),
-    .k0_value     (k0_done_value),
-    .k0_job       (k0_done_job),
-    .slot_bits    ((6'd1 << SLOT_W) - 6'd1)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .mz_tbm_job_valid_i  (mz_tbm_job_valid_i),
+    .mz_tbm_job_id_i     (mz_tbm_job_id_i),
+    .mz_tbm_job_err_i    (mz_tbm_job_err_i),
+    .mz_tbm_job_desc_i   (mz_tbm_job_desc_i),
+    .mz_tbm_job_sched_i  (mz_tbm_job_sched_i),
+    .mz_tbm_ctx_valid_i  (mz_tbm_ctx_valid_i),
+    .mz_tbm_ctx_job_i    (mz_tbm_ctx_job_i),
+    .mz_tbm_ctx_err_i    (mz_tbm_ctx_err_i),
+    .mz_tbm_ctx_rec_i    (mz_tbm_ctx_rec_i),
+    .cbg_ctx_room        (cbg_ctx_room),
+    .mz_tbm_cbq_valid_i  (mz_tbm_cbq_valid_i),
+    .mz_tbm_cbq_ready_o  (mz_tbm_cbq_ready_o),
+    .mz_tbm_cbq_job_i    (mz_tbm_cbq_job_i),
+    .mz_tbm_cbq_cb_i     (mz_tbm_cbq_cb_i),
+    .mz_tbm_cbp_valid_o  (mz_tbm_cbp_valid_o),
+    .mz_tbm_cbp_ready_i  (mz_tbm_cbp_ready_i),
+    .mz_tbm_cbp_prm_o    (mz_tbm_cbp_prm_o),
+    .mz_tbm_wb_valid_i   (mz_tbm_wb_valid_i),
+    .mz_tbm_wb_job_i     (mz_tbm_wb_job_i),
+    .mz_tbm_drop_valid_i (mz_tbm_drop_valid_i),
+    .mz_tbm_drop_job_i   (mz_tbm_drop_job_i),
+    .mz_tbm_cbw_valid_i  (mz_tbm_cbw_valid_i),
+    .mz_tbm_cbw_ready_o  (mz_tbm_cbw_ready_o),
+    .mz_tbm_cbw_job_i    (mz_tbm_cbw_job_i),
+    .mz_tbm_cbw_cb_i     (mz_tbm_cbw_cb_i),
+    .mz_tbm_cbw_pass_i   (mz_tbm_cbw_pass_i),
+    .mz_tbm_cbw_aborted_i(mz_tbm_cbw_aborted_i),
+    .mz_tbm_cbw_tbcrc_i  (mz_tbm_cbw_tbcrc_i),
+    .mz_tbm_done_valid_o (mz_tbm_done_valid_o),
+    .mz_tbm_done_ready_i (mz_tbm_done_ready_i),
+    .mz_tbm_done_job_o   (mz_tbm_done_job_o),
+    .mz_tbm_done_rec_o   (mz_tbm_done_rec_o),
+    .mz_tbm_done_ctx_o   (mz_tbm_done_ctx_o),
+    .slot_valid          (slot_valid),
+    .select_onehot       (select_onehot),
+    .slot_cbg            (slot_cbg),
+    .slot_ended          (slot_ended),
+    .slot_ctx_wait       (slot_ctx_wait),
+    .slot_finish         (slot_finish),
+    .cbg_op1_valid       (u_cbg.op1_valid_q),
+    .cbg_op1_kind        (u_cbg.op1_kind_q),
+    .cbg_op1_index       (6'(u_cbg.op1_index_q)),
+    .cbg_term_group      (u_cbg.term_group),
+    .cbg_op2_we          (u_cbg.op2_we_q),
+    .cbg_op2_index       (6'(u_cbg.op2_index_q)),
+    .term_valid          (term_valid),
+    .k0_done             (k0_done),
+    .k0_done_value       (k0_done_value),
+    .k0_done_job         (k0_done_job),
+    .slot_bits           ((6'd1 << SLOT_W) - 6'd1)
 );
