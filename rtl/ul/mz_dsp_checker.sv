@@ -6,60 +6,60 @@ module mz_dsp_checker #(
     input logic                         clk,
     input logic                         rst_n,
     // PORTS
-    input logic                         job_valid,
-    input logic [                  5:0] job_id,
-    input logic [                  7:0] job_err,
+    input logic                         mz_dsp_job_valid_i,
+    input logic [                  5:0] mz_dsp_job_id_i,
+    input logic [                  7:0] mz_dsp_job_err_i,
     input logic [                  1:0] job_op,
-    input logic [                  7:0] job_sched,
-    input logic                         tvalid,
-    input logic                         tready,
-    input logic                         tlast,
-    input logic [                  7:0] tuser,
-    input logic                         held,
-    input logic                         closed,
-    input logic                         stop,
-    input logic [                  7:0] abort,
-    input logic                         cbq_valid,
-    input logic                         cbq_ready,
-    input logic [                  5:0] cbq_job,
-    input logic [                  7:0] cbq_cb,
-    input logic                         cbp_valid,
-    input logic                         cbp_ready,
-    input logic [            CBP_W-1:0] cbp_prm,
-    input logic                         rx_valid,
-    input logic                         rx_ready,
-    input logic                         cb_done_valid,
-    input logic [                  2:0] cb_done_buf,
-    input logic                         ib_wr_en,
-    input logic [                  2:0] ib_wr_buf,
-    input logic [      NUM_ENGINES-1:0] cmd_valid,
-    input logic [      NUM_ENGINES-1:0] cmd_ready,
-    input logic [NUM_ENGINES*CBP_W-1:0] eng_prm,
-    input logic [      NUM_ENGINES-1:0] res_valid,
-    input logic [      NUM_ENGINES-1:0] res_ready,
-    input logic [      NUM_ENGINES-1:0] ib_rd_en,
-    input logic [      NUM_ENGINES-1:0] eng_abort,
-    input logic                         drop_valid,
-    input logic [                  7:0] drain_valid,
-    input logic [                127:0] drain_count,
+    input logic [                  7:0] mz_dsp_job_sched_i,
+    input logic                         s_axis_llr_tvalid,
+    input logic                         s_axis_llr_tready,
+    input logic                         s_axis_llr_tlast,
+    input logic [                  7:0] s_axis_llr_tuser,
+    input logic                         mz_dsp_held_o,
+    input logic                         mz_dsp_closed_o,
+    input logic                         mz_dsp_stop_i,
+    input logic [                  7:0] mz_dsp_abort_i,
+    input logic                         mz_dsp_cbq_valid_o,
+    input logic                         mz_dsp_cbq_ready_i,
+    input logic [                  5:0] mz_dsp_cbq_job_o,
+    input logic [                  7:0] mz_dsp_cbq_cb_o,
+    input logic                         mz_dsp_cbp_valid_i,
+    input logic                         mz_dsp_cbp_ready_o,
+    input logic [            CBP_W-1:0] mz_dsp_cbp_prm_i,
+    input logic                         mz_dsp_rx_valid_o,
+    input logic                         mz_dsp_rx_ready_i,
+    input logic                         mz_dsp_cb_done_valid_i,
+    input logic [                  2:0] mz_dsp_cb_done_buf_i,
+    input logic                         mz_dsp_ib_wr_en_i,
+    input logic [                  2:0] mz_dsp_ib_wr_buf_i,
+    input logic [      NUM_ENGINES-1:0] mz_dsp_eng_cmd_valid_o,
+    input logic [      NUM_ENGINES-1:0] mz_dsp_eng_cmd_ready_i,
+    input logic [NUM_ENGINES*CBP_W-1:0] mz_dsp_eng_prm_o,
+    input logic [      NUM_ENGINES-1:0] mz_dsp_eng_res_valid_i,
+    input logic [      NUM_ENGINES-1:0] mz_dsp_eng_res_ready_i,
+    input logic [      NUM_ENGINES-1:0] mz_dsp_eng_ib_rd_en_i,
+    input logic [      NUM_ENGINES-1:0] mz_dsp_eng_abort_o,
+    input logic                         mz_dsp_drop_valid_o,
+    input logic [                  7:0] mz_dsp_drain_valid_o,
+    input logic [                127:0] mz_dsp_drain_count_o,
     // INTERNALS
     input logic [                  2:0] ing_state,
     input logic                         claim,
     input logic [                  2:0] claim_buf,
     input logic [                  2:0] claim_queue,
-    input logic [  2*NUM_ENGINES-1:0]   buf_free,
-    input logic [  2*NUM_ENGINES-1:0]   buf_ready,
-    input logic [  2*NUM_ENGINES-1:0]   buf_run,
-    input logic [  2*NUM_ENGINES-1:0]   buf_low,
-    input logic [  2*NUM_ENGINES-1:0]   start_want,
-    input logic [  2*NUM_ENGINES-1:0]   start_older,
-    input logic [  2*NUM_ENGINES-1:0]   q0_ready,
+    input logic [    2*NUM_ENGINES-1:0] buf_free,
+    input logic [    2*NUM_ENGINES-1:0] buf_ready,
+    input logic [    2*NUM_ENGINES-1:0] mz_dsp_sch_buf_run_o,
+    input logic [    2*NUM_ENGINES-1:0] buf_low,
+    input logic [    2*NUM_ENGINES-1:0] start_want,
+    input logic [    2*NUM_ENGINES-1:0] start_older,
+    input logic [    2*NUM_ENGINES-1:0] q0_ready,
     input logic                         start,
     input logic [                  2:0] start_queue,
     input logic [      NUM_ENGINES-1:0] eng_busy,
     input logic [      NUM_ENGINES-1:0] eng_idle,
-    input logic [    NUM_ENGINES*3-1:0] eng_buf,
-    input logic [  2*NUM_ENGINES*2-1:0] buf_eng,
+    input logic [    NUM_ENGINES*3-1:0] mz_dsp_sch_eng_buf_o,
+    input logic [  2*NUM_ENGINES*2-1:0] mz_dsp_sch_buf_eng_o,
     input logic [                  2:0] start_buf
 );
 
@@ -73,50 +73,62 @@ module mz_dsp_checker #(
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !tready && !cbq_valid && !rx_valid && cmd_valid == '0 && !drop_valid && drain_valid == 8'd0)
+      !s_axis_llr_tready && !mz_dsp_cbq_valid_o && !mz_dsp_rx_valid_o && mz_dsp_eng_cmd_valid_o == '0 && !mz_dsp_drop_valid_o && mz_dsp_drain_valid_o == 8'd0)
   else mz_check_pkg::fail("dsp: a_quiet_in_reset");
 
   a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({tready, held, closed, cbq_valid, cbp_ready, rx_valid, cmd_valid, eng_abort,
-                   drop_valid, drain_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        s_axis_llr_tready,
+        mz_dsp_held_o,
+        mz_dsp_closed_o,
+        mz_dsp_cbq_valid_o,
+        mz_dsp_cbp_ready_o,
+        mz_dsp_rx_valid_o,
+        mz_dsp_eng_cmd_valid_o,
+        mz_dsp_eng_abort_o,
+                   mz_dsp_drop_valid_o, mz_dsp_drain_valid_o}))
   else mz_check_pkg::fail("dsp: a_known_controls");
 
   // INGRESS
   a_stream_source_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid && !tready |=> tvalid && $stable(tuser))
+      s_axis_llr_tvalid && !s_axis_llr_tready |=> s_axis_llr_tvalid && $stable(
+      s_axis_llr_tuser
+  ))
   else mz_check_pkg::fail("dsp: a_stream_source_rule");
 
   a_accept_only_matched :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tready |-> ing_state inside {ST_STREAM, ST_DROP, ST_DISCARD})
+      s_axis_llr_tready |-> ing_state inside {ST_STREAM, ST_DROP, ST_DISCARD})
   else mz_check_pkg::fail("dsp: a_accept_only_matched");
 
   a_closed_takes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) closed |-> !tready && !held)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_dsp_closed_o |-> !s_axis_llr_tready && !mz_dsp_held_o)
   else mz_check_pkg::fail("dsp: a_closed_takes_nothing");
 
   a_rx_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> rx_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_dsp_rx_valid_o && !mz_dsp_rx_ready_i |=> mz_dsp_rx_valid_o)
   else mz_check_pkg::fail("dsp: a_rx_held");
 
   a_cbq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbq_valid && !cbq_ready |=> cbq_valid && $stable({cbq_job, cbq_cb}))
+      mz_dsp_cbq_valid_o && !mz_dsp_cbq_ready_i |=> mz_dsp_cbq_valid_o && $stable(
+      {mz_dsp_cbq_job_o, mz_dsp_cbq_cb_o}
+  ))
   else mz_check_pkg::fail("dsp: a_cbq_held");
 
-  // The match takes the abort level registered, two cycles before the request. The delayed
+  // The match takes the mz_dsp_abort_i level registered, two cycles before the request. The delayed
   // levels are indexed by the current job, because $past of an indexed level delays the index too.
   logic [7:0] abort_d1, abort_d2;
   always_ff @(posedge clk) begin
-    abort_d1 <= abort;
+    abort_d1 <= mz_dsp_abort_i;
     abort_d2 <= abort_d1;
   end
 
   a_cbq_of_open_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(cbq_valid) |-> !abort_d2[cbq_job[5:3]])
+      $rose(mz_dsp_cbq_valid_o) |-> !abort_d2[mz_dsp_cbq_job_o[5:3]])
   else mz_check_pkg::fail("dsp: a_cbq_of_open_queue");
 
   // SCHEDULED BLOCKS
@@ -136,38 +148,42 @@ module mz_dsp_checker #(
       asked_job <= 6'd0;
       asked_j   <= 8'd0;
     end else begin
-      if (cbq_valid && cbq_ready) begin
-        next_j[cbq_job] <= next_j[cbq_job] + 1;
-        asked_job       <= cbq_job;
-        asked_j         <= cbq_cb;
+      if (mz_dsp_cbq_valid_o && mz_dsp_cbq_ready_i) begin
+        next_j[mz_dsp_cbq_job_o] <= next_j[mz_dsp_cbq_job_o] + 1;
+        asked_job       <= mz_dsp_cbq_job_o;
+        asked_j         <= mz_dsp_cbq_cb_o;
       end
-      if (job_valid) begin
-        job_blocks[job_id] <= job_sched;
-        next_j[job_id]     <= 0;
+      if (mz_dsp_job_valid_i) begin
+        job_blocks[mz_dsp_job_id_i] <= mz_dsp_job_sched_i;
+        next_j[mz_dsp_job_id_i]     <= 0;
       end
     end
   end
 
   a_cbq_j_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbq_valid && cbq_ready |-> cbq_cb == next_j[cbq_job] && cbq_cb < job_blocks[cbq_job])
+      mz_dsp_cbq_valid_o && mz_dsp_cbq_ready_i |-> mz_dsp_cbq_cb_o == next_j[mz_dsp_cbq_job_o] && mz_dsp_cbq_cb_o < job_blocks[mz_dsp_cbq_job_o])
   else mz_check_pkg::fail($sformatf("dsp: a_cbq_j_in_order, job %0d j %0d, expected j %0d of %0d",
-                                    cbq_job, cbq_cb, next_j[cbq_job], job_blocks[cbq_job]));
+                   mz_dsp_cbq_job_o,
+                   mz_dsp_cbq_cb_o,
+                   next_j[mz_dsp_cbq_job_o],
+                   job_blocks[mz_dsp_cbq_job_o]
+                   ));
 
   a_cbp_of_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cbp_valid && cbp_ready |-> cbp_prm[MZ_P_JOB+:6] == asked_job && cbp_prm[MZ_P_CB+:8] >= asked_j)
+      mz_dsp_cbp_valid_i && mz_dsp_cbp_ready_o |-> mz_dsp_cbp_prm_i[MZ_P_JOB+:6] == asked_job && mz_dsp_cbp_prm_i[MZ_P_CB+:8] >= asked_j)
   else mz_check_pkg::fail("dsp: a_cbp_of_request");
 
   c_cbg_code_drains :
   cover property (@(posedge clk) disable iff (!rst_n)
-      job_valid && job_op == MZ_OP_DECODE && job_err inside {[MZ_DE_CBG_MAX:MZ_DE_CBG_EA_COUNT]});
+      mz_dsp_job_valid_i && job_op == MZ_OP_DECODE && mz_dsp_job_err_i inside {[MZ_DE_CBG_MAX:MZ_DE_CBG_EA_COUNT]});
 
   // DRAIN TABLE
   for (genvar entry = 0; entry < 8; entry++) begin : g_drain
     a_live_entry_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
-        drain_valid[entry] |-> drain_count[entry*16+:16] != 16'd0)
+        mz_dsp_drain_valid_o[entry] |-> mz_dsp_drain_count_o[entry*16+:16] != 16'd0)
     else mz_check_pkg::fail("dsp: a_live_entry_counts");
   end
 
@@ -184,33 +200,33 @@ module mz_dsp_checker #(
 
   a_done_of_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cb_done_valid |-> !buf_free[cb_done_buf] && !buf_ready[cb_done_buf] && !buf_run[cb_done_buf])
+      mz_dsp_cb_done_valid_i |-> !buf_free[mz_dsp_cb_done_buf_i] && !buf_ready[mz_dsp_cb_done_buf_i] && !mz_dsp_sch_buf_run_o[mz_dsp_cb_done_buf_i])
   else mz_check_pkg::fail("dsp: a_done_of_claimed");
 
   a_write_to_receiving :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ib_wr_en |-> !buf_free[ib_wr_buf] && !buf_ready[ib_wr_buf] && !buf_run[ib_wr_buf])
+      mz_dsp_ib_wr_en_i |-> !buf_free[mz_dsp_ib_wr_buf_i] && !buf_ready[mz_dsp_ib_wr_buf_i] && !mz_dsp_sch_buf_run_o[mz_dsp_ib_wr_buf_i])
   else mz_check_pkg::fail("dsp: a_write_to_receiving");
 
   // ENGINES
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_eng
     a_cmd_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cmd_valid[engine] && !cmd_ready[engine] |=> cmd_valid[engine] &&
-        $stable(eng_prm[engine*CBP_W+:CBP_W]))
+        mz_dsp_eng_cmd_valid_o[engine] && !mz_dsp_eng_cmd_ready_i[engine] |=> mz_dsp_eng_cmd_valid_o[engine] &&
+        $stable(mz_dsp_eng_prm_o[engine*CBP_W+:CBP_W]))
     else mz_check_pkg::fail("dsp: a_cmd_held");
 
     a_result_of_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        res_valid[engine] && res_ready[engine] |-> eng_busy[engine])
+        mz_dsp_eng_res_valid_i[engine] && mz_dsp_eng_res_ready_i[engine] |-> eng_busy[engine])
     else mz_check_pkg::fail("dsp: a_result_of_busy");
 
     a_reads_of_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) ib_rd_en[engine] |-> eng_busy[engine])
+    assert property (@(posedge clk) disable iff (!rst_n) mz_dsp_eng_ib_rd_en_i[engine] |-> eng_busy[engine])
     else mz_check_pkg::fail("dsp: a_reads_of_busy");
 
     a_abort_of_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) eng_abort[engine] |-> eng_busy[engine])
+    assert property (@(posedge clk) disable iff (!rst_n) mz_dsp_eng_abort_o[engine] |-> eng_busy[engine])
     else mz_check_pkg::fail("dsp: a_abort_of_busy");
   end
 
@@ -233,11 +249,11 @@ module mz_dsp_checker #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cmd_valid_d <= '0;
-    else cmd_valid_d <= cmd_valid;
+    else cmd_valid_d <= mz_dsp_eng_cmd_valid_o;
   end
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cmd_valid & ~cmd_valid_d))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mz_dsp_eng_cmd_valid_o & ~cmd_valid_d))
   else mz_check_pkg::fail("dsp: a_one_grant");
 
   a_start_of_ready :
@@ -247,15 +263,15 @@ module mz_dsp_checker #(
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_owner
     a_engine_owns_buffer :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !eng_idle[engine] |-> eng_buf[engine*3+:3] < BUFFERS && buf_run[eng_buf[engine*3+:3]] &&
-                              buf_eng[eng_buf[engine*3+:3]*2+:2] == engine)
+        !eng_idle[engine] |-> mz_dsp_sch_eng_buf_o[engine*3+:3] < BUFFERS && mz_dsp_sch_buf_run_o[mz_dsp_sch_eng_buf_o[engine*3+:3]] &&
+                              mz_dsp_sch_buf_eng_o[mz_dsp_sch_eng_buf_o[engine*3+:3]*2+:2] == engine)
     else mz_check_pkg::fail("dsp: a_engine_owns_buffer");
 
     for (genvar peer = 0; peer < NUM_ENGINES; peer++) begin : g_peer
       if (peer != engine) begin : g_other
         a_buffer_not_shared :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !eng_idle[engine] && !eng_idle[peer] |-> eng_buf[engine*3+:3] != eng_buf[peer*3+:3])
+            !eng_idle[engine] && !eng_idle[peer] |-> mz_dsp_sch_eng_buf_o[engine*3+:3] != mz_dsp_sch_eng_buf_o[peer*3+:3])
         else mz_check_pkg::fail("dsp: a_buffer_not_shared");
       end
     end
@@ -265,19 +281,21 @@ module mz_dsp_checker #(
     logic [NUM_ENGINES-1:0] holder;
 
     for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_holder
-      assign holder[engine] = !eng_idle[engine] && eng_buf[engine*3+:3] == buffer;
+      assign holder[engine] = !eng_idle[engine] && mz_dsp_sch_eng_buf_o[engine*3+:3] == buffer;
     end
 
     a_running_buffer_owned :
-    assert property (@(posedge clk) disable iff (!rst_n) buf_run[buffer] |-> holder != '0)
+    assert property (@(posedge clk) disable iff (!rst_n) mz_dsp_sch_buf_run_o[buffer] |-> holder != '0)
     else mz_check_pkg::fail("dsp: a_running_buffer_owned");
   end
 
   // COVER
-  c_held : cover property (@(posedge clk) disable iff (!rst_n) held);
-  c_drop : cover property (@(posedge clk) disable iff (!rst_n) drop_valid);
+  c_held :
+  cover property (@(posedge clk) disable iff (!rst_n) mz_dsp_held_o);
+  c_drop : cover property (@(posedge clk) disable iff (!rst_n) mz_dsp_drop_valid_o);
   c_all_buffers : cover property (@(posedge clk) disable iff (!rst_n) buf_free == '0);
-  c_engine_abort : cover property (@(posedge clk) disable iff (!rst_n) |eng_abort);
+  c_engine_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) |mz_dsp_eng_abort_o);
 
 endmodule
 
@@ -285,60 +303,60 @@ bind mz_dsp mz_dsp_checker #(
     .NUM_ENGINES(NUM_ENGINES),
     .CBP_W      (CBP_W)
 ) u_dsp_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_valid    (mz_dsp_job_valid_i),
-    .job_id       (mz_dsp_job_id_i),
-    .job_err      (mz_dsp_job_err_i),
-    .job_op       (mz_dsp_job_desc_i[MZ_D_OP+:2]),
-    .job_sched    (mz_dsp_job_sched_i),
-    .tvalid       (s_axis_llr_tvalid),
-    .tready       (s_axis_llr_tready),
-    .tlast        (s_axis_llr_tlast),
-    .tuser        (s_axis_llr_tuser),
-    .held         (mz_dsp_held_o),
-    .closed       (mz_dsp_closed_o),
-    .stop         (mz_dsp_stop_i),
-    .abort        (mz_dsp_abort_i),
-    .cbq_valid    (mz_dsp_cbq_valid_o),
-    .cbq_ready    (mz_dsp_cbq_ready_i),
-    .cbq_job      (mz_dsp_cbq_job_o),
-    .cbq_cb       (mz_dsp_cbq_cb_o),
-    .cbp_valid    (mz_dsp_cbp_valid_i),
-    .cbp_ready    (mz_dsp_cbp_ready_o),
-    .cbp_prm      (mz_dsp_cbp_prm_i),
-    .rx_valid     (mz_dsp_rx_valid_o),
-    .rx_ready     (mz_dsp_rx_ready_i),
-    .cb_done_valid(mz_dsp_cb_done_valid_i),
-    .cb_done_buf  (mz_dsp_cb_done_buf_i),
-    .ib_wr_en     (mz_dsp_ib_wr_en_i),
-    .ib_wr_buf    (mz_dsp_ib_wr_buf_i),
-    .cmd_valid    (mz_dsp_eng_cmd_valid_o),
-    .cmd_ready    (mz_dsp_eng_cmd_ready_i),
-    .eng_prm      (mz_dsp_eng_prm_o),
-    .res_valid    (mz_dsp_eng_res_valid_i),
-    .res_ready    (mz_dsp_eng_res_ready_i),
-    .ib_rd_en     (mz_dsp_eng_ib_rd_en_i),
-    .eng_abort    (mz_dsp_eng_abort_o),
-    .drop_valid   (mz_dsp_drop_valid_o),
-    .drain_valid  (mz_dsp_drain_valid_o),
-    .drain_count  (mz_dsp_drain_count_o),
-    .ing_state    (u_ing.state_q),
-    .claim        (claim),
-    .claim_buf    (claim_buf),
-    .claim_queue  (claim_queue),
-    .buf_free     (u_sch.is_free),
-    .buf_ready    (u_sch.is_ready),
-    .buf_run      (u_sch.mz_dsp_sch_buf_run_o),
-    .buf_low      (u_sch.is_low),
-    .start_want   (u_sch.start_want),
-    .start_older  (u_sch.start_older),
-    .q0_ready     (u_sch.q0_ready),
-    .start        (u_sch.start),
-    .start_queue  (u_sch.queue_pick[2:0]),
-    .eng_busy     (u_sch.eng_busy),
-    .eng_idle     (u_sch.eng_idle),
-    .eng_buf      (u_sch.mz_dsp_sch_eng_buf_o),
-    .buf_eng      (u_sch.mz_dsp_sch_buf_eng_o),
-    .start_buf    (u_sch.start_buf)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .mz_dsp_job_valid_i    (mz_dsp_job_valid_i),
+    .mz_dsp_job_id_i       (mz_dsp_job_id_i),
+    .mz_dsp_job_err_i      (mz_dsp_job_err_i),
+    .job_op                (mz_dsp_job_desc_i[MZ_D_OP+:2]),
+    .mz_dsp_job_sched_i    (mz_dsp_job_sched_i),
+    .s_axis_llr_tvalid     (s_axis_llr_tvalid),
+    .s_axis_llr_tready     (s_axis_llr_tready),
+    .s_axis_llr_tlast      (s_axis_llr_tlast),
+    .s_axis_llr_tuser      (s_axis_llr_tuser),
+    .mz_dsp_held_o         (mz_dsp_held_o),
+    .mz_dsp_closed_o       (mz_dsp_closed_o),
+    .mz_dsp_stop_i         (mz_dsp_stop_i),
+    .mz_dsp_abort_i        (mz_dsp_abort_i),
+    .mz_dsp_cbq_valid_o    (mz_dsp_cbq_valid_o),
+    .mz_dsp_cbq_ready_i    (mz_dsp_cbq_ready_i),
+    .mz_dsp_cbq_job_o      (mz_dsp_cbq_job_o),
+    .mz_dsp_cbq_cb_o       (mz_dsp_cbq_cb_o),
+    .mz_dsp_cbp_valid_i    (mz_dsp_cbp_valid_i),
+    .mz_dsp_cbp_ready_o    (mz_dsp_cbp_ready_o),
+    .mz_dsp_cbp_prm_i      (mz_dsp_cbp_prm_i),
+    .mz_dsp_rx_valid_o     (mz_dsp_rx_valid_o),
+    .mz_dsp_rx_ready_i     (mz_dsp_rx_ready_i),
+    .mz_dsp_cb_done_valid_i(mz_dsp_cb_done_valid_i),
+    .mz_dsp_cb_done_buf_i  (mz_dsp_cb_done_buf_i),
+    .mz_dsp_ib_wr_en_i     (mz_dsp_ib_wr_en_i),
+    .mz_dsp_ib_wr_buf_i    (mz_dsp_ib_wr_buf_i),
+    .mz_dsp_eng_cmd_valid_o(mz_dsp_eng_cmd_valid_o),
+    .mz_dsp_eng_cmd_ready_i(mz_dsp_eng_cmd_ready_i),
+    .mz_dsp_eng_prm_o      (mz_dsp_eng_prm_o),
+    .mz_dsp_eng_res_valid_i(mz_dsp_eng_res_valid_i),
+    .mz_dsp_eng_res_ready_i(mz_dsp_eng_res_ready_i),
+    .mz_dsp_eng_ib_rd_en_i (mz_dsp_eng_ib_rd_en_i),
+    .mz_dsp_eng_abort_o    (mz_dsp_eng_abort_o),
+    .mz_dsp_drop_valid_o   (mz_dsp_drop_valid_o),
+    .mz_dsp_drain_valid_o  (mz_dsp_drain_valid_o),
+    .mz_dsp_drain_count_o  (mz_dsp_drain_count_o),
+    .ing_state             (u_ing.state_q),
+    .claim                 (claim),
+    .claim_buf             (claim_buf),
+    .claim_queue           (claim_queue),
+    .buf_free              (u_sch.is_free),
+    .buf_ready             (u_sch.is_ready),
+    .mz_dsp_sch_buf_run_o  (u_sch.mz_dsp_sch_buf_run_o),
+    .buf_low               (u_sch.is_low),
+    .start_want            (u_sch.start_want),
+    .start_older           (u_sch.start_older),
+    .q0_ready              (u_sch.q0_ready),
+    .start                 (u_sch.start),
+    .start_queue           (u_sch.queue_pick[2:0]),
+    .eng_busy              (u_sch.eng_busy),
+    .eng_idle              (u_sch.eng_idle),
+    .mz_dsp_sch_eng_buf_o  (u_sch.mz_dsp_sch_eng_buf_o),
+    .mz_dsp_sch_buf_eng_o  (u_sch.mz_dsp_sch_buf_eng_o),
+    .start_buf             (u_sch.start_buf)
 );
