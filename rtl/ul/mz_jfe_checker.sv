@@ -2,68 +2,68 @@
 module mz_jfe_checker #(
     parameter int JOBS_PER_QUEUE = 4
 ) (
-    input logic         clk,
-    input logic         rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // AXI4-LITE SLAVE
-    input logic         awvalid,
-    input logic         awready,
-    input logic [ 11:0] awaddr,
-    input logic         wvalid,
-    input logic         wready,
-    input logic         bvalid,
-    input logic         bready,
-    input logic [  1:0] bresp,
-    input logic         arvalid,
-    input logic         arready,
-    input logic         rvalid,
-    input logic         rready,
-    input logic [ 31:0] rdata,
-    input logic [  7:0] irq,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 7:0] irq,
 
     // DESCRIPTOR FETCH
-    input logic         rdreq_valid,
-    input logic         rdreq_ready,
-    input logic [ 63:0] rdreq_addr,
-    input logic [ 15:0] rdreq_beats,
-    input logic         rd_valid,
-    input logic         rd_ready,
-    input logic         fetch_pending,
-    input logic         fetch_load,
-    input logic [  2:0] fetch_queue,
-    input logic         ctx_need,
-    input logic         ctx_room,
-    input logic         ctx_load,
-    input logic [  5:0] ctx_load_job,
-    input logic         ctx_valid,
-    input logic [  5:0] ctx_job,
-    input logic         ctx_err,
-    input logic         rd_err,
-    input logic         rd_ctx,
+    input logic        mz_jfe_rdreq_valid_o,
+    input logic        mz_jfe_rdreq_ready_i,
+    input logic [63:0] mz_jfe_rdreq_addr_o,
+    input logic [15:0] mz_jfe_rdreq_beats_o,
+    input logic        mz_jfe_rd_valid_i,
+    input logic        mz_jfe_rd_ready_o,
+    input logic        pending_valid,
+    input logic        fetch_load,
+    input logic [ 2:0] fetch_queue,
+    input logic        ctx_need,
+    input logic        ctx_push_ready,
+    input logic        ctx_load,
+    input logic [ 5:0] ctx_load_job,
+    input logic        mz_jfe_ctx_valid_o,
+    input logic [ 5:0] mz_jfe_ctx_job_o,
+    input logic        mz_jfe_ctx_err_o,
+    input logic        mz_jfe_rd_err_i,
+    input logic        pending_ctx,
 
     // JOB EVENTS AND COMPLETION
-    input logic         job_valid,
-    input logic [  5:0] job_id,
-    input logic [511:0] job_desc,
-    input logic [  7:0] job_err,
-    input logic [  7:0] job_sched,
-    input logic         cpl_valid,
-    input logic         cpl_ready,
-    input logic [ 63:0] cpl_addr,
-    input logic [  2:0] cpl_queue,
-    input logic [  5:0] cpl_job,
-    input logic [511:0] cpl_rec,
-    input logic [392:0] cpl_ctx,
-    input logic         cpl_done_valid,
-    input logic [  2:0] cpl_done_queue,
+    input logic         mz_jfe_job_valid_o,
+    input logic [  5:0] mz_jfe_job_id_o,
+    input logic [511:0] mz_jfe_job_desc_o,
+    input logic [  7:0] mz_jfe_job_err_o,
+    input logic [  7:0] mz_jfe_job_sched_o,
+    input logic         mz_jfe_cpl_valid_o,
+    input logic         mz_jfe_cpl_ready_i,
+    input logic [ 63:0] mz_jfe_cpl_addr_o,
+    input logic [  2:0] mz_jfe_cpl_queue_o,
+    input logic [  5:0] mz_jfe_cpl_job_o,
+    input logic [511:0] mz_jfe_cpl_rec_o,
+    input logic [392:0] mz_jfe_cpl_ctx_o,
+    input logic         mz_jfe_cpl_done_valid_i,
+    input logic [  2:0] mz_jfe_cpl_done_queue_i,
     input logic [  7:0] busy,
 
     // QUEUE REGISTERS
-    input logic [511:0] sq_base,
+    input logic [511:0] mz_jfe_sq_base_q,
     input logic [127:0] sq_head,
-    input logic [511:0] cq_base,
-    input logic [127:0] cq_tail,
-    input logic [127:0] cq_size,
+    input logic [511:0] mz_jfe_cq_base_q,
+    input logic [127:0] mz_jfe_cq_tail_q,
+    input logic [127:0] mz_jfe_cq_size_q,
     input logic [  7:0] enable,
     input logic [  7:0] halted
 );
@@ -78,75 +78,82 @@ module mz_jfe_checker #(
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  wire rdreq_fire = rdreq_valid && rdreq_ready;
-  wire rd_fire = rd_valid && rd_ready;
-  wire cpl_fire = cpl_valid && cpl_ready;
+  wire rdreq_fire = mz_jfe_rdreq_valid_o && mz_jfe_rdreq_ready_i;
+  wire rd_fire = mz_jfe_rd_valid_i && mz_jfe_rd_ready_o;
+  wire cpl_fire = mz_jfe_cpl_valid_o && mz_jfe_cpl_ready_i;
 
   // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |->
-      !awready && !wready && !bvalid && !arready && !rvalid && !rdreq_valid && !rd_ready &&
-      !job_valid && !cpl_valid && irq == 8'd0)
+      !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid && !mz_jfe_rdreq_valid_o && !mz_jfe_rd_ready_o &&
+      !mz_jfe_job_valid_o && !mz_jfe_cpl_valid_o && irq == 8'd0)
   else mz_check_pkg::fail("jfe: a_quiet_in_reset");
 
   // AXI4-LITE
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
   else mz_check_pkg::fail("jfe: a_b_held");
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rvalid && !rready |=> rvalid && $stable(rdata))
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ))
   else mz_check_pkg::fail("jfe: a_r_held");
 
   a_one_transaction :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rvalid && bvalid))
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_rvalid && s_axil_bvalid))
   else mz_check_pkg::fail("jfe: a_one_transaction");
 
   // DESCRIPTOR FETCH
   a_rdreq_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && !rdreq_ready |=> rdreq_valid && $stable(rdreq_addr))
+      mz_jfe_rdreq_valid_o && !mz_jfe_rdreq_ready_i |=> mz_jfe_rdreq_valid_o && $stable(
+      mz_jfe_rdreq_addr_o
+  ))
   else mz_check_pkg::fail("jfe: a_rdreq_held");
 
   a_rdreq_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) rdreq_valid |-> rdreq_beats == 16'd1)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_rdreq_valid_o |-> mz_jfe_rdreq_beats_o == 16'd1)
   else mz_check_pkg::fail("jfe: a_rdreq_one_beat");
 
   a_rdreq_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) rdreq_valid |-> rdreq_addr[5:0] == 6'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_rdreq_valid_o |-> mz_jfe_rdreq_addr_o[5:0] == 6'd0)
   else mz_check_pkg::fail("jfe: a_rdreq_aligned");
 
   a_beat_has_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_ready |-> fetch_pending)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_rd_ready_o |-> pending_valid)
   else mz_check_pkg::fail("jfe: a_beat_has_fetch");
 
   // JOB EVENTS
   a_job_slot_in_table :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_id[2:0] < JOBS_PER_QUEUE)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_job_valid_o |-> mz_jfe_job_id_o[2:0] < JOBS_PER_QUEUE)
   else mz_check_pkg::fail("jfe: a_job_slot_in_table");
 
   a_job_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_valid, cpl_valid, cpl_done_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mz_jfe_job_valid_o, mz_jfe_cpl_valid_o, mz_jfe_cpl_done_valid_i}
+  ))
   else mz_check_pkg::fail("jfe: a_job_known");
 
   // COMPLETION RECORDS
   a_cpl_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && !cpl_ready |=> cpl_valid && $stable({cpl_addr, cpl_queue, cpl_job, cpl_rec}))
+      mz_jfe_cpl_valid_o && !mz_jfe_cpl_ready_i |=> mz_jfe_cpl_valid_o && $stable(
+      {mz_jfe_cpl_addr_o, mz_jfe_cpl_queue_o, mz_jfe_cpl_job_o, mz_jfe_cpl_rec_o}
+  ))
   else mz_check_pkg::fail("jfe: a_cpl_held");
 
   a_cpl_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_addr[5:0] == 6'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_cpl_valid_o |-> mz_jfe_cpl_addr_o[5:0] == 6'd0)
   else mz_check_pkg::fail("jfe: a_cpl_aligned");
 
   a_cpl_queue_field :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> cpl_rec[50:48] == cpl_queue && cpl_job[5:3] == cpl_queue)
+      mz_jfe_cpl_valid_o |-> mz_jfe_cpl_rec_o[50:48] == mz_jfe_cpl_queue_o && mz_jfe_cpl_job_o[5:3] == mz_jfe_cpl_queue_o)
   else mz_check_pkg::fail("jfe: a_cpl_queue_field");
 
   a_cpl_status_code :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_rec[7:0] <= 8'd6)
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_cpl_valid_o |-> mz_jfe_cpl_rec_o[7:0] <= 8'd6)
   else mz_check_pkg::fail("jfe: a_cpl_status_code");
 
   // ORDER PER QUEUE
@@ -168,49 +175,47 @@ module mz_jfe_checker #(
         events[q]       <= 0;
       end
     end else begin
-      if (job_valid) begin
-        fetched_slot[job_id[5:3]] <= (fetched_slot[job_id[5:3]] + 1) % JOBS_PER_QUEUE;
-        events[job_id[5:3]]       <= events[job_id[5:3]] + 1;
+      if (mz_jfe_job_valid_o) begin
+        fetched_slot[mz_jfe_job_id_o[5:3]] <= (fetched_slot[mz_jfe_job_id_o[5:3]] + 1) % JOBS_PER_QUEUE;
+        events[mz_jfe_job_id_o[5:3]]       <= events[mz_jfe_job_id_o[5:3]] + 1;
       end
       if (cpl_fire) begin
-        written_slot[cpl_queue] <= (written_slot[cpl_queue] + 1) % JOBS_PER_QUEUE;
-        issued[cpl_queue]       <= issued[cpl_queue] + 1;
+        written_slot[mz_jfe_cpl_queue_o] <= (written_slot[mz_jfe_cpl_queue_o] + 1) % JOBS_PER_QUEUE;
+        issued[mz_jfe_cpl_queue_o]       <= issued[mz_jfe_cpl_queue_o] + 1;
       end
       for (int q = 0; q < NQ; q++) begin
-        in_flight[q] <= in_flight[q] + ((cpl_fire && cpl_queue == q) ? 1 : 0) -
-            ((cpl_done_valid && cpl_done_queue == q) ? 1 : 0);
+        in_flight[q] <= in_flight[q] + ((cpl_fire && mz_jfe_cpl_queue_o == q) ? 1 : 0) -
+            ((mz_jfe_cpl_done_valid_i && mz_jfe_cpl_done_queue_i == q) ? 1 : 0);
       end
     end
   end
 
   a_job_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> job_id[2:0] == fetched_slot[job_id[5:3]])
+      mz_jfe_job_valid_o |-> mz_jfe_job_id_o[2:0] == fetched_slot[mz_jfe_job_id_o[5:3]])
   else mz_check_pkg::fail("jfe: a_job_slot_order");
 
   a_cpl_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> cpl_job[2:0] == written_slot[cpl_queue])
+      mz_jfe_cpl_valid_o |-> mz_jfe_cpl_job_o[2:0] == written_slot[mz_jfe_cpl_queue_o])
   else mz_check_pkg::fail("jfe: a_cpl_slot_order");
 
   a_cpl_after_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> issued[cpl_queue] < events[cpl_queue])
+      mz_jfe_cpl_valid_o |-> issued[mz_jfe_cpl_queue_o] < events[mz_jfe_cpl_queue_o])
   else mz_check_pkg::fail("jfe: a_cpl_after_job");
 
   a_one_record_per_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_fire |-> in_flight[cpl_queue] == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_fire |-> in_flight[mz_jfe_cpl_queue_o] == 0)
   else mz_check_pkg::fail("jfe: a_one_record_per_queue");
 
   a_done_has_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_done_valid |-> in_flight[cpl_done_queue] == 1)
+      mz_jfe_cpl_done_valid_i |-> in_flight[mz_jfe_cpl_done_queue_i] == 1)
   else mz_check_pkg::fail("jfe: a_done_has_record");
 
   a_busy_while_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> busy[cpl_queue])
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_cpl_valid_o |-> busy[mz_jfe_cpl_queue_o])
   else mz_check_pkg::fail("jfe: a_busy_while_in_flight");
 
   // RECORDS IN QUEUE ORDER
@@ -230,26 +235,28 @@ module mz_jfe_checker #(
         order_count[q] <= 0;
       end
     end else begin
-      if (job_valid) begin
-        order_job[job_id[5:3]][(order_read[job_id[5:3]] + order_count[job_id[5:3]]) % DEPTH] <= job_id;
-        order_ident[job_id[5:3]][(order_read[job_id[5:3]] + order_count[job_id[5:3]]) % DEPTH] <=
-            {job_desc[D_TAG+:8], job_desc[D_COOKIE+:16]};
+      if (mz_jfe_job_valid_o) begin
+        order_job[mz_jfe_job_id_o[5:3]][(order_read[mz_jfe_job_id_o[5:3]] + order_count[mz_jfe_job_id_o[5:3]]) % DEPTH] <= mz_jfe_job_id_o;
+        order_ident[mz_jfe_job_id_o[5:3]][(order_read[mz_jfe_job_id_o[5:3]] + order_count[mz_jfe_job_id_o[5:3]]) % DEPTH] <=
+            {
+          mz_jfe_job_desc_o[D_TAG+:8], mz_jfe_job_desc_o[D_COOKIE+:16]
+        };
       end
       if (cpl_fire) begin
-        order_read[cpl_queue] <= (order_read[cpl_queue] + 1) % DEPTH;
+        order_read[mz_jfe_cpl_queue_o] <= (order_read[mz_jfe_cpl_queue_o] + 1) % DEPTH;
       end
       for (int q = 0; q < NQ; q++) begin
-        order_count[q] <= order_count[q] + ((job_valid && job_id[5:3] == q) ? 1 : 0) -
-            ((cpl_fire && cpl_queue == q) ? 1 : 0);
+        order_count[q] <= order_count[q] + ((mz_jfe_job_valid_o && mz_jfe_job_id_o[5:3] == q) ? 1 : 0) -
+            ((cpl_fire && mz_jfe_cpl_queue_o == q) ? 1 : 0);
       end
     end
   end
 
   a_cpl_oldest_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> order_count[cpl_queue] != 0 &&
-      cpl_job == order_job[cpl_queue][order_read[cpl_queue]] &&
-      {cpl_rec[C_TAG+:8], cpl_rec[C_COOKIE+:16]} == order_ident[cpl_queue][order_read[cpl_queue]])
+      mz_jfe_cpl_valid_o |-> order_count[mz_jfe_cpl_queue_o] != 0 &&
+      mz_jfe_cpl_job_o == order_job[mz_jfe_cpl_queue_o][order_read[mz_jfe_cpl_queue_o]] &&
+      {mz_jfe_cpl_rec_o[C_TAG+:8], mz_jfe_cpl_rec_o[C_COOKIE+:16]} == order_ident[mz_jfe_cpl_queue_o][order_read[mz_jfe_cpl_queue_o]])
   else mz_check_pkg::fail("jfe: a_cpl_oldest_job");
 
   // RING BASE WRITES
@@ -295,24 +302,24 @@ module mz_jfe_checker #(
       rdreq_ctx    <= 1'b0;
       rdreq_job    <= 6'd0;
     end else begin
-      if (awvalid && awready) begin
-        write_addr <= awaddr;
+      if (s_axil_awvalid && s_axil_awready) begin
+        write_addr <= s_axil_awaddr;
       end
-      bvalid_q     <= bvalid;
+      bvalid_q     <= s_axil_bvalid;
       enable_q     <= enable;
       busy_q       <= busy;
-      sq_base_q    <= sq_base;
-      cq_base_q    <= cq_base;
+      sq_base_q    <= mz_jfe_sq_base_q;
+      cq_base_q    <= mz_jfe_cq_base_q;
       sq_head_q    <= sq_head;
-      cq_tail_q    <= cq_tail;
-      cq_size_q    <= cq_size;
+      cq_tail_q    <= mz_jfe_cq_tail_q;
+      cq_size_q    <= mz_jfe_cq_size_q;
       halted_q     <= halted;
-      done_q       <= cpl_done_valid;
-      done_queue_q <= cpl_done_queue;
-      rdreq_wait   <= rdreq_valid && !rdreq_ready;
-      cpl_wait     <= cpl_valid && !cpl_ready;
+      done_q       <= mz_jfe_cpl_done_valid_i;
+      done_queue_q <= mz_jfe_cpl_done_queue_i;
+      rdreq_wait   <= mz_jfe_rdreq_valid_o && !mz_jfe_rdreq_ready_i;
+      cpl_wait     <= mz_jfe_cpl_valid_o && !mz_jfe_cpl_ready_i;
       for (int q = 0; q < NQ; q++) begin
-        record_out_q[q] <= in_flight[q] != 0 || (cpl_valid && cpl_queue == q);
+        record_out_q[q] <= in_flight[q] != 0 || (mz_jfe_cpl_valid_o && mz_jfe_cpl_queue_o == q);
       end
       if (fetch_load) begin
         rdreq_queue <= fetch_queue;
@@ -325,7 +332,7 @@ module mz_jfe_checker #(
     end
   end
 
-  wire       write_answer = bvalid && !bvalid_q;
+  wire       write_answer = s_axil_bvalid && !bvalid_q;
   wire [2:0] write_queue = write_addr[8:6] - 3'd4;
   wire       write_to_queue = (write_addr[11:8] == 4'h1) || (write_addr[11:8] == 4'h2);
   wire       write_sq_base = write_to_queue && (write_addr[5:0] == 6'h00 || write_addr[5:0] == 6'h04);
@@ -338,30 +345,30 @@ module mz_jfe_checker #(
   a_base_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_answer && (write_sq_base || write_cq_base) && base_closed |->
-      bresp == RESP_SLVERR && sq_base == sq_base_q && cq_base == cq_base_q)
+      s_axil_bresp == RESP_SLVERR && mz_jfe_sq_base_q == sq_base_q && mz_jfe_cq_base_q == cq_base_q)
   else mz_check_pkg::fail("jfe: a_base_refused");
 
   a_base_taken_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_answer && !((write_sq_base || write_cq_base) && base_closed) && !write_cq_ring |->
-      bresp == RESP_OKAY)
+      s_axil_bresp == RESP_OKAY)
   else mz_check_pkg::fail("jfe: a_base_taken_okay");
 
   a_bresp_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bvalid_q |-> $stable(bresp))
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && bvalid_q |-> $stable(s_axil_bresp))
   else mz_check_pkg::fail("jfe: a_bresp_held");
 
   generate
     for (genvar q = 0; q < NQ; q++) begin : g_base
       a_sq_base_by_write :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sq_base[q*64+:64] != sq_base_q[q*64+:64] |->
+          mz_jfe_sq_base_q[q*64+:64] != sq_base_q[q*64+:64] |->
           write_answer && write_sq_base && write_queue == q && !base_closed)
       else mz_check_pkg::fail("jfe: a_sq_base_by_write");
 
       a_cq_base_by_write :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cq_base[q*64+:64] != cq_base_q[q*64+:64] |->
+          mz_jfe_cq_base_q[q*64+:64] != cq_base_q[q*64+:64] |->
           write_answer && write_cq_base && write_queue == q && !base_closed)
       else mz_check_pkg::fail("jfe: a_cq_base_by_write");
     end
@@ -372,19 +379,19 @@ module mz_jfe_checker #(
   // is out. A record's response advances CQ_TAIL by one, so a tail written after the record's AW
   // would be moved on past a slot that holds no record.
   wire ring_open = !enable_q[write_queue] && (!busy_q[write_queue] || halted_q[write_queue]);
-  wire cq_refused = write_answer && write_cq_ring && bresp == RESP_SLVERR;
-  wire tail_taken = write_answer && write_cq_tail && bresp == RESP_OKAY && ring_open;
+  wire cq_refused = write_answer && write_cq_ring && s_axil_bresp == RESP_SLVERR;
+  wire tail_taken = write_answer && write_cq_tail && s_axil_bresp == RESP_OKAY && ring_open;
   wire advance_of_write = done_q && done_queue_q == write_queue;
 
   a_cq_out_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_answer && write_cq_ring && ring_open && record_out_q[write_queue] |->
-      bresp == RESP_SLVERR)
+      s_axil_bresp == RESP_SLVERR)
   else mz_check_pkg::fail("jfe: a_cq_out_refused");
 
   a_cq_closed_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_answer && write_cq_ring && !ring_open |-> bresp == RESP_OKAY)
+      write_answer && write_cq_ring && !ring_open |-> s_axil_bresp == RESP_OKAY)
   else mz_check_pkg::fail("jfe: a_cq_closed_okay");
 
   // A record refuses from the cycle after its choice, one cycle before it is offered, so a refusal
@@ -400,7 +407,7 @@ module mz_jfe_checker #(
       refused_queue_q <= 3'd0;
     end else begin
       refused_q       <= cq_refused;
-      refused_out_q   <= record_out_q[write_queue] || (cpl_valid && cpl_queue == write_queue);
+      refused_out_q   <= record_out_q[write_queue] || (mz_jfe_cpl_valid_o && mz_jfe_cpl_queue_o == write_queue);
       refused_queue_q <= write_queue;
     end
   end
@@ -408,7 +415,7 @@ module mz_jfe_checker #(
   a_cq_refused_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       refused_q |-> refused_out_q || in_flight[refused_queue_q] != 0 ||
-      (cpl_valid && cpl_queue == refused_queue_q))
+      (mz_jfe_cpl_valid_o && mz_jfe_cpl_queue_o == refused_queue_q))
   else mz_check_pkg::fail("jfe: a_cq_refused_out");
 
   a_cq_refused_open :
@@ -417,8 +424,8 @@ module mz_jfe_checker #(
 
   a_cq_refused_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cq_refused |-> cq_size == cq_size_q &&
-      (cq_tail[write_queue*16+:16] == cq_tail_q[write_queue*16+:16] || advance_of_write))
+      cq_refused |-> mz_jfe_cq_size_q == cq_size_q &&
+      (mz_jfe_cq_tail_q[write_queue*16+:16] == cq_tail_q[write_queue*16+:16] || advance_of_write))
   else mz_check_pkg::fail("jfe: a_cq_refused_unchanged");
 
   // The tail a record's response advances was not written after that record's AW
@@ -429,7 +436,7 @@ module mz_jfe_checker #(
       tail_written_out <= '0;
     end else begin
       for (int q = 0; q < NQ; q++) begin
-        if (cpl_done_valid && cpl_done_queue == q) begin
+        if (mz_jfe_cpl_done_valid_i && mz_jfe_cpl_done_queue_i == q) begin
           tail_written_out[q] <= 1'b0;
         end else if (tail_taken && write_queue == q && record_out_q[q]) begin
           tail_written_out[q] <= 1'b1;
@@ -440,22 +447,22 @@ module mz_jfe_checker #(
 
   a_record_keeps_written_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_done_valid |-> !tail_written_out[cpl_done_queue] &&
-      !(tail_taken && write_queue == cpl_done_queue && record_out_q[cpl_done_queue]))
+      mz_jfe_cpl_done_valid_i |-> !tail_written_out[mz_jfe_cpl_done_queue_i] &&
+      !(tail_taken && write_queue == mz_jfe_cpl_done_queue_i && record_out_q[mz_jfe_cpl_done_queue_i]))
   else mz_check_pkg::fail("jfe: a_record_keeps_written_tail");
 
   generate
     for (genvar q = 0; q < NQ; q++) begin : g_cq_ring
       a_cq_tail_by_write_or_record :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cq_tail[q*16+:16] != cq_tail_q[q*16+:16] |->
+          mz_jfe_cq_tail_q[q*16+:16] != cq_tail_q[q*16+:16] |->
           (tail_taken && write_queue == q) || (done_q && done_queue_q == q))
       else mz_check_pkg::fail("jfe: a_cq_tail_by_write_or_record");
 
       a_cq_size_by_write :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cq_size[q*16+:16] != cq_size_q[q*16+:16] |->
-          write_answer && write_cq_size && write_queue == q && bresp == RESP_OKAY && ring_open)
+          mz_jfe_cq_size_q[q*16+:16] != cq_size_q[q*16+:16] |->
+          write_answer && write_cq_size && write_queue == q && s_axil_bresp == RESP_OKAY && ring_open)
       else mz_check_pkg::fail("jfe: a_cq_size_by_write");
     end
   endgenerate
@@ -463,37 +470,37 @@ module mz_jfe_checker #(
   // RING ADDRESSES
   // A request and a record are formed in the cycle before they are offered, from the head or tail of
   // that cycle and from the base that is current when they are offered.
-  wire [63:0] cpl_base = cq_base[cpl_queue*64+:64];
-  wire [63:0] fetch_base = sq_base[rdreq_queue*64+:64];
+  wire [63:0] cpl_base = mz_jfe_cq_base_q[mz_jfe_cpl_queue_o*64+:64];
+  wire [63:0] fetch_base = mz_jfe_sq_base_q[rdreq_queue*64+:64];
 
   a_cpl_from_base :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> (cpl_addr - cpl_base) < 64'h40_0000)
+      mz_jfe_cpl_valid_o |-> (mz_jfe_cpl_addr_o - cpl_base) < 64'h40_0000)
   else mz_check_pkg::fail("jfe: a_cpl_from_base");
 
   a_cpl_at_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && !cpl_wait |-> cpl_addr == cpl_base + {42'd0, cq_tail_q[cpl_queue*16+:16], 6'd0})
+      mz_jfe_cpl_valid_o && !cpl_wait |-> mz_jfe_cpl_addr_o == cpl_base + {42'd0, cq_tail_q[mz_jfe_cpl_queue_o*16+:16], 6'd0})
   else mz_check_pkg::fail("jfe: a_cpl_at_tail");
 
   a_fetch_at_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && !rdreq_wait && !rdreq_ctx |->
-      rdreq_addr == fetch_base + {42'd0, sq_head_q[rdreq_queue*16+:16], 6'd0})
+      mz_jfe_rdreq_valid_o && !rdreq_wait && !rdreq_ctx |->
+      mz_jfe_rdreq_addr_o == fetch_base + {42'd0, sq_head_q[rdreq_queue*16+:16], 6'd0})
   else mz_check_pkg::fail("jfe: a_fetch_at_head");
 
   // CBG CONTEXT READS
   // Worked out from the job event: a decode job that passed its checks, with CBG_EN and a group
   // below M = min(N, C) missing from CBGTI, reads one beat at CBS_ADDR + 64 ceil(C/4).
-  wire [ 7:0] event_c = job_desc[MZ_D_C+:8];
-  wire [ 3:0] event_max = job_desc[MZ_D_CBG_MAX+:4];
+  wire [ 7:0] event_c = mz_jfe_job_desc_o[MZ_D_C+:8];
+  wire [ 3:0] event_max = mz_jfe_job_desc_o[MZ_D_CBG_MAX+:4];
   wire [ 7:0] event_groups = ({4'd0, event_max} < event_c) ? {4'd0, event_max} : event_c;
   wire [15:0] event_below = (16'd1 << event_groups) - 16'd1;
-  wire [ 7:0] event_cbgti = job_desc[MZ_D_CBGTI+:8];
-  wire        event_decode = job_desc[MZ_D_OP+:2] == MZ_OP_DECODE;
-  wire        event_ctx = job_valid && job_err == MZ_DE_NONE && event_decode &&
-      job_desc[MZ_D_CBG_EN] && ((event_cbgti & event_below[7:0]) != event_below[7:0]);
-  wire [63:0] event_ctx_addr = job_desc[MZ_D_CBS_ADDR+:64] + 64'(((event_c + 3) / 4) * 64);
+  wire [ 7:0] event_cbgti = mz_jfe_job_desc_o[MZ_D_CBGTI+:8];
+  wire        event_decode = mz_jfe_job_desc_o[MZ_D_OP+:2] == MZ_OP_DECODE;
+  wire        event_ctx = mz_jfe_job_valid_o && mz_jfe_job_err_o == MZ_DE_NONE && event_decode &&
+      mz_jfe_job_desc_o[MZ_D_CBG_EN] && ((event_cbgti & event_below[7:0]) != event_below[7:0]);
+  wire [63:0] event_ctx_addr = mz_jfe_job_desc_o[MZ_D_CBS_ADDR+:64] + 64'(((event_c + 3) / 4) * 64);
 
   logic        ctx_expected [64];
   logic [63:0] ctx_addr     [64];
@@ -514,23 +521,23 @@ module mz_jfe_checker #(
       if (ctx_load) begin
         ctx_issued[ctx_load_job] <= ctx_issued[ctx_load_job] + 1;
       end
-      if (ctx_valid) begin
-        ctx_answered[ctx_job] <= ctx_answered[ctx_job] + 1;
+      if (mz_jfe_ctx_valid_o) begin
+        ctx_answered[mz_jfe_ctx_job_o] <= ctx_answered[mz_jfe_ctx_job_o] + 1;
       end
-      if (job_valid) begin
-        ctx_expected[job_id] <= event_ctx;
-        ctx_addr[job_id]     <= event_ctx_addr;
-        ctx_issued[job_id]   <= (ctx_load && ctx_load_job == job_id) ? 1 : 0;
-        ctx_answered[job_id] <= 0;
-        ctx_none[job_id]     <= job_err != MZ_DE_NONE || !event_decode;
+      if (mz_jfe_job_valid_o) begin
+        ctx_expected[mz_jfe_job_id_o] <= event_ctx;
+        ctx_addr[mz_jfe_job_id_o]     <= event_ctx_addr;
+        ctx_issued[mz_jfe_job_id_o]   <= (ctx_load && ctx_load_job == mz_jfe_job_id_o) ? 1 : 0;
+        ctx_answered[mz_jfe_job_id_o] <= 0;
+        ctx_none[mz_jfe_job_id_o]     <= mz_jfe_job_err_o != MZ_DE_NONE || !event_decode;
       end
     end
   end
 
   // The read is asked for in the cycle of the job event, before the event is recorded here
-  wire ctx_load_expected = (job_valid && job_id == ctx_load_job) ? event_ctx :
+  wire ctx_load_expected = (mz_jfe_job_valid_o && mz_jfe_job_id_o == ctx_load_job) ? event_ctx :
       ctx_expected[ctx_load_job];
-  wire ctx_load_issued = (job_valid && job_id == ctx_load_job) ? 1'b0 :
+  wire ctx_load_issued = (mz_jfe_job_valid_o && mz_jfe_job_id_o == ctx_load_job) ? 1'b0 :
       ctx_issued[ctx_load_job] != 0;
 
   a_ctx_read_of_rule :
@@ -539,59 +546,63 @@ module mz_jfe_checker #(
   else mz_check_pkg::fail("jfe: a_ctx_read_of_rule");
 
   a_ctx_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_need |-> ctx_room)
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_need |-> ctx_push_ready)
   else mz_check_pkg::fail("jfe: a_ctx_queue_room");
 
   a_ctx_read_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdreq_valid && !rdreq_wait && rdreq_ctx |-> rdreq_addr == ctx_addr[rdreq_job])
+      mz_jfe_rdreq_valid_o && !rdreq_wait && rdreq_ctx |-> mz_jfe_rdreq_addr_o == ctx_addr[rdreq_job])
   else mz_check_pkg::fail("jfe: a_ctx_read_addr");
 
   a_ctx_pulse_per_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_valid |-> ctx_answered[ctx_job] < ctx_issued[ctx_job])
+      mz_jfe_ctx_valid_o |-> ctx_answered[mz_jfe_ctx_job_o] < ctx_issued[mz_jfe_ctx_job_o])
   else mz_check_pkg::fail("jfe: a_ctx_pulse_per_read");
 
   a_ctx_pulse_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ctx_load, ctx_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ctx_load, mz_jfe_ctx_valid_o}))
   else mz_check_pkg::fail("jfe: a_ctx_pulse_known");
 
   // A context read is issued and answered before the job's record, exactly once when the rule asks
   a_ctx_before_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> ctx_issued[cpl_job] == (ctx_expected[cpl_job] ? 1 : 0) &&
-      ctx_answered[cpl_job] == ctx_issued[cpl_job])
+      mz_jfe_cpl_valid_o |-> ctx_issued[mz_jfe_cpl_job_o] == (ctx_expected[mz_jfe_cpl_job_o] ? 1 : 0) &&
+      ctx_answered[mz_jfe_cpl_job_o] == ctx_issued[mz_jfe_cpl_job_o])
   else mz_check_pkg::fail("jfe: a_ctx_before_record");
 
   a_cpl_ctx_none :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && (ctx_none[cpl_job] || cpl_rec[MZ_C_STATUS+:8] == MZ_ST_FETCH_ERR) |->
-      cpl_ctx == '0)
+      mz_jfe_cpl_valid_o && (ctx_none[mz_jfe_cpl_job_o] || mz_jfe_cpl_rec_o[MZ_C_STATUS+:8] == MZ_ST_FETCH_ERR) |->
+      mz_jfe_cpl_ctx_o == '0)
   else mz_check_pkg::fail("jfe: a_cpl_ctx_none");
 
   a_cpl_ctx_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && !cpl_ready |=> $stable(cpl_ctx))
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_cpl_valid_o && !mz_jfe_cpl_ready_i |=> $stable(
+      mz_jfe_cpl_ctx_o
+  ))
   else mz_check_pkg::fail("jfe: a_cpl_ctx_held");
 
   // The pulse carries the beat taken in the cycle before, with its response error
   a_ctx_pulse_of_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_fire && rd_ctx |=> ctx_valid && ctx_err == $past(rd_err))
+      rd_fire && pending_ctx |=> mz_jfe_ctx_valid_o && mz_jfe_ctx_err_o == $past(
+      mz_jfe_rd_err_i
+  ))
   else mz_check_pkg::fail("jfe: a_ctx_pulse_of_beat");
 
   a_ctx_beat_of_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_valid |-> $past(rd_fire && rd_ctx))
+  assert property (@(posedge clk) disable iff (!rst_n) mz_jfe_ctx_valid_o |-> $past(rd_fire && pending_ctx))
   else mz_check_pkg::fail("jfe: a_ctx_beat_of_pulse");
 
   a_sched_without_cbg :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && job_err == MZ_DE_NONE && !job_desc[MZ_D_CBG_EN] |-> job_sched == event_c)
+      mz_jfe_job_valid_o && mz_jfe_job_err_o == MZ_DE_NONE && !mz_jfe_job_desc_o[MZ_D_CBG_EN] |-> mz_jfe_job_sched_o == event_c)
   else mz_check_pkg::fail("jfe: a_sched_without_cbg");
 
   c_ctx_read : cover property (@(posedge clk) disable iff (!rst_n) ctx_load);
 
-  c_ctx_read_err : cover property (@(posedge clk) disable iff (!rst_n) ctx_valid && ctx_err);
+  c_ctx_read_err :
+  cover property (@(posedge clk) disable iff (!rst_n) mz_jfe_ctx_valid_o && mz_jfe_ctx_err_o);
 
   // COVER
   c_two_queues_busy :
@@ -602,7 +613,7 @@ module mz_jfe_checker #(
 
   c_base_refused :
   cover property (@(posedge clk) disable iff (!rst_n)
-      write_answer && (write_sq_base || write_cq_base) && bresp == RESP_SLVERR);
+      write_answer && (write_sq_base || write_cq_base) && s_axil_bresp == RESP_SLVERR);
 
   c_cq_refused :
   cover property (@(posedge clk) disable iff (!rst_n) cq_refused);
@@ -612,60 +623,60 @@ endmodule
 bind mz_jfe mz_jfe_checker #(
     .JOBS_PER_QUEUE(JOBS_PER_QUEUE)
 ) u_jfe_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .awvalid       (s_axil_awvalid),
-    .awready       (s_axil_awready),
-    .awaddr        (s_axil_awaddr),
-    .wvalid        (s_axil_wvalid),
-    .wready        (s_axil_wready),
-    .bvalid        (s_axil_bvalid),
-    .bready        (s_axil_bready),
-    .bresp         (s_axil_bresp),
-    .arvalid       (s_axil_arvalid),
-    .arready       (s_axil_arready),
-    .rvalid        (s_axil_rvalid),
-    .rready        (s_axil_rready),
-    .rdata         (s_axil_rdata),
-    .irq           (irq),
-    .rdreq_valid   (mz_jfe_rdreq_valid_o),
-    .rdreq_ready   (mz_jfe_rdreq_ready_i),
-    .rdreq_addr    (mz_jfe_rdreq_addr_o),
-    .rdreq_beats   (mz_jfe_rdreq_beats_o),
-    .rd_valid      (mz_jfe_rd_valid_i),
-    .rd_ready      (mz_jfe_rd_ready_o),
-    .fetch_pending (pending_valid),
-    .fetch_load    (fetch_load),
-    .fetch_queue   (fetch_queue),
-    .ctx_need      (ctx_need),
-    .ctx_room      (ctx_push_ready),
-    .ctx_load      (ctx_load),
-    .ctx_load_job  (job_id(ctx_queue, ctx_slot)),
-    .ctx_valid     (mz_jfe_ctx_valid_o),
-    .ctx_job       (mz_jfe_ctx_job_o),
-    .ctx_err       (mz_jfe_ctx_err_o),
-    .rd_err        (mz_jfe_rd_err_i),
-    .rd_ctx        (pending_ctx),
-    .job_valid     (mz_jfe_job_valid_o),
-    .job_id        (mz_jfe_job_id_o),
-    .job_desc      (mz_jfe_job_desc_o),
-    .job_err       (mz_jfe_job_err_o),
-    .job_sched     (mz_jfe_job_sched_o),
-    .cpl_valid     (mz_jfe_cpl_valid_o),
-    .cpl_ready     (mz_jfe_cpl_ready_i),
-    .cpl_addr      (mz_jfe_cpl_addr_o),
-    .cpl_queue     (mz_jfe_cpl_queue_o),
-    .cpl_job       (mz_jfe_cpl_job_o),
-    .cpl_rec       (mz_jfe_cpl_rec_o),
-    .cpl_ctx       (mz_jfe_cpl_ctx_o),
-    .cpl_done_valid(mz_jfe_cpl_done_valid_i),
-    .cpl_done_queue(mz_jfe_cpl_done_queue_i),
-    .busy          (busy),
-    .sq_base       (sq_base_unused),
-    .sq_head       (sq_head),
-    .cq_base       (cq_base_unused),
-    .cq_tail       (cq_tail_unused),
-    .cq_size       (cq_size_unused),
-    .enable        (enable),
-    .halted        (halted)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .s_axil_awvalid         (s_axil_awvalid),
+    .s_axil_awready         (s_axil_awready),
+    .s_axil_awaddr          (s_axil_awaddr),
+    .s_axil_wvalid          (s_axil_wvalid),
+    .s_axil_wready          (s_axil_wready),
+    .s_axil_bvalid          (s_axil_bvalid),
+    .s_axil_bready          (s_axil_bready),
+    .s_axil_bresp           (s_axil_bresp),
+    .s_axil_arvalid         (s_axil_arvalid),
+    .s_axil_arready         (s_axil_arready),
+    .s_axil_rvalid          (s_axil_rvalid),
+    .s_axil_rready          (s_axil_rready),
+    .s_axil_rdata           (s_axil_rdata),
+    .irq                    (irq),
+    .mz_jfe_rdreq_valid_o   (mz_jfe_rdreq_valid_o),
+    .mz_jfe_rdreq_ready_i   (mz_jfe_rdreq_ready_i),
+    .mz_jfe_rdreq_addr_o    (mz_jfe_rdreq_addr_o),
+    .mz_jfe_rdreq_beats_o   (mz_jfe_rdreq_beats_o),
+    .mz_jfe_rd_valid_i      (mz_jfe_rd_valid_i),
+    .mz_jfe_rd_ready_o      (mz_jfe_rd_ready_o),
+    .pending_valid          (pending_valid),
+    .fetch_load             (fetch_load),
+    .fetch_queue            (fetch_queue),
+    .ctx_need               (ctx_need),
+    .ctx_push_ready         (ctx_push_ready),
+    .ctx_load               (ctx_load),
+    .ctx_load_job           (job_id(ctx_queue, ctx_slot)),
+    .mz_jfe_ctx_valid_o     (mz_jfe_ctx_valid_o),
+    .mz_jfe_ctx_job_o       (mz_jfe_ctx_job_o),
+    .mz_jfe_ctx_err_o       (mz_jfe_ctx_err_o),
+    .mz_jfe_rd_err_i        (mz_jfe_rd_err_i),
+    .pending_ctx            (pending_ctx),
+    .mz_jfe_job_valid_o     (mz_jfe_job_valid_o),
+    .mz_jfe_job_id_o        (mz_jfe_job_id_o),
+    .mz_jfe_job_desc_o      (mz_jfe_job_desc_o),
+    .mz_jfe_job_err_o       (mz_jfe_job_err_o),
+    .mz_jfe_job_sched_o     (mz_jfe_job_sched_o),
+    .mz_jfe_cpl_valid_o     (mz_jfe_cpl_valid_o),
+    .mz_jfe_cpl_ready_i     (mz_jfe_cpl_ready_i),
+    .mz_jfe_cpl_addr_o      (mz_jfe_cpl_addr_o),
+    .mz_jfe_cpl_queue_o     (mz_jfe_cpl_queue_o),
+    .mz_jfe_cpl_job_o       (mz_jfe_cpl_job_o),
+    .mz_jfe_cpl_rec_o       (mz_jfe_cpl_rec_o),
+    .mz_jfe_cpl_ctx_o       (mz_jfe_cpl_ctx_o),
+    .mz_jfe_cpl_done_valid_i(mz_jfe_cpl_done_valid_i),
+    .mz_jfe_cpl_done_queue_i(mz_jfe_cpl_done_queue_i),
+    .busy                   (busy),
+    .mz_jfe_sq_base_q       (sq_base_unused),
+    .sq_head                (sq_head),
+    .mz_jfe_cq_base_q       (cq_base_unused),
+    .mz_jfe_cq_tail_q       (cq_tail_unused),
+    .mz_jfe_cq_size_q       (cq_size_unused),
+    .enable                 (enable),
+    .halted                 (halted)
 );
