@@ -483,7 +483,6 @@ module mz_tbm_checker #(
       mz_tbm_done_rec_o[MZ_C_CB_PASSED+:8] <= mz_tbm_done_rec_o[MZ_C_NUM_CB+:8] && mz_tbm_done_rec_o[MZ_C_NUM_CB+:8] != 8'd0)
   else mz_check_pkg::fail("tbm: a_done_counts");
 
-
   a_done_ok_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_tbm_done_valid_o && mz_tbm_done_rec_o[7:0] == MZ_ST_OK |->
