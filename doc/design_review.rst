@@ -730,8 +730,8 @@ before the units were merged.
        alternative, a partial ``WSTRB`` that leaves those groups in memory,
        was not taken, so a read error costs the stored groups and software
        retransmits them.
-     - ``top_cbg_ctx_errors``, ``tbm_cbg``
-     - passes for a read error and for a header of another C or ``TBS``. A header of another M is checked in the model only
+     - ``top_cbg_ctx_errors``, ``top_cbg_ctx_rules``, ``tbm_cbg``
+     - passes for a read error and for a header of another C, M or ``TBS``
    * - G9
      - The context lies past the C status records. Software that reserved
        16 C bytes gets DECERR on the context write, and "a data write error
