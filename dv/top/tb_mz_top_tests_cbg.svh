@@ -145,9 +145,7 @@ task automatic test_cbg_retx();
   cbg_pair("cbg_c10_n4", 0, MZ_ST_DECODE_FAIL, 8'b1010, 8'hF);
 endtask
 
-// Every grouping case, one transport block at a time, alternating between two queues. Run two at a
-// time in parallel branches, this test ended on a heap error in the coverage build, whose cause was
-// not found.
+// Every grouping case, one transport block at a time, alternating between two queues
 string cbg_grouping_names[6] = '{"cbg_c3_n8", "cbg_c1_n2", "cbg_c8_n4", "cbg_c4_n2", "cbg_c7_n6", "cbg_c9_n8"};
 int cbg_grouping_first_ack[6] = '{8'b011, 8'b0, 8'b1100, 8'b01, 8'b011110, 8'h7F};
 int cbg_grouping_all_ack[6] = '{8'b111, 8'b1, 8'hF, 8'b11, 8'h3F, 8'hFF};
@@ -155,9 +153,14 @@ int cbg_grouping_all_ack[6] = '{8'b111, 8'b1, 8'hF, 8'b11, 8'h3F, 8'hFF};
 task automatic test_cbg_groupings();
   setup_queue(1);
   setup_queue(2);
-  for (int n = 0; n < 6; n++)
-    cbg_pair(cbg_grouping_names[n], 1 + n % 2, MZ_ST_DECODE_FAIL, cbg_grouping_first_ack[n],
+  for (int n = 0; n < 6; n++) begin
+    // The name is copied into a variable before the call. Verilator wraps an element of a string
+    // array in a range check, and inside the wait on a task that temporary was freed through the
+    // wrong object by GCC 12, which ended the Verilator run on a heap error.
+    string name = cbg_grouping_names[n];
+    cbg_pair(name, 1 + n % 2, MZ_ST_DECODE_FAIL, cbg_grouping_first_ack[n],
              cbg_grouping_all_ack[n]);
+  end
 endtask
 
 // Context read error, mismatched header, context write error, then DR20
