@@ -24,10 +24,8 @@ COV_SIM = verilator --binary --timing --assert --x-initial unique -j $(VL_JOBS) 
 # Runs that fail under Verilator today. They are listed in the summary and their counts are left out.
 COV_KNOWN_FAILS :=
 
-# Cover points of the top that no top test reaches today, each in the known-issues list of the README.
-# N of 6 and 8 are reached only by top_cbg_groupings, which the simulator runs and the coverage build
-# ends on a heap error.
-COV_POINTS_KNOWN := cbg_n6 cbg_n8
+# Cover points of the top that no top test reaches today, each in the known-issues list of the README
+COV_POINTS_KNOWN :=
 
 # BENCHES
 # A bench is built once at its default parameters, as TOP FILE_LIST [OPTIONS]. Every unit of the default
@@ -71,7 +69,7 @@ COV_TOP_TESTS := top_registers top_single_cb top_unaligned_cb top_qm_all top_rv_
   top_slverr_data top_slverr_cbs top_slverr_cpl top_slverr_harq_wr top_slverr_harq_rd top_harq_hazard_hold \
   top_harq_slow_writes top_ed_queues top_ed_crc_fallback top_enc_graphs top_enc_qm_rv top_enc_preempt \
   top_enc_abort top_enc_slverr_in top_enc_slverr_out top_ring_base top_soft_cases top_soft_keep \
-  top_soft_traffic top_soft_offset_63 top_cbg_retx top_cbg_ctx_errors top_cbg_dr22 top_cbg_abort \
+  top_soft_traffic top_soft_offset_63 top_cbg_retx top_cbg_groupings top_cbg_ctx_errors top_cbg_dr22 top_cbg_abort \
   top_cbg_soft_keep top_cbg_desc_checks top_enc_cbg top_enc_cbg_preempt_abort
 
 COV_ENC_TESTS = $(foreach test,$(ENC_TESTS),$(if $(filter 384,$(call enc_field,$(test),2)),$(call enc_field,$(test),1)))
