@@ -393,9 +393,7 @@ queue-0 job event, whichever job it belongs to.
      - first transmissions and retransmissions of C < N, C = 1, M1 = 0 and
        M1 > 0 with N of 2, 4, 6 and 8, one transport block at a time on two
        queues in turn, including the group of the last block carried alone
-       and left out. Run two at a time in parallel branches of the bench, the
-       test ended on a heap error in the coverage build, whose cause was not
-       found
+       and left out
    * - ``cbg_ctx_errors``
      - a context read SLVERR, headers of another ``TBS`` and another C, a
        context write SLVERR, and a hard-bit SLVERR (review row G1) followed
@@ -836,6 +834,16 @@ a function of its own. As module tasks they were inlined at every call, into
 one function of about 270,000 lines. A new test file included there must
 hold only methods, variables and types, and any module item (a DPI import, a
 continuous assignment, a generate loop) goes into the package or the module.
+
+An element of a fixed-size string array must be copied into a variable before
+it is passed to a task that waits. Verilator wraps the element in a range
+check, a conditional expression whose string temporary then lives across the
+wait, and the C++ compiler of the build (GCC 12.4) then frees the inline
+buffer of that temporary through a copy of it. The coverage run of
+``top_cbg_groupings`` ended on ``free(): invalid size`` that way. A hardware
+watchpoint in gdb on the rejected chunk header showed its last write to be
+the length of the case name, stored by the string's constructor in the
+test's coroutine frame.
 
 The build of the top testbench without coverage (``make vl-top``), measured with ``/usr/bin/time`` on a shared machine under
 heavy load, so that the wall times are long:
