@@ -843,7 +843,10 @@ buffer of that temporary through a copy of it. The coverage run of
 ``top_cbg_groupings`` ended on ``free(): invalid size`` that way. A hardware
 watchpoint in gdb on the rejected chunk header showed its last write to be
 the length of the case name, stored by the string's constructor in the
-test's coroutine frame.
+test's coroutine frame. With the name copied first, the test runs in ``make
+coverage`` and hits ``cbg_n6`` twice and ``cbg_n8`` four times. ``make
+coverage`` then passed on this tree with 42 top runs, every top point hit
+or excluded, 99.1 % of lines and 96.1 % of branches.
 
 The build of the top testbench without coverage (``make vl-top``), measured with ``/usr/bin/time`` on a shared machine under
 heavy load, so that the wall times are long:
