@@ -1722,6 +1722,31 @@ then proved by PDR in about two minutes each, but the run decided 338 of its
 714 parts in 17 minutes on one core, and none unequal, far past CI's time. ``python3
 scripts/mutants.py equiv M15`` runs it outside CI.
 
+M49 survives and stands in ``MUTANT_KNOWN``. Its fault sets the interleave
+stage's valid in reset, so the chunk read from the transposer banks at reset
+reaches the packer at the second clock edge. Setup clears the packer before
+a block streams, and in ``mz_rmt`` no block can reach setup that early,
+because the transposer's full flags are reset. ``mz_rmt_out`` alone is not
+equal, because there a block may be offered at the first edge. The harness
+therefore runs the proof on ``mz_rmt`` with ``mz_rmt_out`` flattened in, and
+it keeps the read, interleave and pack stages in one part with the output's
+state, the nets worked out from it and the full flags. The beat FIFO and the RAM wrapper
+are flattened in as well, with memories kept whole, because the stale beat
+sits on the FIFO's write data while nothing is pushed. As a black box the
+FIFO would have that pin compared in every cycle, and there the copy differs
+from the product.
+
+``python3 scripts/mutants.py equiv M49`` proved 61 of the run's 321
+parts and found none unequal. PDR then held the part of the FIFO's write
+data, which contains the packer, the interleave stage and both copies of
+every bit of them, for 35 minutes without a result, and the run was
+stopped. The parts of the two carry slots take the packer's beat too and were
+not reached. A bounded check of the write-data part, run with sby from its
+partition, found no difference in its first seven steps, after an earlier
+harness that cut the finish and chunk-count nets had failed it at step 2.
+The harness's two planted faults were not run. The row keeps ``mut-dl`` as
+its test and stays a known surviving row.
+
 The lines of M02 and M27 do not reach the logic of the default build. M02
 changes the start value of a function that is evaluated at elaboration and
 returns the same rows in both copies, and M27 sits in a generate branch that
