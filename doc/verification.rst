@@ -527,9 +527,7 @@ queue-0 job event, whichever job it belongs to.
      - first transmissions and retransmissions of C < N, C = 1, M1 = 0 and
        M1 > 0 with N of 2, 4, 6 and 8, one transport block at a time on two
        queues in turn, including the group of the last block carried alone
-       and left out. Run two at a time in parallel branches of the bench, the
-       test ended on a heap error in the coverage build, whose cause was not
-       found
+       and left out
    * - ``cbg_ctx_errors``
      - a context read SLVERR, headers of another ``TBS`` and another C, a
        context write SLVERR, and a hard-bit SLVERR (review row G1) followed
@@ -971,6 +969,19 @@ a function of its own. As module tasks they were inlined at every call, into
 one function of about 270,000 lines. A new test file included there must
 hold only methods, variables and types, and any module item (a DPI import, a
 continuous assignment, a generate loop) goes into the package or the module.
+
+An element of a fixed-size string array must be copied into a variable before
+it is passed to a task that waits. Verilator wraps the element in a range
+check, a conditional expression whose string temporary then lives across the
+wait, and the C++ compiler of the build (GCC 12.4) then frees the inline
+buffer of that temporary through a copy of it. The coverage run of
+``top_cbg_groupings`` ended on ``free(): invalid size`` that way. A hardware
+watchpoint in gdb on the rejected chunk header showed its last write to be
+the length of the case name, stored by the string's constructor in the
+test's coroutine frame. With the name copied first, the test runs in ``make
+coverage`` and hits ``cbg_n6`` twice and ``cbg_n8`` four times. ``make
+coverage`` then passed on this tree with 42 top runs, every top point hit
+or excluded, 99.1 % of lines and 96.1 % of branches.
 
 The build of the top testbench without coverage (``make vl-top``), measured with ``/usr/bin/time`` on a shared machine under
 heavy load, so that the wall times are long:
@@ -1981,6 +1992,31 @@ complement. The parts that had failed (the read port's rotation outputs) are
 then proved by PDR in about two minutes each, but the run decided 338 of its
 714 parts in 17 minutes on one core, and none unequal, far past CI's time. ``python3
 scripts/mutants.py equiv M15`` runs it outside CI.
+
+M49 survives and stands in ``MUTANT_KNOWN``. Its fault sets the interleave
+stage's valid in reset, so the chunk read from the transposer banks at reset
+reaches the packer at the second clock edge. Setup clears the packer before
+a block streams, and in ``mz_rmt`` no block can reach setup that early,
+because the transposer's full flags are reset. ``mz_rmt_out`` alone is not
+equal, because there a block may be offered at the first edge. The harness
+therefore runs the proof on ``mz_rmt`` with ``mz_rmt_out`` flattened in, and
+it keeps the read, interleave and pack stages in one part with the output's
+state, the nets worked out from it and the full flags. The beat FIFO and the RAM wrapper
+are flattened in as well, with memories kept whole, because the stale beat
+sits on the FIFO's write data while nothing is pushed. As a black box the
+FIFO would have that pin compared in every cycle, and there the copy differs
+from the product.
+
+``python3 scripts/mutants.py equiv M49`` proved 61 of the run's 321
+parts and found none unequal. PDR then held the part of the FIFO's write
+data, which contains the packer, the interleave stage and both copies of
+every bit of them, for 35 minutes without a result, and the run was
+stopped. The parts of the two carry slots take the packer's beat too and were
+not reached. A bounded check of the write-data part, run with sby from its
+partition, found no difference in its first seven steps, after an earlier
+harness that cut the finish and chunk-count nets had failed it at step 2.
+The harness's two planted faults were not run. The row keeps ``mut-dl`` as
+its test and stays a known surviving row.
 
 The lines of M02 and M27 do not reach the logic of the default build. M02
 changes the start value of a function that is evaluated at elaboration and
