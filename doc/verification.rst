@@ -1892,7 +1892,11 @@ the encoder and the rate matcher), five as control and five as data, and
 ``mut-dl`` gained ``top_enc_cbg``. Seven were killed by their sets. M48
 survived ``mut-top``, which posts no ``HARQ_KEEP`` job, and is killed by
 ``top_soft_keep``. M46 is waived and M49 stands in ``MUTANT_KNOWN``, for the
-reasons in their notes and in the README. All rows are deliberate test bugs,
+reasons in their notes and in the README. M55 left the table when the
+group divider of JFE, TBM and the encoder became one module
+(``mz_cbg_divide``) and its line went with the encoder's own divider. M56 and
+M57 were then drawn from that module, as control (unit ``cbg``), and its
+bench (``sim-mz_cbg_divide``) kills both. All rows are deliberate test bugs,
 planted only in copies of the committed tree by ``make mutants``. A row names
 the make target that must fail on it, the cheapest test of ``make test`` found
 to kill it where one is known, otherwise a short set that stops at its first
