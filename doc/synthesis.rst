@@ -570,8 +570,20 @@ synth`` on that tree gave:
 No endpoint of the three dividers is among the 5,000 worst of the top, the
 last of which has +616.4 ps. The worst netlist path is still the rate
 matcher's output address, and the worst estimate runs from ``u_rrc.prm_q``
-into ``u_rrc.row_len_q``. The top reports a peak of 5.8 GB. The netlist
-simulations above were not repeated on this netlist.
+into ``u_rrc.row_len_q``. The top reports a peak of 5.8 GB.
+
+The final RTL of this tree (commit 4cae36c) adds TBM's rule for an abort
+that finds every block of a CBG job completed and the prefixed ports of the
+decoder's submodules. ``make synth`` on it gave the top +182.6 ps of netlist
+slack and +66.3 ps of estimate (1,647,376 cells, 783 macros, no failing
+endpoint), with its worst netlist endpoint in the job front end's ring room
+(``u_jfe.u_regs.g_queue[5].cq_room_q``) and the estimate's in
+``u_rrc.row_len_q``, and the engine +301.4 ps (estimate +17.0 ps). ``make
+gls GLS_SYNTH=build/synth/top GLS_TESTS="single_cb cbg_retx enc_cbg"`` on
+that netlist passed all three against the model, and none of the 19 control
+outputs was unknown in the 1,558, 10,452 and 9,199 cycles read after the
+reset's release. ``make pnr`` on the same commit gave the figures of the
+layout below again.
 
 Layout
 ------
