@@ -1044,6 +1044,53 @@ static void context_merge(mz_job *job, int groups, uint32_t *term, int *count)
     }
 }
 
+/* Merge of the groups and the completion record of a decode job. A CBG job reports on the whole
+ * transport block from its groups, and a data write error empties the groups it carried. */
+static int decode_record(mz_job *job, const int *size, int carried, uint32_t *group_term, int *group_count,
+                         int passed, int max_iter, uint32_t iter_sum, uint32_t tb_rem, int rd_any, int wr_any,
+                         int fallback)
+{
+    const mz_desc *d = &job->desc;
+    int ack = 0, status;
+
+    if (d->cbg_en) {
+        tb_rem = 0;
+        passed = 0;
+        for (int m = 0; m < job->groups; m++) {
+            tb_rem ^= group_term[m];
+            passed += group_count[m];
+            if (group_count[m] == size[m])
+                ack |= 1 << m;
+        }
+        status = (ack == (1 << job->groups) - 1 && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
+    } else {
+        status = (passed == d->c && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
+    }
+    if (job->data_wr_err) {
+        status = MZ_ST_WRITE_ERR;
+        ack &= ~carried;
+        for (int m = 0; m < job->groups; m++)
+            if ((carried >> m) & 1)
+                group_term[m] = 0, group_count[m] = 0;
+    }
+    if (d->cbg_en)
+        context_record(job->ctx_out, d, job->groups, group_term, group_count);
+    completion_head(job, status);
+    mz_put_field(job->cpl, 64, 8, d->c);
+    mz_put_field(job->cpl, 72, 8, (uint64_t)passed);
+    mz_put_field(job->cpl, 80, 8, (uint64_t)max_iter);
+    mz_put_field(job->cpl, 88, 1, tb_rem == 0);
+    mz_put_field(job->cpl, 89, 1, (uint64_t)rd_any);
+    mz_put_field(job->cpl, 90, 1, (uint64_t)wr_any);
+    mz_put_field(job->cpl, 91, 1, (uint64_t)fallback);
+    mz_put_field(job->cpl, 92, 1, job->data_wr_err != 0);
+    mz_put_field(job->cpl, 94, 1, job->ctx_err);
+    mz_put_field(job->cpl, 96, 24, tb_rem);
+    mz_put_field(job->cpl, 120, 8, (uint64_t)ack);
+    mz_put_field(job->cpl, 128, 32, iter_sum);
+    return status;
+}
+
 int mz_job_run(mz_job *job)
 {
     static int16_t dec_in[MZ_MAX_BITS];
@@ -1059,7 +1106,7 @@ int mz_job_run(mz_job *job)
     int j_of[256], first[8], size[8];
     int group_count[8] = {0}, group_of[256];
     uint32_t group_term[8] = {0};
-    int ack = 0, carried = 0;
+    int carried = 0;
 
     job_free_outputs(job);
     if (p->llr_w < 6 || p->llr_w > 8 || p->harq_w < 6 || p->harq_w > 8 || p->lanes < 1)
@@ -1257,46 +1304,8 @@ int mz_job_run(mz_job *job)
     free(tb_bits);
     free(position);
 
-    /* merge of the groups */
-    if (d->cbg_en) {
-        tb_rem = 0;
-        passed = 0;
-        for (int m = 0; m < job->groups; m++) {
-            tb_rem ^= group_term[m];
-            passed += group_count[m];
-            if (group_count[m] == size[m])
-                ack |= 1 << m;
-        }
-    }
-
-    /* completion record */
-    if (d->cbg_en)
-        status = (ack == (1 << job->groups) - 1 && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
-    else
-        status = (passed == d->c && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
-    if (job->data_wr_err) {
-        status = MZ_ST_WRITE_ERR;
-        ack &= ~carried;
-        for (int m = 0; m < job->groups; m++)
-            if ((carried >> m) & 1)
-                group_term[m] = 0, group_count[m] = 0;
-    }
-    if (d->cbg_en)
-        context_record(job->ctx_out, d, job->groups, group_term, group_count);
-    completion_head(job, status);
-    mz_put_field(job->cpl, 64, 8, d->c);
-    mz_put_field(job->cpl, 72, 8, passed);
-    mz_put_field(job->cpl, 80, 8, max_iter);
-    mz_put_field(job->cpl, 88, 1, tb_rem == 0);
-    mz_put_field(job->cpl, 89, 1, rd_any);
-    mz_put_field(job->cpl, 90, 1, wr_any);
-    mz_put_field(job->cpl, 91, 1, fallback);
-    mz_put_field(job->cpl, 92, 1, job->data_wr_err != 0);
-    mz_put_field(job->cpl, 94, 1, job->ctx_err);
-    mz_put_field(job->cpl, 96, 24, tb_rem);
-    mz_put_field(job->cpl, 120, 8, (uint64_t)ack);
-    mz_put_field(job->cpl, 128, 32, iter_sum);
-    return status;
+    return decode_record(job, size, carried, group_term, group_count, passed, max_iter, iter_sum, tb_rem,
+                         rd_any, wr_any, fallback);
 }
 
 /* JOB WITH GIVEN BLOCK RESULTS */
@@ -1307,8 +1316,8 @@ int mz_job_tally(mz_job *job, const uint8_t *given, const int *pass, const int *
     int first[8], size[8], group_of[256], j_of[256];
     int group_count[8] = {0};
     uint32_t group_term[8] = {0};
-    int payload, tb_sel, status;
-    int passed = 0, max_iter = 0, ack = 0, carried = 0;
+    int payload, tb_sel;
+    int passed = 0, max_iter = 0, carried = 0;
     uint32_t iter_sum = 0, tb_rem = 0;
 
     job_free_outputs(job);
@@ -1365,38 +1374,6 @@ int mz_job_tally(mz_job *job, const uint8_t *given, const int *pass, const int *
         iter_sum += (uint32_t)iter[r];
     }
 
-    /* merge and record, as in mz_job_run */
-    if (d->cbg_en) {
-        tb_rem = 0;
-        passed = 0;
-        for (int m = 0; m < job->groups; m++) {
-            tb_rem ^= group_term[m];
-            passed += group_count[m];
-            if (group_count[m] == size[m])
-                ack |= 1 << m;
-        }
-        status = (ack == (1 << job->groups) - 1 && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
-    } else {
-        status = (passed == d->c && tb_rem == 0) ? MZ_ST_OK : MZ_ST_DECODE_FAIL;
-    }
-    if (job->data_wr_err) {
-        status = MZ_ST_WRITE_ERR;
-        ack &= ~carried;
-        for (int m = 0; m < job->groups; m++)
-            if ((carried >> m) & 1)
-                group_term[m] = 0, group_count[m] = 0;
-    }
-    if (d->cbg_en)
-        context_record(job->ctx_out, d, job->groups, group_term, group_count);
-    completion_head(job, status);
-    mz_put_field(job->cpl, 64, 8, d->c);
-    mz_put_field(job->cpl, 72, 8, passed);
-    mz_put_field(job->cpl, 80, 8, max_iter);
-    mz_put_field(job->cpl, 88, 1, tb_rem == 0);
-    mz_put_field(job->cpl, 92, 1, job->data_wr_err != 0);
-    mz_put_field(job->cpl, 94, 1, job->ctx_err);
-    mz_put_field(job->cpl, 96, 24, tb_rem);
-    mz_put_field(job->cpl, 120, 8, (uint64_t)ack);
-    mz_put_field(job->cpl, 128, 32, iter_sum);
-    return status;
+    return decode_record(job, size, carried, group_term, group_count, passed, max_iter, iter_sum, tb_rem, 0, 0,
+                         0);
 }
