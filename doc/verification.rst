@@ -1064,7 +1064,11 @@ the first column of each block reached the code-word buffer. The bench now
 writes each signal at most once per time step. The rate matcher's RTL was
 not at fault.
 
-The line, branch and cover-point figures below are those of ``make
+In the two-core CI run of commit 907555f, with code-block groups in,
+``make coverage`` gave 99.1 % of lines and 96.1 % of branches, all 92 of the
+top's points hit over 43 top runs with ``reads_at_max`` excluded, and 15 of
+SOR's 16 points at the top, ``c_zero_ahead`` in the SOR bench alone. The
+line, branch and cover-point figures below are older, those of ``make
 coverage`` in a six-core CI run of commit bf64542 (``taskset -c 2-7 bash
 .ci/run`` on a clean clone, beside a two-core run on the other cores), with
 SOR in. The build and run times are those of the two-core CI run of commit
@@ -1825,10 +1829,11 @@ Estimate
 
 From the run of bdb2607, the shortened tests save about 190 processor
 seconds, about 95 s of the first call, and the mutant rows about 360 s.
-We therefore expect about 4,080 s (68 minutes) for ``.ci/run`` on two cores,
-against 4,527 s before. This is an estimate, and the two-core run of
-``.ci/run`` was not repeated after these changes. It leaves about 7 minutes
-of the aim of 75 for the tests being added. The runs with the most processor
+We therefore expected about 4,080 s (68 minutes) for ``.ci/run`` on two
+cores, against 4,527 s before. The two-core run of commit 907555f, with the
+CBG tests of ``top_cbg_ctx_rules``, ``top_cbg_abort_late``, the longer
+``top_cbg_retx``, the TBM bench and the divider's bench added, took 4,268 s:
+about 3,840 s for the first make call and about 420 s for ``make mutants``. The runs with the most processor
 time left are cases of their own (the outstanding limits on all eight queues,
 the descriptor checks, the throughput and latency figures, the lifting sizes
 of the engine), and ``make latency`` and ``make throughput`` report figures
