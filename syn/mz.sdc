@@ -21,8 +21,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
 # EXCEPTIONS
-# Reset recovery is left untimed before placement because the reset net has no buffers until then.
-# Layout must drop this exception once the reset tree is built.
+# Reset recovery and removal are left untimed before placement because the reset net has no buffers
+# until then. Only the paths into asynchronous clear and preset pins are dropped, so the paths from
+# rst_n into data pins and outputs stay timed. Layout must drop this exception once the reset tree is
+# built.
 if {[info exists ::env(MZ_BEFORE_PLACEMENT)]} {
-  set_false_path -from [get_ports rst_n]
+  set_false_path -from [get_ports rst_n] -to [all_registers -async_pins]
 }
