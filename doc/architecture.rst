@@ -1006,7 +1006,16 @@ before it, of which at most one waits, is left to begin. The transport-block
 CRC of queues 1 to 7 has its own register, which dropped blocks never update.
 The loader begins a block of queues 1 to 7 only after the previous one has
 written its first column, so at most one block of queues 1 to 7 begins after
-the queue-0 job arrives.
+the queue-0 job arrives. The blocks begun before it still go out ahead of the
+queue-0 job's output. With the W channel stalled and blocks of one beat each,
+23 of them can wait at once: a loaded block that has written no column, two in
+the code-word buffers, two in the transposer buffers, two requests in the DMA
+splitter of the write client and 16 bursts on AW, the write limit. One more can
+begin in the under 50 cycles from the descriptor's R beat to the scheduler's
+decision (three descriptor checks and the group divider), since the one after
+it needs the core to finish a block first. With the block of the job before,
+that gives the bound of 25 blocks written at the ports in the interface
+specification.
 
 An abort kills the blocks of its queue only, and the loader begins no block of
 an aborted queue. The first dead block of each aborted job carries the job's

@@ -978,8 +978,10 @@ With L and L_TB as under Descriptor:
 Every code word the block produces has a zero syndrome. Code blocks are
 written in index order, one job at a time, except that a queue-0 encode job
 preempts a running encode job of another queue at its next code-block
-boundary. At most one block of the running job begins after the queue-0 job is
-fetched (the block already loaded into the encoder). The preempted job
+boundary. After the queue-0 job's descriptor is read, at most 25 further code
+blocks of encode jobs of other queues are written before the queue-0 job's
+output starts. A beat of the output counts with the code block that holds its
+last bit. The preempted job
 continues after it, from where it stopped, once no queue-0 encode job is
 waiting. Its output is the same as without the
 preemption. A normal encode job runs all its code blocks once started, and
