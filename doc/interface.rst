@@ -404,7 +404,7 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
      - 0 base graph 1, 1 base graph 2
    * - 259
      - ``NEW_DATA``
-     - ignore the stored HARQ buffer
+     - ignore the stored HARQ buffer, which is not read
    * - 260
      - ``HARQ_EN``
      - combine with and write back the HARQ buffer
@@ -610,7 +610,9 @@ Every fetched descriptor gives exactly one 64-byte record, written at
      - the CBG context read had an error or did not match the job
    * - 119:96
      - ``TB_CRC``
-     - remainder of the transport block CRC (16 bits for CRC16)
+     - remainder of the transport block CRC (16 bits for CRC16), the CRC
+       register after the payload and CRC bits, started from zero (their
+       polynomial times x^L_TB mod g)
    * - 127:120
      - ``CBG_ACK``
      - bit m set when code-block group m has passed after this job (decode
@@ -631,7 +633,7 @@ are zero.
 
 An encode job is OK unless one of its reads or writes had an error. Its record
 has ``NUM_CB`` = ``C``, ``CB_PASSED`` = the code blocks whose output was
-written, ``TB_CRC`` = the transport block CRC attached (p_0 in the most
+issued, ``TB_CRC`` = the transport block CRC attached (p_0 in the most
 significant of its L_TB bits), ``IN_RD_ERR`` and ``DATA_WR_ERR``, and zero in
 ``MAX_ITER``, ``TB_CRC_OK``, ``HARQ_RD_ERR``, ``HARQ_WR_ERR``, ``FALLBACK``,
 ``ITER_SUM``, ``CBG_CTX_ERR`` and ``CBG_ACK``. With ``CBG_EN`` only the
@@ -644,7 +646,8 @@ CB status record
 
 A decode job writes one 16-byte record per code block at
 ``CBS_ADDR + 16 r``. A code block stopped by an abort, inside an engine or
-before it entered one, writes no record, and its 16 bytes keep what they held.
+before it entered one, writes no CB status record and no hard bits, and its
+16 bytes keep what they held.
 The records of blocks that finished before the abort are written as usual.
 With ``SOFT_EN`` a code block writes its soft output exactly when it writes
 its CB status record, and the record is issued after the last soft output
@@ -691,7 +694,9 @@ write of the block.
      - APP lane writes during iterations
    * - 119:96
      - ``CB_CRC``
-     - remainder of the code block CRC (CRC24B, or the TB CRC when C = 1)
+     - remainder of the code block CRC (CRC24B, or the TB CRC when C = 1),
+       the CRC register after the payload and CRC bits, started from zero
+       (their polynomial times x^24 mod g, or x^L_TB when C = 1)
    * - 127:120
      - ``ED_ITER``
      - iterations of the early-decision pass
@@ -828,7 +833,8 @@ reads still wait for earlier write-backs to an overlapping area. Software runs
 the detector passes over one transmission with ``HARQ_KEEP``, so each combines
 with the stored buffer as it was before that transmission, and the last pass
 without it. The decoder input of codeword bit n
-(0 <= n < N + 2Zc) is 0 for n < 2Zc, +(2^(HARQ_W-1) - 1) for a filler
+(0 <= n < N + 2Zc) is 0 for n < 2Zc, filler bits there
+included, +(2^(HARQ_W-1) - 1) for a filler
 position, combined(n - 2Zc) for n - 2Zc < ``NCB``, and 0 beyond ``NCB``.
 
 Decoding
@@ -1032,7 +1038,8 @@ CBG context record.
      - ``TERM`` of group m
      - XOR of the terms p_r x^(S(C-1-r)) mod g of its blocks, passed or not,
        where p_r is the remainder of the transport block CRC over the
-       S = ``KP`` - L payload bits of block r (16 bits for CRC16)
+       S = ``KP`` - L payload bits of block r, taken as for ``TB_CRC``
+       (16 bits for CRC16)
    * - 64 + 32m + 31 : 64 + 32m + 24
      - ``PASSED`` of group m
      - code blocks of group m that passed
