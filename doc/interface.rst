@@ -235,15 +235,15 @@ Global registers
    * - 0x020
      - ``CNT_JOBS``
      - RW
-     - completion records written (a write clears it)
+     - completion records whose OKAY response moved ``CQ_TAIL``
    * - 0x024
      - ``CNT_CBS``
      - RW
-     - code blocks decoded
+     - code blocks that issued a CB status record
    * - 0x028
      - ``CNT_CB_FAIL``
      - RW
-     - code blocks decoded that did not pass
+     - of those, the ones that did not pass
    * - 0x02C
      - ``CNT_AXI_ERR``
      - RW
@@ -254,7 +254,7 @@ Global registers
      - RO
      - [7:0] tag, [31:16] packets still due (0xFFFF: until cleared)
 
-Counters wrap at 2^32 and reset to zero.
+Counters wrap at 2^32, reset to zero and are cleared by any write.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -537,6 +537,8 @@ C' the number of code blocks in the groups that ``CBGTI`` carries. Without
      - the four addresses are 64-byte aligned (unused ones included)
    * - 9
      - decode only: no live uplink job and no drain entry has this ``TAG``
+       (a decode job is live from its descriptor fetch until the response to
+       its completion record, descriptor-error jobs included)
    * - 10
      - ``K`` - 2 ``ZC`` <= ``NCB`` <= N, and ``NCB`` > ``K`` - 2 ``ZC`` when
        ``KP`` <= 2 ``ZC``, so that the circular buffer holds a bit outside
@@ -793,7 +795,8 @@ writes ``CMD.DRAIN_CLEAR`` with its index after the demapper has stopped
 sending that tag. A descriptor with the tag of a drain entry is a descriptor
 error (code 9). A descriptor refused with code 9 also leaves an entry, so its
 tag can stand in the table and in a live job at once. A packet that matches
-both goes to the live job. With all eight entries in use a further job leaves no entry,
+both goes to the live job. A packet that matches several entries counts
+against the lowest-numbered. With all eight entries in use a further job leaves no entry,
 and its packets are held until software discards them. No completion waits
 on a drain.
 
@@ -1275,7 +1278,8 @@ after reset ends every port accepts transfers by the rules above.
 AXI resets an interface as a whole, so a reset of the block in mid-traffic
 must be applied together with its AXI interconnect, its memory port and the
 stream source. To reset the block alone, software first sets ``STOP``. Fetching
-stops, and the ingress closes at the next ``TLAST`` (``CLOSED`` is set). When
+stops, and the ingress closes at the next ``TLAST``, or at once when no
+packet is in progress (``CLOSED`` is set). When
 it closes, every fetched decode job that still needs packets completes with
 status 3 through the abort path and leaves a drain entry. Encode jobs and
 decode jobs with all their packets run to completion. ``IDLE`` is set when no
