@@ -235,15 +235,15 @@ Global registers
    * - 0x020
      - ``CNT_JOBS``
      - RW
-     - completion records written (a write clears it)
+     - completion records whose OKAY response moved ``CQ_TAIL``
    * - 0x024
      - ``CNT_CBS``
      - RW
-     - code blocks decoded
+     - code blocks that issued a CB status record
    * - 0x028
      - ``CNT_CB_FAIL``
      - RW
-     - code blocks decoded that did not pass
+     - of those, the ones that did not pass
    * - 0x02C
      - ``CNT_AXI_ERR``
      - RW
@@ -254,7 +254,7 @@ Global registers
      - RO
      - [7:0] tag, [31:16] packets still due (0xFFFF: until cleared)
 
-Counters wrap at 2^32 and reset to zero.
+Counters wrap at 2^32, reset to zero and are cleared by any write.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -404,7 +404,7 @@ below are within the 512-bit beat (byte ``b`` holds bits ``8b+7:8b``).
      - 0 base graph 1, 1 base graph 2
    * - 259
      - ``NEW_DATA``
-     - ignore the stored HARQ buffer
+     - ignore the stored HARQ buffer, which is not read
    * - 260
      - ``HARQ_EN``
      - combine with and write back the HARQ buffer
@@ -537,6 +537,8 @@ C' the number of code blocks in the groups that ``CBGTI`` carries. Without
      - the four addresses are 64-byte aligned (unused ones included)
    * - 9
      - decode only: no live uplink job and no drain entry has this ``TAG``
+       (a decode job is live from its descriptor fetch until the response to
+       its completion record, descriptor-error jobs included)
    * - 10
      - ``K`` - 2 ``ZC`` <= ``NCB`` <= N, and ``NCB`` > ``K`` - 2 ``ZC`` when
        ``KP`` <= 2 ``ZC``, so that the circular buffer holds a bit outside
@@ -610,7 +612,9 @@ Every fetched descriptor gives exactly one 64-byte record, written at
      - the CBG context read had an error or did not match the job
    * - 119:96
      - ``TB_CRC``
-     - remainder of the transport block CRC (16 bits for CRC16)
+     - remainder of the transport block CRC (16 bits for CRC16), the CRC
+       register after the payload and CRC bits, started from zero (their
+       polynomial times x^L_TB mod g)
    * - 127:120
      - ``CBG_ACK``
      - bit m set when code-block group m has passed after this job (decode
@@ -631,7 +635,7 @@ are zero.
 
 An encode job is OK unless one of its reads or writes had an error. Its record
 has ``NUM_CB`` = ``C``, ``CB_PASSED`` = the code blocks whose output was
-written, ``TB_CRC`` = the transport block CRC attached (p_0 in the most
+issued, ``TB_CRC`` = the transport block CRC attached (p_0 in the most
 significant of its L_TB bits), ``IN_RD_ERR`` and ``DATA_WR_ERR``, and zero in
 ``MAX_ITER``, ``TB_CRC_OK``, ``HARQ_RD_ERR``, ``HARQ_WR_ERR``, ``FALLBACK``,
 ``ITER_SUM``, ``CBG_CTX_ERR`` and ``CBG_ACK``. With ``CBG_EN`` only the
@@ -644,7 +648,8 @@ CB status record
 
 A decode job writes one 16-byte record per code block at
 ``CBS_ADDR + 16 r``. A code block stopped by an abort, inside an engine or
-before it entered one, writes no record, and its 16 bytes keep what they held.
+before it entered one, writes no CB status record and no hard bits, and its
+16 bytes keep what they held.
 The records of blocks that finished before the abort are written as usual.
 With ``SOFT_EN`` a code block writes its soft output exactly when it writes
 its CB status record, and the record is issued after the last soft output
@@ -691,7 +696,9 @@ write of the block.
      - APP lane writes during iterations
    * - 119:96
      - ``CB_CRC``
-     - remainder of the code block CRC (CRC24B, or the TB CRC when C = 1)
+     - remainder of the code block CRC (CRC24B, or the TB CRC when C = 1),
+       the CRC register after the payload and CRC bits, started from zero
+       (their polynomial times x^24 mod g, or x^L_TB when C = 1)
    * - 127:120
      - ``ED_ITER``
      - iterations of the early-decision pass
@@ -788,7 +795,8 @@ writes ``CMD.DRAIN_CLEAR`` with its index after the demapper has stopped
 sending that tag. A descriptor with the tag of a drain entry is a descriptor
 error (code 9). A descriptor refused with code 9 also leaves an entry, so its
 tag can stand in the table and in a live job at once. A packet that matches
-both goes to the live job. With all eight entries in use a further job leaves no entry,
+both goes to the live job. A packet that matches several entries counts
+against the lowest-numbered. With all eight entries in use a further job leaves no entry,
 and its packets are held until software discards them. No completion waits
 on a drain.
 
@@ -828,7 +836,8 @@ reads still wait for earlier write-backs to an overlapping area. Software runs
 the detector passes over one transmission with ``HARQ_KEEP``, so each combines
 with the stored buffer as it was before that transmission, and the last pass
 without it. The decoder input of codeword bit n
-(0 <= n < N + 2Zc) is 0 for n < 2Zc, +(2^(HARQ_W-1) - 1) for a filler
+(0 <= n < N + 2Zc) is 0 for n < 2Zc, filler bits there
+included, +(2^(HARQ_W-1) - 1) for a filler
 position, combined(n - 2Zc) for n - 2Zc < ``NCB``, and 0 beyond ``NCB``.
 
 Decoding
@@ -978,8 +987,10 @@ With L and L_TB as under Descriptor:
 Every code word the block produces has a zero syndrome. Code blocks are
 written in index order, one job at a time, except that a queue-0 encode job
 preempts a running encode job of another queue at its next code-block
-boundary. At most one block of the running job begins after the queue-0 job is
-fetched (the block already loaded into the encoder). The preempted job
+boundary. After the queue-0 job's descriptor is read, at most 25 further code
+blocks of encode jobs of other queues are written before the queue-0 job's
+output starts. A beat of the output counts with the code block that holds its
+last bit. The preempted job
 continues after it, from where it stopped, once no queue-0 encode job is
 waiting. Its output is the same as without the
 preemption. A normal encode job runs all its code blocks once started, and
@@ -1030,7 +1041,8 @@ CBG context record.
      - ``TERM`` of group m
      - XOR of the terms p_r x^(S(C-1-r)) mod g of its blocks, passed or not,
        where p_r is the remainder of the transport block CRC over the
-       S = ``KP`` - L payload bits of block r (16 bits for CRC16)
+       S = ``KP`` - L payload bits of block r, taken as for ``TB_CRC``
+       (16 bits for CRC16)
    * - 64 + 32m + 31 : 64 + 32m + 24
      - ``PASSED`` of group m
      - code blocks of group m that passed
@@ -1266,7 +1278,8 @@ after reset ends every port accepts transfers by the rules above.
 AXI resets an interface as a whole, so a reset of the block in mid-traffic
 must be applied together with its AXI interconnect, its memory port and the
 stream source. To reset the block alone, software first sets ``STOP``. Fetching
-stops, and the ingress closes at the next ``TLAST`` (``CLOSED`` is set). When
+stops, and the ingress closes at the next ``TLAST``, or at once when no
+packet is in progress (``CLOSED`` is set). When
 it closes, every fetched decode job that still needs packets completes with
 status 3 through the abort path and leaves a drain entry. Encode jobs and
 decode jobs with all their packets run to completion. ``IDLE`` is set when no
