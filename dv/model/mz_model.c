@@ -362,6 +362,8 @@ typedef struct {
     int8_t reenabled_sign[MZ_MAX_BITS]; /* statistics only: sign a re-enabled bit was decided with */
     uint32_t reenables;
     int16_t *msg;
+    int passes, word_bits;
+    int16_t rotation[MZ_MAX_COLS][4]; /* stored rotation of each APP word */
 } decoder;
 
 static int sat_app(const decoder *d, int value)
@@ -376,6 +378,24 @@ static void decoder_restart(decoder *d, const int16_t *llr)
     memset(d->decided, 0, sizeof d->decided);
     memset(d->reenabled_sign, 0, sizeof d->reenabled_sign);
     memset(d->msg, 0, sizeof(int16_t) * (size_t)d->msg_base[d->layers] * d->zc);
+    memset(d->rotation, 0, sizeof d->rotation);
+}
+
+/* APP lane writes of one decoded edge. Its P word writes each store a
+ * rotation, and only a word that keeps its rotation leaves lanes unwritten
+ * (kept[w] of them, the bits of word w that stay decided). */
+static uint32_t edge_writes(decoder *d, int col, int shift, const int *kept)
+{
+    uint32_t writes = 0;
+    for (int k = 0; k < d->passes; k++) {
+        int word = (shift + k) % d->passes;
+        int rotation = (shift + k) / d->passes;
+        if (rotation == d->word_bits)
+            rotation = 0;
+        writes += (uint32_t)(d->word_bits - (rotation == d->rotation[col][word] ? kept[word] : 0));
+        d->rotation[col][word] = (int16_t)rotation;
+    }
+    return writes;
 }
 
 /* One iteration over the decoded rows. Returns 1 when every check was
@@ -390,6 +410,7 @@ static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *wri
 
     for (int r = 0; r < d->layers; r++) {
         int degree = row_degree[bg - 1][r];
+        int kept[MAX_DEGREE][4] = {{0}};
         for (int z = 0; z < zc; z++) {
             int bit[MAX_DEGREE], read[MAX_DEGREE], q[MAX_DEGREE];
             int16_t *message = d->msg + (size_t)(d->msg_base[r]) * zc;
@@ -423,8 +444,10 @@ static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *wri
                 int value;
                 message[e * zc + z] = (int16_t)r_new;
                 if (d->decided[bit[e]]) {
-                    if (early && !parity)
+                    if (early && !parity) {
+                        kept[e][(z + d->shift[r][e]) % zc % d->passes]++;
                         continue;
+                    }
                     d->decided[bit[e]] = 0;
                     d->reenabled_sign[bit[e]] = read[e] < 0 ? -1 : 1;
                     d->reenables++;
@@ -437,11 +460,13 @@ static int decoder_iteration(decoder *d, int early, int threshold, uint32_t *wri
                     }
                 }
                 d->app[bit[e]] = (int16_t)value;
-                (*writes)++;
                 if ((value < 0) != (read[e] < 0))
                     changed = 1;
             }
         }
+
+        for (int e = 0; e < degree; e++)
+            *writes += edge_writes(d, edge_col[bg - 1][r][e], d->shift[r][e], kept[e]);
     }
     return all_satisfied && !changed;
 }
@@ -491,6 +516,8 @@ int mz_decode(const mz_dec_cfg *cfg, const int16_t *llr, mz_dec_result *res)
     d.layers = mz_dec_layers(bg, cfg->cover_cols);
     d.max_app = (1 << (cfg->harq_w + 1)) - 1;
     d.max_msg = (1 << (cfg->harq_w - 1)) - 1;
+    d.passes = mz_dec_passes(zc, cfg->lanes);
+    d.word_bits = zc / d.passes;
     d.msg_base[0] = 0;
     for (int r = 0; r < d.layers; r++) {
         for (int e = 0; e < row_degree[bg - 1][r]; e++)

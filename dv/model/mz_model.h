@@ -190,7 +190,7 @@ uint32_t mz_crc_shift(int sel, uint32_t p, long long zeros);
 typedef struct {
     int llr_w;            /* 6 to 8 */
     int harq_w;           /* 6 to 8 */
-    int lanes;            /* for the cycle figures only */
+    int lanes;            /* P of the cycle figures and of APP_WRITES */
     int encoder_present;  /* OP = 1 passes check 1 only when set */
 } mz_params;
 

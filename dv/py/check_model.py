@@ -162,10 +162,14 @@ def spec_decode(cfg, llr):
     layers = 4 + min(vec.ROWS[bg] - 4, max(0, cfg["cover_cols"] - vec.KB[bg] - 4))
     top = (1 << (cfg["harq_w"] + 1)) - 1
     z = np.arange(zc)
-    index = []
+    passes = next(p for p in (1, 2, 4) if zc <= p * cfg["lanes"])
+    word_bits = zc // passes
+    index, columns, shifts = [], [], []
     for r in range(layers):
         cols = np.nonzero(matrix[r] >= 0)[0]
         index.append(np.array([c * zc + (z + matrix[r, c] % zc) % zc for c in cols]))
+        columns.append(cols)
+        shifts.append(matrix[r, cols] % zc)
     llr = np.asarray(llr, dtype=int)
     crc_type = CRC_NAMES[cfg["crc_sel"]]
 
@@ -176,10 +180,27 @@ def spec_decode(cfg, llr):
         return np.array_equal(again, bits[-length:])
 
     def restart():
-        return llr.copy(), [np.zeros(i.shape, dtype=int) for i in index], np.zeros(len(llr), dtype=bool)
+        return (llr.copy(), [np.zeros(i.shape, dtype=int) for i in index], np.zeros(len(llr), dtype=bool),
+                np.zeros((vec.COLS[bg], passes), dtype=int))
+
+    # Word k of an edge with shift s holds the column's bits of word (s + k) mod P in rotation (s + k) div P,
+    # which wraps to 0 at Zp; a word keeping its stored rotation leaves its decided bits unwritten
+    def word_writes(rotation, r, unwritten):
+        total = 0
+        for e, (c, s) in enumerate(zip(columns[r], shifts[r])):
+            bit_word = ((z + s) % zc) % passes
+            for k in range(passes):
+                word = (s + k) % passes
+                stored = (s + k) // passes % word_bits
+                decided_lanes = int(unwritten[e][bit_word == word].sum())
+                kept = rotation[c, word] == stored
+                total += word_bits - (decided_lanes if kept else 0)
+                counts["saved" if kept else "rewritten"] += decided_lanes
+                rotation[c, word] = stored
+        return total
 
     def iteration(state, early, threshold):
-        app, messages, decided = state
+        app, messages, decided, rotation = state
         satisfied_all, changed, writes = True, False, 0
         for r in range(layers):
             v = index[r]
@@ -211,12 +232,12 @@ def spec_decode(cfg, llr):
             decided[v[reenable]] = False
             decided[v[decide]] = True
             app[v[write]] = value[write]
-            writes += int(write.sum())
+            writes += word_writes(rotation, r, ~write)
             changed |= bool(((value < 0) != (read < 0))[write].any())
             satisfied_all &= not parity.any()
         return satisfied_all and not changed, writes
 
-    counts = {"reenabled": 0, "carried": 0}
+    counts = {"reenabled": 0, "carried": 0, "saved": 0, "rewritten": 0}
     state = restart()
     early = bool(cfg["ed_en"])
     iterations = ed_iterations = fallback = 0
@@ -250,7 +271,8 @@ def spec_decode(cfg, llr):
     return {"pass": int(syn_zero and crc_ok), "crc_ok": int(crc_ok), "syn_zero": int(syn_zero),
             "fallback": fallback, "iterations": iterations, "ed_iterations": ed_iterations,
             "app_writes": writes_total, "decided_sum": decided_sum, "layers": layers, "hard": hard,
-            "reenabled": counts["reenabled"], "carried": counts["carried"]}
+            "reenabled": counts["reenabled"], "carried": counts["carried"], "passes": passes,
+            "saved": counts["saved"], "rewritten": counts["rewritten"]}
 
 
 def engine_cfg(bg, zc, kp, **extra):
@@ -420,10 +442,13 @@ def engine_cases():
     yield engine_cfg(1, 64, 1408, ed_en=1, ed_limit=3, t0=60, td=0, max_iter=6, term_en=0), 1.5
     yield engine_cfg(2, 64, 640, ed_en=1, ed_limit=2, t0=40, td=5, max_iter=3), 0.5
     yield engine_cfg(2, 72, 720, ed_en=1, ed_limit=8, t0=100, td=30, max_iter=8, harq_w=7), 1.0
+    yield engine_cfg(2, 144, 1440, ed_en=1, ed_limit=4, t0=100, td=10, max_iter=6, lanes=96), 1.5
+    yield engine_cfg(2, 208, 2000, ed_en=1, ed_limit=4, t0=100, td=10, max_iter=6, lanes=96), 1.5
 
 
 def check_engine(model, seeds, report):
     count = fallbacks = decided = exhausted = continued = 0
+    saved, rewritten = {1: 0, 2: 0, 4: 0}, {1: 0, 2: 0, 4: 0}
     for cfg, snr in engine_cases():
         for seed in seeds:
             codeword, llr = vec.engine_block(cfg["bg"], cfg["zc"], cfg["kp"], snr, seed, cfg["harq_w"])
@@ -446,13 +471,20 @@ def check_engine(model, seeds, report):
             decided += ours["decided_sum"] > 0
             exhausted += bool(spec["reenabled"] and ours["fallback"] and ours["iterations"] == cfg["max_iter"])
             continued += bool(ours["ed_end"] == 2 and ours["fallback"] and ours["carried"])
+            saved[spec["passes"]] += spec["saved"]
+            rewritten[spec["passes"]] += spec["rewritten"]
             count += 1
     expect(fallbacks and decided and exhausted and continued,
            "the engine cases no longer reach decided bits, a re-enable, a fallback, a fallback that exhausts "
            "the cap and a continued fallback with decided bits")
+    expect(all(saved.values()) and all(rewritten.values()),
+           f"the early-decision cases no longer leave decided lanes unwritten in a kept rotation and write them "
+           f"in a moved one at P = 1, 2 and 4 (saved {saved}, rewritten {rewritten})")
     report.append(f"engine: {count} decodes match the NumPy transcription of the Decoding section bit for bit "
                   f"({fallbacks} with fallback, {decided} with decided bits, {exhausted} with a re-enabled bit "
                   f"and a fallback that exhausts the cap, {continued} continued fallbacks with decided bits)")
+    report.append("APP lane writes by word and stored rotation, decided lanes left unwritten and written: " +
+                  ", ".join(f"P = {p} {saved[p]} and {rewritten[p]}" for p in saved))
 
 
 def check_crc_fallback(model, rng, report):
