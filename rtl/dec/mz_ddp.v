@@ -48,7 +48,7 @@ module mz_ddp #(
     input  wire            mz_dct_ed_on_i,
     input  wire [    10:0] mz_dct_ed_thr_i,
     input  wire [     9:0] mz_dct_ed_t0_i,
-    output wire [SH_W-1:0] mz_ddp_kept_count_o,     // two cycles after the write
+    output wire [SH_W-1:0] mz_ddp_kept_count_o,     // lanes left unwritten, two cycles after the write
     output wire [SH_W-1:0] mz_ddp_decide_count_o,
     output wire [SH_W-1:0] mz_ddp_reenable_count_o,
 
@@ -541,14 +541,28 @@ module mz_ddp #(
 
   // LANE COUNTS OF A WRITE
   wire [LANES-1:0] write_window = window_q & write_lanes;
+  wire [ SH_W-1:0] kept_count;
+  reg  [      2:1] same_q;
 
   mz_dec_popcount #(
       .WIDTH(LANES)
   ) u_kept_count (
       .clk                    (clk),
       .mz_dec_popcount_bits_i (kept_p2 & write_window),
-      .mz_dec_popcount_count_o(mz_ddp_kept_count_o)
+      .mz_dec_popcount_count_o(kept_count)
   );
+
+  // A kept lane is left unwritten only when its word keeps its rotation. The rotation flag is carried
+  // beside the popcount instead of masking its input, so that the flag drives no second set of lane gates.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_q <= 2'd0;
+    end else begin
+      same_q <= {same_q[1], mz_dct_wr_same_i};
+    end
+  end
+
+  assign mz_ddp_kept_count_o = same_q[2] ? kept_count : {SH_W{1'b0}};
 
   mz_dec_popcount #(
       .WIDTH(LANES)

@@ -5,6 +5,7 @@ module mz_ddp_checker #(
     parameter integer APP_W  = 10,
     parameter integer GROUP_LANES = 32,
     parameter integer LANE_W = APP_W + 1,  // derived, never overridden
+    parameter integer SH_W = $clog2(LANES + 1),  // derived, never overridden
     parameter integer GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES  // derived, never overridden
 ) (
     input wire clk,
@@ -40,6 +41,7 @@ module mz_ddp_checker #(
     input wire [   LANES*LANE_W-1:0] app_wdata,
     input wire [          LANES-1:0] app_lane_we,
     input wire [          LANES-1:0] kept_p2,
+    input wire [           SH_W-1:0] mz_ddp_kept_count_o,
     input wire [          LANES-1:0] decide_p2,
     input wire [          LANES-1:0] changed,
     input wire [      GROUPS-1:0] ed_decide_en_q,
@@ -123,6 +125,13 @@ module mz_ddp_checker #(
       mz_dct_wr_en_i |-> (kept_p2 & window_q & group_lanes(ed_release_q)) == {LANES{1'b0}})
   else mz_check_pkg::fail("ddp: decided lane kept by a write with early decision off");
 
+  // The APP_WRITES sum takes the lanes that a write leaves unwritten from the kept count, so the count
+  // must match the lane enables that the APP memory received two cycles before.
+  a_kept_count_enables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(mz_dct_wr_en_i, 2) |-> mz_ddp_kept_count_o == $past($countones(window_q & ~app_lane_we), 2))
+  else mz_check_pkg::fail("ddp: lane count of a write differs from the APP lane enables");
+
   // LANE GROUP COPIES
   // Every group of lanes reads its own copy of a lane control, and all copies must agree.
   a_write_en_copies :
@@ -185,6 +194,7 @@ bind mz_ddp mz_ddp_checker #(
     .app_wdata        (app_wdata),
     .app_lane_we      (app_lane_we),
     .kept_p2          (kept_p2),
+    .mz_ddp_kept_count_o(mz_ddp_kept_count_o),
     .decide_p2        (decide_p2),
     .changed          (changed),
     .ed_decide_en_q   (ed_decide_en_q),

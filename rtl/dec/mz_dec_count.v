@@ -15,7 +15,7 @@ module mz_dec_count #(
     input wire            mz_dec_count_pass_i,      // early-decision pass
 
     // lane counts of a write, COUNT_DELAY cycles after it
-    input wire [SH_W-1:0] mz_dec_count_kept_count_i,
+    input wire [SH_W-1:0] mz_dec_count_kept_count_i,     // lanes left unwritten
     input wire [SH_W-1:0] mz_dec_count_decide_count_i,
     input wire [SH_W-1:0] mz_dec_count_reenable_count_i,
 
@@ -51,7 +51,7 @@ module mz_dec_count #(
   wire count_end = end_q[COUNT_DELAY];
 
   // TOTALS
-  // Lanes of decided bits are not APP writes. The decided total after the last write of an iteration
+  // The kept lanes that a write leaves unwritten are not APP writes. The decided total after the last write of an iteration
   // of the early-decision pass goes into the sum. A fallback at the limit keeps the decided bits
   // until their first writes, and a restart clears them.
   reg [31:0] app_writes_q;
