@@ -192,7 +192,9 @@ Datapath notes
 * A word is stored in the rotation of the row that wrote it last, so a decided
   lane is rewritten with its forced value when its word moves to another
   rotation. Its lane enable is dropped only when the rotation stays. The
-  logical APP value never changes and ``APP_WRITES`` does not count the lane.
+  logical APP value never changes. ``APP_WRITES`` counts the enables given,
+  so the kept-lane count of a write is zeroed, two cycles later beside the
+  popcount, when the write moved its word.
 * A passing iteration of the early-decision pass is followed by a readout into
   the CRC alone. A matching CRC starts the real readout. The early-decision
   schedule is the gated one, 363 cycles per BG1 iteration at Zc = 384 and 384

@@ -688,7 +688,7 @@ write of the block.
      - decided bits summed over iterations (numerator of the E measure)
    * - 95:64
      - ``APP_WRITES``
-     - APP lane writes during iterations
+     - APP lane write enables during iterations
    * - 119:96
      - ``CB_CRC``
      - remainder of the code block CRC (CRC24B, or the TB CRC when C = 1)
@@ -879,8 +879,10 @@ Decision
   number of iterations run.
 
 Counters
-  ``APP_WRITES`` counts APP lane writes during iterations, which is Zc times
-  the sum of the decoded row degrees per iteration without early decision.
+  ``APP_WRITES`` counts the lane write enables that the engine gives its APP
+  memory during the iterations of a code block, which is Zc times the sum of
+  the decoded row degrees per iteration without early decision. The load
+  does not count, and neither fallback clears the count.
   ``DECIDED_SUM`` is zero without early decision.
 
 Early decision
@@ -893,8 +895,7 @@ is selected by ``ED_EN``.
 
 * In iteration i (counted from 0) an APP value written with magnitude above
   ``T0`` + ``TD`` i decides its bit. Its APP value becomes +-A with its hard
-  decision, and while decided it is read as +-A by every row and its APP is
-  not written.
+  decision, and while decided it is read as +-A by every row and keeps +-A.
 * A check that is unsatisfied when evaluated re-enables every decided bit it
   touches. The re-enabled bit is written as sat_A(s ``T0`` + R_new), with s
   the sign of its decided value, and that write does not test for a decision,
@@ -909,16 +910,24 @@ is selected by ``ED_EN``.
   current APP values and messages. No bit is decided again. A bit still
   decided is read as +-A until its first APP write of the fallback, and that
   write re-enables it as sat_A(s ``T0`` + R_new), whether or not its check is
-  satisfied. Later writes follow the layer update. The rule that a decided
-  bit is not written holds in the pass only, so every iteration of the
-  fallback writes every lane of every decoded edge.
+  satisfied. Later writes follow the layer update. Bits are kept in the pass
+  only, so every iteration of the fallback writes every lane of every
+  decoded edge.
 * A fallback after a passing iteration with a CRC mismatch restarts from the
   decoder input with cleared messages and no decided bits, because the
   decoder sits on a code word that further iterations cannot leave.
 * ``DECIDED_SUM`` adds the number of decided bits at the end of every
-  iteration of the early-decision pass. ``APP_WRITES`` does not count the
-  lanes of decided bits that are not written, and counts every re-enabling
-  write.
+  iteration of the early-decision pass.
+* A write of the pass keeps a bit that was decided when its row read it and
+  whose check in that row was satisfied. ``APP_WRITES`` leaves out a kept
+  bit only when its APP word keeps its rotation. With P = 1 for
+  Zc <= ``LANES``, P = 2 for Zc <= 2 ``LANES`` and P = 4 above, and
+  Zp = Zc / P, column c is held as P words, word w holding its Zp bits b
+  with b mod P = w. Edge (r, c) with shift s writes each word of column c
+  once: for k = 0 to P - 1 and t = (s + k) mod Zc, word t mod P in rotation
+  floor(t / P). Every word is in rotation 0 after a load of the decoder input
+  and stays in the rotation of its last write. A word write therefore counts
+  Zp lanes, less its kept bits when the word was already in that rotation.
 * An abort seen before the hard-bit stream starts ends the block as aborted,
   also during the readout into the CRC alone that follows a passing iteration
   of the pass. Such a block writes no CB status record.
