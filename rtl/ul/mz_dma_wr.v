@@ -313,7 +313,8 @@ module mz_dma_wr #(
 
   // BURSTS IN FLIGHT PER ID
   // Responses of one ID return in issue order, and the bursts of one request share its ID, so
-  // the response of a request's last burst is its last.
+  // the response of a request's last burst is its last. Requests of different clients interleave
+  // on one ID, so the error seen on the bursts before a request's last is kept per ID and client.
   wire               b_valid;
   wire [ID_W:0]      b_data;
   wire [ID_W-1:0]    b_id = b_data[ID_W:1];
@@ -321,7 +322,7 @@ module mz_dma_wr #(
   wire               b_known = (b_id < NUM_IDS);
   wire [ID_SLOTS-1:0] id_pop_valid;
   wire [ID_SLOTS*BURST_W-1:0] id_pop_data;
-  reg  [ID_SLOTS-1:0] err_seen_q;
+  reg  [ID_SLOTS*CLIENTS-1:0] err_seen_q;
   wire [        1:0] unused_b_count;
 
   mz_fifo #(
@@ -372,7 +373,8 @@ module mz_dma_wr #(
   wire               b_req_last = b_burst[TAG_W+1];
   wire               b_hz_last = b_burst[TAG_W];
   wire [TAG_W-1:0]   b_tag = b_burst[TAG_W-1:0];
-  wire               b_seen = b_known && err_seen_q[b_id];
+  wire [ID_W+CLIENT_W-1:0] b_slot = {b_id, b_client};
+  wire               b_seen = b_known && err_seen_q[b_slot];
   wire               b_done = b_valid && b_known && id_pop_valid[b_id] && b_req_last;
 
   // RESPONSES
@@ -383,14 +385,14 @@ module mz_dma_wr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_seen_q    <= {ID_SLOTS{1'b0}};
+      err_seen_q    <= {(ID_SLOTS * CLIENTS) {1'b0}};
       rsp_valid_q   <= {CLIENTS{1'b0}};
       rsp_tag_q     <= {TAG_W{1'b0}};
       rsp_err_q     <= 1'b0;
       close_valid_q <= 1'b0;
     end else begin
       if (b_valid && b_known) begin
-        err_seen_q[b_id] <= b_req_last ? 1'b0 : (b_seen || b_err);
+        err_seen_q[b_slot] <= b_req_last ? 1'b0 : (b_seen || b_err);
       end
       rsp_valid_q   <= {CLIENTS{b_done}} & (CLIENT_ONE << b_client);
       close_valid_q <= b_done && b_hz_last && (b_client == HZ_CLIENT);
