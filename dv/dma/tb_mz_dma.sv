@@ -166,13 +166,19 @@ module tb_mz_dma;
   logic [63:0] wr_due_strobe[WR_CLIENTS][$];
   int wr_released[WR_CLIENTS];  // beats of accepted requests not yet offered
   int wr_unissued[WR_CLIENTS];  // accepted requests whose last burst has not gone to AW
+  int wr_held[WR_CLIENTS];  // released beats the bench keeps back
   bit tag_open[WR_CLIENTS][int];
+  bit tag_failed[WR_CLIENTS][int];  // open requests with a burst the memory refused
+  int line_request[longint unsigned];  // client and tag of the request that writes each line
   longint unsigned next_write[WR_CLIENTS];
   int next_tag[WR_CLIENTS];
   int ready_pct = 90;
 
   int read_beats_checked;
   int write_requests_answered;
+  int write_requests_failed;
+  int write_errors_given;
+  int write_error_pulses;
   int write_requests_issued;
   int reads_out;
   int writes_out;
@@ -227,6 +233,7 @@ module tb_mz_dma;
     request.tag = tag;
     request.last = last;
     wr_todo[client].push_back(request);
+    for (int b = 0; b < beats; b++) line_request[(addr >> 6) + b] = (client << 16) | tag;
     ddr.allow_write(request.addr, 64 * request.beats, $sformatf("client %0d tag %0d", client, request.tag));
     for (int b = 0; b < request.beats; b++) begin
       longint unsigned line = (request.addr >> 6) + b;
@@ -312,11 +319,16 @@ module tb_mz_dma;
           void'(wr_due_strobe[c].pop_front());
         end
         if (wrrsp_valid[c]) begin
+          automatic bit failed = tag_failed[c].exists(int'(wrrsp_tag));
           check(tag_open[c].exists(int'(wrrsp_tag)), $sformatf(
                 "write client %0d: response with tag %h, which is not open", c, wrrsp_tag));
-          check(wrrsp_err === 1'b0, $sformatf("write client %0d tag %h: error flag", c, wrrsp_tag));
+          check(wrrsp_err === failed, $sformatf(
+                "write client %0d tag %h: error flag %b, but the memory refused %s of its bursts", c,
+                wrrsp_tag, wrrsp_err, failed ? "one" : "none"));
           if (tag_open[c].exists(int'(wrrsp_tag))) tag_open[c].delete(int'(wrrsp_tag));
+          if (failed) tag_failed[c].delete(int'(wrrsp_tag));
           write_requests_answered++;
+          if (failed) write_requests_failed++;
         end
         wrreq_valid[c] <= wr_todo[c].size() != 0;
         if (wr_todo[c].size() != 0) begin
@@ -326,7 +338,8 @@ module tb_mz_dma;
           wrreq_tag[16*c+:16] <= 16'(wr_todo[c][0].tag);
           wrreq_last[c] <= wr_todo[c][0].last;
         end
-        if (wr_valid[c] && !wr_ready[c] || wr_released[c] > (wr_valid[c] ? 1 : 0) && chance(ready_pct)) begin
+        if (wr_valid[c] && !wr_ready[c] ||
+            wr_released[c] - wr_held[c] > (wr_valid[c] ? 1 : 0) && chance(ready_pct)) begin
           wr_valid[c] <= 1'b1;
           wr_data[512*c+:512] <= wr_due_data[c][0];
           wr_strb[64*c+:64] <= wr_due_strobe[c][0];
@@ -334,7 +347,10 @@ module tb_mz_dma;
           wr_valid[c] <= 1'b0;
         end
       end
-      check(rd_resp_err !== 1'b1 && wr_resp_err !== 1'b1, "response error flag with no error response");
+      check(rd_resp_err !== 1'b1, "read response error flag with no error response");
+      check(wr_resp_err !== 1'b1 || write_error_pulses < write_errors_given,
+            "write response error flag with no error response");
+      if (wr_resp_err === 1'b1) write_error_pulses++;
     end
   end
 
@@ -543,6 +559,49 @@ module tb_mz_dma;
     end
   end
 
+  // SPLIT REQUEST WRITE SLAVE
+  // Takes the place of the memory model in the split error test. Every burst is answered in AW order
+  // 1 to 4 cycles after its last beat, with DECERR if it starts at an address in refused_bursts. The
+  // response given to each burst is charged to the request that writes its first line.
+  bit own_slave;
+  bit refused_bursts[longint unsigned];
+  longint unsigned aw_addrs[$];
+  int aw_ids[$];
+  longint unsigned b_due[$];  // cycle from which each burst with all its beats may be answered
+  int b_next;
+  bit b_busy;
+
+  always @(posedge clk) begin
+    if (own_slave && rst_n) begin
+      if (axi.awvalid === 1'b1 && axi.awready === 1'b1) begin
+        aw_addrs.push_back(axi.awaddr);
+        aw_ids.push_back(int'(axi.awid));
+      end
+      if (axi.wvalid === 1'b1 && axi.wready === 1'b1 && axi.wlast === 1'b1) begin
+        b_due.push_back(cycle + $urandom_range(4, 1));
+      end
+      if (b_busy && axi.bready === 1'b1) begin
+        b_busy = 1'b0;
+        b_next++;
+      end
+      if (!b_busy && b_next < aw_addrs.size() && b_next < b_due.size() && cycle >= b_due[b_next]) begin
+        automatic longint unsigned addr = aw_addrs[b_next];
+        automatic bit refused = refused_bursts.exists(addr);
+        b_busy = 1'b1;
+        axi.bid <= 4'(aw_ids[b_next]);
+        axi.bresp <= refused ? 2'b11 : 2'b00;
+        if (refused) begin
+          automatic int owner = line_request[addr >> 6];
+          tag_failed[owner >> 16][owner & 'hFFFF] = 1'b1;
+          write_errors_given++;
+        end
+      end
+      axi.bvalid  <= b_busy;
+      axi.awready <= 1'b1;
+      axi.wready  <= 1'b1;
+    end
+  end
+
   // PHASES
   task automatic wait_drained(string phase, int limit);
     int waited = 0;
@@ -571,6 +630,52 @@ module tb_mz_dma;
     wait_drained(phase, 400000);
   endtask
 
+  task automatic wait_bursts(int count, int limit);
+    int waited = 0;
+    while (aw_addrs.size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Two clients on one ID. The output packer's request crosses a 4 KB page and goes out as two
+  // bursts, and its second half is held back until the rate matcher's one-beat request has gone to
+  // AW, so that the rate matcher's burst lies between them. The memory refuses the first burst.
+  task automatic run_split_error();
+    localparam int ID = 3;
+    longint unsigned split_addr = WRITE_BASE + WRITE_SPAN + 4096 - 128;
+    longint unsigned single_addr = WRITE_BASE + 2 * WRITE_SPAN;
+    int waited = 0;
+    bit order_ok;
+
+    refused_bursts[split_addr] = 1'b1;
+    wr_held[1] = 2;
+    add_write_at(1, split_addr, 4, 'h1001, 0);
+    wr_todo[1][0].id = ID;
+    wait_bursts(1, 1000);
+    add_write_at(2, single_addr, 1, 'h2001, 0);
+    wr_todo[2][0].id = ID;
+    wait_bursts(2, 1000);
+    wr_held[1] = 0;
+    while ((requests_left() != 0 || b_next < aw_addrs.size() || b_busy) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+
+    order_ok = aw_addrs.size() == 3 && aw_addrs[0] == split_addr && aw_addrs[1] == single_addr &&
+        aw_addrs[2] == split_addr + 128;
+    foreach (aw_ids[i]) order_ok &= aw_ids[i] == ID;
+    check(order_ok, $sformatf("%0d bursts, expected the split request's halves on ID %0d with the single one between them",
+                              aw_addrs.size(), ID));
+    check(requests_left() == 0, $sformatf("split error: %0d requests not finished", requests_left()));
+    $display("split error: %0d bursts, %0d refused, %0d requests answered, %0d of them with an error",
+             aw_addrs.size(), write_errors_given, write_requests_answered, write_requests_failed);
+    check(write_errors_given == 1 && write_requests_answered == 2 && write_requests_failed == 1,
+          "expected one refused burst and two responses, one of them with an error");
+    check(write_error_pulses == write_errors_given, $sformatf(
+          "%0d response error pulses for %0d refused bursts", write_error_pulses, write_errors_given));
+  endtask
+
   // END OF TEST
   function automatic void compare_writes();
     int mismatches = 0;
@@ -590,6 +695,7 @@ module tb_mz_dma;
 
   initial begin
     automatic int requests = 60;
+    automatic string test_name = $test$plusargs("SPLIT_ERROR") ? "dma_split_error" : "dma_outstanding";
     void'($value$plusargs("REQUESTS=%d", requests));
     ddr = new(axi);
     ddr.drive_idle();
@@ -603,6 +709,7 @@ module tb_mz_dma;
       next_tag[c] = 0;
       wr_released[c] = 0;
       wr_unissued[c] = 0;
+      wr_held[c] = 0;
     end
     rdreq_valid = '0;
     rdreq_addr = '0;
@@ -623,14 +730,26 @@ module tb_mz_dma;
     hz_addr = '0;
     hz_bytes = '0;
     hz_tag = '0;
-    fork
-      ddr.run();
-    join_none
-    $display("test dma_outstanding: %0d read clients, %0d write clients", RD_CLIENTS, WR_CLIENTS);
+    own_slave = test_name == "dma_split_error";
+    if (!own_slave) begin
+      fork
+        ddr.run();
+      join_none
+    end
+    $display("test %s: %0d read clients, %0d write clients", test_name, RD_CLIENTS, WR_CLIENTS);
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     check(idle === 1'b1, "DMA not idle after reset");
+
+    if (own_slave) begin
+      run_split_error();
+      repeat (20) @(posedge clk);
+      check(idle === 1'b1, "DMA not idle with nothing outstanding");
+      if (error_count == 0 && mz_check_pkg::failures == 0) $display("PASS %s", test_name);
+      else $error("FAIL %s: %0d errors, %0d failed assertions", test_name, error_count, mz_check_pkg::failures);
+      $finish;
+    end
 
     // Long latency with responses in any ID order, so that both limits are reached
     run_phase("saturate", 600, 1500, 600, 1500, requests, 96);
