@@ -61,6 +61,7 @@ module mz_dma_checker (
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
     input logic [  3:0] m_axi_bid,
+    input logic [  1:0] m_axi_bresp,
     input logic         m_axi_arvalid,
     input logic         m_axi_arready,
     input logic [  3:0] m_axi_arid,
@@ -537,6 +538,129 @@ module mz_dma_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !order_bad)
   else mz_check_pkg::fail("dma: a_harq_read_after_write");
 
+  // WRITE RESPONSE ERRORS
+  // Every AW burst belongs to the request its client was splitting when the burst was taken, and
+  // the bursts of one ID are answered in AW order. The error given with a request's response must
+  // be the OR of the errors of its own bursts, whatever other requests share the ID.
+  typedef struct {
+    int tag;
+    int beats;
+    int serial;
+  } write_t;
+  typedef struct {
+    int client;
+    int tag;
+    int serial;
+    bit last;
+  } write_burst_t;
+  typedef struct {
+    int tag;
+    bit err;
+  } write_done_t;
+
+  write_t write_requests[WR_CLIENTS][$];
+  int write_beats_issued[WR_CLIENTS];
+  int take_order[$];
+  write_burst_t bursts_by_id[16][$];
+  bit request_err[int];
+  write_done_t writes_done[WR_CLIENTS][$];
+  int write_serial;
+  logic werr_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (write_requests[i]) write_requests[i].delete();
+      foreach (writes_done[i]) writes_done[i].delete();
+      foreach (bursts_by_id[i]) bursts_by_id[i].delete();
+      foreach (write_beats_issued[i]) write_beats_issued[i] <= 0;
+      take_order.delete();
+      request_err.delete();
+      write_serial <= 0;
+      werr_bad     <= 1'b0;
+    end else begin
+      werr_bad <= 1'b0;
+
+      // requests and the take order of their bursts
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (mz_dma_wrreq_valid_i[c] && mz_dma_wrreq_ready_o[c]) begin
+          write_t request;
+          request.tag = int'(mz_dma_wrreq_tag_i[c*16+:16]);
+          request.beats = int'(mz_dma_wrreq_beats_i[c*16+:16]);
+          request.serial = write_serial + c;
+          write_requests[c].push_back(request);
+        end
+        if (wr_take[c]) take_order.push_back(c);
+      end
+      write_serial <= write_serial + WR_CLIENTS;
+
+      // AW bursts to requests
+      if (aw_fire) begin
+        if (take_order.size() == 0) begin
+          werr_bad <= 1'b1;
+        end else begin
+          write_burst_t burst;
+          int owner;
+          owner = take_order.pop_front();
+          if (write_requests[owner].size() == 0) begin
+            werr_bad <= 1'b1;
+          end else begin
+            int issued;
+            issued = write_beats_issued[owner] + int'(m_axi_awlen) + 1;
+            burst.client = owner;
+            burst.tag = write_requests[owner][0].tag;
+            burst.serial = write_requests[owner][0].serial;
+            burst.last = issued >= write_requests[owner][0].beats;
+            bursts_by_id[m_axi_awid].push_back(burst);
+            if (burst.last) begin
+              void'(write_requests[owner].pop_front());
+              write_beats_issued[owner] <= 0;
+            end else begin
+              write_beats_issued[owner] <= issued;
+            end
+          end
+        end
+      end
+
+      // B responses folded per request
+      if (b_fire) begin
+        if (bursts_by_id[m_axi_bid].size() == 0) begin
+          werr_bad <= 1'b1;
+        end else begin
+          write_burst_t burst;
+          bit err;
+          burst = bursts_by_id[m_axi_bid].pop_front();
+          err = m_axi_bresp[1] || (request_err.exists(burst.serial) && request_err[burst.serial]);
+          if (burst.last) begin
+            write_done_t done;
+            done.tag = burst.tag;
+            done.err = err;
+            writes_done[burst.client].push_back(done);
+            request_err.delete(burst.serial);
+          end else begin
+            request_err[burst.serial] = err;
+          end
+        end
+      end
+
+      // responses in B order
+      for (int c = 0; c < WR_CLIENTS; c++) begin
+        if (mz_dma_wrrsp_valid_o[c]) begin
+          if (writes_done[c].size() == 0) begin
+            werr_bad <= 1'b1;
+          end else begin
+            write_done_t done;
+            done = writes_done[c].pop_front();
+            if (done.tag != int'(mz_dma_wrrsp_tag_o) || done.err != mz_dma_wrrsp_err_o) werr_bad <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_wrrsp_err_own :
+  assert property (@(posedge clk) disable iff (!rst_n) !werr_bad)
+  else mz_check_pkg::fail("dma: a_wrrsp_err_own");
+
 endmodule
 
 bind mz_dma mz_dma_checker u_dma_checker (
@@ -593,6 +717,7 @@ bind mz_dma mz_dma_checker u_dma_checker (
     .m_axi_bvalid(m_axi_bvalid),
     .m_axi_bready(m_axi_bready),
     .m_axi_bid(m_axi_bid),
+    .m_axi_bresp(m_axi_bresp),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_arid(m_axi_arid),
