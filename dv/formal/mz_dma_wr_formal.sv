@@ -257,12 +257,64 @@ module mz_dma_wr_formal (
     end
   endgenerate
 
+  // TRACKED ERROR
+  // The lines of the tracked request, chosen freely, are written by no other request, so an AW burst
+  // that starts in them is one of its own. Bursts of one ID are answered in AW order, so a shift
+  // register of own-burst flags per ID names the burst of every response. Lines count from the
+  // first page, in which every request starts.
+  (* anyconst *) reg [5:0] track_line;
+  (* anyconst *) reg [1:0] track_size;
+  reg  [3:0] own_q[0:IDS-1];
+  reg        track_err_q;
+  wire [7:0] track_end = {2'd0, track_line} + {6'd0, track_size};
+  wire [7:0] aw_line = {1'b0, awaddr[12:6]};
+  wire       aw_own = track_sent_q && aw_line >= {2'd0, track_line} && aw_line < track_end;
+
+  always @(*) begin
+    for (index = 0; index < CLIENTS; index = index + 1) begin
+      if (wrreq_valid[index]) begin
+        if (wrreq_tag[index*16+:16] == track_tag) begin
+          assume(wrreq_addr[index*64+6+:6] == track_line);
+          assume(wrreq_beats[index*16+:16] == {14'd0, track_size});
+        end else begin
+          assume({2'd0, wrreq_addr[index*64+6+:6]} >= track_end ||
+                 {2'd0, wrreq_addr[index*64+6+:6]} + wrreq_beats[index*16+:8] <= {2'd0, track_line});
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_err_q <= 1'b0;
+      for (index = 0; index < IDS; index = index + 1) begin
+        own_q[index] <= 4'd0;
+      end
+    end else begin
+      if (b_fire && own_q[bid][0]) begin
+        track_err_q <= track_err_q || bresp[1];
+      end
+      for (index = 0; index < IDS; index = index + 1) begin
+        if (aw_fire && awid == index && b_fire && bid == index) begin
+          own_q[index] <= (own_q[index] >> 1) | ({3'd0, aw_own} << (id_open_q[index] - 6'd1));
+        end else if (aw_fire && awid == index) begin
+          own_q[index] <= own_q[index] | ({3'd0, aw_own} << id_open_q[index]);
+        end else if (b_fire && bid == index) begin
+          own_q[index] <= own_q[index] >> 1;
+        end
+      end
+    end
+  end
+
   // The response of a three-beat request sets the depth the bound must reach.
   wire track_done = |wrrsp_valid && wrrsp_tag == track_tag && track_sent_q && !track_answered_q;
 
   always @(*) begin
     if (rst_n) begin
       cover(track_done && track_beats_q == 2'd3);
+      if (track_done) begin
+        assert(wrrsp_err == track_err_q);
+      end
     end
   end
 `endif
