@@ -887,7 +887,8 @@ bursts of at most 64 beats that never cross 4 KB.
      - data beats in request order
    * - ``wrrsp_valid``, ``wrrsp_tag``, ``wrrsp_err``
      - 1, 16, 1
-     - pulse: every burst of the request has its response
+     - pulse: every burst of the request has its response. ``wrrsp_err`` is
+       set if any of them was an error, whatever other requests share the ID
    * - ``wrreq_issued``
      - 1
      - pulse: the last burst of the request has entered the AW queue, which

@@ -269,12 +269,17 @@ Unit testbenches
        some of their blocks (``rmt_cbg``), packed with no gap, one of them
        ended by a header without a code word that writes its tail beat, and
        ``CB_PASSED`` the blocks written
-   * - ``dv/dma`` (``dma_outstanding``)
+   * - ``dv/dma`` (``dma_outstanding``, ``dma_split_error``)
      - the DMA alone against a memory with random latency and ID reordering:
        32 reads and 16 writes outstanding and never more, every beat checked,
        hazard holds against one and two open entries, four write clients with
        the soft output's urgent level high a quarter of the time and at least
-       one urgent burst granted ahead of another client
+       one urgent burst granted ahead of another client. In
+       ``dma_split_error`` the bench answers the writes itself: the packer's
+       request crosses 4 KB, the rate matcher's one-beat request on the same
+       ID is issued between its two bursts, and the first burst gets DECERR.
+       Each response must carry the error of its own bursts as the bench
+       gave them, so only the packer's has it
    * - ``dv/sor`` (``sor_*``)
      - the soft-output rate matcher with three engines against a reference
        in the bench (bit selection from k0 with filler and laps, the Qm
@@ -1219,7 +1224,7 @@ simulations.
        4 KB, IDs 0, 1 and 8
      - a response goes to a client with a request open, and the response of
        a freely chosen tag goes once to the one client that sent it, after
-       the request
+       the request, with the OR of the errors of that request's own bursts
      - 13 cycles
    * - ``formal_dma_wr_reach``
      - as above
@@ -1327,6 +1332,16 @@ harness's slave may answer a burst before its W data, which AXI does not
 allow, and the path counts that. The unit's response side does not read the
 W engine. A slave that waits for the last W beat answers later, and such a
 trace is followed only as far as the depth.
+
+For the error of the tracked response the harness chooses the request's
+lines freely and assumes that no other request writes them, so a burst that
+starts in them is one of the tracked request's. A flag per burst, kept per ID
+in AW order, marks the responses of those bursts, and the tracked response
+must carry the OR of their errors. Other requests on the same ID, split or
+not, may get errors at any time. The second planted fault keeps the error of
+a split request per ID alone, which hands it to whichever request of the ID
+finishes next. With this check ``make check-formal_dma_wr_responses`` passed
+in 81 s, of which 63 s were processor time, on the shared machine.
 
 ``formal_dma_wr_reach`` checks that path on the same harness. It covers the
 response of a tracked three-beat request and looks only at step 12, so it
@@ -1444,8 +1459,8 @@ uncaught and fails the check. The steps found are:
      - bounded to 12
      - 10
    * - ``formal_dma_wr_responses``
-     - bounded to 12
-     - 10
+     - bounded to 12, and bounded to 13 as it is, two faults
+     - 10 and 11
    * - ``formal_dma_wr_reach``
      - cover at step 12
      - not reached
