@@ -628,7 +628,10 @@ module tb_mz_tbm;
       '{"C 10 N 4 aborted, waits for its context", 10, 4, 8'h04, 0, CTX_GOOD, 1, 300, 16, 0},
       '{"C 6 N 2 aborted, reads no context", 6, 2, 8'h03, 0, CTX_NONE, 1, 0, 16, 0},
       '{"C 20 N 8 groups 0 and 7", 20, 8, 8'h81, 1, CTX_GOOD, 0, 0, 16, 0},
-      '{"C 40 N 8 every other group", 40, 8, 8'h55, 3, CTX_GOOD, 0, 10, 384, 0}
+      '{"C 40 N 8 every other group", 40, 8, 8'h55, 3, CTX_GOOD, 0, 10, 384, 0},
+      '{"C 253 N 8 group 0", 253, 8, 8'h01, 0, CTX_GOOD, 0, 0, 8, 0},
+      '{"C 254 N 8 groups 6 and 7", 254, 8, 8'hC0, 1, CTX_GOOD, 0, 5, 8, 0},
+      '{"C 255 N 2 every group", 255, 2, 8'h03, 0, CTX_NONE, 0, 0, 8, 0}
   };
 
   int unsigned rounds = 60;

@@ -361,7 +361,7 @@ module mz_tbm_cbg #(
       end
       if (merge_go) begin
         op1_merge_c_q       <= pick_c;
-        op1_merge_lines_q   <= (pick_c + 8'd3) >> 2;
+        op1_merge_lines_q   <= {2'd0, pick_c[7:2]} + {7'd0, |pick_c[1:0]};
         op1_merge_m_q       <= m_q[pick_index_q];
         op1_merge_carried_q <= carried_q[pick_index_q];
         op1_merge_touched_q <= touched_q[pick_index_q];
