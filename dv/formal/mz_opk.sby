@@ -19,6 +19,11 @@ connect -set probe_write_state u_dut.write_state_q
 connect -set probe_write_next u_dut.write_next_q
 connect -set probe_follow u_dut.follow_q
 connect -set probe_follow_queue u_dut.follow_queue_q
+connect -set probe_write_kind u_dut.write_kind_q
+connect -set probe_block_state u_dut.block_state_q
+connect -set probe_block_engine u_dut.block_engine_q
+connect -set probe_block_soft u_dut.block_soft_q
+connect -set probe_soft_seen u_dut.soft_seen_q
 prep -top mz_opk_formal
 setundef -anyseq
 

@@ -1,4 +1,4 @@
-// Formal harness of mz_opk: completion records against the queues that own them.
+// Formal harness of mz_opk: completion records against their queues, and soft blocks against SOR.
 module mz_opk_formal #(
     parameter ENGINES = 2
 ) (
@@ -51,7 +51,9 @@ module mz_opk_formal #(
 
   localparam CBP_W = 464;
   localparam QUEUES = 8;
+  localparam [1:0] KIND_STATUS = 2'd1;
   localparam [1:0] KIND_RECORD = 2'd2;
+  localparam [2:0] BP_STATUS = 3'd4;
 
   wire [ENGINES-1:0]            hb_ready;
   wire [ENGINES-1:0]            res_ready;
@@ -232,6 +234,25 @@ module mz_opk_formal #(
   (* keep *) wire [       2:0] probe_write_next;
   (* keep *) wire              probe_follow;        // a record follows the context in flight
   (* keep *) wire [       2:0] probe_follow_queue;
+  (* keep *) wire [       1:0] probe_write_kind;
+  (* keep *) wire [       2:0] probe_block_state;
+  (* keep *) wire              probe_block_engine;
+  (* keep *) wire              probe_block_soft;
+  (* keep *) wire [ENGINES-1:0] probe_soft_seen;
+
+  // SOFT OUTPUT
+  // SOR done pulses are free, before or after the block's hard bits. A pulse counts for the
+  // engine's block until the engine's result is taken.
+  wire [ENGINES-1:0] result_taken = res_valid & res_ready;
+  reg  [ENGINES-1:0] soft_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_done_q <= {ENGINES{1'b0}};
+    end else begin
+      soft_done_q <= (soft_done_q | sor_done) & ~result_taken;
+    end
+  end
 
   // PROPERTIES
   // A done names a queue with a record taken and not yet done, so every record gets one done and a
@@ -251,6 +272,22 @@ module mz_opk_formal #(
       assert(!probe_follow || probe_write_state == 3'd1 || probe_write_state == 3'd2);
       assert(!probe_follow || probe_write_next == 3'd2);
       assert(!(probe_follow && wrreq_valid) || wrreq_tag[15:14] == 2'd3);
+
+      // A block with SOFT_EN has its status record requested and its result taken only after a
+      // done of its engine.
+      if (wrreq_valid && wrreq_tag[15:14] == KIND_STATUS && probe_block_soft) begin
+        assert(soft_done_q[probe_block_engine]);
+      end
+      if ((result_taken & ~res_aborted) != '0 && probe_block_soft) begin
+        assert(soft_done_q[probe_block_engine]);
+      end
+
+      // helpers
+      assert(probe_soft_seen == soft_done_q);
+      assert(!(wrreq_valid && wrreq_tag[15:14] == KIND_STATUS) || probe_block_state == BP_STATUS);
+      assert(!(probe_write_state != 3'd0 && probe_write_kind == KIND_STATUS) ||
+             probe_block_state == BP_STATUS);
+      assert(!(probe_block_state == BP_STATUS && probe_block_soft) || soft_done_q[probe_block_engine]);
     end
   end
 

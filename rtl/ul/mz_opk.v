@@ -676,9 +676,9 @@ module mz_opk #(
   end
 
   // PENDING STATE PER ENGINE
-  // A returning block skips the stream, so its data counts as done. The done pulse of a block
-  // comes after its hard bits and before its result is taken, so clearing the sticky flag at
-  // the result keeps it to one block.
+  // A returning block skips the stream, so its data counts as done. The done pulse of a block can
+  // come before OPK takes its hard bits, but always before its result is taken, so the sticky
+  // flag is cleared at the result and holds one block's pulse.
   integer slot;
 
   always @(posedge clk or negedge rst_n) begin

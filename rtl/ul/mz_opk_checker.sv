@@ -8,6 +8,7 @@ module mz_opk_checker #(
     input logic [NUM_ENGINES-1:0] mz_opk_hb_ready_o,
     input logic [NUM_ENGINES-1:0] mz_opk_res_valid_i,
     input logic [NUM_ENGINES-1:0] mz_opk_res_ready_o,
+    input logic [NUM_ENGINES-1:0] mz_opk_res_aborted_i,
     input logic                   mz_opk_wb_valid_i,
     input logic                   mz_opk_wbt_full_o,
     input logic                   mz_opk_cbw_valid_o,
@@ -42,7 +43,8 @@ module mz_opk_checker #(
     input logic [NUM_ENGINES-1:0] block_engine,             // one-hot
     input logic                   block_soft_q,
     input logic                   soft_done,
-    input logic [NUM_ENGINES-1:0] soft_pending_q
+    input logic [NUM_ENGINES-1:0] soft_pending_q,
+    input logic [NUM_ENGINES-1:0] soft_seen_q
 );
 
   wire wrreq_fire = mz_opk_wrreq_valid_o && mz_opk_wrreq_ready_i;
@@ -188,18 +190,34 @@ module mz_opk_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) mz_opk_wrrsp_valid_i && mz_opk_wrrsp_err_i && mz_opk_wrrsp_tag_i[15:14] == 2'd3);
 
   // SOFT OUTPUT
-  // The status record of a block with SOFT_EN is requested only after SOR has issued the block's
-  // last soft-output request. SOR reports that only for an engine whose hard bits OPK has taken,
-  // so the engine is the locked one or has its block pending.
+  // SOR can finish a block's soft output before OPK takes the block's hard bits, while OPK serves
+  // another engine. The sticky flag keeps the done pulse until the result is taken, and the status
+  // record and the result of a block with SOFT_EN wait for the flag.
+  wire [NUM_ENGINES-1:0] result_taken = mz_opk_res_valid_i & mz_opk_res_ready_o;
+
   a_status_after_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_opk_wrreq_valid_o && mz_opk_wrreq_tag_o[15:14] == 2'd1 && block_soft_q |-> soft_done)
   else mz_check_pkg::fail("opk: a_status_after_soft");
 
-  a_soft_done_after_hard_bits :
+  a_result_after_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (mz_opk_sor_done_i & ~soft_pending_q & ~(block_locked ? block_engine : '0)) == '0)
-  else mz_check_pkg::fail($sformatf("opk: a_soft_done_after_hard_bits, done %b", mz_opk_sor_done_i));
+      (result_taken & ~mz_opk_res_aborted_i) != '0 && block_soft_q |-> soft_done)
+  else mz_check_pkg::fail("opk: a_result_after_soft");
+
+  a_soft_seen_until_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> soft_seen_q == $past((soft_seen_q | mz_opk_sor_done_i) & ~result_taken))
+  else mz_check_pkg::fail($sformatf("opk: a_soft_seen_until_result, seen %b", soft_seen_q));
+
+  // One pulse a block, so a flag never holds the pulses of two blocks.
+  a_one_soft_done_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n) (mz_opk_sor_done_i & (soft_seen_q | result_taken)) == '0)
+  else mz_check_pkg::fail($sformatf("opk: a_one_soft_done_per_block, done %b", mz_opk_sor_done_i));
+
+  c_soft_done_before_hard_bits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (mz_opk_sor_done_i & mz_opk_hb_valid_i & ~soft_pending_q & ~(block_locked ? block_engine : '0)) != '0);
 
   c_soft_block_pending :
   cover property (@(posedge clk) disable iff (!rst_n) soft_pending_q != '0 && mz_opk_hb_ready_o != '0);
@@ -226,6 +244,7 @@ bind mz_opk mz_opk_checker #(
     .mz_opk_hb_ready_o(mz_opk_hb_ready_o),
     .mz_opk_res_valid_i(mz_opk_res_valid_i),
     .mz_opk_res_ready_o(mz_opk_res_ready_o),
+    .mz_opk_res_aborted_i(mz_opk_res_aborted_i),
     .mz_opk_wb_valid_i(mz_opk_wb_valid_i),
     .mz_opk_wbt_full_o(u_wbt.mz_opk_wbt_full_o),
     .mz_opk_cbw_valid_o(mz_opk_cbw_valid_o),
@@ -251,6 +270,7 @@ bind mz_opk mz_opk_checker #(
     .block_soft_q(block_soft_q),
     .soft_done(soft_done),
     .soft_pending_q(soft_pending_q),
+    .soft_seen_q(soft_seen_q),
     .mz_opk_wrreq_valid_o(mz_opk_wrreq_valid_o),
     .mz_opk_wrreq_ready_i(mz_opk_wrreq_ready_i),
     .mz_opk_wrreq_addr_o(mz_opk_wrreq_addr_o),
