@@ -355,7 +355,10 @@ pending flag, the block's partial CRC and a sticky ``done`` for the engine,
 and serves other engines' hard bits. It comes back for the status record
 when the engine's result is valid and ``done`` was seen, queue 0 first, and
 takes the result when the record's beat is written. An aborted result is
-taken without waiting for ``done``.
+taken without waiting for ``done``. SOR can also finish a block's soft output
+before OPK takes its hard bits, while OPK serves another engine. The sticky
+``done`` keeps that pulse, so the status record still follows the soft
+output.
 
 We depart from the plan here. The plan frees the engine when SOR has taken its
 readout. Here the engine also waits while SOR drains the block, because its

@@ -286,11 +286,20 @@ Unit testbenches
        with every ready high
    * - ``dv/tbm`` (``tbm_cbg``, ``tbm_cbg_over_counts``, ``tbm_tally_check``)
      - the transport-block manager alone with code-block groups, against the
-       C model over DPI-C: 19 directed jobs (no ``CBG_EN``, a first
+       C model over DPI-C: 22 directed jobs (no ``CBG_EN``, a first
        transmission, C below N, C = 1, M1 = 0 and M1 > 0, every N, a stored
        context, a read error, a mismatch in each of C, M and ``TBS``, zero
        remainders with the last group carried or stored, aborted jobs with
-       and without a context), 60 random jobs and 13 pairs of jobs at once
+       and without a context, C of 253, 254 and 255), 60 random jobs and 13
+       pairs of jobs at once
+   * - ``dv/opk`` (``opk_ctx``, ``opk_soft``)
+     - the output packer alone: CBG context writes, rewrites and done pulses
+       (``opk_ctx``), and with four stub engines and a stub SOR the CB status
+       record of a ``SOFT_EN`` block against its ``done`` pulse, given while
+       another engine's block holds OPK and before the soft block's hard bits
+       are taken, or after them with the block left pending (``opk_soft``).
+       ``opk_soft`` checks the hard-bit beats, the status record and the
+       written event of every block against the stub's own values
    * - ``dv/jfe`` (``jfe_check_cbg``)
      - the descriptor check's codes 13 to 16, C' and the partial-mask flag
        against group sizes formed by division in the bench: every ``C`` from
@@ -303,8 +312,8 @@ gives the model the descriptor, the context that JFE would hand over and the
 block results it sends to TBM, and ``mz_job_tally`` works out the grouping,
 the context merge, the record and the context to write as ``mz_job_run``
 does, without decoding. The bench compares the whole 512-bit record, the
-context enable, carried groups, address and all eight groups of the context
-with the model. It asks for every scheduled index j and checks that the
+context enable, carried groups and all eight groups of the context with the
+model, and the context address with ``CBS_ADDR`` + 64 ceil(C/4). It asks for every scheduled index j and checks that the
 answer names the model's r (``mz_dpi_cbg_block_of``), with E and the
 soft-output address of j from the model, and the HARQ area, output
 position, status record, ``LAST_CB``, K' - L and CRC selects of r from the
@@ -326,7 +335,7 @@ alternate, and their completions are taken with random ready. The bench
 sends no drop, stop, HARQ error, fallback, aborted block or write error, and
 an aborted job requests no block. ``+ROUNDS`` and ``+PAIRS`` set the number
 of random jobs and pairs. ``make sim-tbm_cbg`` passed with seeds 1 to 3, and
-with ``+ROUNDS=500 +PAIRS=60`` added to its arguments (641 jobs each) with
+with ``+ROUNDS=500 +PAIRS=60`` added to its arguments (644 jobs each) with
 seeds 4 and 5.
 
 ``tbm_cbg_over_counts`` runs the same bench with stored counts above the
@@ -1241,7 +1250,10 @@ simulations.
    * - ``formal_opk``
      - ``mz_opk``, 2 engines
      - a completion names a queue with a record taken and not yet done, and
-       every record write belongs to such a queue
+       every record write belongs to such a queue. With SOR's ``done`` pulses
+       free, before or after a block's hard bits, the CB status record of a
+       ``SOFT_EN`` block is requested and its result taken only after a
+       ``done`` of its engine given since the engine's last result
      - unbounded (k-induction, 3)
    * - ``formal_hcb_wb``
      - ``mz_hcb_wb`` with its staging FIFO one bit wide
@@ -1456,8 +1468,9 @@ uncaught and fails the check. The steps found are:
      - PDR
      - 6
    * - ``formal_opk``
-     - bounded to 6
-     - 4
+     - bounded to 6, and to 8 for the status record of a soft block
+       requested without its ``done``
+     - 4 and 5
    * - ``formal_hcb_wb``
      - PDR
      - 79
