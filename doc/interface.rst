@@ -519,7 +519,9 @@ C' the number of code blocks in the groups that ``CBGTI`` carries. Without
      - ``KP`` <= ``K`` and ``F`` = ``K`` - ``KP``
    * - 5
      - ``C`` >= 1, ``TBS`` > 0 and a multiple of 8, ``KP`` - L a multiple
-       of 8, and ``C`` (``KP`` - L) = ``TBS`` + L_TB
+       of 8, ``C`` (``KP`` - L) = ``TBS`` + L_TB, and ``KP`` - L >= L_TB
+       when ``C`` > 1, so that the transport-block CRC lies in the last
+       block alone
    * - 13
      - ``CBG_MAX`` is 2, 4, 6 or 8
    * - 14

@@ -1,4 +1,4 @@
-// Testbench of the CBG checks and C' of mz_jfe_check against group sizes formed by division.
+// Testbench of the CBG checks, C' and check 5 of mz_jfe_check against a reference of the rules.
 module tb_mz_jfe_check;
 
 `include "mz_defs.vh"
@@ -110,6 +110,43 @@ module tb_mz_jfe_check;
     end
   endtask
 
+  // Check 5: C blocks of K' - L bits hold TBS bits and the L_TB CRC bits, which lie in the last block
+  function automatic bit tb_refused(int unsigned c, int unsigned kp, int unsigned tbs);
+    int segment = int'(kp) - ((c > 1) ? 24 : 0);
+    int crc = (tbs > 3824) ? 24 : 16;
+    if (c == 0 || tbs == 0 || tbs % 8 != 0 || segment < 0 || segment % 8 != 0) return 1'b1;
+    if (int'(c) * segment != int'(tbs) + crc) return 1'b1;
+    return c > 1 && segment < crc;
+  endfunction
+
+  task automatic run_tb_case(int unsigned c, int unsigned kp, int unsigned tbs);
+    bit want = tb_refused(c, kp, tbs);
+    desc = '0;
+    desc[MZ_D_C+:8]    = 8'(c);
+    desc[MZ_D_KP+:16]  = 16'(kp);
+    desc[MZ_D_TBS+:24] = 24'(tbs);
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    do @(posedge clk); while (!done);
+    #1;
+    checks++;
+    if (fail[5] != want) begin
+      errors++;
+      $error("C %0d, KP %0d, TBS %0d: code 5 %0b, expected %0b", c, kp, tbs, fail[5], want);
+    end
+  endtask
+
+  // A case the interface names, with its result
+  task automatic named_tb_case(int unsigned c, int unsigned kp, int unsigned tbs, bit refused);
+    if (tb_refused(c, kp, tbs) != refused) begin
+      errors++;
+      $error("reference gives C %0d, KP %0d, TBS %0d refused %0b", c, kp, tbs, !refused);
+    end
+    run_tb_case(c, kp, tbs);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     start = 1'b0;
@@ -143,6 +180,27 @@ module tb_mz_jfe_check;
     // Without CBG_EN the CBG fields are ignored
     for (int c = 0; c < 256; c += 5) begin
       run_case(c, 3, 8'hA5, c, 1'b0);
+    end
+
+    // Check 5: the CRC spread over more than the last block, and the sizes around it
+    named_tb_case(3, 32, 8, 1'b1);
+    named_tb_case(255, 40, 4056, 1'b1);
+    named_tb_case(2, 40, 16, 1'b0);
+    named_tb_case(2, 40, 8, 1'b1);
+    named_tb_case(1, 24, 8, 1'b0);
+    for (int c = 1; c < 256; c += (c < 8) ? 1 : 37) begin
+      for (int segment = 0; segment <= 72; segment += 8) begin
+        automatic int kp = segment + ((c > 1) ? 24 : 0);
+        for (int crc = 16; crc <= 24; crc += 8) begin
+          automatic int tbs = c * segment - crc;
+          if (tbs > 0) begin
+            run_tb_case(c, kp, tbs);
+            run_tb_case(c, kp, tbs + 8);
+            run_tb_case(c, kp + 4, tbs);
+          end
+        end
+      end
+      run_tb_case(c, 8448, c * (8448 - ((c > 1) ? 24 : 0)) - 24);
     end
 
     if (errors != 0 || mz_check_pkg::failures != 0) begin

@@ -232,7 +232,10 @@ module mz_jfe_check (
   // With K' at most 2Zc the filler range starts at 0, so NCB must pass K - 2Zc to hold a bit to send.
   wire        kp_punctured = (kp_q <= (zc_wide << 1));
   wire [16:0] ncb_min = {1'b0, k_q} - {1'b0, zc_wide << 1} + {16'd0, kp_punctured};
-  wire [24:0] tbs_total = {1'b0, tbs_q} + ((tbs_q > 24'd3824) ? 25'd24 : 25'd16);
+  wire [ 4:0] tb_crc = (tbs_q > 24'd3824) ? 5'd24 : 5'd16;  // L_TB
+  wire [24:0] tbs_total = {1'b0, tbs_q} + {20'd0, tb_crc};
+  // The transport-block CRC must lie in the last block alone
+  wire        crc_split = multi && (segment[15:0] < {11'd0, tb_crc});
 
   function e_bad;
     input [15:0] e;
@@ -253,7 +256,7 @@ module mz_jfe_check (
   assign mz_jfe_check_fail_o[3] = (k_q != k_expected);
   assign mz_jfe_check_fail_o[4] = (kp_q > k_q) || (f_q != k_q - kp_q);
   assign mz_jfe_check_fail_o[5] = (c_q == 8'd0) || (tbs_q == 24'd0) || (tbs_q[2:0] != 3'd0) ||
-      segment[16] || (segment[2:0] != 3'd0) || (product_q != tbs_total);
+      segment[16] || (segment[2:0] != 3'd0) || (product_q != tbs_total) || crc_split;
   // CBG checks
   wire [7:0] below_groups = (group_count >= 4'd8) ? 8'hFF : ((8'd1 << group_count) - 8'd1);
   wire       cbg_max_bad = !((cbg_max_q == 4'd2) || (cbg_max_q == 4'd4) || (cbg_max_q == 4'd6) ||

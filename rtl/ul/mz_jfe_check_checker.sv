@@ -18,6 +18,7 @@ module mz_jfe_check_checker (
   int unsigned c;
   int unsigned k;
   int unsigned kp;
+  int unsigned tbs;
   int unsigned ncb;
   int unsigned ea_count;
   int unsigned ea;
@@ -37,6 +38,7 @@ module mz_jfe_check_checker (
       c         <= desc[MZ_D_C+:8];
       k         <= desc[MZ_D_K+:16];
       kp        <= desc[MZ_D_KP+:16];
+      tbs       <= desc[MZ_D_TBS+:24];
       ncb       <= desc[MZ_D_NCB+:16];
       ea_count  <= desc[MZ_D_EA_COUNT+:8];
       ea        <= desc[MZ_D_EA+:16];
@@ -57,6 +59,18 @@ module mz_jfe_check_checker (
   endfunction
 
   wire          qm_valid = qm inside {1, 2, 4, 6, 8};
+  // Segmentation: C blocks of K' - L bits hold the TBS bits and the L_TB bits of the transport-block
+  // CRC, which lie in the last block alone
+  int           segment_bits;
+  int           tb_crc_bits;
+  bit           tb_wrong;
+
+  always_comb begin
+    segment_bits = int'(kp) - ((c > 1) ? 24 : 0);
+    tb_crc_bits  = (tbs > 3824) ? 24 : 16;
+    tb_wrong     = c == 0 || tbs == 0 || tbs % 8 != 0 || segment_bits < 0 || segment_bits % 8 != 0 ||
+        c * segment_bits != int'(tbs) + tb_crc_bits || (c > 1 && segment_bits < tb_crc_bits);
+  end
   wire          k_right = k == (bg ? 10 : 22) * zc;  // BG set is BG2
   wire          ncb_wrong = ncb + 2 * zc < k || ncb > (bg ? 50 : 66) * zc ||
       (kp <= 2 * zc && ncb + 2 * zc == k);
@@ -95,6 +109,16 @@ module mz_jfe_check_checker (
       done && qm_valid && (!cbg_en || mask_valid) |-> fail[6] == e_fields_wrong)
   else mz_check_pkg::fail($sformatf("jfe_check: code 6 is %0b for EA %0d, EB %0d, QM %0d, EA_COUNT %0d, C %0d",
                                     fail[6], ea, eb, qm, ea_count, c));
+
+  a_tb_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> fail[5] == tb_wrong)
+  else mz_check_pkg::fail($sformatf("jfe_check: code 5 is %0b for C %0d, KP %0d, TBS %0d",
+                                    fail[5], c, kp, tbs));
+
+  c_crc_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      done && c > 1 && segment_bits >= 0 && c * segment_bits == int'(tbs) + tb_crc_bits &&
+      segment_bits < tb_crc_bits);
 
   a_ncb_rule :
   assert property (@(posedge clk) disable iff (!rst_n) done && k_right |-> fail[10] == ncb_wrong)
