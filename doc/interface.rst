@@ -579,7 +579,7 @@ Every fetched descriptor gives exactly one 64-byte record, written at
      - queue number
    * - 63:56
      - ``DESC_ERR``
-     - descriptor error code, 0 if none
+     - descriptor error code, 0 if none, kept when the job is aborted
    * - 71:64
      - ``NUM_CB``
      - ``C``

@@ -624,7 +624,7 @@ module mz_jfe #(
       record[MZ_C_TAG+:8]     = slot_tag[held_index*8+:8];
       record[MZ_C_COOKIE+:16] = slot_cookie[held_index*16+:16];
     end
-    if (!held_fetch_err && !held_abort) begin
+    if (!held_fetch_err) begin
       record[MZ_C_DESC_ERR+:8] = held_err;
     end
     record[MZ_C_SQ_INDEX+:16] = slot_index[held_index*16+:16];

@@ -225,6 +225,7 @@ module mz_jfe_checker #(
 
   logic [ 5:0] order_job   [NQ][DEPTH];
   logic [23:0] order_ident [NQ][DEPTH];
+  logic [ 7:0] order_err   [NQ][DEPTH];
   int unsigned order_read  [NQ];
   int unsigned order_count [NQ];
 
@@ -241,6 +242,8 @@ module mz_jfe_checker #(
             {
           mz_jfe_job_desc_o[D_TAG+:8], mz_jfe_job_desc_o[D_COOKIE+:16]
         };
+        order_err[mz_jfe_job_id_o[5:3]][(order_read[mz_jfe_job_id_o[5:3]] + order_count[mz_jfe_job_id_o[5:3]]) % DEPTH] <=
+            mz_jfe_job_err_o;
       end
       if (cpl_fire) begin
         order_read[mz_jfe_cpl_queue_o] <= (order_read[mz_jfe_cpl_queue_o] + 1) % DEPTH;
@@ -258,6 +261,15 @@ module mz_jfe_checker #(
       mz_jfe_cpl_job_o == order_job[mz_jfe_cpl_queue_o][order_read[mz_jfe_cpl_queue_o]] &&
       {mz_jfe_cpl_rec_o[C_TAG+:8], mz_jfe_cpl_rec_o[C_COOKIE+:16]} == order_ident[mz_jfe_cpl_queue_o][order_read[mz_jfe_cpl_queue_o]])
   else mz_check_pkg::fail("jfe: a_cpl_oldest_job");
+
+  // A descriptor-error job keeps its code in the record, aborted or not. A fetch error has none.
+  wire [7:0] oldest_err = order_err[mz_jfe_cpl_queue_o][order_read[mz_jfe_cpl_queue_o]];
+
+  a_cpl_desc_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mz_jfe_cpl_valid_o |-> mz_jfe_cpl_rec_o[MZ_C_DESC_ERR+:8] ==
+      ((oldest_err == MZ_JOB_ERR_FETCH) ? 8'd0 : oldest_err))
+  else mz_check_pkg::fail("jfe: a_cpl_desc_err");
 
   // RING BASE WRITES
   // The response rises in the cycle after the write is taken, so the enable, busy and base values of
