@@ -415,6 +415,15 @@ builds drain entries. TBM keeps the descriptor of every valid job in its own
 job RAM. JFE keeps only what the completion record needs (tag, cookie, ring
 index) and the per-queue order.
 
+Each queue has a fetch index beside ``SQ_HEAD``. The fetch index moves when a
+descriptor read is requested and forms the ring address register, with its
+step and wrap flag registered ahead because the request is decided late in
+the cycle. ``SQ_HEAD`` moves when the descriptor beat is taken, so the two
+differ exactly while fetches of the queue are in flight, and that difference
+refuses ``SQ_HEAD`` and ``SQ_SIZE`` writes. ``Q_STATUS.RECORD_OUT`` is the
+per-queue flag of a chosen record awaiting its response, which also refuses
+``CQ_TAIL`` and ``CQ_SIZE`` writes.
+
 The descriptor check runs in eight steps. The group divider starts with the
 check and has M, K2 and M1 ready for step 4, and the last four steps add the
 sizes of two carried groups a step, so C' is ready with the other results.

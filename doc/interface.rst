@@ -279,7 +279,8 @@ Queue ``q`` (0 to 7) has its registers at 0x100 + 0x40q.
    * - 0x0C
      - ``SQ_HEAD``
      - RW
-     - next entry to fetch (hardware advances it)
+     - oldest entry whose descriptor beat is not yet taken (hardware
+       advances it)
    * - 0x10
      - ``SQ_TAIL``
      - RW
@@ -308,7 +309,8 @@ Queue ``q`` (0 to 7) has its registers at 0x100 + 0x40q.
      - ``Q_STATUS``
      - RO
      - [0] ``HALTED``, [1] ``ABORT_DONE``, [2] ``BUSY`` (a job of the queue
-       is in the job table), [15:8] error code
+       is in the job table), [3] ``RECORD_OUT`` (a completion record of the
+       queue is out), [15:8] error code
    * - 0x30
      - ``IRQ_EN``
      - RW
@@ -329,6 +331,21 @@ the next cycle. A ring is empty when head equals tail and holds at most
 size - 1 entries. Software must keep every index below the size, and the
 block does not check it.
 
+The block fetches ahead of ``SQ_HEAD`` on an internal fetch index, which
+moves when a descriptor read is requested. ``SQ_HEAD`` passes an entry in the
+cycle after that entry's descriptor beat is taken, with an OKAY or an error
+response, so every entry before ``SQ_HEAD`` is free for software. A fetch is
+in flight from its request until its beat is taken. An ``SQ_HEAD`` or
+``SQ_SIZE`` write that the rules above would take is refused with SLVERR
+while a fetch of the queue is in flight, and the register keeps its value. A
+fetch holds a job-table slot, so this can only happen to a halted queue with
+``BUSY`` at 1. A taken ``SQ_HEAD`` write sets the fetch index to the same
+value. A halt, ``ABORT`` and ``STOP`` stop new fetches of the queue, and
+fetches already in flight run on. Each of their beats is taken, passes
+``SQ_HEAD`` and gives a job with its own record, as for any fetched job.
+``SQ_HEAD`` therefore ends one past the last entry fetched, which it has
+reached once ``BUSY`` is 0, and so once ``ABORT_DONE`` or ``IDLE`` is set.
+
 A ``CQ_TAIL`` or ``CQ_SIZE`` write that these rules would take is refused with
 SLVERR while a completion record of the queue is out, and the register keeps
 its value. A record is out from the cycle after the block chooses it until
@@ -342,12 +359,26 @@ written value. The rule is needed because the response advances ``CQ_TAIL`` from
 wherever it stands, and a tail written in the window would be moved past a
 slot that holds no record. A refused write is retried after ``CQ_TAIL`` is
 read again, since a record may have landed at the old position. A queue halted
-with code 1 chooses its next record in the cycle after a response. To place
-the records that follow at a new ``CQ_TAIL``, software first writes
-``CQ_HEAD`` to leave the ring no room past the record that is out, waits for
-``CQ_TAIL`` to move, and then writes ``CQ_TAIL``. ``SQ_HEAD`` and ``SQ_SIZE``
-need no such rule, because ``SQ_HEAD`` moves when a fetch is requested, and a
-queue whose ``SQ_HEAD`` can be written requests none.
+with code 1 chooses its next record in the cycle after a response.
+``RECORD_OUT`` reads 1 in exactly the window in which these writes are
+refused, and bits [7:4] of ``Q_STATUS`` read 0.
+
+To place the later records of a queue at a new ``CQ_TAIL``, software clears
+``ENABLE`` and then:
+
+1. reads ``CQ_TAIL`` as t and takes in every record before slot t,
+2. writes ``CQ_HEAD`` = (t + 1) mod ``CQ_SIZE``, which leaves the ring no
+   room while ``CQ_TAIL`` is t, so that no record can be chosen,
+3. reads ``Q_STATUS`` until ``RECORD_OUT`` is 0 and then reads ``CQ_TAIL``.
+
+If ``CQ_TAIL`` is still t, no record is out and none can be chosen.
+Software writes the new ``CQ_TAIL``, which is taken, then ``CQ_HEAD`` equal
+to it, and sets ``ENABLE``. If ``CQ_TAIL`` has moved, records have landed
+from slot t on, and software takes them in and starts again at step 1. If
+the queue has halted with code 2, the record's write failed and the recovery
+of a completion write error below applies. Every pass either ends or takes in
+a record, so the procedure ends once the queue's jobs are done. A queue whose
+records have all landed reads ``RECORD_OUT`` as 0 at once.
 
 A queue takes no new job while ``ENABLE`` is 0, so once software reads
 ``ENABLE`` and ``BUSY`` as 0 its base writes are taken until it sets
@@ -1218,8 +1249,8 @@ Errors
      - ``DATA_WR_ERR`` and status 4 in the record, ``ERR[10]``; the bytes of
        the failed burst are undefined
    * - descriptor fetch error
-     - record with status 5 written, queue halted with code 1, no further
-       fetch
+     - record with status 5 written, queue halted with code 1, no fetch
+       requested after the halt
    * - completion write error
      - ``CQ_TAIL`` not advanced, queue halted with code 2, its later records
        held, no rewrite

@@ -69,6 +69,7 @@
 #define MZ_QSTATUS_HALTED    (1u << 0)
 #define MZ_QSTATUS_ABORT_DONE (1u << 1)
 #define MZ_QSTATUS_BUSY      (1u << 2)
+#define MZ_QSTATUS_RECORD_OUT (1u << 3)
 #define MZ_QSTATUS_ERR(v)    (((v) >> 8) & 0xFFu)
 
 /*
@@ -77,10 +78,14 @@
  * value. A disabled queue takes no new job, so once both read 0 the base
  * writes that follow are taken. Size, SQ_HEAD and CQ_TAIL writes are ignored
  * with OKAY unless ENABLE is 0 and either BUSY is 0 or the queue is halted.
- * A CQ_TAIL or CQ_SIZE write that would be taken is still refused with SLVERR
- * while a completion record of the queue is out, which ends within 16 cycles
- * of that record's response, when CQ_TAIL moves or the queue halts with code
- * 2. Read CQ_TAIL again before the retry, since the record may have landed.
+ * SQ_HEAD passes an entry once its descriptor beat is taken. An SQ_HEAD or
+ * SQ_SIZE write that would be taken is still refused with SLVERR while a
+ * descriptor fetch of the queue is in flight, which only a halted queue can
+ * have. A CQ_TAIL or CQ_SIZE write that would be taken is refused with SLVERR
+ * while a completion record of the queue is out (RECORD_OUT), which ends
+ * within 16 cycles of that record's response, when CQ_TAIL moves or the queue
+ * halts with code 2. Read CQ_TAIL again before the retry, since the record
+ * may have landed.
  */
 #define MZ_Q_BASE_WRITABLE(ctrl, status) \
     ((((ctrl) & MZ_QCTRL_ENABLE) == 0u) && (((status) & MZ_QSTATUS_BUSY) == 0u))

@@ -33,7 +33,7 @@ int main(void) {
     SHOW("MZ_CMD_DRAIN_INDEX", lowest(MZ_CMD_DRAIN_INDEX(1)));
     SHOW("MZ_QCTRL_ENABLE", lowest(MZ_QCTRL_ENABLE)); SHOW("MZ_QCTRL_ABORT", lowest(MZ_QCTRL_ABORT));
     SHOW("MZ_QSTATUS_HALTED", lowest(MZ_QSTATUS_HALTED)); SHOW("MZ_QSTATUS_ABORT_DONE", lowest(MZ_QSTATUS_ABORT_DONE));
-    SHOW("MZ_QSTATUS_BUSY", lowest(MZ_QSTATUS_BUSY));
+    SHOW("MZ_QSTATUS_BUSY", lowest(MZ_QSTATUS_BUSY)); SHOW("MZ_QSTATUS_RECORD_OUT", lowest(MZ_QSTATUS_RECORD_OUT));
     /* descriptor fields as bit positions in the 64-byte record */
     SHOW("MZ_D_HARQ_ADDR", 8 * offsetof(struct mz_desc, harq_addr));
     SHOW("MZ_D_IN_ADDR", 8 * offsetof(struct mz_desc, in_addr));

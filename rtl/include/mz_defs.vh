@@ -209,6 +209,7 @@ localparam integer MZ_QCTRL_ABORT = 1;
 localparam integer MZ_QSTATUS_HALTED = 0;
 localparam integer MZ_QSTATUS_ABORT_DONE = 1;
 localparam integer MZ_QSTATUS_BUSY = 2;
+localparam integer MZ_QSTATUS_RECORD_OUT = 3;
 localparam integer MZ_QSTATUS_ERR = 8;  // 8 bits
 
 // JOB IDS

@@ -164,7 +164,8 @@ module mz_jfe #(
   // REGISTERS
   wire [    NQ*64-1:0] sq_base_unused;
   wire [    NQ*16-1:0] sq_size_unused;
-  wire [    NQ*16-1:0] sq_head;
+  wire [    NQ*16-1:0] sq_head_unused;
+  wire [    NQ*16-1:0] sq_fetch;
   wire [    NQ*16-1:0] sq_tail;
   wire [    NQ*64-1:0] cq_base_unused;
   wire [    NQ*16-1:0] cq_size_unused;
@@ -178,6 +179,7 @@ module mz_jfe #(
   wire [       NQ-1:0] halted;
   wire [       NQ-1:0] cpl_halt;
   reg  [       NQ-1:0] sq_advance;
+  reg  [       NQ-1:0] sq_taken;
   reg  [       NQ-1:0] cq_advance;
   reg  [       NQ-1:0] halt;
   reg  [     NQ*8-1:0] halt_code;
@@ -219,7 +221,8 @@ module mz_jfe #(
       .irq                       (irq),
       .mz_jfe_regs_sq_base_o     (sq_base_unused),
       .mz_jfe_regs_sq_size_o     (sq_size_unused),
-      .mz_jfe_regs_sq_head_o     (sq_head),
+      .mz_jfe_regs_sq_head_o     (sq_head_unused),
+      .mz_jfe_regs_sq_fetch_o    (sq_fetch),
       .mz_jfe_regs_sq_tail_o     (sq_tail),
       .mz_jfe_regs_cq_base_o     (cq_base_unused),
       .mz_jfe_regs_cq_size_o     (cq_size_unused),
@@ -238,6 +241,7 @@ module mz_jfe #(
       .mz_jfe_regs_drain_clear_o (mz_jfe_drain_clear_o),
       .mz_jfe_regs_drain_index_o (mz_jfe_drain_index_o),
       .mz_jfe_regs_sq_advance_i  (sq_advance),
+      .mz_jfe_regs_sq_taken_i    (sq_taken),
       .mz_jfe_regs_cq_advance_i  (cq_advance),
       .mz_jfe_regs_halt_i        (halt),
       .mz_jfe_regs_halt_code_i   (halt_code),
@@ -278,7 +282,7 @@ module mz_jfe #(
   generate
     for (queue = 0; queue < NQ; queue = queue + 1) begin : g_fetch
       assign fetch_ready[queue] = enable[queue] && !abort[queue] && !halted[queue] &&
-          !mz_jfe_stop_o && (sq_head[queue*16+:16] != sq_tail[queue*16+:16]) &&
+          !mz_jfe_stop_o && (sq_fetch[queue*16+:16] != sq_tail[queue*16+:16]) &&
           (count_q[queue] < SLOTS_PER_QUEUE);
       assign busy[queue] = (count_q[queue] != {COUNT_W{1'b0}});
     end
@@ -329,7 +333,7 @@ module mz_jfe #(
   wire [         63:0] ctx_addr = ctx_req_data[63:0];
   wire                 ctx_load = ctx_req && pending_push_ready && rdreq_free;
   wire [  FETCH_W-1:0] push_data = ctx_req ? {1'b1, ctx_queue, ctx_slot, 16'd0} :
-      {1'b0, fetch_queue, alloc_slot_q[fetch_queue], sq_head[fetch_queue*16+:16]};
+      {1'b0, fetch_queue, alloc_slot_q[fetch_queue], sq_fetch[fetch_queue*16+:16]};
 
   mz_fifo #(
       .DEPTH(CTX_DEPTH),
@@ -381,10 +385,15 @@ module mz_jfe #(
   assign mz_jfe_rdreq_beats_o = 16'd1;
   assign mz_jfe_rdreq_first_o = 1'b0;
 
+  // The fetch index moves with the request, SQ_HEAD only once the beat is taken
   always @(*) begin
     sq_advance = {NQ{1'b0}};
+    sq_taken   = {NQ{1'b0}};
     if (fetch_load) begin
       sq_advance[fetch_queue] = 1'b1;
+    end
+    if (desc_fire) begin
+      sq_taken[pending_queue] = 1'b1;
     end
   end
 

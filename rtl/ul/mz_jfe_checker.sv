@@ -16,6 +16,7 @@ module mz_jfe_checker #(
     input logic [ 1:0] s_axil_bresp,
     input logic        s_axil_arvalid,
     input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
     input logic        s_axil_rvalid,
     input logic        s_axil_rready,
     input logic [31:0] s_axil_rdata,
@@ -61,6 +62,8 @@ module mz_jfe_checker #(
     // QUEUE REGISTERS
     input logic [511:0] mz_jfe_sq_base_q,
     input logic [127:0] sq_head,
+    input logic [127:0] sq_fetch,
+    input logic [127:0] mz_jfe_sq_size_q,
     input logic [511:0] mz_jfe_cq_base_q,
     input logic [127:0] mz_jfe_cq_tail_q,
     input logic [127:0] mz_jfe_cq_size_q,
@@ -281,6 +284,9 @@ module mz_jfe_checker #(
   logic [511:0] sq_base_q;
   logic [511:0] cq_base_q;
   logic [127:0] sq_head_q;
+  logic [127:0] sq_fetch_q;
+  logic [127:0] sq_size_q;
+  logic [  7:0] fetch_out_q;  // a descriptor fetch of the queue requested and its beat not yet taken
   logic [127:0] cq_tail_q;
   logic [127:0] cq_size_q;
   logic [  7:0] halted_q;
@@ -302,6 +308,8 @@ module mz_jfe_checker #(
       sq_base_q    <= '0;
       cq_base_q    <= '0;
       sq_head_q    <= '0;
+      sq_fetch_q   <= '0;
+      sq_size_q    <= '0;
       cq_tail_q    <= '0;
       cq_size_q    <= '0;
       halted_q     <= 8'd0;
@@ -323,6 +331,8 @@ module mz_jfe_checker #(
       sq_base_q    <= mz_jfe_sq_base_q;
       cq_base_q    <= mz_jfe_cq_base_q;
       sq_head_q    <= sq_head;
+      sq_fetch_q   <= sq_fetch;
+      sq_size_q    <= mz_jfe_sq_size_q;
       cq_tail_q    <= mz_jfe_cq_tail_q;
       cq_size_q    <= mz_jfe_cq_size_q;
       halted_q     <= halted;
@@ -352,6 +362,9 @@ module mz_jfe_checker #(
   wire       write_cq_tail = write_to_queue && (write_addr[5:0] == 6'h24);
   wire       write_cq_size = write_to_queue && (write_addr[5:0] == 6'h1C);
   wire       write_cq_ring = write_cq_tail || write_cq_size;
+  wire       write_sq_head = write_to_queue && (write_addr[5:0] == 6'h0C);
+  wire       write_sq_size = write_to_queue && (write_addr[5:0] == 6'h08);
+  wire       write_sq_ring = write_sq_head || write_sq_size;
   wire       base_closed = enable_q[write_queue] || busy_q[write_queue];
 
   a_base_refused :
@@ -362,7 +375,8 @@ module mz_jfe_checker #(
 
   a_base_taken_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_answer && !((write_sq_base || write_cq_base) && base_closed) && !write_cq_ring |->
+      write_answer && !((write_sq_base || write_cq_base) && base_closed) && !write_cq_ring &&
+      !write_sq_ring |->
       s_axil_bresp == RESP_OKAY)
   else mz_check_pkg::fail("jfe: a_base_taken_okay");
 
@@ -479,6 +493,126 @@ module mz_jfe_checker #(
     end
   endgenerate
 
+  // SUBMISSION RING HEAD
+  // Reads are answered in request order. A descriptor beat was read at SQ_BASE + 64 SQ_HEAD of its
+  // queue, and SQ_HEAD moves one entry in the cycle after the beat is taken and otherwise only by a
+  // taken write, so it never passes an entry whose beat was not taken.
+  int unsigned fetches_out[NQ];
+  logic [67:0] reads_open[$];  // {context read, queue, address} of each request taken
+  logic        beat_q;
+  logic [ 2:0] beat_queue_q;
+  logic        beat_at_head_q;
+  logic        beat_known_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open.delete();
+      for (int q = 0; q < NQ; q++) fetches_out[q] <= 0;
+      fetch_out_q    <= 8'd0;
+      beat_q         <= 1'b0;
+      beat_queue_q   <= 3'd0;
+      beat_at_head_q <= 1'b0;
+      beat_known_q   <= 1'b1;
+    end else begin
+      automatic logic [67:0] front = '0;
+      automatic bit popped = 1'b0;
+      if (rd_fire && reads_open.size() != 0) begin
+        front  = reads_open.pop_front();
+        popped = 1'b1;
+      end
+      if (rdreq_fire) begin
+        reads_open.push_back({rdreq_ctx, rdreq_queue, mz_jfe_rdreq_addr_o});
+      end
+      beat_known_q   <= !rd_fire || (popped && front[67] == pending_ctx);
+      beat_q         <= popped && !front[67];
+      beat_queue_q   <= front[66:64];
+      beat_at_head_q <= front[63:0] ==
+          mz_jfe_sq_base_q[front[66:64]*64+:64] + {42'd0, sq_head[front[66:64]*16+:16], 6'd0};
+      for (int q = 0; q < NQ; q++) begin
+        fetches_out[q] <= fetches_out[q] + ((fetch_load && fetch_queue == q) ? 1 : 0) -
+            ((popped && !front[67] && front[66:64] == q) ? 1 : 0);
+        fetch_out_q[q] <= fetches_out[q] != 0;
+      end
+    end
+  end
+
+  a_beat_of_request :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_known_q)
+  else mz_check_pkg::fail("jfe: a_beat_of_request");
+
+  a_beat_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_q |-> beat_at_head_q)
+  else mz_check_pkg::fail("jfe: a_beat_at_head");
+
+  function automatic logic [15:0] ring_step(logic [15:0] index, logic [15:0] size);
+    return (index + 16'd1 == size) ? 16'd0 : index + 16'd1;
+  endfunction
+
+  // SQ_HEAD and SQ_SIZE writes of a ring that is open are refused while a fetch of the queue is in
+  // flight. A taken SQ_HEAD write sets the fetch index too.
+  wire sq_in_flight = fetch_out_q[write_queue];
+  wire sq_head_taken = write_answer && write_sq_head && ring_open && !sq_in_flight;
+
+  a_sq_ring_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_answer && write_sq_ring |-> s_axil_bresp == ((ring_open && sq_in_flight) ? RESP_SLVERR : RESP_OKAY))
+  else mz_check_pkg::fail("jfe: a_sq_ring_answer");
+
+  a_sq_head_sets_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_head_taken |-> sq_fetch[write_queue*16+:16] == sq_head[write_queue*16+:16])
+  else mz_check_pkg::fail("jfe: a_sq_head_sets_fetch");
+
+  generate
+    for (genvar q = 0; q < NQ; q++) begin : g_sq_ring
+      wire beat_here = beat_q && beat_queue_q == q;
+
+      a_sq_head_steps_on_beat :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          beat_here |-> sq_head[q*16+:16] == ring_step(sq_head_q[q*16+:16], sq_size_q[q*16+:16]))
+      else mz_check_pkg::fail("jfe: a_sq_head_steps_on_beat");
+
+      a_sq_head_by_beat_or_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sq_head[q*16+:16] != sq_head_q[q*16+:16] |-> beat_here || (sq_head_taken && write_queue == q))
+      else mz_check_pkg::fail("jfe: a_sq_head_by_beat_or_write");
+
+      a_sq_size_by_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mz_jfe_sq_size_q[q*16+:16] != sq_size_q[q*16+:16] |->
+          write_answer && write_sq_size && write_queue == q && ring_open && !sq_in_flight)
+      else mz_check_pkg::fail("jfe: a_sq_size_by_write");
+    end
+  endgenerate
+
+  // RECORD_OUT reads 1 from the cycle after a record is chosen, one before it is offered, until its
+  // response, and bits 7:4 read 0.
+  logic       status_read_q;
+  logic [2:0] status_queue_q;
+  logic       status_out_q;
+  wire        ar_fire = s_axil_arvalid && s_axil_arready;
+  wire [2:0]  read_queue = s_axil_araddr[8:6] - 3'd4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_read_q  <= 1'b0;
+      status_queue_q <= 3'd0;
+      status_out_q   <= 1'b0;
+    end else begin
+      status_read_q  <= ar_fire && (s_axil_araddr[11:8] == 4'h1 || s_axil_araddr[11:8] == 4'h2) &&
+          s_axil_araddr[5:0] == 6'h2C;
+      status_queue_q <= read_queue;
+      status_out_q   <= in_flight[read_queue] != 0 ||
+          (mz_jfe_cpl_valid_o && mz_jfe_cpl_queue_o == read_queue);
+    end
+  end
+
+  a_record_out_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_read_q |-> s_axil_rdata[7:4] == 4'd0 && (!status_out_q || s_axil_rdata[3]) &&
+      (!s_axil_rdata[3] || status_out_q || (mz_jfe_cpl_valid_o && mz_jfe_cpl_queue_o == status_queue_q)))
+  else mz_check_pkg::fail("jfe: a_record_out_read");
+
   // RING ADDRESSES
   // A request and a record are formed in the cycle before they are offered, from the head or tail of
   // that cycle and from the base that is current when they are offered.
@@ -495,11 +629,11 @@ module mz_jfe_checker #(
       mz_jfe_cpl_valid_o && !cpl_wait |-> mz_jfe_cpl_addr_o == cpl_base + {42'd0, cq_tail_q[mz_jfe_cpl_queue_o*16+:16], 6'd0})
   else mz_check_pkg::fail("jfe: a_cpl_at_tail");
 
-  a_fetch_at_head :
+  a_fetch_at_index :
   assert property (@(posedge clk) disable iff (!rst_n)
       mz_jfe_rdreq_valid_o && !rdreq_wait && !rdreq_ctx |->
-      mz_jfe_rdreq_addr_o == fetch_base + {42'd0, sq_head_q[rdreq_queue*16+:16], 6'd0})
-  else mz_check_pkg::fail("jfe: a_fetch_at_head");
+      mz_jfe_rdreq_addr_o == fetch_base + {42'd0, sq_fetch_q[rdreq_queue*16+:16], 6'd0})
+  else mz_check_pkg::fail("jfe: a_fetch_at_index");
 
   // CBG CONTEXT READS
   // Worked out from the job event: a decode job that passed its checks, with CBG_EN and a group
@@ -647,6 +781,7 @@ bind mz_jfe mz_jfe_checker #(
     .s_axil_bresp           (s_axil_bresp),
     .s_axil_arvalid         (s_axil_arvalid),
     .s_axil_arready         (s_axil_arready),
+    .s_axil_araddr          (s_axil_araddr),
     .s_axil_rvalid          (s_axil_rvalid),
     .s_axil_rready          (s_axil_rready),
     .s_axil_rdata           (s_axil_rdata),
@@ -685,7 +820,9 @@ bind mz_jfe mz_jfe_checker #(
     .mz_jfe_cpl_done_queue_i(mz_jfe_cpl_done_queue_i),
     .busy                   (busy),
     .mz_jfe_sq_base_q       (sq_base_unused),
-    .sq_head                (sq_head),
+    .sq_head                (sq_head_unused),
+    .sq_fetch               (sq_fetch),
+    .mz_jfe_sq_size_q       (sq_size_unused),
     .mz_jfe_cq_base_q       (cq_base_unused),
     .mz_jfe_cq_tail_q       (cq_tail_unused),
     .mz_jfe_cq_size_q       (cq_size_unused),

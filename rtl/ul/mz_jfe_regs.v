@@ -44,7 +44,8 @@ module mz_jfe_regs #(
     output wire [ 127:0] mz_jfe_regs_cq_size_o,
     output wire [ 127:0] mz_jfe_regs_cq_head_o,
     output wire [ 127:0] mz_jfe_regs_cq_tail_o,
-    output wire [ 511:0] mz_jfe_regs_sq_addr_o,   // SQ_BASE + 64 x SQ_HEAD
+    output wire [ 127:0] mz_jfe_regs_sq_fetch_o,  // next entry to fetch
+    output wire [ 511:0] mz_jfe_regs_sq_addr_o,   // SQ_BASE + 64 x next entry to fetch
     output wire [ 511:0] mz_jfe_regs_cq_addr_o,   // CQ_BASE + 64 x CQ_TAIL
     output wire [   7:0] mz_jfe_regs_cq_room_o,   // the entry after CQ_TAIL is not CQ_HEAD
     output wire [   7:0] mz_jfe_regs_enable_o,
@@ -58,7 +59,8 @@ module mz_jfe_regs #(
     output reg  [   2:0] mz_jfe_regs_drain_index_o,
 
     // HARDWARE UPDATES
-    input  wire [   7:0] mz_jfe_regs_sq_advance_i,
+    input  wire [   7:0] mz_jfe_regs_sq_advance_i,  // a fetch was requested
+    input  wire [   7:0] mz_jfe_regs_sq_taken_i,    // a descriptor beat was taken
     input  wire [   7:0] mz_jfe_regs_cq_advance_i,
     input  wire [   7:0] mz_jfe_regs_halt_i,
     input  wire [  63:0] mz_jfe_regs_halt_code_i,
@@ -290,6 +292,7 @@ module mz_jfe_regs #(
   wire [NQ-1:0] queue_irq_en;
   wire [NQ-1:0] queue_base_refused;
   wire [NQ-1:0] queue_cq_refused;
+  wire [NQ-1:0] queue_sq_refused;
 
   genvar queue;
 
@@ -298,6 +301,7 @@ module mz_jfe_regs #(
       reg  [63:0] sq_base_q;
       reg  [15:0] sq_size_q;
       reg  [15:0] sq_head_q;
+      reg  [15:0] sq_fetch_q;  // runs ahead of SQ_HEAD by the fetches in flight
       reg  [15:0] sq_tail_q;
       reg  [63:0] cq_base_q;
       reg  [15:0] cq_size_q;
@@ -307,8 +311,8 @@ module mz_jfe_regs #(
       reg  [41:0] cq_base_up_q;
       reg  [63:0] cq_ring_base_q;  // CQ_BASE a cycle late, paired with cq_base_up_q
       reg  [63:0] sq_addr_q;
-      reg  [15:0] sq_head_step_q;  // SQ_HEAD + 1
-      reg         sq_head_wrap_q;  // SQ_HEAD + 1 equals SQ_SIZE
+      reg  [15:0] sq_fetch_step_q;  // fetch index + 1
+      reg         sq_fetch_wrap_q;  // fetch index + 1 equals SQ_SIZE
       reg         cq_room_q;
       reg  [15:0] cq_tail_step_q;  // CQ_TAIL + 1
       reg         cq_tail_wrap_q;  // CQ_TAIL + 1 equals CQ_SIZE
@@ -321,6 +325,9 @@ module mz_jfe_regs #(
       wire        hit = write_queue && (write_queue_index == queue);
       wire        ring_open = !enable_q && (!mz_jfe_regs_busy_i[queue] || halted_q);
       wire        base_open = !enable_q && !mz_jfe_regs_busy_i[queue];
+      // SQ_HEAD and SQ_SIZE are refused while a fetch is in flight, because its beat advances SQ_HEAD.
+      wire        sq_settled = (sq_fetch_q == sq_head_q);
+      wire        sq_open = ring_open && sq_settled;
       // CQ_TAIL and CQ_SIZE are refused while a record is out, because its response advances the tail.
       wire        cq_open = ring_open && !mz_jfe_regs_cpl_out_i[queue];
       wire        base_offset = (write_offset == MZ_RQ_SQ_BASE_LO[5:0]) ||
@@ -328,10 +335,15 @@ module mz_jfe_regs #(
           (write_offset == MZ_RQ_CQ_BASE_HI[5:0]);
       wire        cq_offset = (write_offset == MZ_RQ_CQ_SIZE[5:0]) ||
           (write_offset == MZ_RQ_CQ_TAIL[5:0]);
+      wire        sq_offset = (write_offset == MZ_RQ_SQ_SIZE[5:0]) ||
+          (write_offset == MZ_RQ_SQ_HEAD[5:0]);
       wire [31:0] ctrl_value = merge({30'd0, abort_q, enable_q}, w_data_q, strb_mask);
       wire        enabling = hit && (write_offset == MZ_RQ_CTRL[5:0]) && ctrl_value[MZ_QCTRL_ENABLE] &&
           !enable_q;
-      wire [15:0] sq_head_next = sq_head_wrap_q ? 16'd0 : sq_head_step_q;
+      wire [15:0] sq_fetch_next = sq_fetch_wrap_q ? 16'd0 : sq_fetch_step_q;
+      wire [15:0] sq_head_step = sq_head_q + 16'd1;
+      wire [15:0] sq_head_next = (sq_head_step == sq_size_q) ? 16'd0 : sq_head_step;
+      wire [15:0] sq_head_written = merge16(sq_head_q, low_data, low_mask);
       wire [15:0] cq_tail_next = cq_tail_wrap_q ? 16'd0 : cq_tail_step_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -339,6 +351,7 @@ module mz_jfe_regs #(
           sq_base_q  <= 64'd0;
           sq_size_q  <= 16'd0;
           sq_head_q  <= 16'd0;
+          sq_fetch_q <= 16'd0;
           sq_tail_q  <= 16'd0;
           cq_base_q  <= 64'd0;
           cq_size_q  <= 16'd0;
@@ -358,9 +371,12 @@ module mz_jfe_regs #(
               MZ_RQ_SQ_BASE_HI[5:0]:
               if (base_open) sq_base_q[63:32] <= merge(sq_base_q[63:32], w_data_q, strb_mask);
               MZ_RQ_SQ_SIZE[5:0]:
-              if (ring_open) sq_size_q <= merge16(sq_size_q, low_data, low_mask);
+              if (sq_open) sq_size_q <= merge16(sq_size_q, low_data, low_mask);
               MZ_RQ_SQ_HEAD[5:0]:
-              if (ring_open) sq_head_q <= merge16(sq_head_q, low_data, low_mask);
+              if (sq_open) begin
+                sq_head_q  <= sq_head_written;
+                sq_fetch_q <= sq_head_written;
+              end
               MZ_RQ_SQ_TAIL[5:0]: sq_tail_q <= merge16(sq_tail_q, low_data, low_mask);
               MZ_RQ_CQ_BASE_LO[5:0]:
               if (base_open) cq_base_q[31:0] <= merge(cq_base_q[31:0], w_data_q, strb_mask);
@@ -393,6 +409,9 @@ module mz_jfe_regs #(
 
           // hardware updates
           if (mz_jfe_regs_sq_advance_i[queue]) begin
+            sq_fetch_q <= sq_fetch_next;
+          end
+          if (mz_jfe_regs_sq_taken_i[queue]) begin
             sq_head_q <= sq_head_next;
           end
           if (mz_jfe_regs_cq_advance_i[queue]) begin
@@ -405,34 +424,35 @@ module mz_jfe_regs #(
         end
       end
 
-      // NEXT HEAD
-      // The step and wrap flag of SQ_HEAD are loaded from its next value, with the advance applied last.
-      wire [15:0] sq_size_d = (hit && ring_open && write_offset == MZ_RQ_SQ_SIZE[5:0]) ?
+      // NEXT FETCH
+      // The step and wrap flag of the fetch index are loaded from its next value, with the advance
+      // applied last.
+      wire [15:0] sq_size_d = (hit && sq_open && write_offset == MZ_RQ_SQ_SIZE[5:0]) ?
           merge16(sq_size_q, low_data, low_mask) : sq_size_q;
-      wire [15:0] sq_head_held = (hit && ring_open && write_offset == MZ_RQ_SQ_HEAD[5:0]) ?
-          merge16(sq_head_q, low_data, low_mask) : sq_head_q;
-      wire [15:0] sq_head_held_step = sq_head_held + 16'd1;
-      wire [15:0] sq_head_next_step = sq_head_wrap_q ? 16'd1 : sq_head_step_q + 16'd1;
+      wire [15:0] sq_fetch_held = (hit && sq_open && write_offset == MZ_RQ_SQ_HEAD[5:0]) ?
+          sq_head_written : sq_fetch_q;
+      wire [15:0] sq_fetch_held_step = sq_fetch_held + 16'd1;
+      wire [15:0] sq_fetch_next_step = sq_fetch_wrap_q ? 16'd1 : sq_fetch_step_q + 16'd1;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          sq_head_step_q <= 16'd1;
-          sq_head_wrap_q <= 1'b0;
+          sq_fetch_step_q <= 16'd1;
+          sq_fetch_wrap_q <= 1'b0;
         end else if (mz_jfe_regs_sq_advance_i[queue]) begin
-          sq_head_step_q <= sq_head_next_step;
-          sq_head_wrap_q <= (sq_head_next_step == sq_size_d);
+          sq_fetch_step_q <= sq_fetch_next_step;
+          sq_fetch_wrap_q <= (sq_fetch_next_step == sq_size_d);
         end else begin
-          sq_head_step_q <= sq_head_held_step;
-          sq_head_wrap_q <= (sq_head_held_step == sq_size_d);
+          sq_fetch_step_q <= sq_fetch_held_step;
+          sq_fetch_wrap_q <= (sq_fetch_held_step == sq_size_d);
         end
       end
 
       // RING ADDRESSES
       // The base_up registers follow a base write one cycle late, and sq_addr_q follows SQ_BASE two
-      // cycles late and SQ_HEAD one. A base write is taken only while the queue is disabled and holds no
-      // job, and enabling takes another write at least three cycles later, so neither a fetch nor a
-      // completion address is formed from a stale pair. The completion address takes its base from
-      // cq_ring_base_q, of the same cycle as cq_base_up_q, which then always equals CQ_BASE.
+      // cycles late and the fetch index one. A base write is taken only while the queue is disabled and
+      // holds no job, and enabling takes another write at least three cycles later, so neither a fetch
+      // nor a completion address is formed from a stale pair. The completion address takes its base
+      // from cq_ring_base_q, of the same cycle as cq_base_up_q, which then always equals CQ_BASE.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sq_base_up_q   <= 42'd1;
@@ -444,9 +464,9 @@ module mz_jfe_regs #(
           cq_base_up_q   <= cq_base_q[63:22] + 42'd1;
           cq_ring_base_q <= cq_base_q;
           if (mz_jfe_regs_sq_advance_i[queue]) begin
-            sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_head_next);
+            sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_fetch_next);
           end else begin
-            sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_head_q);
+            sq_addr_q <= ring_addr(sq_base_q, sq_base_up_q, sq_fetch_q);
           end
         end
       end
@@ -488,6 +508,7 @@ module mz_jfe_regs #(
       assign mz_jfe_regs_sq_base_o[queue*64+:64] = sq_base_q;
       assign mz_jfe_regs_sq_size_o[queue*16+:16] = sq_size_q;
       assign mz_jfe_regs_sq_head_o[queue*16+:16] = sq_head_q;
+      assign mz_jfe_regs_sq_fetch_o[queue*16+:16] = sq_fetch_q;
       assign mz_jfe_regs_sq_tail_o[queue*16+:16] = sq_tail_q;
       assign mz_jfe_regs_cq_base_o[queue*64+:64] = cq_base_q;
       assign mz_jfe_regs_cq_size_o[queue*16+:16] = cq_size_q;
@@ -503,6 +524,7 @@ module mz_jfe_regs #(
       assign queue_irq_en[queue] = irq_en_q;
       assign queue_base_refused[queue] = hit && base_offset && !base_open;
       assign queue_cq_refused[queue] = hit && cq_offset && ring_open && mz_jfe_regs_cpl_out_i[queue];
+      assign queue_sq_refused[queue] = hit && sq_offset && ring_open && !sq_settled;
       assign mz_jfe_regs_cq_write_o[queue] = hit && cq_offset && ring_open;
       assign queue_read_sq_base_lo[queue*32+:32] = sq_base_q[31:0];
       assign queue_read_sq_base_hi[queue*32+:32] = sq_base_q[63:32];
@@ -512,7 +534,8 @@ module mz_jfe_regs #(
       assign queue_read_status[queue*32+:32] = {
         16'd0,
         err_code_q,
-        5'd0,
+        4'd0,
+        mz_jfe_regs_cpl_out_i[queue],
         mz_jfe_regs_busy_i[queue],
         abort_q && !mz_jfe_regs_busy_i[queue],
         halted_q
@@ -520,7 +543,7 @@ module mz_jfe_regs #(
     end
   endgenerate
 
-  assign write_refused = (|queue_base_refused) || (|queue_cq_refused);
+  assign write_refused = (|queue_base_refused) || (|queue_cq_refused) || (|queue_sq_refused);
 
   // INTERRUPTS
   integer irq_index;
