@@ -351,9 +351,9 @@ The third attempt closed the paths of the JFE and the engine:
   (its second stage), and registered in the engine's control. The macro address pins are then driven
   by a flop and not by a select behind the write enable. The write itself
   keeps its cycle.
-- The JFE keeps ``SQ_HEAD`` + 1 and its wrap flag in registers loaded from
-  the head's next value, so the next head that enters the ring address sum is
-  a select of flops.
+- The JFE keeps its fetch index + 1 and the wrap flag in registers loaded
+  from the index's next value, so the next index that enters the ring address
+  sum is a select of flops.
 - The ``sq_base_up_q`` and ``cq_base_up_q`` registers take base[63:22] + 1
   from the base register, a cycle after a base write, and no longer from the
   write decode and byte merge. A ring base can be written only while its
@@ -385,7 +385,7 @@ four endpoints in three groups, which the fifth attempt closed:
   26 bits, and the carry of the low half selects the high half or the high
   half plus one. Synthesis had built the single 52-bit increment as a chain.
 - The JFE keeps ``CQ_TAIL`` + 1 and its wrap flag in registers, as it does
-  for ``SQ_HEAD``. The room of a completion ring (``cq_room_q``, −18.5 ps)
+  for the fetch index. The room of a completion ring (``cq_room_q``, −18.5 ps)
   is worked out both for a tail that advances and for one that holds, and the
   advance from the completion response, which arrives late, selects between
   the two last.

@@ -296,7 +296,11 @@ Unit testbenches
        against group sizes formed by division in the bench: every ``C`` from
        0 to 255 with every ``CBG_MAX`` value, every ``CBGTI`` for ``C`` up to
        8 and every 17th above, ``EA_COUNT`` at C' and one above, and C' = ``C``
-       with the CBG fields ignored when ``CBG_EN`` is clear
+       with the CBG fields ignored when ``CBG_EN`` is clear. Code 5 against
+       the segmentation rule worked out in the bench, with ``KP`` - L from 0
+       to 72 around L_TB, 4 off a multiple of 8 and at ``KP`` 8448, ``TBS``
+       exact and 8 above, for ``C`` 1 to 7 and every 37th above, and blocks
+       that spread the CRC over two blocks or fill the last one with it
 
 The TBM bench takes every expected value from the C model. For each job it
 gives the model the descriptor, the context that JFE would hand over and the
@@ -1372,7 +1376,8 @@ and only for a job it was given without a descriptor error, and the packer
 answers a record once after taking it. Its planted fault shows only after two
 fetches of one queue that follow the four register writes enabling it. The
 proof reads its own harness and does not bind the JFE checker, so the
-checker's ``CQ_TAIL`` and ``CQ_SIZE`` assertions run in the top tests only.
+checker's ``CQ_TAIL``, ``CQ_SIZE`` and ``SQ_HEAD`` assertions run in the top
+tests only.
 A deliberate test bug that takes a ``CQ_TAIL`` write while a record is out,
 planted in a copy of ``mz_jfe_regs.v``, fails the ``CQ_TAIL`` property at
 step 19 of a run bounded to 32 with ABC's bmc3. That run took 8 minutes on a
