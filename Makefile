@@ -134,7 +134,8 @@ check-%: $(BUILD)/check/%.rc
 # The longest runs start first, so that the last jobs to finish are short ones. The list is in order of
 # the processor times of the two-core CI run.
 SLOW_FIRST := vl_top_single_cb vl_eng_corner top_outstanding_limits top_read_stall top_desc_checks formal_faults \
-  top_perf_throughput_soft top_perf_throughput top_perf_latency_soft_dr18 top_ed_random_mix formal_dma_wr_responses \
+  top_perf_throughput_soft top_perf_throughput top_perf_latency_soft_dr18 top_ed_random_mix \
+  top_perf_throughput_worst_soft top_perf_throughput_worst formal_dma_wr_responses \
   top_random_mix eng_sizes eng_ed_sizes top_q0_preempt top_cbg_groupings top_ed_random_mix_e4 top_harq_slow_writes \
   top_soft_cases top_lbrm_rv3 top_soft_abort top_multi_cb_w6 top_multi_cb_e1 top_ed_random_mix_e3 \
   top_ed_random_mix_w7 top_multi_cb top_harq_hazard_hold top_ed_random_mix_w6 top_soft_decode formal_dma_wr_reach \
@@ -240,12 +241,15 @@ FORCE:
 .PHONY: latency throughput mutants compile-check mut-engine mut-top mut-sor
 LATENCY_TESTS := top_perf_latency top_perf_latency_ed top_perf_latency_soft top_perf_latency_ed_soft \
   top_perf_latency_soft_dr18
-THROUGHPUT_TESTS := top_perf_throughput top_perf_throughput_soft
+THROUGHPUT_TESTS := top_perf_throughput top_perf_throughput_soft top_perf_throughput_worst \
+  top_perf_throughput_worst_soft
 latency: $(addprefix sim-,$(LATENCY_TESTS))
 	@grep -h '^PERF' $(addprefix $(BUILD)/sim/,$(addsuffix .log,$(LATENCY_TESTS)))
 
-throughput: $(addprefix sim-,$(THROUGHPUT_TESTS))
+# The figures are printed whatever the verdicts, and a test of KNOWN_FAILS does not fail the target
+throughput: $(addprefix $(BUILD)/sim/,$(addsuffix .rc,$(THROUGHPUT_TESTS)))
 	@grep -h '^PERF' $(addprefix $(BUILD)/sim/,$(addsuffix .log,$(THROUGHPUT_TESTS)))
+	$(call test_summary,$(THROUGHPUT_TESTS))
 
 # Each row of dv/mutants.tsv whose unit is in MUTANT_UNITS is planted in a copy and must fail its test.
 # A copy that does not compile is a build error, never a kill.

@@ -21,7 +21,8 @@ Checks outside the simulator
        figures against ``dv/py/mz_schedule.py``
    * - ``model_check``
      - the model's CRCs, rate matching and recovery against py3gpp, its
-       decoder against a NumPy transcription of the Decoding section, its
+       decoder and its count of APP lane writes by word and stored rotation
+       against a NumPy transcription of the Decoding section, its
        schedule against ``mz_schedule.py``, the descriptor checks, and job
        cases decoded back to the transport blocks sent. The self-test also
        checks the soft output of a hand-worked block (see below). CBG decode
@@ -684,6 +685,10 @@ queue-0 job event, whichever job it belongs to.
      - the same targets with ``SOFT_EN``, and the latency case behind a
        queue-3 soft block of E = 32,768 that holds SOR, with ``SOFT_EN`` on
        the queue-0 job and without it
+   * - ``perf_throughput_worst``, ``perf_throughput_worst_soft``
+     - the throughput target on blocks that do not decode, so that every
+       block takes the syndrome sweep, without and with ``SOFT_EN``
+       (``make throughput``)
 
 Each random mix, and each of its builds, runs with a seed of its own, so that
 the builds draw different jobs. The decode mixes (``random_mix``,
@@ -804,6 +809,20 @@ again over the last four, and the two must agree within 3 %.
 and every block's soft output must have been compared with the model. With
 ``SOFT_EN`` a block's CB status record follows its last soft-output write, so
 the block is counted at the same point.
+
+``perf_throughput_worst`` and ``perf_throughput_worst_soft`` run the same
+phases on the blocks of ``top_tput_nack`` (Es/N0 of -4 dB), which fail in
+both transmissions, with the memory always ready at 150 cycles of latency.
+The stored buffer of the retransmission is the model's image of the failed
+first transmission. Each block runs its six iterations without a passing
+last one and takes the syndrome sweep, and the test requires all 16 CB
+status records to show the cap with ``PASS`` and ``SYN_ZERO`` clear. Note
+that ``perf_throughput`` keeps the memory's random latencies (reads of 8 to
+90 cycles) with every ready and valid high, and that the first transmissions
+of ``top_tput`` do not decode either, so its rv 0 phase already runs blocks
+that take the sweep. ``perf_throughput_worst_soft`` misses the target with
+1.977 Gb/s for rv 2 onto rv 0 and is listed in ``TOP_KNOWN_FAILS``, so it runs
+in CI without failing it.
 
 The soft latency tests measure to the completion record's response as
 before, which with ``SOFT_EN`` follows the job's last soft-output write. They

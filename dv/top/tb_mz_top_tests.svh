@@ -1488,7 +1488,8 @@ endtask
 // counts when its CB status is written. Blocks end in pairs, one on each engine, so the rate is
 // taken over an even number of blocks from the second block's status on, when both engines decode
 // back to back, and once more over the last half of that span to show that it holds.
-task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count, bit soft_output = 0);
+task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count, bit soft_output = 0,
+                                     string case_name = "top_tput");
   mz_job jobs[$];
   longint unsigned mark;
   longint unsigned ends[$];
@@ -1501,9 +1502,9 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
   int half_first;
   for (int n = 0; n < jobs_count; n++) begin
     mz_job job;
-    if (retransmit) retransmission("top_tput", n % 2, 1, job);
+    if (retransmit) retransmission(case_name, n % 2, 1, job);
     else begin
-      job = load("top_tput", 0);
+      job = load(case_name, 0);
       place(job, n % 2);
     end
     if (soft_output) soft_on(job);
@@ -2164,6 +2165,7 @@ task automatic run_test(string name);
       if (!found) run_test_soft(name, found);
       if (!found) run_test_cbg(name, found);
       if (!found) run_test_cbg2(name, found);
+      if (!found) run_test_worst(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
