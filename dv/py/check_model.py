@@ -183,8 +183,8 @@ def spec_decode(cfg, llr):
         return (llr.copy(), [np.zeros(i.shape, dtype=int) for i in index], np.zeros(len(llr), dtype=bool),
                 np.zeros((vec.COLS[bg], passes), dtype=int))
 
-    # Word k of an edge with shift s holds the column's bits of word (s + k) mod P in rotation (s + k) div P,
-    # which wraps to 0 at Zp; a word keeping its stored rotation leaves its decided bits unwritten
+    # Write k of an edge with shift s goes to word (s + k) mod P in rotation (s + k) div P, which wraps to 0
+    # at Zp. Only a word written in its stored rotation leaves its kept bits unwritten.
     def word_writes(rotation, r, unwritten):
         total = 0
         for e, (c, s) in enumerate(zip(columns[r], shifts[r])):
