@@ -418,6 +418,7 @@ module mz_top_checker (
   bit enabled[8];
   bit data_error_due[8];  // an error response on the queue's ID not yet in a record
   bit tail_uncertain[8];
+  bit record_reports_error[8][$];  // DATA_WR_ERR of each record written and not yet answered
   bit halted[8];
   int irq_stable[8];
   bit irq_expected_last[8];
@@ -542,6 +543,7 @@ module mz_top_checker (
     check(rewrite || advance, $sformatf(
           "queue %0d record for ring index %0d at slot %0d, expected index %0d at slot %0d", q,
           index, slot, next_index[q], next_slot[q]));
+    record_reports_error[q].push_back(data[MZ_C_DATA_WR_ERR]);
     last_slot[q] = slot;
     last_index[q] = index;
     any_record[q] = 1;
@@ -619,6 +621,7 @@ module mz_top_checker (
         enabled[q] = 0;
         data_error_due[q] = 0;
         tail_uncertain[q] = 0;
+        record_reports_error[q].delete();
         halted[q] = 0;
         record_failures[q] = 0;
         irq_stable[q] = 0;
@@ -637,9 +640,13 @@ module mz_top_checker (
       end
       if (b_fire && b_notes[m_axi_bid].size() != 0) begin
         automatic write_note_t note = b_notes[m_axi_bid].pop_front();
+        automatic bit reports_error = 0;
+        if (note.q >= 0 && record_reports_error[note.q].size() != 0)
+          reports_error = record_reports_error[note.q].pop_front();
         // After a data error the record may be written more than once, and which OKAY
         // moves the tail is left open, so the line is not checked until software has
-        // taken that record
+        // taken that record. Jobs of one queue share its ID, so the error is taken as
+        // reported only by a record with DATA_WR_ERR.
         if (note.q < 0) begin
           if (m_axi_bresp != 2'b00 && m_axi_bid < 8) data_error_due[m_axi_bid] = 1;
         end else if (m_axi_bresp != 2'b00) begin
@@ -649,7 +656,7 @@ module mz_top_checker (
         end else begin
           cq_tail[note.q] = int'((note.addr - cq_base[note.q]) / 64 + 1) % cq_size[note.q];
           if (data_error_due[note.q]) tail_uncertain[note.q] = 1;
-          data_error_due[note.q] = 0;
+          if (reports_error) data_error_due[note.q] = 0;
         end
       end
       if (ar_fire) r_notes[m_axi_arid].push_back(m_axi_araddr);
