@@ -260,6 +260,7 @@ package mz_top_pkg;
     bit reorder = 1;
     int b_min_latency = 0;  // write responses of b_min_ids wait at least this long after WLAST
     bit [15:0] b_min_ids = 16'hFFFF;
+    logic [1:0] wr_error_resp = 2'b10;  // SLVERR, or DECERR
 
     burst_t rq[16][$];
     burst_t wq[$];
@@ -644,7 +645,7 @@ package mz_top_pkg;
             b_valid = 1;
             b_id = id;
             vif.bid <= 4'(id);
-            vif.bresp <= bq[id][0].error ? 2'b10 : 2'b00;
+            vif.bresp <= bq[id][0].error ? wr_error_resp : 2'b00;
           end
         end
         vif.bvalid <= b_valid;
