@@ -493,6 +493,17 @@ queue-0 job event, whichever job it belongs to.
    * - ``slverr_data``, ``slverr_cbs``, ``slverr_cpl``, ``slverr_harq_wr``,
        ``slverr_harq_rd``
      - error responses as the host sees them
+   * - ``wr_err_split``
+     - a decode job and then an encode job on one queue of 1 to 7, with
+       write responses in 1 to 4 cycles. Each of the encode job's three
+       blocks writes 64 beats from one beat past a 4 KB boundary, so its
+       request goes out as bursts of 63 beats and 1 beat, and every burst
+       into its output is answered DECERR. ``AWREADY`` is held low for 600
+       cycles and raised for 20 in turn, so that the packer's and the rate
+       matcher's requests wait together. A burst of the decode job must go
+       out between the two bursts of one request, and the decode job's
+       record must keep its decode status with ``DATA_WR_ERR`` clear while
+       the encode job's has status 4 and ``DATA_WR_ERR``
    * - ``harq_hazard_hold``, ``harq_hazard_shift``
      - HARQ reads requested while an overlapping write-back has responses
        due, seen at the ports, for the same area and for an area that
@@ -549,6 +560,13 @@ queue-0 job event, whichever job it belongs to.
    * - ``cbg_desc_checks``
      - each of codes 13 to 16 alone and together with code 6, with the
        packets of every refused job drained (review row G5)
+   * - ``cbg_c253``
+     - C = 253 (BG1, Zc = 3, K' = 64, TBS 10,096) with N = 8. Group 0
+       (blocks 0 to 31) is carried with E = 32 and two iterations over a
+       context placed at ``CBS_ADDR`` + 4,096, which is 64 ceil(253/4). Group
+       1 then reads back the context that the first job wrote and must use
+       it. Both contexts and every carried CB status record are compared with
+       the model, and the records of blocks 0 to 3 once more after both jobs
    * - ``enc_graphs``, ``enc_qm_rv``, ``enc_small``
      - encode jobs on both base graphs, Zc = 2 with filler, Zc = 384, every
        Qm, rv 0 to 3, limited-buffer Ncb with rv 3 wrapping, CRC16 and
@@ -676,6 +694,16 @@ queue-0 job event, whichever job it belongs to.
        while a queue-1 block's soft output is being written, and a reset
        while soft output is being written, with a register access in the
        first cycle after it
+   * - ``soft_stall_e4``
+     - ten ``SOFT_EN`` decode jobs on two queues in the four-engine build
+       (BG1 and BG2, Zc of 8, 15 or 30, C of 1 to 3, Qm of 1, 2 or 8, E of
+       200 to 1,100, every other job with early decision), with ``AWREADY``
+       and ``WREADY`` each held low in stretches of 30 to 430 cycles. A probe
+       at the packer's ports counts SOR's done pulses for an engine whose hard
+       bits are still offered, and the test requires one. In our runs of up
+       to 16 jobs, with the stall stretches on one channel or both, the hard
+       bits were always taken two cycles after they were offered and no such
+       pulse was seen, so the test fails and is a known issue
    * - ``perf_latency``, ``perf_latency_ed``, ``perf_throughput``
      - the latency and throughput targets (``make latency``,
        ``make throughput``)
