@@ -403,7 +403,7 @@ review.
        it cut the errors from 201 to 112, and at ``ED_LIMIT`` 6, ``T0`` 128,
        ``TD`` 16 from 417 to 31, so the fault is real where ``T0`` is below
        B. At the chosen ``ED_LIMIT`` 7, ``T0`` 192, ``TD`` 0 the specified rule
-       gave 22 errors and the rebuild 21, with the same 23.4 % write cut. The rebuild costs a reload of
+       gave 22 errors and the rebuild 21, with the same write count. The rebuild costs a reload of
        the decided lanes and a sweep over every edge, so it was not built, and
        ``T0`` above B is a condition of the measured figures.
      - ``make ed`` (1,234 of 5,000 blocks fell back, 1,191 of them passed,
@@ -534,10 +534,13 @@ budgets unless they say otherwise.
      - Budgets restated, with the walk at ``NCB``/64 plus one cycle per extra
        lap. A measured miss is redesigned, for example with a staging buffer
        that frees the engine at one word per cycle.
-     - ``make throughput``: ``perf_throughput_soft``, rv 0 alone and rv 2
-       onto rv 0
-     - passes: 2.64 Gb/s for rv 0 alone and 2.20 Gb/s for rv 2 onto rv 0
-       over six blocks
+     - ``make throughput``: ``perf_throughput_worst_soft`` on blocks that
+       do not decode, and ``perf_throughput_soft`` on blocks that do, rv 0
+       alone and rv 2 onto rv 0
+     - misses on blocks that do not decode: 2.64 Gb/s for rv 0 alone and
+       1.98 Gb/s for rv 2 onto rv 0 over six blocks (2.64 and 2.20 on blocks
+       that decode). The redesign is not done, and the miss is in the
+       known-issues list of the README
    * - S4
      - The engine is held until SOR has issued the drain of its block. In
        the throughput case that adds 264 beats and the write latency to the
@@ -548,9 +551,11 @@ budgets unless they say otherwise.
      - None in the first design. The throughput case is measured with the
        hold, and the engine is freed when SOR has taken its readout if the
        measurement misses.
-     - ``make throughput``: ``perf_throughput_soft``
-     - measured with the hold: 2.20 Gb/s for rv 2 onto rv 0, so the hold
-       stays
+     - ``make throughput``: ``perf_throughput_worst_soft`` and
+       ``perf_throughput_soft``
+     - measured with the hold: 1.98 Gb/s for rv 2 onto rv 0 when every
+       block needs the syndrome sweep, a miss, and 2.20 Gb/s on blocks that
+       decode. The engine is not yet freed at SOR's take
    * - S5
      - OPK locked on one block from its hard bits to its status record. A
        queue-3 soft block whose hard bits OPK took just before queue 0's then
@@ -832,3 +837,119 @@ before the units were merged.
        case first found TBM repeating the merge as for a job aborted
        mid-way, and TBM now empties the carried groups only when a block
        was dropped or ended by the abort, or not every block completed
+
+Faults of the implementation
+----------------------------
+
+A reading of the implementation against the interface specification and
+the requirements found eight faults (F1 to F8), each with a failing case.
+A check of the measured figures found two measured under easier conditions
+than the ones claimed (F9 and F10). Each test below failed before its fix
+and passes after it, unless its status says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 25 20 13
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - F1
+     - ``SQ_SIZE`` 4, ``ARREADY`` held low. Three descriptors are posted and
+       ``SQ_HEAD`` reads 3 before any of them is read, so software writes
+       slot 0 again. The read of slot 0 returns the new descriptor: the
+       first job is lost and the new one completes twice.
+     - high
+     - Fetching runs on an internal fetch index. ``SQ_HEAD`` passes an entry
+       only once its descriptor beat is taken, and ``SQ_HEAD`` and
+       ``SQ_SIZE`` writes are refused while a fetch of the queue is in
+       flight.
+     - ``top_sq_head_reuse``, the checker of ``mz_jfe`` in every top test
+     - passes
+   * - F2
+     - A decode job and an encode job on one queue. The encode job's output
+       requests are split at 4 KB and their first bursts get DECERR, while
+       the decode job's single-burst requests interleave on the same ID.
+       The decode job's record takes the error and the encode job's is lost.
+     - high
+     - The DMA keeps the error of a split request per ID and client, so it
+       is reported with that request's own last response.
+     - ``dma_split_error``, ``top_wr_err_split``,
+       ``formal_dma_wr_responses``
+     - passes
+   * - F3
+     - A CBG decode job with C of 253 to 255. ceil(C/4) wraps in eight
+       bits, so the context is written at ``CBS_ADDR`` over the CB status
+       records of blocks 0 to 3.
+     - high
+     - ceil(C/4) is formed from the upper six bits of C and the OR of the
+       lower two. No other count of the RTL can wrap for legal inputs.
+     - ``tbm_cbg`` (C = 253, 254 and 255), ``top_cbg_c253``
+     - passes
+   * - F4
+     - C = 3, ``KP`` - L = 8 and ``TBS`` = 8, so the transport-block CRC
+       spreads over blocks 1 and 2. The job passes every check, and the
+       last block's payload underflows, writing a byte past the transport
+       block.
+     - medium
+     - Check 5 also refuses C > 1 with ``KP`` - L < L_TB, for decode and
+       encode jobs, in the RTL and the model.
+     - ``jfe_check_cbg``, ``top_desc_crc_spread``
+     - passes
+   * - F5
+     - A descriptor-error job in a queue that is then aborted completes
+       with status 3 and ``DESC_ERR`` 0.
+     - low
+     - The record keeps the job's ``DESC_ERR`` whatever its status.
+     - ``top_abort_desc_err``
+     - passes
+   * - F6
+     - Four engines with write stalls. SOR reports the end of a block's soft
+       output while its hard bits still wait at the packer, and the packer's
+       checker fires, although the sticky done flag keeps the order of the
+       CB status record.
+     - low
+     - The checker states the order that the design guarantees: a soft
+       block's result and CB status record follow its done, held by the
+       sticky flag.
+     - ``opk_soft``, ``formal_opk``, ``top_soft_stall_e4``
+     - ``opk_soft`` and ``formal_opk`` pass. ``top_soft_stall_e4`` has not
+       reached the case and is a known failure
+   * - F7
+     - The top's synthesis constraints dropped every path from ``rst_n``,
+       which also reaches data pins and outputs through the gated valid and
+       ready signals, so those paths were timed nowhere.
+     - medium
+     - Before placement only the paths into asynchronous pins are dropped.
+     - ``make synth``
+     - met
+   * - F8
+     - A halted queue whose records have all landed: software leaves the
+       ring no room and waits for ``CQ_TAIL`` to move, for ever. With
+       ``JOBS_PER_QUEUE`` 2, a record lands between the software's read and
+       write of ``CQ_TAIL`` and is never seen.
+     - medium
+     - ``Q_STATUS`` bit 3 ``RECORD_OUT`` shows a record that is out, and
+       the interface gives a procedure that uses it and always ends.
+     - ``top_cq_retarget_j2``
+     - passes
+   * - F9
+     - The throughput rows were measured on blocks that converge. When no
+       block decodes, every block takes the final syndrome sweep, and the
+       rate with ``SOFT_EN`` for rv 2 onto rv 0 is 1.98 Gb/s.
+     - medium
+     - The rows give the worst case, with the miss listed.
+     - ``make throughput``: ``perf_throughput_worst``,
+       ``perf_throughput_worst_soft``
+     - ``perf_throughput_worst_soft`` misses 2 Gb/s and is a known failure
+   * - F10
+     - The early-decision write cut counted every decided lane as not
+       written, while most decided lanes are written when their word moves
+       to another rotation.
+     - medium
+     - ``APP_WRITES`` counts the lane enables that the APP memory receives.
+     - ``make ed``, ``make ed-sample``, the engine suites
+     - the count matches the model, and the cut is 0.6 %, a miss
