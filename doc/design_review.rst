@@ -844,8 +844,8 @@ Faults of the implementation
 A reading of the implementation against the interface specification and
 the requirements found eight faults (F1 to F8), each with a failing case.
 A check of the measured figures found two measured under easier conditions
-than the ones claimed (F9 and F10). Each test below failed before its fix
-and passes after it, unless its status says otherwise.
+than the ones claimed (F9 and F10). The tests of F1 to F6 and F8 failed
+before their fixes and pass after them, unless the status says otherwise.
 
 .. list-table::
    :header-rows: 1
