@@ -888,7 +888,8 @@ int mz_desc_check(const mz_desc *d, const mz_params *p, int tag_in_use)
     if (d->kp > d->k || d->f != d->k - d->kp)
         return 4;
     if (d->c < 1 || d->tbs <= 0 || d->tbs % 8 || (d->kp - crc_cb) % 8 ||
-        (long long)d->c * (d->kp - crc_cb) != (long long)d->tbs + crc_tb)
+        (long long)d->c * (d->kp - crc_cb) != (long long)d->tbs + crc_tb ||
+        (d->c > 1 && d->kp - crc_cb < crc_tb))
         return 5;
     if (d->cbg_en) {
         if (d->cbg_max != 2 && d->cbg_max != 4 && d->cbg_max != 6 && d->cbg_max != 8)
@@ -1118,8 +1119,8 @@ int mz_job_run(mz_job *job)
     mz_desc_parse(job->desc_bytes, &job->desc);
     job->desc_err = mz_desc_check(d, p, job->tag_in_use);
     if (job->desc_err) {
-        completion_head(job, MZ_ST_DESC_ERR);
-        return MZ_ST_DESC_ERR;
+        completion_head(job, job->aborted ? 3 : MZ_ST_DESC_ERR);
+        return job->aborted ? 3 : MZ_ST_DESC_ERR;
     }
     if (d->op == 1)
         return MZ_ERR_UNSUPPORTED;
@@ -1324,8 +1325,8 @@ int mz_job_tally(mz_job *job, const uint8_t *given, const int *pass, const int *
     mz_desc_parse(job->desc_bytes, &job->desc);
     job->desc_err = mz_desc_check(d, &job->params, job->tag_in_use);
     if (job->desc_err) {
-        completion_head(job, MZ_ST_DESC_ERR);
-        return MZ_ST_DESC_ERR;
+        completion_head(job, job->aborted ? 3 : MZ_ST_DESC_ERR);
+        return job->aborted ? 3 : MZ_ST_DESC_ERR;
     }
     if (d->op == 1)
         return MZ_ERR_UNSUPPORTED;

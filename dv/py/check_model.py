@@ -585,6 +585,16 @@ def check_descriptors(model, report):
         result = model.job(vec.pack_descriptor(dict(tiny_fields, NCB=ncb)), tiny_job["tx"][0]["packets"])
         expect(result["desc_err"] == code, f"NCB {ncb} with K' {tiny_fields['KP']} and Zc 12 gave code "
                f"{result['desc_err']}, expected {code}")
+    # A transport-block CRC that reaches past the last code block
+    spread = dict(tiny_fields, NCB=97, EA_COUNT=3, EA=200, EB=200)
+    for c, kp, tbs, code in ((3, 32, 8, 5), (2, 40, 16, 0)):
+        fields = dict(spread, C=c, KP=kp, F=120 - kp, TBS=tbs, EA_COUNT=c)
+        result = model.job(vec.pack_descriptor(fields), [np.zeros(200, dtype=int)] * c)
+        expect(result["desc_err"] == code, f"C {c} K' {kp} TBS {tbs} gave code {result['desc_err']}, expected {code}")
+    # An aborted refused job keeps its code
+    result = model.job(vec.pack_descriptor(dict(good, MAX_ITER=0)), job["tx"][0]["packets"], abort=True)
+    expect(result["status"] == 3 and record_field(result["cpl"], 0, 8) == 3 and record_field(result["cpl"], 56, 8) == 11,
+           f"aborted job with code 11 gave status {result['status']} and DESC_ERR {record_field(result['cpl'], 56, 8)}")
     result = model.job(vec.pack_descriptor(good), job["tx"][0]["packets"], data_err=True)
     expect(result["status"] == 4 and record_field(result["cpl"], 92, 1) == 1, "data write error")
     report.append(f"descriptor checks: {len(broken)} broken descriptors give their error codes, "
