@@ -327,6 +327,7 @@ module mz_top_checker (
   logic [11:0] ring_write_addr;
   logic [31:0] ring_write_data;
   bit ring_write_due;
+  logic [11:0] lite_ar_addr;
 
   function automatic bit is_base_offset(logic [11:0] addr);
     logic [11:0] offset = (addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE;
@@ -369,7 +370,10 @@ module mz_top_checker (
       end
       if ((lite_aw_fire || lite_w_fire) && lite_aw_count > 0 && lite_w_count > 0)
         snoop_register(lite_aw_addr, lite_w_data, lite_w_strb);
-      if (lite_ar_fire) lite_ar_count++;
+      if (lite_ar_fire) begin
+        lite_ar_count++;
+        lite_ar_addr = s_axil_araddr;
+      end
       if (lite_b_fire) begin
         check(lite_aw_count > 0 && lite_w_count > 0, "AXI4-Lite B before its address and data");
         if (base_write_due && s_axil_bresp == 2'b00) apply_base(base_write_addr, base_write_data);
@@ -382,6 +386,9 @@ module mz_top_checker (
       if (lite_r_fire) begin
         check(lite_ar_count > 0, "AXI4-Lite R before its address");
         lite_ar_count--;
+`ifndef MZ_LOOPBACK
+        check_sq_head(lite_ar_addr, s_axil_rdata);
+`endif
       end
       check(lite_aw_count <= 1 && lite_w_count <= 1 && lite_ar_count <= 1,
             "AXI4-Lite slave accepted a second request before answering the first");
@@ -435,6 +442,8 @@ module mz_top_checker (
   int records_open[8];  // records whose AW is in and whose data is not yet checked
   bit tail_due[8];  // a taken CQ_TAIL write waiting for the records issued before it
   int tail_due_value[8];
+  int sq_tail[8];
+  int sq_fetched[8];  // one past the last entry whose descriptor beat has come back
   typedef struct {
     int q;
     longint unsigned addr;
@@ -481,7 +490,9 @@ module mz_top_checker (
       if (!enabled[q]) begin
         next_index[q] = data;
         any_record[q] = 0;
+        sq_fetched[q] = data;
       end
+      MZ_RQ_SQ_TAIL: sq_tail[q] = data;
       MZ_RQ_CQ_HEAD: begin
         cq_head[q] = data;
         tail_uncertain[q] = 0;
@@ -514,6 +525,22 @@ module mz_top_checker (
       tail_due[q] = 1;
       tail_due_value[q] = data;
     end
+  endfunction
+
+  // SQ HEAD
+  // Software may write a slot again once SQ_HEAD has passed it, so SQ_HEAD must stay at or behind
+  // the first entry whose descriptor beat has not come back. Both lie between the last head and
+  // SQ_TAIL, so their distances to SQ_TAIL are compared.
+  function automatic void check_sq_head(logic [11:0] addr, logic [31:0] data);
+    int q = (addr - MZ_R_QUEUE) / MZ_R_QUEUE_STRIDE;
+    int size;
+    if (addr < MZ_R_QUEUE || addr >= MZ_R_QUEUE + 8 * MZ_R_QUEUE_STRIDE ||
+        (addr - MZ_R_QUEUE) % MZ_R_QUEUE_STRIDE != MZ_RQ_SQ_HEAD || sq_size[q] < 2)
+      return;
+    size = sq_size[q];
+    if (!passed((sq_tail[q] - int'(data) + size) % size >= (sq_tail[q] - sq_fetched[q] + size) % size))
+      fail($sformatf("queue %0d: SQ_HEAD reads %0d with SQ_TAIL %0d, past entry %0d, whose descriptor has not come back",
+                     q, data, sq_tail[q], sq_fetched[q]));
   endfunction
 
   function automatic int ring_of(longint unsigned addr);
@@ -566,6 +593,8 @@ module mz_top_checker (
         failures_seen[q] = 0;
         records_open[q] = 0;
         tail_due[q] = 0;
+        sq_tail[q] = 0;
+        sq_fetched[q] = 0;
       end
       aw_notes.delete();
       w_first_data.delete();
@@ -654,6 +683,11 @@ module mz_top_checker (
       end
       if (ar_fire) r_notes[m_axi_arid].push_back(m_axi_araddr);
       if (r_fire && r_notes[m_axi_rid].size() != 0) begin
+        if (m_axi_rid == MZ_RID_DESC)
+          for (int q = 0; q < 8; q++)
+          if (sq_size[q] > 1 && r_notes[m_axi_rid][0] >= sq_base[q] &&
+              r_notes[m_axi_rid][0] < sq_base[q] + 64 * sq_size[q])
+            sq_fetched[q] = int'((r_notes[m_axi_rid][0] - sq_base[q]) / 64 + 1) % sq_size[q];
         if (m_axi_rid == MZ_RID_DESC && m_axi_rresp != 2'b00) begin
           for (int q = 0; q < 8; q++)
           if (sq_size[q] > 1 && r_notes[m_axi_rid][0] >= sq_base[q] &&

@@ -260,6 +260,8 @@ package mz_top_pkg;
     bit reorder = 1;
     int b_min_latency = 0;  // write responses of b_min_ids wait at least this long after WLAST
     bit [15:0] b_min_ids = 16'hFFFF;
+    longint unsigned ar_held_until;  // ARREADY stays low before this cycle
+    region_t b_held[$];  // write responses into these ranges wait for release_responses
 
     burst_t rq[16][$];
     burst_t wq[$];
@@ -424,6 +426,36 @@ package mz_top_pkg;
       return reads_out + writes_out + w_early_data.size();
     endfunction
 
+    // ARREADY low for the cycles given, or until release_reads with 0
+    function void hold_reads(int cycles);
+      ar_held_until = cycles == 0 ? '1 : cycle + cycles;
+    endfunction
+
+    function void release_reads();
+      ar_held_until = 0;
+    endfunction
+
+    function void hold_responses(longint unsigned lo, longint unsigned bytes, string name);
+      region_t region;
+      region.lo = lo;
+      region.hi = lo + bytes;
+      region.name = name;
+      b_held.push_back(region);
+    endfunction
+
+    function bit response_held(longint unsigned addr);
+      foreach (b_held[i]) if (addr >= b_held[i].lo && addr < b_held[i].hi) return 1;
+      return 0;
+    endfunction
+
+    // Held responses are given their latency from the release on
+    function void release_responses(string name);
+      for (int i = b_held.size() - 1; i >= 0; i--) if (b_held[i].name == name) b_held.delete(i);
+      foreach (bq[id, i])
+        if (bq[id][i].ready_at == '1 && !response_held(bq[id][i].addr))
+          bq[id][i].ready_at = cycle + write_latency(id);
+    endfunction
+
     function void drop_all();
       foreach (rq[i]) rq[i].delete();
       foreach (bq[i]) bq[i].delete();
@@ -560,7 +592,7 @@ package mz_top_pkg;
       wq[0].beat++;
       if (wlast || wq[0].beat == item.len) begin
         item = wq.pop_front();
-        item.ready_at = cycle + write_latency(item.id);
+        item.ready_at = response_held(item.addr) ? '1 : cycle + write_latency(item.id);
         bq[item.id].push_back(item);
       end
     endfunction
@@ -650,7 +682,7 @@ package mz_top_pkg;
         vif.bvalid <= b_valid;
 
         // READY
-        vif.arready <= fixed_latency || chance(ar_ready_pct);
+        vif.arready <= cycle >= ar_held_until && (fixed_latency || chance(ar_ready_pct));
         vif.awready <= fixed_latency || chance(aw_ready_pct);
         vif.wready <= (wq.size() != 0 || w_early_data.size() < 64) && (fixed_latency || chance(w_ready_pct));
       end
@@ -1413,6 +1445,7 @@ package mz_top_pkg;
       end
       record[MZ_C_SQ_INDEX+:16] = 16'(job.sq_index);
       record[MZ_C_QUEUE+:3] = 3'(job.queue);
+      if (status == MZ_ST_ABORTED) record[MZ_C_DESC_ERR+:8] = 8'(job.exp_desc_err);
       return record;
     endfunction
 
@@ -1420,8 +1453,14 @@ package mz_top_pkg;
     task submit(mz_job job, bit ring_doorbell = 1);
       int q = job.queue;
       int c;
-      // Software's view of a full ring: every entry still waits for its record
-      while (expected[q].size() >= sq_size[q] - 1) @(posedge vif.clk);
+      // A slot is free once SQ_HEAD has passed it. SQ_HEAD is read only while the jobs still
+      // waiting for their records could fill the ring, since SQ_HEAD never lags the records.
+      while (expected[q].size() >= sq_size[q] - 1) begin
+        bit [31:0] head;
+        qread(q, MZ_RQ_SQ_HEAD, head);
+        if ((sq_tail[q] + 1) % sq_size[q] != head) break;
+        repeat (16) @(posedge vif.clk);
+      end
       job.sq_index = sq_tail[q];
       predict(job);
       c = job.cbs();
