@@ -441,6 +441,7 @@ module tb_mz_ldpc_top;
   `include "tb_mz_top_tests_soft.svh"
   `include "tb_mz_top_tests_cbg.svh"
   `include "tb_mz_top_tests_cbg2.svh"
+  `include "tb_mz_top_tests_faults.svh"
 
   endclass
 

@@ -2164,6 +2164,7 @@ task automatic run_test(string name);
       if (!found) run_test_soft(name, found);
       if (!found) run_test_cbg(name, found);
       if (!found) run_test_cbg2(name, found);
+      if (!found) run_test_faults(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
