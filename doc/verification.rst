@@ -635,6 +635,37 @@ queue-0 job event, whichever job it belongs to.
        the response lands, and the retry made after ``CQ_TAIL`` moves must be
        taken. The fetch-error record must be written at the written slot and
        ``CQ_TAIL`` must end one past it, with no other slot written
+   * - ``sq_head_reuse``, ``sq_head_reuse_e4``
+     - three one-block encode jobs posted on a ring of four slots while the
+       memory holds ``ARREADY`` low. ``SQ_HEAD`` must still read 0, and the
+       host posts two more jobs as soon as ``SQ_HEAD`` shows room, the last
+       in slot 0, with ``ARREADY`` rising 20 cycles later. Every job must
+       complete once and in order with its own tag and cookie. The host
+       reuses a slot only once ``SQ_HEAD`` has passed it, and the top checker
+       fails any ``SQ_HEAD`` read that passes an entry whose descriptor beat
+       has not come back
+   * - ``abort_desc_err``
+     - a decode job waiting for its packets, a job refused with code 11
+       behind it (its drain entry must be seen first), and an abort. The
+       refused job's record must have status 3 and ``DESC_ERR`` 11, as the
+       model gives
+   * - ``cq_retarget_j2``
+     - the procedure of the interface that places a halted queue's later
+       records at a new ``CQ_TAIL``, with ``JOBS_PER_QUEUE`` 2. With no
+       record out (case A) ``RECORD_OUT`` must read 0 at once and the
+       procedure must end in one pass. In case B the fetch-error record is
+       out when the procedure starts, and the memory holds its response
+       until ``RECORD_OUT`` has been read as 1. The procedure must take it in
+       on a second pass and end. Every record must be read once, no other
+       slot may change, and ``RECORD_OUT`` must read 1 whenever a record
+       burst waits in the memory and 0 once every record has landed
+   * - ``desc_crc_spread``
+     - decode jobs of BG1 and Zc 4 whose transport-block CRC would reach
+       past the last code block (C 3 with TBS 8, C 255 with TBS 4,056) and
+       an encode job of the first kind, all refused with code 5 and writing
+       nothing, and C 2 with 16 payload bits and TBS 16, whose CRC fills the
+       last block. That job must decode from the encode model's bits and
+       write bytes 0 and 1 alone
    * - ``ed_abort_switch``
      - a block whose one-iteration early-decision pass fails is aborted
        after the third iteration start seen at the engines, the second of
