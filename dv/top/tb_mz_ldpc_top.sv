@@ -443,6 +443,7 @@ module tb_mz_ldpc_top;
   `include "tb_mz_top_tests_cbg2.svh"
   `include "tb_mz_top_tests_worst.svh"
   `include "tb_mz_top_tests_errs.svh"
+  `include "tb_mz_top_tests_faults.svh"
 
   endclass
 

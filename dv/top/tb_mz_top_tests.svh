@@ -2167,6 +2167,7 @@ task automatic run_test(string name);
       if (!found) run_test_cbg2(name, found);
       if (!found) run_test_worst(name, found);
       if (!found) run_test_errs(name, found);
+      if (!found) run_test_faults(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
