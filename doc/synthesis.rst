@@ -58,9 +58,13 @@ Each side of a block boundary gets 30% of the period. Synthesis times setup
 only, so the minimum delays act in layout, where they set the hold checks at the
 ports.
 
-The only exception is a false path from ``rst_n``. It applies while the
-environment variable ``MZ_BEFORE_PLACEMENT`` is set, because the reset net has
-no buffers before placement. Synthesis sets the variable. Layout must drop the
+The only exception is a false path from ``rst_n`` into the asynchronous
+clear and preset pins of the registers. It applies while the environment
+variable ``MZ_BEFORE_PLACEMENT`` is set, because the reset net has no buffers
+before placement. Synthesis sets the variable. The paths from ``rst_n`` into
+data pins and outputs stay timed, because the engines gate their valid
+outputs and the decoder control its command ready with ``rst_n``, and those
+signals reach the dispatcher, the packer, SOR and TBM. Layout must drop the
 exception once the reset tree is built, so that recovery and removal are timed
 at sign-off.
 
@@ -584,6 +588,47 @@ that netlist passed all three against the model, and none of the 19 control
 outputs was unknown in the 1,558, 10,452 and 9,199 cycles read after the
 reset's release. ``make pnr`` on the same commit gave the figures of the
 layout below again.
+
+The exception on ``rst_n`` was then narrowed to the asynchronous pins, and
+the faults of review rows F1 to F8 of ``doc/design_review.rst`` were mended
+(the fetch index of the job front end, the DMA's write error per ID and
+client, TBM's context address and the engine's count of APP lane writes).
+A first build of the top with the narrowed exception, on the RTL before the
+mends, gave +25.0 ps of netlist slack and +16.4 ps of estimate (1,654,006
+cells), its worst path running from ``rst_n`` through 13 gates into
+``act_addr_q`` of a write splitter of the DMA. ``make synth`` on the mended
+RTL (commit f8f4302) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design, built at 2,344 ps
+     - Cells
+     - Macros
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - Top, default build
+     - 1,653,579
+     - 783
+     - +143.1
+     - +77.4
+     - 0
+   * - Engine, 384 lanes
+     - 556,600
+     - 195
+     - +116.7
+     - +15.6
+     - 0
+
+The top's worst netlist path runs inside SOR (``u_sor.row_e_q`` into
+``ctx_row_q``). Of its 5,000 worst endpoints 2,586 start at ``rst_n``, the
+worst of them with +181.9 ps, again into ``act_addr_q``. The spread between
+the two builds of the top is larger than the change of the RTL, as before.
+``make gls GLS_SYNTH=build/synth/top GLS_TESTS="single_cb cbg_retx enc_cbg
+wr_err_split"`` on that netlist passed all four against the model, and none
+of the 19 control outputs was unknown in the 1,558, 10,452, 9,199 and 3,770
+cycles read after the reset's release.
 
 Layout
 ------
