@@ -894,7 +894,7 @@ Layer update
   and v_e = c_e Zc + ((z + s_e) mod Zc).
 
   * Q_e = sat_A(APP(v_e) - R_old(e)).
-  * With m_e = min(|Q_e|, B), min1 is the smallest m_e at edge i1 (the
+  * With m_e = min(\|Q_e\|, B), min1 is the smallest m_e at edge i1 (the
     first such edge), and min2 the smallest m_e over the other edges.
   * The new message is R_new(e) = sign_e max(m - ``OFFSET``, 0), with
     m = min2 at i1 and min1 elsewhere, and sign_e negative when an odd number
