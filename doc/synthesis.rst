@@ -862,6 +862,20 @@ BC, with arc delays below three quarters of those at WC. An input without a
 hold path at WC is not counted. In the layout of this tree 98 inputs were
 checked and none was untimed.
 
+The engine's count of APP lane writes (review row F10) and the narrowed
+reset exception of ``syn/mz.sdc``, which the layout's synthesis also reads,
+changed the laid-out block. ``make pnr`` on commit 40a6183, from an empty
+build folder, passed with setup slacks of +466.2 ps (WC) and +730.3 ps (BC),
+hold slacks of +28.8 and +10.1 ps, no router violation and no open net,
+both netlists proved equal to the RTL, 215,194 cells and 84 macros at 36.3 %
+utilization, a clock tree of 409.1 to 502.1 ps with 75.0 ps of setup skew,
+4,307 hold buffers and 86 XOR inputs checked at BC. A layout of commit
+0cdafb4, whose engine differs only by a define that it does not read, gave
+the same figures. The worst setup slack at WC is 216.6 ps below that of the
+layout before, which is within the spread seen between layouts of one RTL
+above, but it was not traced to a path. No ECO or metal patch belongs to
+this layout or to the ones before it.
+
 The detailed router peaks at 3.6 GB. The machine's out-of-memory killer ended
 several earlier runs, and ``PNR_RESUME=1`` continues from the last finished
 stage.
