@@ -51,9 +51,9 @@ module mz_dec_count #(
   wire count_end = end_q[COUNT_DELAY];
 
   // TOTALS
-  // The kept lanes that a write leaves unwritten are not APP writes. The decided total after the last write of an iteration
-  // of the early-decision pass goes into the sum. A fallback at the limit keeps the decided bits
-  // until their first writes, and a restart clears them.
+  // The kept lanes that a write leaves unwritten are not APP writes. The decided total after the
+  // last write of an iteration of the early-decision pass goes into the sum. A fallback at the limit
+  // keeps the decided bits until their first writes, and a restart clears them.
   reg [31:0] app_writes_q;
   reg [15:0] decided_q;
   reg [31:0] decided_sum_q;
