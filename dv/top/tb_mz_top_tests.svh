@@ -1489,7 +1489,7 @@ endtask
 // taken over an even number of blocks from the second block's status on, when both engines decode
 // back to back, and once more over the last half of that span to show that it holds.
 task automatic perf_throughput_phase(string label, bit retransmit, int jobs_count, bit soft_output = 0,
-                                     string case_name = "top_tput");
+                                     string case_name = "top_tput", int queue = -1);
   mz_job jobs[$];
   longint unsigned mark;
   longint unsigned ends[$];
@@ -1502,10 +1502,11 @@ task automatic perf_throughput_phase(string label, bit retransmit, int jobs_coun
   int half_first;
   for (int n = 0; n < jobs_count; n++) begin
     mz_job job;
-    if (retransmit) retransmission(case_name, n % 2, 1, job);
+    int q = queue < 0 ? n % 2 : queue;
+    if (retransmit) retransmission(case_name, q, 1, job);
     else begin
       job = load(case_name, 0);
-      place(job, n % 2);
+      place(job, q);
     end
     if (soft_output) soft_on(job);
     jobs.push_back(job);

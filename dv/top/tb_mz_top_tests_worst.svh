@@ -2,20 +2,26 @@
 
 // Both phases of perf_throughput on the blocks of top_tput_nack, which fail in every transmission, with
 // the memory always ready at 150-cycle latency. Each block must end at the cap without a zero syndrome,
-// which shows that its last iteration did not pass and the decision swept the syndrome.
+// which shows that its last iteration did not pass and the decision swept the syndrome. With soft output
+// both jobs go to queue 2, because a queue-0 block's soft writes are urgent at the DMA, and the rate is
+// lowest without them. QUEUE=Q puts every job on queue Q.
 task automatic test_perf_throughput_worst(bit soft_output = 0);
   string prefix = soft_output ? "worst case with soft output" : "worst case";
   int jobs_count = 2;
+  int queue = soft_output ? 2 : -1;
   int blocks = 0;
   int swept = 0;
   ddr.fixed_latency = 1;
   source.gap_pct = 0;
   source.packet_gap_max = 0;
   void'($value$plusargs("JOBS=%d", jobs_count));
-  setup_queue(0);
-  setup_queue(1);
-  perf_throughput_phase({prefix, ", rv 0"}, 0, jobs_count, soft_output, "top_tput_nack");
-  perf_throughput_phase({prefix, ", rv 2 onto rv 0"}, 1, jobs_count, soft_output, "top_tput_nack");
+  void'($value$plusargs("QUEUE=%d", queue));
+  if (queue < 0) begin
+    setup_queue(0);
+    setup_queue(1);
+  end else setup_queue(queue);
+  perf_throughput_phase({prefix, ", rv 0"}, 0, jobs_count, soft_output, "top_tput_nack", queue);
+  perf_throughput_phase({prefix, ", rv 2 onto rv 0"}, 1, jobs_count, soft_output, "top_tput_nack", queue);
 
   // Every block failed at the cap and took the syndrome sweep
   foreach (host.jobs[j]) begin
