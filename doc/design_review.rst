@@ -537,10 +537,10 @@ budgets unless they say otherwise.
      - ``make throughput``: ``perf_throughput_worst_soft`` on blocks that
        do not decode, and ``perf_throughput_soft`` on blocks that do, rv 0
        alone and rv 2 onto rv 0
-     - misses on blocks that do not decode: 2.64 Gb/s for rv 0 alone and
-       1.98 Gb/s for rv 2 onto rv 0 over six blocks (2.64 and 2.20 on blocks
-       that decode). The redesign is not done, and the miss is in the
-       known-issues list of the README
+     - on blocks that do not decode, with both jobs on queue 2, 2.60 Gb/s
+       for rv 0 alone and 1.97 Gb/s for rv 2 onto rv 0 over six blocks, a
+       miss (2.64 and 2.20 on blocks that decode). The redesign is not
+       done, and the miss is in the known-issues list of the README
    * - S4
      - The engine is held until SOR has issued the drain of its block. In
        the throughput case that adds 264 beats and the write latency to the
@@ -553,9 +553,10 @@ budgets unless they say otherwise.
        measurement misses.
      - ``make throughput``: ``perf_throughput_worst_soft`` and
        ``perf_throughput_soft``
-     - measured with the hold: 1.98 Gb/s for rv 2 onto rv 0 when every
-       block needs the syndrome sweep, a miss, and 2.20 Gb/s on blocks that
-       decode. The engine is not yet freed at SOR's take
+     - measured with the hold: 1.97 Gb/s for rv 2 onto rv 0 when every
+       block needs the syndrome sweep and both jobs are on queue 2, a miss,
+       and 2.20 Gb/s on blocks that decode. The engine is not yet freed at
+       SOR's take
    * - S5
      - OPK locked on one block from its hard bits to its status record. A
        queue-3 soft block whose hard bits OPK took just before queue 0's then
@@ -939,7 +940,8 @@ before their fixes and pass after them, unless the status says otherwise.
    * - F9
      - The throughput rows were measured on blocks that converge. When no
        block decodes, every block takes the final syndrome sweep, and the
-       rate with ``SOFT_EN`` for rv 2 onto rv 0 is 1.98 Gb/s.
+       rate with ``SOFT_EN`` for rv 2 onto rv 0 is 1.97 Gb/s with both jobs
+       on queue 2.
      - medium
      - The rows give the worst case, with the miss listed.
      - ``make throughput``: ``perf_throughput_worst``,

@@ -897,9 +897,11 @@ status records to show the cap with ``PASS`` and ``SYN_ZERO`` clear. Note
 that ``perf_throughput`` keeps the memory's random latencies (reads of 8 to
 90 cycles) with every ready and valid high, and that the first transmissions
 of ``top_tput`` do not decode either, so its rv 0 phase already runs blocks
-that take the sweep. ``perf_throughput_worst_soft`` misses the target with
-1.977 Gb/s for rv 2 onto rv 0 and is listed in ``TOP_KNOWN_FAILS``, so it runs
-in CI without failing it.
+that take the sweep. ``perf_throughput_worst_soft`` puts both jobs on queue
+2, because the soft writes of a queue-0 block are urgent at the DMA and the
+rate is lowest without them (``+QUEUE=Q`` puts every job on queue Q). It
+misses the target with 1.967 Gb/s for rv 2 onto rv 0 and is listed in
+``TOP_KNOWN_FAILS``, so it runs in CI without failing it.
 
 The soft latency tests measure to the completion record's response as
 before, which with ``SOFT_EN`` follows the job's last soft-output write. They
